@@ -1,0 +1,343 @@
+// =============================================================================
+// mc_pkg.sv : shared configuration, formats and unit interfaces
+// =============================================================================
+
+package mc_pkg;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  typedef struct packed {
+    int unsigned channels;          // credit-controlled channels
+    int unsigned cred_bits;         // limit and consumed counter width
+    int unsigned seq_bits;          // sequence number width
+    int unsigned replay_entries;    // replay RAM depth
+    int unsigned replay_window;     // flits outstanding at most
+    int unsigned tx_cells;          // staging buffer cells
+    int unsigned tx_banks;          // staging buffer banks
+    int unsigned rx_cells;          // receive buffer cells
+    int unsigned rx_banks;          // receive buffer banks
+    int unsigned pack_queue_depth;  // records per packer input queue
+    int unsigned rx_rec_fifo_depth; // receive record FIFO entries
+    int unsigned lanes;             // physical lanes
+    int unsigned deskew_words;      // skew absorbed per lane
+    int unsigned marker_interval;   // flits between alignment markers
+    int unsigned tx_resv_cells;     // staging cells reserved per channel
+    int unsigned sideband;          // 1 in build B
+  } mc_cfg_t;
+
+  localparam mc_cfg_t CFG_A = '{
+      channels:          256,
+      cred_bits:         12,
+      seq_bits:          10,
+      replay_entries:    256,
+      replay_window:     256,
+      tx_cells:          1024,
+      tx_banks:          8,
+      rx_cells:          2048,
+      rx_banks:          8,
+      pack_queue_depth:  8,
+      rx_rec_fifo_depth: 8,
+      lanes:             8,
+      deskew_words:      16,
+      marker_interval:   4096,
+      tx_resv_cells:     2,
+      sideband:          0
+  };
+
+  localparam mc_cfg_t CFG_B = '{
+      channels:          256,
+      cred_bits:         12,
+      seq_bits:          10,
+      replay_entries:    512,
+      replay_window:     511,
+      tx_cells:          1024,
+      tx_banks:          8,
+      rx_cells:          2048,
+      rx_banks:          8,
+      pack_queue_depth:  8,
+      rx_rec_fifo_depth: 8,
+      lanes:             8,
+      deskew_words:      16,
+      marker_interval:   4096,
+      tx_resv_cells:     2,
+      sideband:          1
+  };
+
+  // Reduced size for the proofs of mc_txcred and mc_replay
+  localparam mc_cfg_t CFG_FORMAL = '{
+      channels:          4,
+      cred_bits:         4,
+      seq_bits:          4,
+      replay_entries:    8,
+      replay_window:     7,
+      tx_cells:          16,
+      tx_banks:          2,
+      rx_cells:          16,
+      rx_banks:          2,
+      pack_queue_depth:  4,
+      rx_rec_fifo_depth: 4,
+      lanes:             8,
+      deskew_words:      16,
+      marker_interval:   64,
+      tx_resv_cells:     2,
+      sideband:          0
+  };
+
+  // ===========================================================================
+  // Fixed widths of the link format
+  // ===========================================================================
+
+  localparam int unsigned ChanW       = 8;
+  localparam int unsigned CredW       = 12;
+  localparam int unsigned SeqW        = 10;
+  localparam int unsigned LaneW       = 64;
+  localparam int unsigned Lanes       = 8;
+  localparam int unsigned FlitBytes   = 64;
+  localparam int unsigned FlitW       = 512;
+  localparam int unsigned HdrBytes    = 8;
+  localparam int unsigned PayBytes    = 52;
+  localparam int unsigned PayW        = PayBytes * 8;
+  localparam int unsigned CrcBytes    = 4;
+  localparam int unsigned CrcLo       = (HdrBytes + PayBytes) * 8;
+  localparam int unsigned CellBytes   = 32;
+  localparam int unsigned CellW       = CellBytes * 8;
+  localparam int unsigned RecHdrBytes = 2;
+  localparam int unsigned BeatBytes   = 64;
+  localparam int unsigned BeatW       = BeatBytes * 8;
+
+  typedef logic [ChanW-1:0] mc_chan_t;
+  typedef logic [CredW-1:0] mc_limit_t;
+  typedef logic [SeqW-1:0] mc_seq_t;
+  typedef logic [FlitW-1:0] mc_flit_t;
+  typedef logic [PayW-1:0] mc_payload_t;
+  typedef logic [CellW-1:0] mc_cell_t;
+
+  // ===========================================================================
+  // Link header (flit bytes 0 to 7, byte k at bits 8k+7:8k)
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    FT_RSVD     = 4'h0,
+    FT_IDLE     = 4'h1,
+    FT_DATA     = 4'h2,
+    FT_IDLE_NAK = 4'h5,
+    FT_DATA_NAK = 4'h6,
+    FT_TRAIN    = 4'hF
+  } mc_ftype_e;
+
+  localparam int unsigned FtDataBit = 1;
+  localparam int unsigned FtNakBit  = 2;
+
+  typedef struct packed {
+    mc_limit_t limit;  // cumulative limit, low bits
+    mc_chan_t  chan;
+  } mc_cred_upd_t;
+
+  typedef struct packed {
+    mc_cred_upd_t cred1;  // bits 63:44
+    mc_cred_upd_t cred0;  // bits 43:24
+    mc_seq_t      ack;    // bits 23:14, next expected sequence
+    mc_seq_t      seq;    // bits 13:4
+    mc_ftype_e    ftype;  // bits 3:0
+  } mc_link_hdr_t;
+
+  // ===========================================================================
+  // Record header (two bytes, first byte in the low bits)
+  // ===========================================================================
+
+  typedef struct packed {
+    mc_chan_t   chan;    // byte 1
+    logic [4:0] len_m1;  // byte 0 bits 7:3, data bytes minus one
+    logic       cls;     // latency class
+    logic       eop;
+    logic       sop;
+  } mc_rec_hdr_t;
+
+  // Release record: SOP set, EOP clear, len_m1 below 31, returns len_m1 + 1
+  function automatic logic rec_is_release(mc_rec_hdr_t hdr);
+    return hdr.sop && !hdr.eop && (hdr.len_m1 != 5'd31);
+  endfunction
+
+  // A zero first header byte marks padding to the end of the flit
+  function automatic logic rec_is_pad(logic [7:0] first_byte);
+    return first_byte == 8'h00;
+  endfunction
+
+  // ===========================================================================
+  // Transmit path interfaces
+  // ===========================================================================
+
+  // A staged record: one cell of the staging buffer
+  typedef struct packed {
+    mc_rec_hdr_t hdr;
+    mc_cell_t    data;  // byte 0 at bits 7:0
+  } mc_record_t;
+
+  // Scheduler grant, registered one cycle ahead of the staging read
+  typedef struct packed {
+    mc_chan_t   chan;
+    logic       two;      // burst of two records
+    logic       lat;      // packer latency queue, else bulk queue
+    logic       release;  // emit a release record instead of reading
+    logic [4:0] rel_m1;   // release count minus one
+  } mc_grant_t;
+
+  // Records from the staging buffer (or bypass) into the packer queues
+  typedef struct packed {
+    logic             lat;    // target queue
+    logic [1:0]       valid;  // rec[0] precedes rec[1]
+    mc_record_t [1:0] rec;
+  } mc_rec_pair_t;
+
+  // Bypass request from the staging buffer for an empty channel
+  typedef struct packed {
+    mc_chan_t chan;
+    logic     two;
+    logic     lat;
+  } mc_bypass_req_t;
+
+  // Replay output to the framer
+  typedef struct packed {
+    logic        data;     // data flit, else idle
+    mc_seq_t     seq;      // data: own sequence; idle: next to assign
+    mc_payload_t payload;  // zero for idle
+  } mc_txflit_t;
+
+  // ===========================================================================
+  // Return structure: peer acknowledge, NAK and credit updates
+  // ===========================================================================
+
+  typedef struct packed {
+    logic               valid;       // a good header (or frame) arrived
+    logic               nak;         // go-back-N from ack
+    mc_seq_t            ack;         // peer's next expected sequence
+    logic [1:0]         cred_valid;
+    mc_cred_upd_t [1:0] cred;
+  } mc_ret_t;
+
+  // ===========================================================================
+  // Receive path interfaces
+  // ===========================================================================
+
+  // Credit events from the receive buffer to mc_credgen
+  typedef struct packed {
+    logic [1:0]           recv_valid;  // one cell received each
+    mc_chan_t [1:0]       recv_chan;
+    logic [1:0]           free_valid;  // one cell freed each
+    mc_chan_t [1:0]       free_chan;
+    logic                 rel_valid;   // release record
+    mc_chan_t             rel_chan;
+    logic [5:0]           rel_count;   // 1 to 31
+  } mc_rx_evt_t;
+
+  // ===========================================================================
+  // Link control between mc_train and the protocol units
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    LS_RESET    = 3'd0,
+    LS_WAIT_PHY = 3'd1,
+    LS_DISCOVER = 3'd2,
+    LS_EXCHANGE = 3'd3,
+    LS_ACTIVE   = 3'd4,
+    LS_RETRAIN  = 3'd5,
+    LS_DOWN     = 3'd6
+  } mc_link_state_e;
+
+  typedef enum logic [1:0] {
+    W_NONE = 2'd0,
+    W_X2   = 2'd1,
+    W_X4   = 2'd2,
+    W_X8   = 2'd3
+  } mc_width_e;
+
+  typedef struct packed {
+    logic      active;    // flits flow
+    logic      init;      // one-cycle pulse: counters to zero, pipelines flushed
+    logic      resume;    // one-cycle pulse: go-back-N from peer_exp
+    mc_seq_t   peer_exp;  // peer's expected sequence from the exchange
+    mc_width_e tx_width;
+    mc_width_e rx_width;
+  } mc_link_ctl_t;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  // Per-channel tables, owned by the unit that uses them
+  typedef enum logic [1:0] {
+    TBL_RESV    = 2'd0,  // mc_credgen, receive reservation in cells
+    TBL_CAP     = 2'd1,  // mc_credgen, borrow cap in cells
+    TBL_QUANTUM = 2'd2,  // mc_sched, DRR quantum in bytes
+    TBL_QUOTA   = 2'd3   // mc_txbuf, shared staging cells at most
+  } mc_tbl_e;
+
+  typedef struct packed {
+    logic        wr;
+    logic        rd;     // read data one cycle later
+    mc_tbl_e     tbl;
+    mc_chan_t    chan;
+    logic [15:0] wdata;
+  } mc_tbl_req_t;
+
+  // Global settings from mc_csr
+  typedef struct packed {
+    logic        link_enable;
+    logic        retrain_req;     // one-cycle pulse
+    logic [15:0] replay_timer;    // cycles
+    logic [15:0] nak_timer;       // cycles
+    logic [7:0]  replay_limit;    // replays without progress
+    logic [23:0] train_timeout;   // cycles
+    logic [3:0]  share_shift;
+    logic [15:0] release_idle;    // cycles
+    logic [11:0] release_floor;   // credits kept by an idle channel
+    logic [7:0]  marker_err_limit;
+  } mc_ctrl_t;
+
+  // Event pulses counted and logged by mc_csr
+  typedef struct packed {
+    logic flit_tx;
+    logic data_tx;
+    logic flit_rx;
+    logic crc_err;
+    logic seq_err;
+    logic nak_tx;
+    logic nak_rx;
+    logic replay;
+    logic replay_limit;
+    logic retrain;
+    logic rec_drop;
+    logic marker_err;
+    logic tkeep_err;
+    logic train_timeout;
+    logic link_up;
+    logic link_down;
+  } mc_event_t;
+
+  // Link status reported to mc_csr
+  typedef struct packed {
+    mc_link_state_e state;
+    mc_width_e      tx_width;
+    mc_width_e      rx_width;
+    logic [7:0]     tx_lanes;     // physical lanes the peer receives
+    logic [7:0]     rx_lanes;     // physical lanes received here
+    logic [23:0]    rx_lane_map;  // logical lane of physical lane i at 3i+2:3i
+  } mc_status_t;
+
+  // Reset values of the registers
+  localparam logic [15:0] DefReplayTimer   = 16'd640;
+  localparam logic [15:0] DefNakTimer      = 16'd512;
+  localparam logic [7:0]  DefReplayLimit   = 8'd8;
+  localparam logic [23:0] DefTrainTimeout  = 24'd65536;
+  localparam logic [3:0]  DefShareShift    = 4'd0;
+  localparam logic [15:0] DefReleaseIdle   = 16'd1024;
+  localparam logic [11:0] DefReleaseFloor  = 12'd16;
+  localparam logic [7:0]  DefMarkerErrLim  = 8'd4;
+  localparam logic [15:0] DefResvCells     = 16'd4;
+  localparam logic [15:0] DefCapCells      = 16'd512;
+  localparam logic [15:0] DefQuantumBytes  = 16'd256;
+  localparam logic [15:0] DefQuotaCells    = 16'd512;
+
+endpackage

@@ -1,0 +1,22 @@
+// =============================================================================
+// mc_sync_reset.sv : reset synchronizer, asynchronous assert
+// =============================================================================
+
+module mc_sync_reset #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
+);
+
+  logic [STAGES-1:0] chain;
+
+  always_ff @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n) chain <= '0;
+    else chain <= {chain[STAGES-2:0], 1'b1};
+  end
+
+  assign rst_out_n = chain[STAGES-1];
+
+endmodule
