@@ -12,9 +12,28 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
 
-.PHONY: all lint test elab model unit top clean
+TOP_F      := rtl/mc_top_duplex.f
+TOP        := mc_top_duplex
+
+.PHONY: all lint test elab model unit top synth pnr clean
 
 all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped top
+# -----------------------------------------------------------------------------
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module $(TOP)
+	slang -q -f $(TOP_F) --top $(TOP)
+
+# -----------------------------------------------------------------------------
+# Elab: Yosys finds no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<u>/files.f names the sources, top module tb_<u>
@@ -60,6 +79,21 @@ model: $(foreach m,$(MODELS),$(BUILD)/model/$(m))
 	  grep -E 'states|rules fired|No error found' $(BUILD)/model/$$m.log; \
 	  grep -q 'No error found' $(BUILD)/model/$$m.log; \
 	done
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout with the OpenROAD flow (ASAP7), outside CI
+# -----------------------------------------------------------------------------
+
+ORFS = $(MAKE) -C $(BUILD)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+       MC_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(JOBS)
+
+synth:
+	@mkdir -p $(BUILD)/flow
+	$(ORFS) synth
+
+pnr:
+	@mkdir -p $(BUILD)/flow
+	$(ORFS)
 
 clean:
 	rm -rf $(BUILD)

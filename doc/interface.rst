@@ -1,0 +1,254 @@
+=====================================
+Maratea-C2C Interface Specification
+=====================================
+
+1. Ports of mc_top_duplex
+=========================
+
+Build A is one module, ``mc_top_duplex``, with a single clock. Every port is
+synchronous to ``clk`` except ``rst_n``. The parameter ``CFG`` selects the
+configuration (``mc_pkg::CFG_A``) and is not meant to be changed by the user.
+
+1.1 Clock and reset
+-------------------
+
+The table below lists the clock and reset.
+
+============ ===== ===== ==========================================================
+Port         Dir   Width Description
+============ ===== ===== ==========================================================
+clk          in    1     Core clock, 333 MHz, also the PHY word clock
+rst_n        in    1     Active-low reset, asserted asynchronously, released
+                         through a two-stage synchronizer
+============ ===== ===== ==========================================================
+
+While the internal reset is asserted, and for the two cycles it takes to leave
+it, ``s_axis_tready`` is low, ``m_axis_tvalid`` and ``phy_tx_valid`` are low,
+``pready`` is low and ``irq`` is low. The first APB transfer or AXI beat may be
+presented in the first cycle after ``rst_n`` rises; it is held (not lost) until
+the block leaves reset. All registers return to their reset values. A reset of
+one instance is seen by its peer as training words arriving while active, and
+both sides then go through initialization (section 3.3).
+
+1.2 AXI4-Stream input
+---------------------
+
+The input accepts one 64-byte beat per cycle. The table below lists its ports.
+
+================ ===== ===== ======================================================
+Port             Dir   Width Description
+================ ===== ===== ======================================================
+s_axis_tvalid    in    1     Beat valid
+s_axis_tready    out   1     Beat accepted when both are high; never depends
+                             combinationally on ``s_axis_tvalid``
+s_axis_tdata     in    512   Byte k at bits 8k+7:8k
+s_axis_tkeep     in    64    Byte enables of the final beat
+s_axis_tlast     in    1     Final beat of a packet
+s_axis_tdest     in    8     Channel
+s_axis_tuser     in    1     Latency class, sampled on the first beat of a packet
+tx_chan_ready    out   256   Bit c high: a full beat for channel c will find room
+================ ===== ===== ======================================================
+
+A packet is the sequence of beats with one TDEST up to and including TLAST.
+Beats of different channels may interleave; the beats of one channel form its
+packets in order. Packets of one channel are delivered at the peer in the
+order they were accepted here.
+
+A non-final beat carries 64 bytes whatever its TKEEP. The length of a final beat
+is the index of its highest set TKEEP bit plus one, and a final beat with TKEEP
+zero carries one byte. A beat whose TKEEP is not contiguous from byte 0, or a
+non-final beat whose TKEEP is not all ones, is still accepted with that length
+and counted as a TKEEP error (event ``tkeep_err``).
+
+Each channel has two staging cells (one beat) of its own and may use up to its
+quota (register ``CHAN_QUOTA``) of the shared staging cells. A beat for a
+channel that has no room waits at ``s_axis_tready``, which blocks every other
+channel behind it. ``tx_chan_ready`` lets the source avoid this. It is
+registered, and a beat presented for channel c while bit c is high is accepted
+without waiting for that channel's own cells to drain.
+
+1.3 AXI4-Stream output
+----------------------
+
+The output delivers one beat per cycle. The table below lists its ports.
+
+================ ===== ===== ======================================================
+Port             Dir   Width Description
+================ ===== ===== ======================================================
+m_axis_tvalid    out   1     Beat valid; held with stable data until accepted
+m_axis_tready    in    1     Beat accepted when both are high
+m_axis_tdata     out   512   Byte k at bits 8k+7:8k
+m_axis_tkeep     out   64    Contiguous from byte 0; all ones on non-final beats
+m_axis_tlast     out   1     Final beat of a packet
+m_axis_tdest     out   8     Channel
+m_axis_tuser     out   2     Bit 0: latency class. Bit 1: packet aborted because
+                             the peer was reset
+rx_chan_ready    in    256   Bit c high: the consumer of channel c can take beats
+================ ===== ===== ======================================================
+
+Beats of different channels interleave. Within a channel, beats arrive in order
+and every packet ends with TLAST. A channel whose ``rx_chan_ready`` bit is low
+is not picked, so it never blocks another channel. The ready vector is sampled
+when a beat is picked, and the receive buffer chapter states how many beats of
+a channel may still appear after its bit falls. A beat of an aborted packet
+carries TUSER bit 1 and TLAST, and the rest of that packet is never delivered.
+
+1.4 PHY
+-------
+
+The PHY side has eight lanes of 64-bit words in each direction. The table below
+lists its ports.
+
+================ ===== ===== ======================================================
+Port             Dir   Width Description
+================ ===== ===== ======================================================
+phy_tx_data      out   512   Physical lane n at bits 64n+63:64n
+phy_tx_valid     out   1     Words valid
+phy_tx_ready     in    1     PHY ready; while low, no word is sent
+phy_rx_data      in    512   Physical lane n at bits 64n+63:64n
+phy_rx_valid     in    8     Per-lane word valid; a low bit delays that lane only
+phy_rx_lock      in    8     Per-lane block lock
+phy_rx_ready     in    1     Receive PHY ready
+================ ===== ===== ======================================================
+
+Lanes may be connected in any order, reversal included, and with up to 16 words
+of skew. The lanes chapter gives the training word and marker formats.
+
+1.5 APB4 and interrupt
+----------------------
+
+Registers are reached through an APB4 slave on ``clk``. The table below lists
+its ports.
+
+================ ===== ===== ======================================================
+Port             Dir   Width Description
+================ ===== ===== ======================================================
+psel             in    1     Select
+penable          in    1     Access phase
+pwrite           in    1     Write
+paddr            in    12    Byte address; bits 1:0 are ignored
+pwdata           in    32    Write data
+pstrb            in    4     Byte lane strobes of a write
+pprot            in    3     Ignored
+prdata           out   32    Read data
+pready           out   1     Transfer complete
+pslverr          out   1     Error response, with ``pready``
+irq              out   1     Level interrupt: any enabled bit of ``INT_STATUS``
+================ ===== ===== ======================================================
+
+A transfer to an unmapped address completes with ``pslverr`` and read data of
+zero, and changes nothing. Writes take effect per byte lane as ``pstrb``
+selects. Accesses to the channel table registers insert wait states. Other
+accesses complete without wait states.
+
+2. Registers
+============
+
+The table below lists the registers. Access types are RW (read and write), RO
+(read only, writes ignored), W1C (write one to clear) and WC (any write clears).
+
+======== ================= ====== ============ =============================================
+Offset   Name              Access Reset        Fields
+======== ================= ====== ============ =============================================
+0x000    ID                RO     0x4D433243   Block identifier
+0x004    VERSION           RO     0x00010000   Major 31:16, minor 15:0
+0x008    CTRL              RW     0x00000001   0: LINK_EN. 1: RETRAIN, write 1 to request a
+                                               retrain, reads 0
+0x00C    STATUS            RO     0            2:0 STATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH,
+                                               15:8 TX_LANES, 23:16 RX_LANES
+0x010    LANE_MAP          RO     0            23:0, logical lane of physical lane i at 3i+2:3i
+0x014    INT_STATUS        W1C    0            Bit i set by event i (section 2.1)
+0x018    INT_ENABLE        RW     0            Bit i enables bit i of INT_STATUS onto ``irq``
+0x01C    ERR_LOG           WC     0            31: VALID, 3:0 event index of the first error
+                                               event since the last clear
+0x020    REPLAY_TIMER      RW     640          15:0, cycles without progress before a replay
+0x024    NAK_TIMER         RW     512          15:0, cycles before a NAK may be repeated
+0x028    REPLAY_LIMIT      RW     8            7:0, replays without progress before a retrain
+0x02C    TRAIN_TIMEOUT     RW     65536        23:0, cycles per training attempt
+0x030    SHARE_SHIFT       RW     0            3:0, borrow share is pool_free >> SHARE_SHIFT
+0x034    RELEASE_IDLE      RW     1024         15:0, idle cycles before surplus credit is released
+0x038    RELEASE_FLOOR     RW     16           11:0, credits an idle channel keeps
+0x03C    MARKER_ERR_LIMIT  RW     4            7:0, marker errors that force a retrain
+0x040+4i COUNT[i]          WC     0            Event i counter, 32 bits, wraps (i = 0 to 15)
+0x080    CHAN_SEL          RW     0            7:0, channel of the table registers below
+0x084    CHAN_RESV         RW     4            11:0, receive reservation in cells
+0x088    CHAN_CAP          RW     512          11:0, receive borrow cap in cells
+0x08C    CHAN_QUANTUM      RW     256          15:0, DRR quantum in bytes
+0x090    CHAN_QUOTA        RW     512          9:0, shared staging cells at most
+======== ================= ====== ============ =============================================
+
+STATE encodes reset (0), waiting for the PHY (1), discovery (2), exchange (3),
+active (4), retrain (5) and down (6). The widths encode none (0), x2 (1), x4 (2)
+and x8 (3).
+
+The four channel table registers read and write the entry of the channel in
+``CHAN_SEL``. The reset values apply to every channel. ``CHAN_RESV`` may be
+written only while STATE is not active. A write while active completes with
+``pslverr`` and changes nothing, because a reservation changed under traffic
+would break the sum of windows. A new value takes effect at the next
+initialization. The sum of all reservations must not exceed 2,048 cells.
+
+2.1 Events
+----------
+
+The events below are counted in ``COUNT[i]``, set bit i of ``INT_STATUS`` and,
+for the error events marked E, are logged in ``ERR_LOG``.
+
+=== ============== == ==========================================================
+i   Event          E  Meaning
+=== ============== == ==========================================================
+0   flit_tx           Flit sent
+1   data_tx           Data flit sent, new or replayed
+2   flit_rx           Flit received
+3   crc_err        E  Flit received with a bad CRC or type
+4   seq_err        E  Data flit received out of sequence
+5   nak_tx            NAK sent
+6   nak_rx            NAK received
+7   replay            Go-back-N started
+8   replay_limit   E  Replay limit reached, retrain requested
+9   retrain        E  Retrain entered
+10  rec_drop       E  Record dropped for lack of credit (protocol fault)
+11  marker_err     E  Alignment marker missing or corrupt
+12  tkeep_err      E  Malformed TKEEP on the input
+13  train_timeout  E  Training attempt timed out
+14  link_up           Link became active
+15  link_down         Link left the active state
+=== ============== == ==========================================================
+
+3. Outcomes of simultaneous requests
+====================================
+
+3.1 Registers
+-------------
+
+A W1C write to ``INT_STATUS`` in the cycle an event sets the same bit leaves
+the bit set. A write to ``COUNT[i]`` in the cycle event i occurs leaves the
+counter at one. A write to ``ERR_LOG`` in the cycle an error event occurs
+leaves that event logged. A write to a timer register takes effect for the next
+time the timer is started, and a running timer is not restarted.
+
+3.2 Channels
+------------
+
+The following outcomes are fixed.
+
+- A credit update and a grant for one channel in one cycle both take effect.
+  The available credit after that cycle is the old value plus the accepted
+  increase less the records granted, and the grant is decided on the old value.
+- A beat for a channel at its quota waits at ``s_axis_tready`` until a cell of
+  that channel is sent. It is never dropped.
+- A channel whose ``rx_chan_ready`` bit falls can still receive the beats
+  already picked, at most the number stated in the receive buffer chapter.
+- Beats of different channels at the input and at the output are served in an
+  order that is free, within the priority rules of the scheduler and the
+  output arbiter. The order within one channel is fixed.
+
+3.3 Link events
+---------------
+
+A retrain keeps sequence, acknowledge, replay and credit state, and no packet is
+lost, duplicated or reordered. A reset of one instance initializes both. The
+instance that was not reset keeps every complete packet it holds and delivers
+it, and aborts packets it holds only in part (TUSER bit 1). Packets that it had
+sent in part or in full, but that the reset instance had not yet delivered, are
+lost. Packets not yet started are sent after initialization.
