@@ -180,7 +180,7 @@ package mc_pkg;
     mc_chan_t   chan;
     logic       two;      // burst of two records
     logic       lat;      // packer latency queue, else bulk queue
-    logic       release;  // emit a release record instead of reading
+    logic       rel;      // emit a release record instead of reading
     logic [4:0] rel_m1;   // release count minus one
   } mc_grant_t;
 

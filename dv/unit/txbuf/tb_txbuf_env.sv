@@ -1,0 +1,823 @@
+// =============================================================================
+// tb_txbuf_env.sv : staging buffer traffic, model scheduler and checks
+// =============================================================================
+
+module tb_txbuf_env
+  import mc_pkg::*;
+#(
+    parameter mc_cfg_t     CFG    = CFG_A,
+    parameter int unsigned ACTIVE = 24,
+    parameter int unsigned CYCLES = 20000,
+    parameter string       NAME   = "cfg_a"
+) (
+    input  logic        clk,
+    input  int unsigned seed,
+    output logic        done
+);
+
+  localparam int unsigned N = CFG.channels;
+  localparam int unsigned Resv = CFG.tx_resv_cells;
+  localparam int unsigned Shared = CFG.tx_cells - N * Resv;
+  localparam int unsigned DrainLimit = 20000;
+  localparam int unsigned SlotRing = 8;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                           rst_n;
+  mc_link_ctl_t                   link;
+  logic                           s_tvalid;
+  logic                           s_tready;
+  logic           [    BeatW-1:0] s_tdata;
+  logic           [BeatBytes-1:0] s_tkeep;
+  logic                           s_tlast;
+  logic           [    ChanW-1:0] s_tdest;
+  logic           [          0:0] s_tuser;
+  logic           [        N-1:0] tx_chan_ready;
+  logic                           stage_valid;
+  mc_chan_t                       stage_chan;
+  logic                           stage_two;
+  logic           [        N-1:0] head_lat;
+  logic           [        N-1:0] head_two_ok;
+  logic                           byp_valid;
+  mc_bypass_req_t                 byp_req;
+  logic                           byp_gnt;
+  logic                           grant_valid;
+  mc_grant_t                      grant;
+  mc_rec_pair_t                   rec_out;
+  mc_tbl_req_t                    tbl_req;
+  logic           [         15:0] tbl_rdata;
+  logic                           tkeep_err;
+  logic                           byp_allow;
+
+  // The grant field of the release flag has a reserved word as its name, so
+  // the flag is driven by its bit position just above rel_m1.
+  localparam int unsigned RelBit = 5;
+
+  assign byp_gnt = byp_valid && byp_allow;
+
+  mc_txbuf #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link         (link),
+      .s_tvalid     (s_tvalid),
+      .s_tready     (s_tready),
+      .s_tdata      (s_tdata),
+      .s_tkeep      (s_tkeep),
+      .s_tlast      (s_tlast),
+      .s_tdest      (s_tdest),
+      .s_tuser      (s_tuser),
+      .tx_chan_ready(tx_chan_ready),
+      .stage_valid  (stage_valid),
+      .stage_chan   (stage_chan),
+      .stage_two    (stage_two),
+      .head_lat     (head_lat),
+      .head_two_ok  (head_two_ok),
+      .byp_valid    (byp_valid),
+      .byp_req      (byp_req),
+      .byp_gnt      (byp_gnt),
+      .grant_valid  (grant_valid),
+      .grant        (grant),
+      .rec_out      (rec_out),
+      .tbl_req      (tbl_req),
+      .tbl_rdata    (tbl_rdata),
+      .tkeep_err    (tkeep_err)
+  );
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_below(int unsigned limit);
+    return rnd() % limit;
+  endfunction
+
+  function automatic logic chance(int unsigned percent);
+    return rnd_below(100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  typedef struct {
+    logic             sop;
+    logic             eop;
+    logic             cls;
+    int unsigned      len_m1;
+    int unsigned      chan;
+    longint           accepted;
+    logic [CellW-1:0] data;
+  } rec_t;
+
+  typedef struct {
+    bit          used;
+    bit          dropped;
+    bit          is_release;
+    bit          lat;
+    bit          bypass;
+    int unsigned chan;
+    int unsigned rel_m1;
+    int unsigned count;
+    rec_t        rec[2];
+  } slot_t;
+
+  rec_t        expect_q            [       N] [$];
+  longint      last_grant          [       N];
+  int          staged              [       N];
+  int          used_prev           [       N];
+  int          charged_prev        [       N];
+  int          quota_prev          [       N];
+  int          quota_now           [       N];
+  bit          open_pkt            [       N];
+  bit          open_cls            [       N];
+  int unsigned active_chan         [  ACTIVE];
+  slot_t       slot                [SlotRing];
+
+  longint      cycle;
+  int          consumed_prev_chan;
+  int          consumed_prev_count;
+  int          bypass_prev_chan;
+  int          bypass_prev_count;
+  bit          expect_keep_err;
+  bit          first_after_reset;
+  bit          rdata_expect_valid;
+  int          rdata_expect;
+  int          hold_left;
+  bit          source_on;
+  bit          traffic_on;
+  bit          directed;
+  bit          held_ready          [       $];
+  longint      last_quota_wr;
+
+  // Statistics
+  int unsigned n_beats;
+  int unsigned n_records;
+  int unsigned n_dropped;
+  int unsigned n_bypass;
+  int unsigned n_grant_two;
+  int unsigned n_release;
+  int unsigned n_keep_err;
+  int unsigned n_stall;
+  int unsigned n_two_blocked;
+  int unsigned n_resets;
+  int unsigned n_inits;
+  int unsigned n_quota_wr;
+  int unsigned n_split;
+  int unsigned n_lat2;
+  int unsigned n_sent_ready;
+
+  function automatic int over_resv(int cells);
+    return (cells > int'(Resv)) ? cells - int'(Resv) : 0;
+  endfunction
+
+  function automatic int shared_of(int used[N]);
+    int total = 0;
+    for (int c = 0; c < N; c++) total += over_resv(used[c]);
+    return total;
+  endfunction
+
+  // A channel takes a beat of need cells when its shared use stays within its
+  // quota and the shared space holds the increase.
+  function automatic bit room_for(int used, int quota, int shared_total, int need);
+    int increase;
+    increase = over_resv(used + need) - over_resv(used);
+    return over_resv(
+        used + need
+    ) <= quota && (increase == 0 || shared_total + increase <= int'(Shared));
+  endfunction
+
+  function automatic void fail(string what);
+    $display("[%s] cycle %0d: %s", NAME, cycle, what);
+    $fatal(1, "check failed");
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < N; c++) begin
+      expect_q[c].delete();
+      staged[c]       = 0;
+      last_grant[c]   = -8;
+      used_prev[c]    = 0;
+      charged_prev[c] = 0;
+      quota_prev[c]   = int'(DefQuotaCells);
+      quota_now[c]    = int'(DefQuotaCells);
+      open_pkt[c]     = 0;
+      open_cls[c]     = 0;
+    end
+    for (int s = 0; s < SlotRing; s++) slot[s].used = 0;
+    consumed_prev_chan  = 0;
+    consumed_prev_count = 0;
+    bypass_prev_chan    = 0;
+    bypass_prev_count   = 0;
+    expect_keep_err     = 0;
+    rdata_expect_valid  = 0;
+    hold_left           = 0;
+    last_quota_wr       = 0;
+    held_ready.delete();
+  endfunction
+
+  function automatic void pick_active();
+    for (int i = 0; i < ACTIVE; i++) active_chan[i] = rnd_below(N);
+  endfunction
+
+  // ===========================================================================
+  // Beat rules
+  // ===========================================================================
+
+  function automatic void expect_beat(logic [BeatW-1:0] data, logic [BeatBytes-1:0] keep,
+                                      logic last, int unsigned chan, logic user);
+    int   len;
+    int   cells;
+    bit   sop;
+    bit   cls;
+    bit   malformed;
+    rec_t rec;
+
+    len = BeatBytes;
+    if (last) begin
+      len = 1;
+      for (int i = 0; i < BeatBytes; i++) if (keep[i]) len = i + 1;
+    end
+    cells = (len > CellBytes) ? 2 : 1;
+    sop   = !open_pkt[chan];
+    cls   = sop ? user : open_cls[chan];
+    if (last) malformed = (keep == '0) || (keep != ((BeatW'(1) << len) - 1));
+    else malformed = keep != '1;
+
+    rec.sop    = sop;
+    rec.eop    = last && cells == 1;
+    rec.cls    = cls;
+    rec.len_m1 = (cells == 2) ? CellBytes - 1 : len - 1;
+    rec.chan   = chan;
+    rec.accepted = cycle;
+    rec.data   = data[CellW-1:0];
+    expect_q[chan].push_back(rec);
+    if (cells == 2) begin
+      rec.sop    = 0;
+      rec.eop    = last;
+      rec.len_m1 = len - CellBytes - 1;
+      rec.data   = data[BeatW-1:CellW];
+      expect_q[chan].push_back(rec);
+    end
+
+    open_pkt[chan]  = !last;
+    open_cls[chan]  = cls;
+    expect_keep_err = malformed;
+    n_beats++;
+    if (malformed) n_keep_err++;
+  endfunction
+
+  function automatic void check_record(mc_record_t got, rec_t want, string where);
+    if (got.hdr.sop != want.sop || got.hdr.eop != want.eop || got.hdr.cls != want.cls ||
+        int'(got.hdr.len_m1) != int'(want.len_m1) || int'(got.hdr.chan) != int'(want.chan)) begin
+      fail($sformatf(
+           "%s header chan %0d sop %0d eop %0d cls %0d len_m1 %0d, expected chan %0d sop %0d eop %0d cls %0d len_m1 %0d",
+           where,
+           got.hdr.chan,
+           got.hdr.sop,
+           got.hdr.eop,
+           got.hdr.cls,
+           got.hdr.len_m1,
+           want.chan,
+           want.sop,
+           want.eop,
+           want.cls,
+           want.len_m1
+           ));
+    end
+    for (int b = 0; b <= int'(want.len_m1); b++) begin
+      if (got.data[8*b+:8] != want.data[8*b+:8])
+        fail($sformatf("%s data byte %0d of channel %0d", where, b, want.chan));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Record slot check
+  // ===========================================================================
+
+  task automatic check_slot();
+    int    s;
+    slot_t want;
+    s = int'(cycle % SlotRing);
+    want = slot[s];
+    slot[s].used = 0;
+    if (!want.used || want.dropped) begin
+      if (rec_out.valid != 2'b00) fail("record out with no grant behind it");
+      return;
+    end
+    if (rec_out.lat != want.lat) fail("record queue bit");
+    if (want.is_release) begin
+      if (rec_out.valid != 2'b01) fail("release record valid");
+      if (!rec_out.rec[0].hdr.sop || rec_out.rec[0].hdr.eop ||
+          int'(rec_out.rec[0].hdr.len_m1) != int'(want.rel_m1) ||
+          int'(rec_out.rec[0].hdr.chan) != int'(want.chan))
+        fail("release record header");
+      return;
+    end
+    if (rec_out.valid != ((want.count == 2) ? 2'b11 : 2'b01)) begin
+      fail($sformatf("record valid %b, expected %0d records", rec_out.valid, want.count));
+    end
+    for (int r = 0; r < want.count; r++) begin
+      check_record(rec_out.rec[r], want.rec[r], $sformatf("record %0d", r));
+      n_records++;
+    end
+    if (want.bypass) begin
+      longint latency;
+      latency = cycle - want.rec[0].accepted;
+      if (latency < 2) fail("bypass record sooner than two cycles after acceptance");
+      if (latency == 2) n_lat2++;
+      if (directed && latency != 2)
+        fail($sformatf("bypass latency %0d on an idle buffer", latency));
+    end
+  endtask
+
+  function automatic void fill_slot(longint at, bit is_release, bit lat, int unsigned chan,
+                                    int unsigned rel_m1, int unsigned count);
+    int s;
+    s = int'(at % SlotRing);
+    if (slot[s].used) fail("two outputs for one record slot");
+    slot[s].used       = 1;
+    slot[s].dropped    = 0;
+    slot[s].is_release = is_release;
+    slot[s].lat        = lat;
+    slot[s].bypass     = at == cycle + 1;
+    slot[s].chan       = chan;
+    slot[s].rel_m1     = rel_m1;
+    slot[s].count      = count;
+    for (int r = 0; r < count; r++) begin
+      if (expect_q[chan].size() == 0) fail("grant beyond the accepted records");
+      slot[s].rec[r] = expect_q[chan].pop_front();
+    end
+  endfunction
+
+  // ===========================================================================
+  // Per-cycle model
+  // ===========================================================================
+
+  logic [BeatW-1:0] next_data;
+
+  task automatic step();
+    int used_now    [N];
+    int shared_prev;
+    bit init_next;
+    bit grant_next;
+    int chan;
+    int count;
+
+    cycle++;
+
+    // reset cycle
+    if (!rst_n) begin
+      if (s_tready) fail("s_tready high in reset");
+      if (tx_chan_ready != '0) fail("tx_chan_ready high in reset");
+      if (rec_out.valid != '0) fail("record out in reset");
+      return;
+    end
+
+    // TKEEP error pulse
+    if (tkeep_err != expect_keep_err) fail("tkeep_err");
+    expect_keep_err = 0;
+
+    // table read
+    if (rdata_expect_valid && int'(tbl_rdata) != rdata_expect) fail("quota table read");
+    rdata_expect_valid = 0;
+
+    // channel ready from the previous cycle's charged cells
+    shared_prev = shared_of(charged_prev);
+    for (int c = 0; c < N; c++) begin
+      bit want;
+      want = !first_after_reset && room_for(charged_prev[c], quota_prev[c], shared_prev, 2);
+      if (tx_chan_ready[c] != want)
+        fail($sformatf(
+             "tx_chan_ready[%0d] = %0d, charged %0d quota %0d shared %0d",
+             c,
+             tx_chan_ready[c],
+             charged_prev[c],
+             quota_prev[c],
+             shared_prev
+             ));
+    end
+    first_after_reset = 0;
+    shared_prev = shared_of(used_prev);
+
+    // stage event: cells written in the previous cycle
+    used_now = used_prev;
+    if (stage_valid) begin
+      count = stage_two ? 2 : 1;
+      chan  = int'(stage_chan);
+      if (over_resv(
+              used_prev[chan] + count
+          ) > quota_prev[chan] && over_resv(
+              used_prev[chan] + count
+          ) > 0)
+        fail("write beyond the channel quota");
+      if (shared_prev + over_resv(
+              used_prev[chan] + count
+          ) - over_resv(
+              used_prev[chan]
+          ) > int'(Shared))
+        fail("write beyond the shared space");
+      staged[chan] += count;
+      used_now[chan] += count;
+      if (staged[chan] > expect_q[chan].size()) fail("more cells staged than records accepted");
+    end
+    used_now[consumed_prev_chan] -= consumed_prev_count;
+    for (int c = 0; c < N; c++) if (used_now[c] < 0) fail("cells of a channel below zero");
+    used_prev = used_now;
+
+    // free lists against the model's cell count
+    begin
+      int listed;
+      listed = 0;
+      for (int c = 0; c < N; c++) listed += used_now[c];
+      if (int'(u_dut.free_total) != int'(CFG.tx_cells) - listed)
+        fail($sformatf("free cells %0d, model holds %0d", u_dut.free_total, listed));
+    end
+
+    // quota table as seen by the next cycle
+    quota_prev = quota_now;
+    if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) begin
+      rdata_expect_valid = 1;
+      rdata_expect       = quota_now[int'(tbl_req.chan)];
+    end
+    if (tbl_req.wr && tbl_req.tbl == TBL_QUOTA) begin
+      quota_now[int'(tbl_req.chan)] = int'(tbl_req.wdata);
+      n_quota_wr++;
+    end
+
+    // record output
+    check_slot();
+
+    // class of the head record, allowed to lag grants by two cycles
+    for (int c = 0; c < N; c++) begin
+      bit granted_now;
+      granted_now = grant_valid && !grant[RelBit] && int'(grant.chan) == c;
+      if (staged[c] > 0 && !granted_now && last_grant[c] <= cycle - 2 &&
+          head_lat[c] != expect_q[c][0].cls)
+        fail($sformatf("head_lat[%0d]", c));
+    end
+
+    // bypass requests and grants
+    if (byp_valid) begin
+      if (link.init) fail("bypass request during link.init");
+      if (staged[int'(byp_req.chan)] != 0) fail("bypass request for a channel with staged cells");
+    end
+    if (byp_gnt) begin
+      chan  = int'(byp_req.chan);
+      count = byp_req.two ? 2 : 1;
+      if (expect_q[chan].size() < count) fail("bypass of records never accepted");
+      if (expect_q[chan][0].cls != byp_req.lat) fail("bypass class");
+      fill_slot(cycle + 1, 0, byp_req.lat, chan, 0, count);
+      n_bypass++;
+    end
+
+    // accepted beat
+    charged_prev[consumed_prev_chan] -= consumed_prev_count;
+    charged_prev[bypass_prev_chan] -= bypass_prev_count;
+    if (u_dut.in_valid && held_ready.size() > 0 && held_ready[0] && !u_dut.quota_ok)
+      fail("beat sent while its channel was ready waits for quota");
+    if (u_dut.in_take && held_ready.size() > 0) void'(held_ready.pop_front());
+    if (s_tvalid && s_tready) begin
+      held_ready.push_back(tx_chan_ready[s_tdest] && cycle > last_quota_wr + 1);
+      if (tx_chan_ready[s_tdest]) n_sent_ready++;
+    end
+    // a new quota applies to beats already held, so they lose the promise
+    if (tbl_req.wr && tbl_req.tbl == TBL_QUOTA) begin
+      last_quota_wr = cycle;
+      foreach (held_ready[i]) held_ready[i] = 0;
+    end
+    if (s_tvalid && s_tready) begin
+      int size_before;
+      size_before = expect_q[int'(s_tdest)].size();
+      expect_beat(s_tdata, s_tkeep, s_tlast, int'(s_tdest), s_tuser[0]);
+      charged_prev[int'(s_tdest)] += expect_q[int'(s_tdest)].size() - size_before;
+    end
+    for (int c = 0; c < N; c++) if (charged_prev[c] < used_prev[c]) fail("charged below staged");
+    if (s_tvalid && !s_tready) n_stall++;
+    if (u_dut.in_split) n_split++;
+
+    // grant and bypass in this cycle, counted into next cycle's cells
+    consumed_prev_count = 0;
+    if (grant_valid && !grant[RelBit]) begin
+      last_grant[int'(grant.chan)] = cycle;
+      consumed_prev_chan = int'(grant.chan);
+      consumed_prev_count = grant.two ? 2 : 1;
+    end
+    bypass_prev_count = 0;
+    if (byp_gnt) begin
+      bypass_prev_chan  = int'(byp_req.chan);
+      bypass_prev_count = byp_req.two ? 2 : 1;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stimulus for the next cycle
+    // ------------------------------------------------------------------------
+
+    init_next = traffic_on && chance(1) && chance(20);
+    link.init <= init_next;
+    if (init_next) n_inits++;
+
+    if (hold_left > 0) hold_left--;
+    else if (traffic_on && chance(2)) hold_left = 1 + rnd_below(chance(30) ? 300 : 20);
+
+    // model scheduler grant
+    grant_next = 0;
+    grant_valid <= 1'b0;
+    grant <= '0;
+    if (hold_left == 0 && chance(85)) begin
+      mc_grant_t g;
+      int        start;
+      g = '0;
+      start = rnd_below(N);
+      chan = -1;
+      for (int i = 0; i < N; i++) begin
+        int c;
+        c = (start + i) % N;
+        if (chan < 0 && staged[c] > 0) chan = c;
+      end
+      if (chance(3)) begin
+        g.chan = mc_chan_t'(rnd_below(N));
+        g.lat = chance(50);
+        g.rel_m1 = 5'(rnd_below(CellBytes - 1));
+        g[RelBit] = 1'b1;
+        grant_next = 1;
+        fill_slot(cycle + 3, 1, g.lat, g.chan, g.rel_m1, 0);
+        n_release++;
+      end else if (chan >= 0) begin
+        g.chan = mc_chan_t'(chan);
+        g.lat  = chance(50);
+        g.two  = 0;
+        if (staged[chan] >= 2 && chance(70)) begin
+          if (head_two_ok[chan]) g.two = 1;
+          else n_two_blocked++;
+        end
+        count = g.two ? 2 : 1;
+        staged[chan] -= count;
+        grant_next = 1;
+        fill_slot(cycle + 3, 0, g.lat, chan, 0, count);
+        if (g.two) n_grant_two++;
+      end
+      grant_valid <= grant_next;
+      grant <= g;
+    end
+
+    // Records of grants in the read pipeline at link.init are dropped
+    if (init_next) begin
+      for (int d = 1; d <= 2; d++) begin
+        int s;
+        s = int'((cycle + 1 + d) % SlotRing);
+        if (slot[s].used) begin
+          slot[s].dropped = 1;
+          n_dropped += slot[s].count;
+        end
+      end
+    end
+
+    byp_allow <= !grant_next && !grant_valid && !init_next && hold_left == 0 && (directed || chance(
+        70
+    ));
+
+    // source
+    if (!(s_tvalid && !s_tready)) begin
+      s_tvalid <= 1'b0;
+      if (source_on && !directed && chance(80)) begin
+        int unsigned pick;
+        int unsigned len;
+        logic [BeatBytes-1:0] keep;
+        logic last;
+        pick = active_chan[rnd_below(ACTIVE)];
+        if (chance(80)) begin
+          for (int i = 0; i < 8; i++) begin
+            int unsigned other;
+            other = active_chan[rnd_below(ACTIVE)];
+            if (tx_chan_ready[pick] == 0 && tx_chan_ready[other]) pick = other;
+          end
+        end
+        for (int w = 0; w < BeatW / 32; w++) next_data[32*w+:32] = rnd();
+        last = chance(35);
+        s_tlast <= last;
+        s_tdest <= ChanW'(pick);
+        s_tuser <= 1'(chance(50));
+        s_tdata <= next_data;
+        if (chance(4)) begin
+          keep = {rnd(), rnd()};
+        end else if (!last) begin
+          keep = '1;
+        end else if (chance(3)) begin
+          keep = '0;
+        end else begin
+          case (rnd_below(
+              4
+          ))
+            0: len = 1 + rnd_below(CellBytes);
+            1: len = CellBytes + 1 + rnd_below(CellBytes);
+            2: len = chance(50) ? CellBytes : BeatBytes;
+            default: len = 1 + rnd_below(BeatBytes);
+          endcase
+          keep = (len == BeatBytes) ? '1 : ((BeatBytes'(1) << len) - 1);
+        end
+        s_tkeep  <= keep;
+        s_tvalid <= 1'b1;
+      end
+    end
+
+    // quota table
+    tbl_req <= '0;
+    if (traffic_on && chance(3)) begin
+      mc_tbl_req_t t;
+      t = '0;
+      t.chan = mc_chan_t'(chance(60) ? active_chan[rnd_below(ACTIVE)] : rnd_below(N));
+      t.tbl = chance(80) ? TBL_QUOTA : mc_tbl_e'(rnd_below(3));
+      t.rd = chance(50);
+      t.wr = chance(50);
+      case (rnd_below(
+          6
+      ))
+        0: t.wdata = 16'd0;
+        1: t.wdata = 16'd1;
+        2: t.wdata = 16'd2;
+        3: t.wdata = 16'd6;
+        4: t.wdata = 16'(rnd_below(Shared + 1));
+        default: t.wdata = DefQuotaCells;
+      endcase
+      tbl_req <= t;
+    end
+
+    if (chance(1) && chance(10)) pick_active();
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  task automatic reset_for(int unsigned cycles);
+    rst_n       <= 1'b0;
+    s_tvalid    <= 1'b0;
+    grant_valid <= 1'b0;
+    tbl_req     <= '0;
+    link        <= '0;
+    byp_allow   <= 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      cycle++;
+      if (s_tready) fail("s_tready high in reset");
+      if (tx_chan_ready != '0) fail("tx_chan_ready high in reset");
+      if (rec_out.valid != '0) fail("record out in reset");
+      if (tkeep_err) fail("tkeep_err in reset");
+    end
+    model_reset();
+    n_resets++;
+    first_after_reset = 1;
+    rst_n <= 1'b1;
+  endtask
+
+  // First cycle after reset: a beat is offered and a quota is written
+  task automatic first_access();
+    mc_tbl_req_t t;
+    for (int w = 0; w < BeatW / 32; w++) next_data[32*w+:32] = rnd();
+    s_tvalid <= 1'b1;
+    s_tdata  <= next_data;
+    s_tkeep  <= '1;
+    s_tlast  <= 1'b1;
+    s_tdest  <= ChanW'(active_chan[0]);
+    s_tuser  <= 1'b1;
+    t = '0;
+    t.wr = 1'b1;
+    t.tbl = TBL_QUOTA;
+    t.chan = mc_chan_t'(active_chan[1]);
+    t.wdata = 16'd3;
+    tbl_req <= t;
+  endtask
+
+  initial begin
+    done        = 0;
+    cycle       = 0;
+    rst_n       = 1;
+    link        = '0;
+    s_tvalid    = 0;
+    s_tdata     = '0;
+    s_tkeep     = '0;
+    s_tlast     = 0;
+    s_tdest     = '0;
+    s_tuser     = '0;
+    grant_valid = 0;
+    grant       = '0;
+    tbl_req     = '0;
+    byp_allow   = 0;
+    rng_state   = 32'h9e3779b9 ^ (seed * 32'h85ebca6b) ^ NAME.len();
+    if (rng_state == 0) rng_state = 1;
+    model_reset();
+    pick_active();
+    source_on  = 1;
+    traffic_on = 1;
+    directed   = 0;
+
+    // an edge on rst_n, so that the asynchronous reset acts before the clock
+    #1ps rst_n = 0;
+
+    // traffic with a reset in the middle
+    reset_for(4);
+    first_access();
+    repeat (CYCLES / 2 + rnd_below(
+        CYCLES / 4
+    )) begin
+      @(posedge clk);
+      step();
+    end
+    reset_for(2 + rnd_below(4));
+    first_access();
+    repeat (CYCLES / 2) begin
+      @(posedge clk);
+      step();
+    end
+
+    // drain
+    source_on  = 0;
+    traffic_on = 0;
+    begin
+      int unsigned waited;
+      bit          empty;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        step();
+        empty = !s_tvalid;
+        for (int c = 0; c < N; c++) if (expect_q[c].size() != 0) empty = 0;
+        for (int s = 0; s < SlotRing; s++) if (slot[s].used) empty = 0;
+        waited++;
+        if (waited > DrainLimit) fail("records left in the buffer after the drain");
+      end while (!empty);
+    end
+    repeat (4) begin
+      @(posedge clk);
+      step();
+    end
+    // idle buffer: single beats must bypass in two cycles
+    directed = 1;
+    for (int k = 0; k < 4; k++) begin
+      for (int w = 0; w < BeatW / 32; w++) next_data[32*w+:32] = rnd();
+      s_tvalid <= 1'b1;
+      s_tdata  <= next_data;
+      s_tkeep  <= (k % 2 == 0) ? '1 : 64'h0000_0000_ffff_ffff;
+      s_tlast  <= 1'b1;
+      s_tdest  <= ChanW'(active_chan[k%ACTIVE]);
+      s_tuser  <= 1'(k % 2);
+      repeat (8) begin
+        @(posedge clk);
+        step();
+      end
+    end
+    for (int c = 0; c < N; c++) if (expect_q[c].size() != 0) fail("directed beat not bypassed");
+    if (n_lat2 < 4) fail("fewer two-cycle bypasses than directed beats");
+
+    for (int c = 0; c < N; c++) begin
+      if (used_prev[c] != 0 || staged[c] != 0) fail("cells left after the drain");
+      if (!tx_chan_ready[c]) fail("channel not ready after the drain");
+    end
+
+    $display("[%s] beats %0d records %0d dropped %0d bypass %0d two %0d release %0d keep_err %0d",
+             NAME, n_beats, n_records, n_dropped, n_bypass, n_grant_two, n_release, n_keep_err);
+    $display(
+        "[%s] stall cycles %0d two refused %0d split beats %0d resets %0d inits %0d quota writes %0d",
+        NAME, n_stall, n_two_blocked, n_split, n_resets, n_inits, n_quota_wr);
+    $display("[%s] bypasses in two cycles %0d, beats sent while ready %0d", NAME, n_lat2,
+             n_sent_ready);
+    done = 1;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_tready && tx_chan_ready == '0);
+
+  a_no_record_in_reset :
+  assert property (@(posedge clk) !rst_n |-> rec_out.valid == '0 && !byp_valid);
+
+  a_no_bypass_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) link.init |-> !byp_valid);
+
+  a_tready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_tvalid
+  ) && $past(
+      s_tready
+  ) |-> s_tready);
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_out.valid != 2'b10);
+
+endmodule
