@@ -84,15 +84,16 @@ model: $(foreach m,$(MODELS),$(BUILD)/model/$(m))
 # Synthesis and layout with the OpenROAD flow (ASAP7), outside CI
 # -----------------------------------------------------------------------------
 
-ORFS = $(MAKE) -C $(BUILD)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-       MC_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(JOBS)
+SYN_TOP ?= mc_top_duplex
+ORFS = $(MAKE) -C $(BUILD)/flow/$(SYN_TOP) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+       MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(SYN_TOP) NUM_CORES=$(JOBS)
 
 synth:
-	@mkdir -p $(BUILD)/flow
+	@mkdir -p $(BUILD)/flow/$(SYN_TOP)
 	$(ORFS) synth
 
 pnr:
-	@mkdir -p $(BUILD)/flow
+	@mkdir -p $(BUILD)/flow/$(SYN_TOP)
 	$(ORFS)
 
 clean:

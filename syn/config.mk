@@ -2,9 +2,9 @@
 # config.mk : OpenROAD flow configuration, ASAP7, build A
 # =============================================================================
 
-export DESIGN_NAME         = mc_top_duplex
+export DESIGN_NAME         = $(MC_TOP)
 export PLATFORM            = asap7
-export DESIGN_NICKNAME     = maratea_c2c
+export DESIGN_NICKNAME     = $(MC_TOP)
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutate.py : draw, apply and run one-line RTL mutants
+# =============================================================================
+"""draw:  pick lines of the unit RTL with shuf and write the mutant table.
+apply: copy rtl/ to a folder and apply one row of the table to the copy."""
+
+import csv
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+TABLE = Path("dv/mutants/mutants.tsv")
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![!=<>])!(?!=)", ""),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|state|grant|req\b|ack|nak|busy|full|empty")
+
+UNIT_OF = [
+    ("mc_txbuf", "txbuf"), ("mc_sched", "sched"), ("mc_txcred", "sched"),
+    ("mc_pack", "pack"), ("mc_replay", "replay"), ("mc_lane", "lane"),
+    ("mc_train", "train"), ("mc_rxbuf", "rxbuf"), ("mc_rxchk", "rxchk"),
+    ("mc_credgen", "credgen"), ("mc_csr", "csr"),
+]
+
+
+def unit_of(name):
+    for prefix, unit in UNIT_OF:
+        if name.startswith(prefix):
+            return unit
+    return None
+
+
+def code_part(text):
+    return text.split("//", 1)[0]
+
+
+def mutation(text):
+    body = code_part(text)
+    if re.search(r"^\s*(assert|assume|cover|localparam|parameter|typedef|import|`)", body):
+        return None
+    if "assert property" in body or not body.strip():
+        return None
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, body)
+        if match:
+            return body[:match.start()] + replacement + body[match.end():] + text[len(body):]
+    return None
+
+
+def in_assertion_block(lines, index):
+    # Lines after the assertion banner at the end of a module are not design
+    for earlier in range(index, -1, -1):
+        if re.search(r"//\s*(Assertions|Properties)", lines[earlier], re.I):
+            return True
+        if re.match(r"\s*endmodule", lines[earlier]) and earlier != index:
+            return False
+    return False
+
+
+def candidates(units):
+    control, data = [], []
+    for path in sorted(Path("rtl").glob("mc_*.sv")):
+        unit = unit_of(path.name)
+        if unit not in units:
+            continue
+        lines = path.read_text().splitlines()
+        for number, text in enumerate(lines, 1):
+            new = mutation(text)
+            if new is None or in_assertion_block(lines, number - 1):
+                continue
+            row = {"file": str(path), "line": number, "old": text.strip(),
+                   "new": new.strip(), "test": f"unit.{unit}"}
+            (control if CONTROL.search(code_part(text)) else data).append(row)
+    return control, data
+
+
+def shuf(rows, count, seed):
+    listing = "\n".join(str(i) for i in range(len(rows)))
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
+                            capture_output=True, check=True).stdout
+    Path("/tmp/mc_mutant_seed").write_bytes(source)
+    picked = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/mc_mutant_seed"],
+                            input=listing, capture_output=True, text=True, check=True).stdout
+    return [rows[int(i)] for i in picked.split()]
+
+
+def draw(units, total, seed):
+    existing = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    control, data = candidates(units)
+    taken = {(row["file"], str(row["line"])) for row in existing}
+    control = [r for r in control if (r["file"], str(r["line"])) not in taken]
+    data = [r for r in data if (r["file"], str(r["line"])) not in taken]
+    half = total // 2
+    rows = shuf(control, half, seed) + shuf(data, total - half, seed)
+    start = len(existing)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer.writeheader()
+        for row in existing:
+            writer.writerow(row)
+        for offset, row in enumerate(rows):
+            kind = "control" if row in control else "data"
+            writer.writerow({"id": f"M{start + offset + 1:02d}", "kind": kind, **row})
+
+
+def apply(mutant_id, folder):
+    with TABLE.open() as handle:
+        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    row = rows[mutant_id]
+    target = Path(folder)
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree("rtl", target / "rtl")
+    path = target / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        print(f"{mutant_id}: line gone")
+        return 3
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return 0
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "draw":
+        draw(sys.argv[4].split(","), int(sys.argv[2]), sys.argv[3])
+    elif sys.argv[1] == "apply":
+        sys.exit(apply(sys.argv[2], sys.argv[3]))
+    else:
+        print(__doc__)
+        sys.exit(2)

@@ -1,0 +1,10 @@
+rtl/mc_pkg.sv
+rtl/mc_ram_sp.sv
+rtl/mc_rf_1r1w.sv
+rtl/mc_sync_bit.sv
+rtl/mc_sync_reset.sv
+rtl/mc_crc32.sv
+rtl/mc_txbuf_free.sv
+rtl/mc_txbuf_quota.sv
+rtl/mc_txbuf.sv
+rtl/mc_top_duplex.sv
