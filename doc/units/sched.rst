@@ -1,0 +1,238 @@
+==================================
+mc_sched Transmit Record Scheduler
+==================================
+
+1. Design
+=========
+
+``mc_sched`` picks one channel per cycle out of ``CFG.channels`` and grants
+it a burst of one or two staged records, a release record, or nothing. It also
+answers the bypass request of ``mc_txbuf`` in the same cycle. The unit is made
+of three modules:
+
+- ``mc_sched`` holds the per-channel staged counts, the DRR deficits, the
+  order masks, the pack queue credits, the quantum table and the grant
+  register.
+- ``mc_sched_rr`` is a one-hot round-robin picker, used once for the latency
+  class and once for the bulk class.
+- ``mc_txcred`` holds the credit counters and offers release candidates. It is
+  described in its own chapter.
+
+Every count that gates a pick is a register per channel, updated in parallel
+from the one-hot pick. No channel-indexed multiplexer sits in the loop from
+pick to grant to counts, so the loop closes in one cycle at 333 MHz.
+
+2. Ports
+========
+
+The ports are listed below. All are synchronous to ``clk``.
+
+=============== ===== ================== ================================================
+Port            Dir   Type               Description
+=============== ===== ================== ================================================
+clk             in    logic              Core clock
+rst_n           in    logic              Active-low asynchronous reset
+link            in    mc_link_ctl_t      ``active`` and ``init`` used
+ctrl            in    mc_ctrl_t          ``release_idle`` and ``release_floor`` used
+stage_valid     in    logic              One or two records of ``stage_chan`` staged
+stage_chan      in    mc_chan_t          Channel of the stage event
+stage_two       in    logic              Two records staged
+head_lat        in    logic [N-1:0]      Class of the head staged record
+head_two_ok     in    logic [N-1:0]      First two staged records readable together
+byp_valid       in    logic              Bypass request
+byp_req         in    mc_bypass_req_t    Channel, record count and queue of the beat
+byp_gnt         out   logic              Bypass granted (combinational)
+grant_valid     out   logic              Grant (registered)
+grant           out   mc_grant_t         Channel, burst, queue, release and count
+lat_pop         in    logic [1:0]        Records removed from the latency queue
+bulk_pop        in    logic [1:0]        Records removed from the bulk queue
+bulk_busy       in    logic [N-1:0]      Channel has records in the bulk queue
+ret             in    mc_ret_t           Credit updates from the peer
+tbl_req         in    mc_tbl_req_t       TBL_QUANTUM accesses
+tbl_rdata       out   logic [15:0]       Read data of the last ``rd``
+=============== ===== ================== ================================================
+
+3. Pick Rules
+=============
+
+3.1 Requests
+------------
+
+A channel requests when it has at least one staged record, at least one
+credit, room in its pack queue, and the link is active. The bitmaps that form
+the request are listed below.
+
+==================== =========================================================
+Bitmap               Set for channel c when
+==================== =========================================================
+has-cells            staged count of c is nonzero (two for a burst)
+has-credit           available credit of c is nonzero (two for a burst)
+latency              ``head_lat[c]`` is set and c has no bulk record in flight
+in flight            c had a bulk, bypass or release grant in the last four
+                     cycles, or ``bulk_busy[c]`` is set
+==================== =========================================================
+
+A channel with a latency head and bulk records in flight is treated as bulk
+and its records go to the bulk queue, so they stay behind the earlier ones.
+
+3.2 Latency class
+-----------------
+
+Latency requests have strict priority over bulk requests. Among them the pick
+is round robin, and the channel after the last latency grant comes first.
+
+3.3 Bulk class
+--------------
+
+Bulk channels are served by deficit round robin. Every granted record is
+charged 34 bytes (one full cell of 32 bytes plus the 2-byte record header),
+whatever its real length. A channel may be picked while its deficit is
+positive. When no requesting bulk channel has a positive deficit, a new round
+starts in the same cycle: every requesting bulk channel gains its quantum, and
+the pick is made among all of them. The last granted bulk channel keeps
+priority while its deficit lasts. A channel with no staged records has its
+deficit cleared. Over a long run every backlogged bulk channel therefore gets
+a share of records equal to its quantum divided by the sum of the quanta.
+
+3.4 Bursts
+----------
+
+A grant covers two records when the channel has at least two staged records,
+at least two credits, ``head_two_ok[c]`` set and two free places in the
+target pack queue. Otherwise it covers one record.
+
+3.5 Pack queue credits
+----------------------
+
+One credit count is kept per pack queue, starting at ``CFG.pack_queue_depth``.
+Each record granted into a queue (including bypass and release records)
+takes one credit at the grant, and ``lat_pop`` or ``bulk_pop`` gives credits
+back in the cycle they are asserted. A queue is never given more records than
+it has room for.
+
+3.6 Bypass
+----------
+
+``byp_gnt`` is asserted in the cycle of ``byp_valid`` when all of the
+following hold:
+
+- the link is active and no ``link.init`` is present;
+- ``grant_valid`` is low in this cycle and was low in the previous cycle;
+- the pick of the previous cycle found no request;
+- the channel has no bulk record in flight;
+- the channel has one credit, or two for a two-record beat;
+- the target pack queue has room for the beat.
+
+A bypass suppresses the pick of its cycle, so a bypass and a RAM grant never
+land on ``rec_out`` in the same cycle. Because a bypass is only granted after
+a cycle in which no staged record requested, staged records are never starved.
+
+3.7 Release grants
+------------------
+
+A release grant is issued when the pick has no request, no bypass is granted,
+the bulk queue has room and ``mc_txcred`` offers a candidate. The grant names
+the channel and carries ``rel_m1``. The record goes to the bulk queue and
+counts as a bulk record in flight.
+
+4. Timing
+=========
+
+The table below gives the cycle relations at the ports. Cycle t is the cycle
+in which the first signal is valid.
+
+======================================== ===========================================
+Event in cycle t                         Effect
+======================================== ===========================================
+``stage_valid``                          records may be granted from cycle t+1,
+                                         so ``grant_valid`` is first seen in t+2
+pick in cycle t                          ``grant_valid`` and ``grant`` in t+1, credit
+                                         and staged count already reduced in t+1
+``byp_valid``                            ``byp_gnt`` in t, credit reduced in t+1
+``ret`` with an accepted update          credit usable by the pick of cycle t+2
+``lat_pop``, ``bulk_pop``                queue credit usable in t+1
+``bulk_busy[c]``                         masks channel c in cycle t
+``link.init``                            no grant in t+1, credits zero in t+1
+======================================== ===========================================
+
+``head_lat`` may lag the grants by up to two cycles. ``head_two_ok`` must be
+valid for the head records left after every grant issued up to the previous
+cycle. The order masks cover a bulk grant seen on ``grant_valid`` in cycle t
+up to cycle t+3, and its record is on ``rec_out`` in t+2, so ``bulk_busy[c]``
+must be set from cycle t+4 at the latest.
+
+5. Registers
+============
+
+The per-channel table and its reset value are given below. It is accessed
+through ``tbl_req`` with ``tbl`` equal to TBL_QUANTUM. A write applies at the
+clock edge and a read returns the value on ``tbl_rdata`` in the next cycle.
+
+=========== ======= ===================== ===============================
+Table       Width   Reset                 Meaning
+=========== ======= ===================== ===============================
+TBL_QUANTUM 16      DefQuantumBytes (256) DRR quantum in bytes per round
+=========== ======= ===================== ===============================
+
+6. Initialization and Corner Cases
+==================================
+
+``link.init`` clears the credits, the pending credit increases, the order
+masks, the deficits and the round-robin pointers, and sets both queue credit
+counts to the queue depth. The staged counts are kept, because the staging
+buffer keeps its cells. A grant issued in the cycle before ``link.init``
+still consumes its staged records.
+
+An update for a channel number at or above ``CFG.channels`` is ignored, and so
+is a table access or bypass request for such a channel.
+
+7. Verification
+===============
+
+The testbench ``tb_sched`` drives the unit alone at ``CFG_A`` and holds its
+own cycle model of the pick rules, written from this chapter. Every cycle the
+model predicts ``byp_gnt`` and the next grant, and both are compared with the
+unit. Release grants are checked against the release rules instead of being
+predicted. The testbench also models the pack queues and checks their depth,
+pops the latency queue first and checks the order of every channel's records,
+and plays an honest peer that never lets consumption pass its limit. The
+phases of one run are listed below.
+
+===== ======================================================================
+Phase Content and check
+===== ======================================================================
+1     Eight channels (0 to 3, 127, 200, 254, 255), mixed classes, bypass,
+      random pops, current, stale and repeated updates, both updates for one
+      channel, 12,000 cycles
+2     Four backlogged bulk channels with quanta 256, 512, 1,024 and 768
+      bytes, 16,000 cycles: each share within 0.02 of its quantum share,
+      channel 12 wraps its counters past 4,096
+3     Four backlogged latency channels, 6,000 cycles: grant counts within 2%
+4     Every channel idle: release grants until no channel holds more than
+      ``release_floor`` credits
+5     Mixed traffic, then ``link.init`` in mid-traffic, then 4,000 cycles
+6     Directed updates: a step of 2,048 is ignored, pairs (5, 9) and (14, 12)
+      give 14 credits, a step of 2,047 is accepted and the next step of 2,048
+      is ignored, checked by the exact number of records sent
+===== ======================================================================
+
+The results of the runs are given below.
+
+====== ======= ==========================================================
+Seed   Result  Grants (latency, bulk, bypass, release)
+====== ======= ==========================================================
+1      pass    8,400, 29,665, 118, 199
+2      pass    8,292, 29,747, 106, 199
+3      pass    8,347, 29,744, 86, 197
+4      pass    8,232, 29,821, 118, 195
+====== ======= ==========================================================
+
+The measured DRR shares of seed 1 were 0.1004, 0.2005, 0.3997 and 0.2993
+against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
+each. Three faults were put into copies of the RTL by hand and each failed
+both seeds tried: a bypass allowed after a RAM grant in the previous cycle,
+the second update compared with the limit held before the first, and the
+latency bit left unmasked while bulk records are in flight.
+
+The credit pipeline was checked with the rumur model described in the credit
+model chapter before this unit was written.

@@ -1,0 +1,154 @@
+===================================
+mc_txcred Transmit Credit Counters
+===================================
+
+1. Design
+=========
+
+``mc_txcred`` keeps the transmit side of the credit protocol for every channel
+and tells the scheduler which channels may send one or two records. It is
+instantiated inside ``mc_sched``. Each channel holds three counters of
+``CFG.cred_bits`` bits:
+
+- L, the last accepted limit from the peer;
+- S, the records and release credits consumed;
+- A, the available credit, which equals (L - S) mod 2^cred_bits once the
+  pending increase has been added.
+
+A is kept as its own register so that the eligibility bits come straight from
+flops. All sizes come from ``CFG``, so the unit builds at ``CFG_FORMAL``
+(4 channels, 4-bit counters) as well as at ``CFG_A``.
+
+2. Ports
+========
+
+The ports are listed below. All are synchronous to ``clk``.
+
+=========== ===== ================ ==================================================
+Port        Dir   Type             Description
+=========== ===== ================ ==================================================
+clk         in    logic            Core clock
+rst_n       in    logic            Active-low asynchronous reset
+link        in    mc_link_ctl_t    ``active`` and ``init`` used
+ctrl        in    mc_ctrl_t        ``release_idle`` and ``release_floor`` used
+ret         in    mc_ret_t         Two credit updates per cycle
+take_one    in    logic [N-1:0]    One credit of channel c consumed this cycle
+take_two    in    logic [N-1:0]    Two credits of channel c consumed this cycle
+busy        in    logic [N-1:0]    Channel c has staged records or a stage event
+rel_issue   in    logic            The offered release is granted this cycle
+ge1         out   logic [N-1:0]    A of channel c is at least 1
+ge2         out   logic [N-1:0]    A of channel c is at least 2
+rel_valid   out   logic            A release candidate is offered
+rel_chan    out   mc_chan_t        Channel of the candidate
+rel_onehot  out   logic [N-1:0]    Same channel, one-hot
+rel_m1      out   logic [4:0]      Credits to release, minus one
+=========== ===== ================ ==================================================
+
+3. Limit Acceptance
+===================
+
+An update with limit v for channel c is accepted only when the step
+(v - L) mod 2^cred_bits lies in 1 to 2^(cred_bits-1) - 1, which is 1 to 2,047
+at 12 bits. On acceptance L takes v and the step is added to A one cycle
+later. Any other update, stale, repeated or more than half the range ahead, is
+ignored. The outcomes at 12 bits are listed below.
+
+============== =================== ================
+L              Update v            Outcome
+============== =================== ================
+100            101 to 2,147        accepted
+100            100                 ignored (repeat)
+100            2,148               ignored
+100            0 to 99             ignored (stale)
+4,000          50                  accepted, step 146
+============== =================== ================
+
+Two updates arrive per cycle. The second is compared with the limit that the
+first one leaves, so when both name the same channel the credit is counted
+once. For example, with L = 0 the pair (5, 9) gives A a step of 9, and the
+pair (14, 12) that follows gives 5 more. An update for a channel at or above
+``CFG.channels`` is ignored.
+
+The acceptance rule is safe only while the peer's L never runs more than
+2^(cred_bits-1) - 1 ahead of the transmitter's S, and while no header reaches
+the transmitter after the peer's L has moved half the range past the value it
+carries. Both hold because the receive window of a channel (reservation plus
+borrow cap) stays below 2,048 cells and a header lives far shorter than the
+time in which L can move 2,048.
+
+4. Consumption and Eligibility
+==============================
+
+``take_one`` and ``take_two`` come from the one-hot grant or bypass of the
+scheduler and reduce A and raise S at the same clock edge, so the eligibility
+of the next cycle already reflects them. Increases enter a two-entry pending
+register (merged into one entry when both updates name one channel) and are
+added to A at the next edge. The table below gives the outcome when events of
+one cycle meet on a channel.
+
+============================================== ====================================
+Events in cycle t on channel c                 A in cycle t+1
+============================================== ====================================
+grant of n                                     A - n
+accepted update of step d                      A (d is added in t+2)
+grant of n, pending step d from cycle t-1      A - n + d
+two updates, steps d1 then d2                  A, and d1 + d2 is added in t+2
+release of r                                   A - r
+============================================== ====================================
+
+``ge1`` and ``ge2`` are decoded from the A registers. A grant never exceeds
+the credit that was visible to the pick.
+
+5. Release of Surplus Credit
+============================
+
+A channel that stays idle returns the credit it holds above
+``ctrl.release_floor``. Time is counted in epochs of ``ctrl.release_idle``
+cycles. Every channel has a 2-bit age that is cleared when the channel has
+staged records, a stage event or a grant, and that rises by one at the end of
+every epoch up to 2. A channel with age 2 has therefore been idle for at least
+``release_idle`` and at most twice that many cycles. A ``release_idle`` of zero
+turns release off.
+
+A scan pointer visits one channel per cycle. When it finds an idle channel
+with A above the floor, it latches the channel and the amount
+min(A - floor, 31) and offers it on ``rel_valid``. The pointer stays on that
+channel until its surplus is gone, so a channel holding 500 surplus credits
+empties in 17 releases. While the offer waits, A can only grow, so the amount
+stays covered. The offer is withdrawn when the channel becomes active. A
+granted release reduces A and raises S by the amount, as if that many records
+had been sent.
+
+6. Initialization
+=================
+
+``link.init`` sets L, S and A of every channel to zero, drops the pending
+increases and the release offer, and restarts the epoch counter. Updates that
+arrive in the cycle of ``link.init`` are ignored.
+
+7. Assertions
+=============
+
+The concurrent assertions at the end of the module are listed below.
+
+================================== ============================================
+Assertion                          Condition
+================================== ============================================
+conserved                          A + pending step = (L - S) mod 2^cred_bits
+within half                        A + pending step at most 2^(cred_bits-1)
+no overdraw                        no take of channel c beyond ``ge1``/``ge2``
+release issue                      ``rel_issue`` only with ``rel_valid`` and no
+                                   take in the same cycle
+release amount                     the offered amount never exceeds A
+================================== ============================================
+
+The within-half assertion holds for an honest peer. A proof with an
+unconstrained ``ret`` must assume the peer rule of section 3.
+
+8. Verification
+===============
+
+The unit is tested inside ``mc_sched`` by ``tb_sched`` (current, stale,
+repeated and paired updates, counters wrapping past 4,096, the half-range step
+at both edges, releases), which is described in the scheduler chapter. The
+unit was also linted at ``CFG_FORMAL``. No SymbiYosys proof was run.

@@ -1,0 +1,288 @@
+// =============================================================================
+// mc_txcred.sv : transmit credit counters and eligibility
+// =============================================================================
+
+module mc_txcred
+  import mc_pkg::*;
+#(
+    parameter mc_cfg_t CFG = CFG_A,
+    parameter type ret_t = mc_ret_t,
+    localparam int unsigned N = CFG.channels,
+    localparam int unsigned CB = CFG.cred_bits
+) (
+    input  logic                 clk,
+    // The assertions sample the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the credit fields of ret and the release settings are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mc_link_ctl_t         link,
+    input  mc_ctrl_t             ctrl,
+    input  ret_t                 ret,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [N-1:0] take_one,
+    input  logic         [N-1:0] take_two,
+    input  logic         [N-1:0] busy,
+    input  logic                 rel_issue,
+    output logic         [N-1:0] ge1,
+    output logic         [N-1:0] ge2,
+    output logic                 rel_valid,
+    output mc_chan_t             rel_chan,
+    output logic         [N-1:0] rel_onehot,
+    output logic         [  4:0] rel_m1
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned RelMax = 31;
+  localparam int unsigned AgeIdle = 2;
+  localparam int unsigned Updates = 2;
+
+  localparam logic [CB-1:0] StepMax = CB'((1 << (CB - 1)) - 1);
+  localparam logic [CB-1:0] HalfRange = CB'(1 << (CB - 1));
+
+  typedef logic [CB-1:0] cred_t;
+  typedef logic [ChanIdxW-1:0] idx_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  cred_t               limit_q       [N];
+  cred_t               used_q        [N];
+  cred_t               avail_q       [N];
+  logic  [        1:0] age_q         [N];
+
+  logic  [Updates-1:0] incr_valid_q;
+  idx_t  [Updates-1:0] incr_chan_q;
+  cred_t [Updates-1:0] incr_step_q;
+
+  logic  [       15:0] epoch_q;
+  logic                tick;
+
+  logic                cand_valid_q;
+  idx_t                cand_chan_q;
+  logic  [      N-1:0] cand_onehot_q;
+  logic  [        4:0] cand_m1_q;
+  idx_t                scan_q;
+
+  // ===========================================================================
+  // Limit acceptance, two updates per cycle
+  // ===========================================================================
+
+  // The second update is compared with the limit the first one leaves, so a
+  // pair for one channel never counts the same credit twice.
+
+  logic  [Updates-1:0] upd_valid;
+  idx_t  [Updates-1:0] upd_chan;
+  cred_t [Updates-1:0] upd_limit;
+  cred_t [Updates-1:0] upd_base;
+  cred_t [Updates-1:0] upd_step;
+  logic  [Updates-1:0] upd_ok;
+  logic                same_chan;
+
+  always_comb begin
+    for (int k = 0; k < Updates; k++) begin
+      upd_valid[k] = ret.valid && ret.cred_valid[k] && (int'(ret.cred[k].chan) < N);
+      upd_chan[k]  = idx_t'(ret.cred[k].chan);
+      upd_limit[k] = cred_t'(ret.cred[k].limit);
+    end
+    same_chan   = upd_chan[1] == upd_chan[0];
+
+    upd_base[0] = limit_q[upd_chan[0]];
+    upd_step[0] = upd_limit[0] - upd_base[0];
+    upd_ok[0]   = upd_valid[0] && (upd_step[0] != '0) && (upd_step[0] <= StepMax);
+
+    upd_base[1] = (same_chan && upd_ok[0]) ? upd_limit[0] : limit_q[upd_chan[1]];
+    upd_step[1] = upd_limit[1] - upd_base[1];
+    upd_ok[1]   = upd_valid[1] && (upd_step[1] != '0) && (upd_step[1] <= StepMax);
+  end
+
+  // Pending increases, merged when both name one channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      incr_valid_q <= '0;
+      incr_chan_q  <= '0;
+      incr_step_q  <= '0;
+    end else if (link.init) begin
+      incr_valid_q <= '0;
+    end else if (same_chan) begin
+      incr_valid_q <= {1'b0, |upd_ok};
+      incr_chan_q <= upd_chan;
+      incr_step_q <= {upd_step[1], (upd_ok[0] ? upd_step[0] : '0) + (upd_ok[1] ? upd_step[1] : '0)};
+    end else begin
+      incr_valid_q <= upd_ok;
+      incr_chan_q  <= upd_chan;
+      incr_step_q  <= upd_step;
+    end
+  end
+
+  // ===========================================================================
+  // Release timing
+  // ===========================================================================
+
+  // Ages count whole epochs of ctrl.release_idle cycles, so a channel becomes a
+  // candidate after one to two epochs without activity. Zero turns release off.
+
+  assign tick = (ctrl.release_idle != '0) && (epoch_q >= ctrl.release_idle - 16'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) epoch_q <= '0;
+    else if (link.init || tick) epoch_q <= '0;
+    else epoch_q <= epoch_q + 16'd1;
+  end
+
+  logic  [N-1:0] rel_ok;
+  logic  [N-1:0] active;
+  cred_t         floor_cap;
+
+  assign floor_cap = (32'(ctrl.release_floor) >= (32'd1 << CB)) ? '1 : cred_t'(ctrl.release_floor);
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      active[c] = busy[c] || take_one[c] || take_two[c];
+      rel_ok[c] = link.active && (age_q[c] == 2'(AgeIdle)) && !active[c] &&
+          (avail_q[c] > floor_cap);
+    end
+  end
+
+  // ===========================================================================
+  // Per-channel counters
+  // ===========================================================================
+
+  cred_t [N-1:0] incr;
+  cred_t [N-1:0] spend;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      incr[c] = '0;
+      for (int k = 0; k < Updates; k++) begin
+        if (incr_valid_q[k] && (incr_chan_q[k] == idx_t'(c))) incr[c] = incr_step_q[k];
+      end
+      spend[c] = take_two[c] ? cred_t'(2) : (take_one[c] ? cred_t'(1) : '0);
+      if (rel_issue && cand_onehot_q[c]) spend[c] = cred_t'(cand_m1_q) + cred_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N; c++) begin
+        limit_q[c] <= '0;
+        used_q[c]  <= '0;
+        avail_q[c] <= '0;
+        age_q[c]   <= '0;
+      end
+    end else if (link.init) begin
+      for (int c = 0; c < N; c++) begin
+        limit_q[c] <= '0;
+        used_q[c]  <= '0;
+        avail_q[c] <= '0;
+        age_q[c]   <= '0;
+      end
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        avail_q[c] <= avail_q[c] - spend[c] + incr[c];
+        used_q[c]  <= used_q[c] + spend[c];
+        if (active[c]) age_q[c] <= '0;
+        else if (tick && (age_q[c] != 2'(AgeIdle))) age_q[c] <= age_q[c] + 2'd1;
+      end
+      for (int k = 0; k < Updates; k++) begin
+        if (upd_ok[k]) limit_q[upd_chan[k]] <= upd_limit[k];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      ge1[c] = avail_q[c] != '0;
+      ge2[c] = avail_q[c] > cred_t'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Release candidate
+  // ===========================================================================
+
+  // A scan pointer visits one channel per cycle and latches the amount. It
+  // stays on a channel until the surplus is gone. Credit only grows while the
+  // channel stays idle, so the latched amount stays safe.
+
+  cred_t scan_surplus;
+  logic  cand_live;
+
+  assign scan_surplus = avail_q[scan_q] - floor_cap;
+  assign cand_live    = cand_valid_q && |(cand_onehot_q & rel_ok);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q  <= 1'b0;
+      cand_chan_q   <= '0;
+      cand_onehot_q <= '0;
+      cand_m1_q     <= '0;
+      scan_q        <= '0;
+    end else if (link.init) begin
+      cand_valid_q  <= 1'b0;
+      cand_onehot_q <= '0;
+      scan_q        <= '0;
+    end else if (cand_valid_q) begin
+      if (rel_issue || !cand_live) begin
+        cand_valid_q  <= 1'b0;
+        cand_onehot_q <= '0;
+      end
+    end else begin
+      if (!rel_ok[scan_q]) scan_q <= (32'(scan_q) == N - 1) ? '0 : scan_q + idx_t'(1);
+      if (rel_ok[scan_q]) begin
+        cand_valid_q <= 1'b1;
+        cand_chan_q <= scan_q;
+        cand_onehot_q <= N'(1) << scan_q;
+        cand_m1_q <= (32'(scan_surplus) > RelMax) ? 5'(RelMax - 1) : 5'(scan_surplus - cred_t'(1));
+      end
+    end
+  end
+
+  assign rel_valid = cand_live;
+  assign rel_chan  = mc_chan_t'(cand_chan_q);
+  assign rel_onehot = cand_onehot_q;
+  assign rel_m1    = cand_m1_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic conserved;
+  logic within_half;
+  logic no_overdraw;
+
+  always_comb begin
+    conserved   = 1'b1;
+    within_half = 1'b1;
+    no_overdraw = 1'b1;
+    for (int c = 0; c < N; c++) begin
+      if (avail_q[c] + incr[c] != limit_q[c] - used_q[c]) conserved = 1'b0;
+      if (avail_q[c] + incr[c] > HalfRange) within_half = 1'b0;
+      if (take_one[c] && take_two[c]) no_overdraw = 1'b0;
+      if (take_one[c] && !ge1[c]) no_overdraw = 1'b0;
+      if (take_two[c] && !ge2[c]) no_overdraw = 1'b0;
+    end
+  end
+
+  // Available plus pending credit equals L - S at every edge
+  assert property (@(posedge clk) disable iff (!rst_n) conserved);
+
+  // Holds while the peer keeps L - R within half the counter range
+  assert property (@(posedge clk) disable iff (!rst_n) within_half);
+
+  assert property (@(posedge clk) disable iff (!rst_n) no_overdraw);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rel_issue |-> rel_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rel_issue |-> !(|(take_one | take_two)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> avail_q[cand_chan_q] >= cred_t'(cand_m1_q) + cred_t'(1));
+
+endmodule
