@@ -10,4 +10,8 @@ rtl/mc_txbuf.sv
 rtl/mc_sched_rr.sv
 rtl/mc_txcred.sv
 rtl/mc_sched.sv
+rtl/mc_credgen_state.sv
+rtl/mc_credgen_queue.sv
+rtl/mc_credgen_slot.sv
+rtl/mc_credgen.sv
 rtl/mc_top_duplex.sv

@@ -1,0 +1,139 @@
+// =============================================================================
+// mc_credgen.sv : receive credit generation and header credit updates
+// =============================================================================
+
+module mc_credgen
+  import mc_pkg::*;
+#(
+    parameter  mc_cfg_t     CFG       = CFG_A,
+    parameter  type         evt_t     = mc_rx_evt_t,
+    parameter  type         upd_t     = mc_cred_upd_t,
+    parameter  type         tbl_req_t = mc_tbl_req_t,
+    localparam int unsigned N         = CFG.channels
+) (
+    input  logic                 clk,
+    // Assertions use the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only active, init and resume are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mc_link_ctl_t         link,
+    // Only share_shift is used
+    input  mc_ctrl_t             ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  evt_t                 evt,
+    output logic         [N-1:0] avail_ge1,
+    output logic         [N-1:0] avail_ge2,
+    input  logic                 peer_nak,
+    output upd_t         [  1:0] hdr_cred,
+    input  logic                 hdr_cred_take,
+    input  tbl_req_t             tbl_req,
+    output logic         [ 15:0] tbl_rdata
+);
+
+  localparam int unsigned CW = CFG.cred_bits;
+
+  logic     [CW-1:0] limit       [N];
+  logic     [ N-1:0] changed;
+  logic     [ N-1:0] pending;
+  logic     [   1:0] queue_valid;
+  mc_chan_t [   1:0] queue_chan;
+  logic     [   1:0] queue_pop;
+  mc_chan_t [   1:0] slot_chan;
+  logic              take_ok;
+
+  // ===========================================================================
+  // Per-channel state
+  // ===========================================================================
+
+  mc_credgen_state #(
+      .CFG      (CFG),
+      .evt_t    (evt_t),
+      .tbl_req_t(tbl_req_t)
+  ) u_state (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init       (link.init),
+      .active     (link.active),
+      .share_shift(ctrl.share_shift),
+      .evt        (evt),
+      .tbl_req    (tbl_req),
+      .limit      (limit),
+      .changed    (changed),
+      .avail_ge1  (avail_ge1),
+      .avail_ge2  (avail_ge2),
+      .tbl_rdata  (tbl_rdata)
+  );
+
+  // ===========================================================================
+  // Changed queue
+  // ===========================================================================
+
+  mc_credgen_queue #(
+      .CFG  (CFG),
+      .evt_t(evt_t)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init      (link.init),
+      .evt       (evt),
+      .changed   (changed),
+      .pop_valid (queue_pop),
+      .pop_chan  (slot_chan),
+      .pending   (pending),
+      .head_valid(queue_valid),
+      .head_chan (queue_chan)
+  );
+
+  // ===========================================================================
+  // Header slots
+  // ===========================================================================
+
+  mc_credgen_slot #(
+      .CFG(CFG)
+  ) u_slot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .active     (link.active),
+      .init       (link.init),
+      .resume     (link.resume),
+      .peer_nak   (peer_nak),
+      .take       (hdr_cred_take),
+      .queue_valid(queue_valid),
+      .queue_chan (queue_chan),
+      .queue_pop  (queue_pop),
+      .slot_chan  (slot_chan),
+      .take_ok    (take_ok)
+  );
+
+  // The limit is read in the take cycle, so a header carries the newest value
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      hdr_cred[k].chan  = slot_chan[k];
+      hdr_cred[k].limit = limit[slot_chan[k]];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [CW-1:0] sent[N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N; c++) sent[c] <= CW'(DefResvCells);
+    end else if (take_ok) begin
+      for (int k = 0; k < 2; k++) sent[slot_chan[k]] <= limit[slot_chan[k]];
+    end
+  end
+
+  for (genvar c = 0; c < N; c++) begin : g_check
+    a_unsent_limit_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) limit[c] != sent[c] |-> pending[c]);
+  end
+`endif
+
+endmodule
