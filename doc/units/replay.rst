@@ -1,0 +1,178 @@
+==================
+Replay (mc_replay)
+==================
+
+1. Design
+=========
+
+``mc_replay`` numbers the data flits, keeps their payloads until the peer
+acknowledges them and resends them with go-back-N. It sits between
+``mc_pack`` and ``mc_pack_framer`` and offers the framer one flit in every
+cycle while the link is active. A flit is a new payload, a replayed payload
+or an idle flit.
+
+The transmitter keeps three sequence numbers of ``CFG.seq_bits`` bits: the
+next number to assign (N), the oldest unacknowledged flit (A) and the replay
+pointer (R), which is the next flit to read for a replay and equals N outside
+a replay. The payloads of flits A to N-1 are held in a single-port RAM of
+``CFG.replay_entries`` words of 416 bits (``mc_ram_sp``), at the entry given
+by the low bits of the sequence number. A new payload is written in the cycle
+it is taken, and a replay reads one entry per cycle. Both never happen in one
+cycle, because new payloads are only taken outside a replay.
+
+The output is a register that is reloaded whenever the framer takes its flit.
+It is loaded with the replayed flit whose RAM read completes in this cycle,
+else with the new payload, else with an idle flit.
+
+2. Ports
+========
+
+The unit has the ports below, besides ``clk`` and ``rst_n``.
+
+============ ===== ======== ==========================================================
+Port         Dir   Width    Description
+============ ===== ======== ==========================================================
+link         in    struct   ``active``, ``init``, ``resume`` and ``peer_exp``
+ctrl         in    struct   ``replay_timer`` and ``replay_limit``
+pay_valid    in    1        Payload from ``mc_pack``
+pay_ready    out   1        Payload taken and numbered N when both are high
+pay_data     in    416      Payload
+ret          in    struct   ``valid``, ``nak`` and ``ack`` (v) of a good peer flit
+txf_valid    out   1        Equal to ``link.active``
+txf_ready    in    1        The framer takes ``txf`` when both are high
+txf          out   struct   ``data``, ``seq`` and ``payload`` (``mc_txflit_t``)
+retrain_req  out   1        Level, the replay limit was passed
+replay_evt   out   1        Pulse, a go-back-N that resends at least one flit began
+limit_evt    out   1        Pulse, the replay count passed ``ctrl.replay_limit``
+============ ===== ======== ==========================================================
+
+``pay_ready`` is combinational from ``txf_ready`` and registers only. A
+stalled ``txf`` is held stable. ``replay_evt`` and ``limit_evt`` are
+registered and rise in the cycle after their cause.
+
+3. Sequence Rules
+=================
+
+A payload is taken when ``txf_ready`` is high, no replay is in progress and
+fewer than ``CFG.replay_window`` flits are outstanding ((N - A) mod
+2^seq_bits). It becomes data flit N. The window is judged on the registered A,
+so a release takes effect one cycle later.
+
+An idle flit carries R in ``seq``. Outside a replay R equals N, the next
+number the transmitter will assign. During a replay it is the next flit that
+will be resent, so the peer never sees an idle flit ahead of its expected
+sequence while a go-back-N is under way.
+
+The return ``ret.ack`` (v) is the peer's next expected sequence. It is valid
+when (v - A) mod 2^seq_bits is at most (N - A) mod 2^seq_bits, and every other
+value is ignored, NAK included. A valid v releases every flit before v, so A
+becomes v. The events of one cycle are applied as listed below, in order of
+priority.
+
+================================= ============================================
+Event                             Action
+================================= ============================================
+``link.resume``                   ``peer_exp`` is taken as an acknowledge if
+                                  valid, and replay starts from the new A. The
+                                  replay count is cleared. ``ret`` is ignored
+                                  in this cycle.
+Valid NAK                         Release to v, then replay from v. Counted
+                                  when v differs from N.
+Timer expiry                      Replay from A. Always counted.
+Valid acknowledge beyond R        Release to v, and the replay continues from
+                                  v because flits before v need no resend.
+================================= ============================================
+
+A replay restarts cleanly when a new go-back-N arrives during one. A payload
+taken in the cycle of a go-back is part of the replayed range.
+
+4. Timer and Replay Limit
+=========================
+
+The replay timer counts cycles while ``link.active`` is high and flits are
+outstanding. It expires in a cycle in which its count is at least
+``ctrl.replay_timer`` and no acknowledge with progress, valid NAK or resume
+arrives. It is cleared by progress, by every go-back-N, by ``link.resume``,
+by ``link.init`` and while nothing is outstanding.
+
+The replay count is the number of counted replays since the last progress.
+Progress, ``link.resume`` and ``link.init`` clear it, and it stops at
+``ctrl.replay_limit`` + 1. ``retrain_req`` is high while ``link.active`` is
+high and the count is above ``ctrl.replay_limit``, and ``limit_evt`` pulses
+once when the count first goes above the limit.
+
+5. Pipeline and Latency
+=======================
+
+The latencies with ``txf_ready`` high are given below.
+
+============================================== ========
+Path                                           Cycles
+============================================== ========
+``pay_valid`` to the data flit on ``txf``      1
+NAK on ``ret`` to the first replayed flit      2
+============================================== ========
+
+The testbench measures the first figure on every payload. The second follows
+from the pipeline below, and the testbench only bounds it by allowing at most
+two idle flits before the first resent flit.
+
+In the cycle of a go-back, the flit loaded into the output register is an
+idle flit carrying the replay start, or the new payload if one was taken. The
+RAM read issued in that cycle completes in the next, so replayed flits follow
+back to back from the second cycle. When ``txf_ready`` is low, the pending
+read is issued again, because the RAM output is valid only in the cycle after
+a read.
+
+6. Initialization and Retrain
+=============================
+
+``link.init`` sets N, A and R to zero, clears the read in flight, the timer
+and the replay count, and loads an idle flit with sequence 0. No payload is
+taken in that cycle.
+
+While ``link.active`` is low, ``txf_valid`` is low, the timer holds and the
+sequence state is kept. ``link.resume`` then starts the go-back-N of
+section 3 from ``link.peer_exp``.
+
+7. Verification
+===============
+
+``tb_replay`` in the unit tests drives the unit with a peer model. The peer
+receives the flits taken on ``txf`` after a programmable delay and loss rate,
+keeps its expected sequence, raises a single outstanding NAK on a gap, and
+returns acknowledges and NAKs over a delayed return path with loss. The
+testbench also injects acknowledges outside the window. A reference
+transmitter, written from sections 3 and 4, checks every flit taken: its
+sequence, its payload against the payload taken for that number, idle
+sequence numbers, no idle flit inside a replay and at most two before its
+first resent flit. It also checks ``pay_ready`` in every cycle with a payload
+offered, that every payload taken is on ``txf`` in the next cycle,
+``retrain_req``, ``replay_evt`` and ``limit_evt``. The one flit
+already loaded when a go-back arrives is checked only for its payload.
+
+The phases are a clean link, a full window behind a 150-cycle delay, random
+loss with invalid acknowledges and timer replays, total loss of returns until
+the limit requests a retrain, ``link.init`` in mid-traffic, loss of every data
+flit while idle flits pass (so the peer repeats its NAK), and sparse traffic.
+A retrain with ``link.resume`` is run whenever ``retrain_req`` rises. A drain
+then requires every flit to be acknowledged, and a quiet time of three timer
+periods must resend nothing. The replay timer is 200 cycles and the limit 4.
+The results are given below.
+
+====================================== =====================================
+Check                                  Result
+====================================== =====================================
+Seeds 1, 2 and 3                       Pass
+Sequence wraps at 1,024 per seed       12 to 14
+Go-backs per seed                      179 to 189
+Timer expiries per seed                22 or 23
+Invalid acknowledges per seed          235 to 263
+Cycles with the window full per seed   466 to 468
+Retrains on the replay limit per seed  10
+====================================== =====================================
+
+Seven single-line faults were also applied to copies of the unit and run on
+seed 1. Six were caught. The survivor lets the timer count while
+``link.active`` is low, which cannot change behaviour because ``link.resume``
+or ``link.init`` clears the timer before the link is active again.

@@ -1,0 +1,533 @@
+// =============================================================================
+// tb_replay.sv : replay unit testbench with a go-back-N peer model
+// =============================================================================
+
+module tb_replay;
+  import mc_pkg::*;
+
+  localparam mc_cfg_t CFG = CFG_A;
+  localparam int SeqBits = CFG.seq_bits;
+  localparam int SeqMod = 1 << SeqBits;
+  localparam int SeqHalf = SeqMod / 2;
+  localparam int Window = CFG.replay_window;
+  localparam int StartIdles = 2;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  mc_link_ctl_t link;
+  mc_ctrl_t     ctrl;
+  logic         pay_valid;
+  logic         pay_ready;
+  mc_payload_t  pay_data;
+  mc_ret_t      ret;
+  logic         txf_valid;
+  logic         txf_ready;
+  mc_txflit_t   txf;
+  logic         retrain_req;
+  logic         replay_evt;
+  logic         limit_evt;
+
+  always #5 clk = ~clk;
+
+  mc_replay #(
+      .CFG(CFG)
+  ) u_replay (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link       (link),
+      .ctrl       (ctrl),
+      .pay_valid  (pay_valid),
+      .pay_ready  (pay_ready),
+      .pay_data   (pay_data),
+      .ret        (ret),
+      .txf_valid  (txf_valid),
+      .txf_ready  (txf_ready),
+      .txf        (txf),
+      .retrain_req(retrain_req),
+      .replay_evt (replay_evt),
+      .limit_evt  (limit_evt)
+  );
+
+  // ===========================================================================
+  // Transmitter reference
+  // ===========================================================================
+
+  int          m_next;  // N
+  int          m_oldest;  // A
+  int          m_send;  // next sequence expected on the wire
+  int          m_count;  // replays without progress
+  int          m_timer;
+  mc_payload_t m_store                                                     [SeqMod];
+  bit          m_grace;  // flit now in txf was loaded before a go-back
+  bit          m_redirect;
+  int          m_idles;  // idle flits since the last go-back
+  bit          m_started;  // a resent flit went out since the last go-back
+  bit          exp_replay_evt;
+  bit          exp_limit_evt;
+
+  function automatic int seq_dist(int from, int to);
+    return (to - from + SeqMod) % SeqMod;
+  endfunction
+
+  function automatic int seq_add(int s, int n);
+    return (s + n) % SeqMod;
+  endfunction
+
+  // ===========================================================================
+  // Peer model
+  // ===========================================================================
+
+  typedef struct {
+    longint due;
+    int     seq;
+    bit     data;
+  } wire_s;
+
+  typedef struct {
+    longint due;
+    int     ack;
+    bit     nak;
+  } back_s;
+
+  wire_s  fwd_line                            [$];
+  back_s  back_line                           [$];
+  int     p_expect;
+  int     p_nak;  // 0 none, 1 pending, 2 sent
+  int     p_nak_age;
+  longint p_accepted;
+
+  // ===========================================================================
+  // Knobs and statistics
+  // ===========================================================================
+
+  int     delay;
+  int     loss_pm;
+  int     data_loss_pm;
+  int     ret_pct;
+  int     bad_ack_pm;
+  int     pay_pct;
+  int     ready_pct;
+  longint cycle;
+  longint new_flits;
+  longint resent_flits;
+  longint goback_count;
+  longint bad_acks;
+  longint window_full_cycles;
+  longint retrains;
+  longint expiries;
+  longint wraps;
+
+  // ===========================================================================
+  // Reset of both sides
+  // ===========================================================================
+
+  task automatic model_init();
+    m_next     = 0;
+    m_oldest   = 0;
+    m_send     = 0;
+    m_count    = 0;
+    m_timer    = 0;
+    m_grace    = 0;
+    m_redirect = 0;
+    m_idles    = 0;
+    m_started  = 1;
+    fwd_line.delete();
+    back_line.delete();
+    p_expect  = 0;
+    p_nak     = 0;
+    p_nak_age = 0;
+  endtask
+
+  // ===========================================================================
+  // Go-back-N start
+  // ===========================================================================
+
+  task automatic go_back(int target, bit counted);
+    m_send     = target;
+    m_redirect = 1;
+    m_idles    = 0;
+    m_started  = (target == m_next);
+    if (target != m_next) begin
+      exp_replay_evt = 1;
+      goback_count++;
+      if (counted) begin
+        if (m_count == int'(ctrl.replay_limit)) exp_limit_evt = 1;
+        if (m_count <= int'(ctrl.replay_limit)) m_count++;
+      end
+    end
+  endtask
+
+  // Release to v when v lies between A and N
+  // An acknowledge that passes the send pointer may cut a replay short, so
+  // the next flit is loose as after a go-back.
+  function automatic bit take_ack(int v, output bit progress);
+    progress = 0;
+    if (seq_dist(m_oldest, v) > seq_dist(m_oldest, m_next)) return 0;
+    if (v != m_oldest) begin
+      if (seq_dist(m_oldest, m_send) < seq_dist(m_oldest, v) && m_send != m_next) begin
+        m_redirect = 1;
+        m_started  = 0;
+        m_idles    = 0;
+      end
+      progress = 1;
+      m_oldest = v;
+      m_count  = 0;
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Checks on the flit leaving this cycle
+  // ===========================================================================
+
+  task automatic check_flit();
+    int s = int'(txf.seq);
+    if (m_grace) begin
+      // Loaded before the go-back: any stored flit or an idle flit
+      if (txf.data && txf.payload != m_store[s]) $fatal(1, "grace flit %0d payload wrong", s);
+      m_grace = 0;
+      return;
+    end
+
+    // A send pointer passed by an acknowledge may continue or jump to A
+    if (seq_dist(m_oldest, m_send) > seq_dist(m_oldest, m_next) && s == m_oldest) m_send = m_oldest;
+
+    if (txf.data) begin
+      if (s != m_send) $fatal(1, "data flit %0d, expected %0d at cycle %0d", s, m_send, cycle);
+      if (txf.payload != m_store[s]) $fatal(1, "flit %0d payload wrong at cycle %0d", s, cycle);
+      if (seq_dist(m_send, m_next) == 0) $fatal(1, "flit %0d was never assigned", s);
+      if (!m_started) resent_flits++;
+      m_started = 1;
+      m_send    = seq_add(m_send, 1);
+      m_idles   = 0;
+    end else begin
+      if (s != m_send) $fatal(1, "idle flit seq %0d, expected %0d at cycle %0d", s, m_send, cycle);
+      if (m_send != m_next) begin
+        if (m_started) $fatal(1, "idle flit inside a replay at cycle %0d", cycle);
+        m_idles++;
+        if (m_idles > StartIdles) $fatal(1, "replay slow to start at cycle %0d", cycle);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Peer receive and return path
+  // ===========================================================================
+
+  task automatic peer_step();
+    while (fwd_line.size() != 0 && fwd_line[0].due <= cycle) begin
+      wire_s w = fwd_line.pop_front();
+      int    ahead = seq_dist(p_expect, w.seq);
+      if (w.data && ahead == 0) begin
+        p_expect = seq_add(p_expect, 1);
+        p_accepted++;
+        if (p_nak != 0) p_nak = 0;
+      end else if (ahead != 0 && ahead < SeqHalf) begin
+        if (p_nak == 0) p_nak = 1;
+      end
+    end
+    if (p_nak == 2 && ++p_nak_age > 4 * delay + 64) p_nak = 0;
+    if ($urandom_range(0, 99) < ret_pct || p_nak == 1) begin
+      back_s b;
+      b.due = cycle + delay;
+      b.ack = p_expect;
+      b.nak = (p_nak == 1);
+      if (p_nak == 1) begin
+        p_nak     = 2;
+        p_nak_age = 0;
+      end
+      if ($urandom_range(0, 999) >= loss_pm) back_line.push_back(b);
+    end
+  endtask
+
+  // ===========================================================================
+  // One cycle, run at the falling edge
+  // ===========================================================================
+
+  bit want_init;
+  bit want_resume;
+  bit pay_ready_taken = 0;
+  bit new_due = 0;
+  int new_seq;
+  bit want_active = 1;
+
+  task automatic step();
+    bit          progress;
+    bit          nak_goback;
+    bit          expire;
+    bit          load;
+    bit          pay_expect;
+    int          outstanding;
+    mc_payload_t next_payload;
+
+    @(negedge clk);
+    cycle++;
+
+    // Registered outputs
+    if (replay_evt != exp_replay_evt)
+      $fatal(1, "replay_evt %0d, expected %0d at cycle %0d", replay_evt, exp_replay_evt, cycle);
+    if (limit_evt != exp_limit_evt)
+      $fatal(1, "limit_evt %0d, expected %0d at cycle %0d", limit_evt, exp_limit_evt, cycle);
+    exp_replay_evt = 0;
+    exp_limit_evt  = 0;
+    if (retrain_req != (link.active && m_count > int'(ctrl.replay_limit)))
+      $fatal(1, "retrain_req %0d with %0d replays at cycle %0d", retrain_req, m_count, cycle);
+    if (new_due && !(txf.data && int'(txf.seq) == new_seq && txf.payload == m_store[new_seq]))
+      $fatal(1, "payload %0d not on txf one cycle after it was taken", new_seq);
+    new_due = 0;
+    if (m_redirect) m_grace = 1;
+    m_redirect = 0;
+
+    // Drive
+    link.init = want_init;
+    link.resume = want_resume;
+    link.active = want_active;
+    link.peer_exp = mc_seq_t'(p_expect);
+    want_init = 0;
+    want_resume = 0;
+    if (!pay_valid || pay_ready_taken) begin
+      for (int w = 0; w < PayW / 32; w++) next_payload[32*w+:32] = $urandom;
+      pay_data  = next_payload;
+      pay_valid = $urandom_range(0, 99) < pay_pct;
+    end
+    pay_ready_taken = 0;
+    txf_ready = link.active && !link.init && ($urandom_range(0, 99) < ready_pct);
+    ret = '0;
+    if (link.active && !link.init && !link.resume) begin
+      if (back_line.size() != 0 && back_line[0].due <= cycle) begin
+        back_s b = back_line.pop_front();
+        ret.valid = 1'b1;
+        ret.ack   = mc_seq_t'(b.ack);
+        ret.nak   = b.nak;
+      end else if ($urandom_range(
+              0, 999
+          ) < bad_ack_pm && seq_dist(
+              m_oldest, m_next
+          ) < SeqMod - 1) begin
+        int span = seq_dist(m_oldest, m_next);
+        ret.valid = 1'b1;
+        ret.nak   = 1'($urandom);
+        ret.ack   = mc_seq_t'(seq_add(m_oldest, span + 1 + $urandom_range(0, SeqMod - span - 2)));
+        bad_acks++;
+      end
+    end
+    #1;
+
+    if (txf_valid != link.active)
+      $fatal(1, "txf_valid %0d while active %0d", txf_valid, link.active);
+
+    // Initialization
+    if (link.init) begin
+      model_init();
+      m_grace = 0;
+      m_redirect = 1;
+      if (pay_ready) $fatal(1, "payload taken during initialization");
+      return;
+    end
+
+    // Flit leaving now
+    load = txf_valid && txf_ready;
+    if (load) begin
+      check_flit();
+      if ($urandom_range(
+              0, 999
+          ) >= (txf.data ? data_loss_pm : 0) && $urandom_range(
+              0, 999
+          ) >= loss_pm) begin
+        wire_s w;
+        w.due  = cycle + delay;
+        w.seq  = int'(txf.seq);
+        w.data = txf.data;
+        fwd_line.push_back(w);
+      end
+    end
+
+    // Acknowledge and NAK, window judged before this cycle's release
+    outstanding = seq_dist(m_oldest, m_next);
+    nak_goback = 0;
+    progress = 0;
+    if (ret.valid) begin
+      if (take_ack(int'(ret.ack), progress)) begin
+        if (ret.nak) begin
+          nak_goback = 1;
+          go_back(int'(ret.ack), 1);
+        end
+      end
+    end
+
+    // Resume after a retrain
+    if (link.resume) begin
+      bit ignore;
+      if (take_ack(int'(link.peer_exp), ignore)) go_back(int'(link.peer_exp), 0);
+      else go_back(m_oldest, 0);
+      m_count = 0;
+    end
+
+    // Replay timer
+    expire = link.active && m_oldest != m_next && m_timer >= int'(ctrl.replay_timer) &&
+        !nak_goback && !progress && !link.resume;
+    if (expire) begin
+      expiries++;
+      go_back(m_oldest, 1);
+    end
+    if (link.resume || progress || nak_goback || expire || m_oldest == m_next) m_timer = 0;
+    else if (link.active) m_timer++;
+
+    // New payload
+    pay_expect = load && !m_redirect && pay_valid && m_send == m_next && outstanding < Window;
+    if (outstanding >= Window) window_full_cycles++;
+    if (pay_valid && !m_redirect && pay_ready != pay_expect)
+      $fatal(1, "pay_ready %0d, expected %0d at cycle %0d", pay_ready, pay_expect, cycle);
+    if (pay_valid && pay_ready) begin
+      if (outstanding >= Window) $fatal(1, "payload taken with the window full");
+      m_store[m_next] = pay_data;
+      new_due = !link.init;
+      new_seq = m_next;
+      m_next = seq_add(m_next, 1);
+      if (m_next == 0) wraps++;
+      new_flits++;
+      pay_ready_taken = 1;
+    end
+
+    peer_step();
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  task automatic knobs(int d, int loss, int rets, int bad, int pay, int ready);
+    delay      = d;
+    loss_pm    = loss;
+    ret_pct    = rets;
+    bad_ack_pm = bad;
+    pay_pct    = pay;
+    ready_pct  = ready;
+  endtask
+
+  task automatic retrain(int down);
+    want_active = 0;
+    repeat (down) step();
+    fwd_line.delete();
+    back_line.delete();
+    p_nak = 0;
+    want_active = 1;
+    want_resume = 1;
+    step();
+    retrains++;
+  endtask
+
+  task automatic run(int cycles, bit retrain_on_limit);
+    for (int i = 0; i < cycles; i++) begin
+      if (retrain_on_limit && retrain_req) retrain($urandom_range(5, 40));
+      else step();
+    end
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    pay_pct = 0;
+    loss_pm = 0;
+    ret_pct = 50;
+    bad_ack_pm = 0;
+    ready_pct = 100;
+    while (guard < 20000 && (m_oldest != m_next || pay_valid)) begin
+      if (retrain_req) retrain(10);
+      else step();
+      guard++;
+    end
+    if (m_oldest != m_next) $fatal(1, "flits never acknowledged");
+    if (p_expect != m_next) $fatal(1, "peer expects %0d, transmitter at %0d", p_expect, m_next);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    link              = '0;
+    ctrl              = '0;
+    ctrl.replay_timer = 16'd200;
+    ctrl.replay_limit = 8'd4;
+    pay_valid         = 1'b0;
+    pay_data          = '0;
+    ret               = '0;
+    txf_ready         = 1'b0;
+    exp_replay_evt    = 0;
+    exp_limit_evt     = 0;
+    model_init();
+    knobs(20, 0, 50, 0, 0, 100);
+    data_loss_pm = 0;
+    want_active  = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) step();
+    want_active = 1;
+    want_init   = 1;
+    step();
+
+    // Clean link, acknowledges only
+    knobs(20, 0, 60, 0, 70, 90);
+    run(3000, 0);
+
+    // Window full behind a long round trip
+    knobs(150, 0, 80, 0, 100, 100);
+    run(3000, 0);
+    if (window_full_cycles == 0) $fatal(1, "window never filled");
+
+    // Losses, NAKs, invalid acknowledges and timer replays
+    knobs(30, 20, 40, 20, 80, 80);
+    run(15000, 1);
+
+    // Returns lost entirely until the replay limit forces a retrain
+    knobs(30, 1000, 0, 0, 60, 100);
+    run(3000, 0);
+    if (!retrain_req) $fatal(1, "replay limit did not request a retrain");
+    retrain(20);
+    knobs(30, 5, 50, 10, 80, 80);
+    run(4000, 1);
+
+    // Initialization in mid-traffic
+    want_init = 1;
+    step();
+    knobs(25, 10, 50, 10, 80, 70);
+    run(4000, 1);
+
+    // Data flits lost while idle flits pass, so the peer repeats its NAK
+    knobs(10, 0, 50, 0, 60, 100);
+    data_loss_pm = 1000;
+    run(3000, 1);
+    data_loss_pm = 0;
+
+    // Sparse traffic, where most acknowledges release every flit
+    knobs(20, 0, 60, 10, 3, 100);
+    run(4000, 1);
+
+    drain();
+
+    // Nothing may be resent once every flit is acknowledged
+    repeat (3 * int'(ctrl.replay_timer)) step();
+    if (m_oldest != m_next) $fatal(1, "flits outstanding after the quiet time");
+    if (wraps < 2) $fatal(1, "sequence numbers wrapped only %0d times", wraps);
+    if (expiries == 0 || goback_count == 0 || bad_acks == 0)
+      $fatal(1, "replay paths not exercised");
+    $display(
+        "new %0d, replays with a resent flit %0d, go-backs %0d, timer expiries %0d, invalid acks %0d",
+        new_flits, resent_flits, goback_count, expiries, bad_acks);
+    $display("window full cycles %0d, retrains %0d, sequence wraps %0d", window_full_cycles,
+             retrains, wraps);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
