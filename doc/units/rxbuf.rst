@@ -1,0 +1,254 @@
+================================
+Receive buffer (mc_rxbuf)
+================================
+
+1. Design
+=========
+
+The receive buffer takes the payloads of accepted data flits from
+``mc_rxchk``, cuts them into records and stores each data record as one
+32-byte cell. Cells of a channel are delivered on the AXI4-Stream output as
+64-byte beats, at most one beat per cycle, chosen by an output arbiter that
+honors the per-channel ready vector. A channel whose consumer is stalled only
+holds its own cells, so it never blocks another channel.
+
+The unit is built from five parts:
+
+- ``mc_rxbuf_parse`` splits a 52-byte payload into at most two complete
+  records and keeps one partial record for the next flit.
+- The check stage in ``mc_rxbuf`` applies the credit and packet rules of
+  section 4.2 and raises the receive events.
+- The placement stage writes up to two cells per cycle into eight
+  single-port banks of 256 x 256 bits and links each finished beat behind its
+  channel's last beat. A record FIFO of ``CFG.rx_rec_fifo_depth`` (8) entries
+  holds records that cannot be placed at once.
+- ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts.
+- ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
+  three-entry output queue until the consumer takes it.
+
+The buffer is organized in beats rather than cells. A beat is either two cells
+of one packet, or a single cell that ends its packet. Beat boundaries are
+fixed when the cells are written, so the reader never has to look ahead. The
+descriptor of every beat (its cells, length of the last cell, TLAST, class and
+abort flag) is stored at the first cell of the beat before it, in two
+2048-entry register files with a one-bit selector per cell, because two beats
+can close in one cycle. The descriptor of each channel's head beat is held in
+a per-channel register, so the reader starts a read directly from the grant.
+
+2. Ports
+========
+
+The ports are listed below. ``N`` is ``CFG.channels`` (256).
+
+================ ===== ======== ======================================================
+Port             Dir   Width    Description
+================ ===== ======== ======================================================
+clk              in    1        Core clock
+rst_n            in    1        Active-low asynchronous reset
+link             in    struct   ``mc_link_ctl_t``, only ``init`` is used
+acc_valid        in    1        An accepted data flit payload is present
+acc_payload      in    416      Payload bytes 0 to 51, byte j at bits 8j+7:8j
+room             out   1        Two more records fit behind everything accepted
+avail_ge1        in    N        Channel has at least one unused credit
+avail_ge2        in    N        Channel has at least two unused credits
+evt              out   struct   ``mc_rx_evt_t`` credit events to ``mc_credgen``
+m_tvalid         out   1        Beat valid, held with stable data until accepted
+m_tready         in    1        Beat accepted when both are high
+m_tdata          out   512      Byte k at bits 8k+7:8k
+m_tkeep          out   64       Contiguous from byte 0
+m_tlast          out   1        Last beat of a packet
+m_tdest          out   8        Channel
+m_tuser          out   2        Bit 0 class, bit 1 packet aborted by a peer reset
+rx_chan_ready    in    N        Channel may be picked
+drop_evt         out   1        Pulse per dropped record
+================ ===== ======== ======================================================
+
+3. Pipeline and Performance
+===========================
+
+A record moves through the stages below. Cycle a is the cycle in which
+``acc_valid`` is high for the flit that completes the beat.
+
+===== ========================================================================
+Cycle Stage
+===== ========================================================================
+a     Parse, records and partial registered
+a+1   Check, receive events, placement, cell write, beat count update
+a+2   Arbiter pick among eligible channels
+a+3   Grant register, cell RAM and link reads, free events
+a+4   RAM data, beat assembled into the output queue
+a+5   ``m_tvalid`` with the beat on the port
+===== ========================================================================
+
+The latency from ``acc_valid`` of a packet's last flit to TLAST valid on the
+port is therefore 5 cycles into an idle buffer with the consumer ready. No
+bypass of the RAM is used. A beat whose two cells share a bank takes one more
+cycle.
+
+The placement stage writes two cells per cycle and closes up to two beats per
+cycle, and the reader delivers one beat per cycle when at least two channels
+are eligible. One channel alone gets at most two beats in every three cycles,
+because of the per-channel limit of section 4.5.
+
+4. Rules
+========
+
+4.1 Records
+-----------
+
+A record header is two bytes and never straddles two flits. A first header
+byte of zero, or a single byte left at the end of a payload, ends the parse
+of that payload. A record whose data continues past the payload is kept as
+the partial record and completes in the next accepted flit. At most two
+records end in one flit. A third end is a protocol error, is reported by the
+assertion ``a_two_ends`` and is not handled.
+
+4.2 Credit and packet checks
+----------------------------
+
+Each complete record is checked in order. The second record of a flit on the
+same channel as a kept first record needs ``avail_ge2`` instead of
+``avail_ge1``. The outcomes are listed below.
+
+========================================= ======================================
+Record                                    Outcome
+========================================= ======================================
+Release (SOP, no EOP, length below 32)    No cell, one release event
+No credit left on the channel             Dropped, ``drop_evt``, no event
+SOP while the channel has an open packet  Dropped, ``drop_evt``, no event
+No SOP and no open packet                 Discarded, receive and free event
+Otherwise                                 Stored, receive event
+========================================= ======================================
+
+A packet is open from a stored SOP record to its stored EOP record. A dropped
+record leaves the channel state unchanged. Each dropped record gives one
+``drop_evt`` pulse. Two drops in one cycle are counted through a small
+pending counter and leave one cycle apart.
+
+4.3 Cell placement
+------------------
+
+Reads take their banks first. The grant is registered one cycle ahead of its
+RAM read, so the writer sees the banks being read at the start of the cycle
+and places its cells in other banks that have a free cell. Each bank has a
+free bitmap, and a cell takes the lowest free address of its bank. The first
+bank tried rotates every cycle.
+
+The second cell of a beat goes to a bank other than the first cell's bank.
+It shares the first cell's bank only when no other bank has a free cell, and
+the reader then takes two cycles for that beat. A cell that finds no allowed
+bank waits in the record FIFO.
+
+4.4 Beats
+---------
+
+A cell that ends its packet while no first cell is waiting forms a beat of
+one cell. Any other first cell waits for the next cell of its channel. The
+output fields of a beat are listed below.
+
+============ =================================================================
+Field        Value
+============ =================================================================
+TDATA        First cell in bytes 0 to 31, second cell in bytes 32 to 63
+TKEEP        Bytes of the record data, from byte 0; zero for a marker beat
+TLAST        The beat holds the EOP record, or closes an aborted packet
+TDEST        Channel
+TUSER[0]     Class bit of the records
+TUSER[1]     The packet was aborted by initialization
+============ =================================================================
+
+Bytes of TDATA outside TKEEP are zero.
+
+4.5 Output arbiter
+------------------
+
+A channel is eligible when its ``rx_chan_ready`` bit is set, it holds at least
+one complete beat, and fewer than two of its beats have been picked but not
+yet accepted at the port. Channels whose head beat is of the latency class
+are served first. Within each class the channels are served round robin,
+starting above the last channel served. Beats of different channels
+interleave freely.
+
+``rx_chan_ready`` is sampled in the pick cycle. After the cycle in which a
+channel's ready bit is sampled low, at most 2 beats of that channel leave the
+port, whatever ``m_tready`` does. No more than 3 beats are picked and not yet
+accepted over all channels.
+
+4.6 Credit events
+-----------------
+
+Receive events are driven in the check cycle, so the avail bitmaps of the
+next cycle can reflect them. A free event is raised for every cell read from
+the RAM, in the read cycle. A discarded record takes a free slot that the
+reader leaves unused. When it waits for one, the arbiter skips a pick so that
+a slot becomes free. A release record raises one release event when it
+leaves the record FIFO, with ``rel_count`` equal to its length field plus one.
+
+4.7 Room
+--------
+
+``room`` is high when the records already in the FIFO, those in the parse
+register, two for a flit in the parse stage and two more still fit into the
+record FIFO. It is computed from registers and ``acc_valid``. A flit may
+follow only a cycle in which ``room`` was high.
+
+5. Initialization
+=================
+
+A ``link.init`` pulse flushes the parse stage, so the partial record and
+records not yet checked are discarded without credit events. Every open packet
+is closed and marked for abort. Records checked before the pulse are still
+placed. After them, the placement stage closes one aborted packet per cycle.
+If a first cell of the packet is waiting, it becomes a one-cell beat with
+TLAST and TUSER[1]. Otherwise a marker beat with TKEEP zero, TLAST and TUSER[1]
+is added. A marker takes a cell address but no RAM write and raises no credit
+event. Records that arrive after the pulse wait in the record FIFO until
+every abort is placed. Complete packets held in the buffer are delivered
+normally. The aborts take one cycle per open channel once a free cell is
+available, at most 256 cycles after the records ahead of them. A second
+``link.init`` pulse before they are all placed is not supported.
+
+After initialization a record without SOP on a channel with no open packet
+is discarded and its credit returned, as in section 4.2.
+
+6. Verification
+===============
+
+The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
+does, with interleaving at record boundaries, at most two record ends per
+flit, headers that never straddle, random padding and release records. A
+reference model written from these rules predicts every beat per channel, the
+release events and the drops. A model of the avail bitmaps of ``mc_credgen``
+tracks receive and free events per channel. The phases run on seeds 1, 2
+and 3 are listed below, and all passed.
+
+====================== ========================================================
+Phase                  Checks
+====================== ========================================================
+Latency                64-byte latency packet into an idle buffer, 5 cycles
+Rate                   256-byte packets over 32 channels, a flit every cycle,
+                       no flit refused for room
+Random                 2,500 packets of 1 to 600 bytes on 256 channels, random
+                       ``rx_chan_ready`` and ``m_tready``, releases, padding,
+                       four channels without credit (every record dropped)
+Credit                 Two records of one channel in one flit with one credit
+                       left, the second is dropped
+Stall                  255 stalled channels hold 2,040 cells, the remaining
+                       channel delivers 60 packets and the others do not move,
+                       then all are released and 1,000 beats leave within
+                       1,010 cycles
+Shared bank            Full buffer, two freed cells in one bank take a pair,
+                       which is read in two cycles
+Initialization         Open packets on 40 channels and a partial record at
+                       ``link.init``, orphaned tails discarded, new packets
+                       delivered
+Reset                  Reset in mid-traffic with no output or event while it
+                       is held, then a packet whose flit arrives in the first
+                       cycle after it
+====================== ========================================================
+
+Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
+and exactly once, the ready bound of section 4.5, that no channel receives
+beyond its window, and that every received cell is freed by the end. The
+testbench also requires that shared-bank reads, marker beats, aborted half
+beats and discards were reached.

@@ -1,0 +1,146 @@
+============================
+Receive check (mc_rxchk)
+============================
+
+1. Design
+=========
+
+The receive check takes one flit per cycle from ``mc_lane_rx``, checks its
+CRC and type, passes the header fields of every good flit to the transmit
+side and decides whether a data flit is accepted. It holds the expected
+sequence number E and the NAK state of the link. The flit stream has no
+backpressure, so the CRC pipeline (``mc_crc32``) advances every cycle and the
+flit is carried beside it in two registers. The decision is made in the cycle
+the CRC is ready, and every output is registered.
+
+2. Ports
+========
+
+The ports are listed below.
+
+============ ===== ======== ========================================================
+Port         Dir   Width    Description
+============ ===== ======== ========================================================
+clk          in    1        Core clock
+rst_n        in    1        Active-low asynchronous reset
+link         in    struct   ``mc_link_ctl_t``, ``active`` and ``init`` are used
+ctrl         in    struct   ``mc_ctrl_t``, only ``nak_timer`` is used
+flit_valid   in    1        A flit is present, no ready
+flit         in    512      Flit, byte k at bits 8k+7:8k
+room         in    1        The receive buffer can take two more records
+acc_valid    out   1        The payload of an accepted data flit
+acc_payload  out   416      Flit bytes 8 to 59
+ret          out   struct   ``mc_ret_t`` from every good flit
+exp_seq      out   10       E, the next expected sequence number
+nak_req      out   1        A NAK is waiting for a header
+nak_sent     in    1        The framer committed the NAK into a header
+flit_evt     out   1        Pulse per flit received
+crc_evt      out   1        Pulse per bad flit (CRC or type)
+seq_evt      out   1        Pulse per sequence gap
+nak_evt      out   1        Pulse per good flit carrying a NAK from the peer
+============ ===== ======== ========================================================
+
+3. Pipeline
+===========
+
+A flit presented in cycle f is checked as shown below.
+
+===== =====================================================================
+Cycle Stage
+===== =====================================================================
+f     Flit input, CRC first stage
+f+1   CRC second stage, flit register
+f+2   CRC compared, type and sequence decision, ``room`` sampled
+f+3   ``acc_valid``, ``ret`` and events registered
+===== =====================================================================
+
+The latency from ``flit_valid`` to ``acc_valid`` is 3 cycles.
+
+4. Rules
+========
+
+4.1 Good flits
+--------------
+
+A flit is good when its CRC field equals the CRC-32 of bytes 0 to 59 and its
+type is FT_IDLE, FT_DATA, FT_IDLE_NAK or FT_DATA_NAK. Any other flit is bad,
+raises ``crc_evt`` and is otherwise ignored. Every good flit, in or out of
+sequence, drives ``ret`` for one cycle with the fields below.
+
+============= ============================================================
+Field         Value
+============= ============================================================
+valid         1
+nak           Type bit 2
+ack           Header acknowledge
+cred_valid    2'b11
+cred          Header credit updates, ``cred[0]`` from bits 43:24
+============= ============================================================
+
+4.2 Sequence
+------------
+
+The distance D is (S - E) mod 1024, where S is the header sequence. The
+outcomes of a good flit are listed below.
+
+========== ================ ===============================================
+Type       Distance         Outcome
+========== ================ ===============================================
+Data       D = 0, room high Accepted, ``acc_valid``, E advances by one
+Data       D = 0, room low  Refused, NAK raised
+Data       1 to 511         Gap, ``seq_evt``, NAK raised
+Data       512 to 1023      Duplicate, discarded silently
+Idle       1 to 511         Lost tail, ``seq_evt``, NAK raised
+Idle       0 or 512 to 1023 No action
+========== ================ ===============================================
+
+A bad flit also raises a NAK.
+
+4.3 NAK state
+-------------
+
+The NAK state has three values. A raised NAK has an effect only in the first.
+
+======== ===================================================================
+State    Behavior
+======== ===================================================================
+NONE     A raised NAK moves to PEND
+PEND     ``nak_req`` is high. ``nak_sent`` moves to SENT and loads the timer
+         with ``ctrl.nak_timer``. An accepted flit in the same cycle moves
+         to NONE instead
+SENT     An accepted flit moves to NONE. The timer counts down by one per
+         cycle, and in the cycle it reaches one the state returns to NONE,
+         or to PEND if a NAK is raised in that cycle
+======== ===================================================================
+
+A NAK carries E, read by the framer when it commits the header. After
+``nak_sent`` in cycle t, a new NAK can be raised from cycle t + ``nak_timer``
+on. A timer value of zero never expires. A NAK that is requested but not yet
+sent is kept when the expected flit arrives, because a NAK carrying the
+current E is harmless.
+
+While ``link.active`` is low the state is held at NONE and E is kept. The
+replay at resume already resends from E, so a NAK held across a retrain would
+only cost a second replay.
+
+5. Initialization
+=================
+
+A ``link.init`` pulse sets E to zero and the NAK state to NONE. The flit
+presented in that cycle and the two flits already in the pipeline are
+discarded without outputs or events.
+
+6. Verification
+===============
+
+The testbench ``tb_rxchk`` sends 20,000 flits with a transmitter model that
+mixes data and idle flits, gaps, duplicates, NAK flags, flipped bits, bad
+types on a good CRC and random ``room``. A framer model answers ``nak_req``
+after 0 to 6 cycles and restarts the sequence at E after each NAK, as
+go-back-N does. A reference model of sections 4 and 5, with its own bit
+serial CRC, predicts every output cycle by cycle, including ``nak_req`` and
+``exp_seq``. An initialization is applied half way, a retrain with a NAK
+requested but not sent at five eighths, and a reset at three quarters, with
+the next flit in the first cycle after it. Seeds 1, 2 and 3 were run
+and passed, each with accepted, refused, duplicate and bad flits and NAK timer
+expiries reached.

@@ -1,0 +1,8 @@
+rtl/mc_pkg.sv
+rtl/mc_ram_sp.sv
+rtl/mc_rf_1r1w.sv
+rtl/mc_rxbuf_parse.sv
+rtl/mc_rxbuf_arb.sv
+rtl/mc_rxbuf_out.sv
+rtl/mc_rxbuf.sv
+dv/unit/rxbuf/tb_rxbuf.sv

@@ -1,0 +1,797 @@
+// =============================================================================
+// tb_rxbuf.sv : unit testbench of the receive buffer
+// =============================================================================
+
+module tb_rxbuf;
+  import mc_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam mc_cfg_t CFG = CFG_A;
+  localparam int unsigned N = CFG.channels;
+  localparam int Window = 8;
+  localparam int StallWindow = 8;
+  localparam int ReadyBound = 2;
+  localparam int LatencyMax = 5;
+  localparam int DrainLimit = 40000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  mc_link_ctl_t                 link;
+  logic                         acc_valid;
+  mc_payload_t                  acc_payload;
+  logic                         room;
+  logic         [        N-1:0] avail_ge1;
+  logic         [        N-1:0] avail_ge2;
+  mc_rx_evt_t                   evt;
+  logic                         m_tvalid;
+  logic                         m_tready;
+  logic         [    BeatW-1:0] m_tdata;
+  logic         [BeatBytes-1:0] m_tkeep;
+  logic                         m_tlast;
+  logic         [    ChanW-1:0] m_tdest;
+  logic         [          1:0] m_tuser;
+  logic         [        N-1:0] rx_chan_ready;
+  logic                         drop_evt;
+
+  always #1 clk = ~clk;
+
+  mc_rxbuf #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link         (link),
+      .acc_valid    (acc_valid),
+      .acc_payload  (acc_payload),
+      .room         (room),
+      .avail_ge1    (avail_ge1),
+      .avail_ge2    (avail_ge2),
+      .evt          (evt),
+      .m_tvalid     (m_tvalid),
+      .m_tready     (m_tready),
+      .m_tdata      (m_tdata),
+      .m_tkeep      (m_tkeep),
+      .m_tlast      (m_tlast),
+      .m_tdest      (m_tdest),
+      .m_tuser      (m_tuser),
+      .rx_chan_ready(rx_chan_ready),
+      .drop_evt     (drop_evt)
+  );
+
+  // ===========================================================================
+  // Records and expected beats
+  // ===========================================================================
+
+  typedef struct {
+    mc_rec_hdr_t hdr;
+    mc_cell_t    data;
+  } rec_t;
+
+  typedef struct {
+    logic [BeatW-1:0]     data;
+    logic [BeatBytes-1:0] keep;
+    logic                 last;
+    logic [1:0]           user;
+  } beat_t;
+
+  typedef struct {
+    mc_chan_t   chan;
+    logic [5:0] count;
+  } rel_t;
+
+  bit overdraw[N];  // sender ignores credit, model counts it
+  int od_held[N];
+  rec_t txq[N][$];  // records not yet placed in a flit, per channel
+  beat_t expq[N][$];  // beats still expected at the output
+  rel_t relq[$];
+  int window[N];
+  int credit[N];  // sender view: window less unfreed records sent
+  int held[N];  // credit model: received less freed
+  bit open_m[N];  // model: packet open at the check
+  bit half_m[N];  // model: first cell of a beat waiting
+  rec_t half_rec[N];
+  int drops_expected;
+  int drops_seen;
+  int beats_seen;
+  int errors;
+
+  function automatic void fail(string msg);
+    $display("ERROR t=%0t %s", $time, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic logic [BeatW-1:0] byte_mask(logic [BeatBytes-1:0] keep);
+    logic [BeatW-1:0] mask;
+    for (int k = 0; k < int'(BeatBytes); k++) mask[8*k+:8] = {8{keep[k]}};
+    return mask;
+  endfunction
+
+  function automatic beat_t make_beat(rec_t a, rec_t b, bit two, bit aborted);
+    beat_t bt;
+    int    len_b;
+    bt.data = '0;
+    bt.keep = '0;
+    for (int k = 0; k <= int'(a.hdr.len_m1); k++) begin
+      bt.data[8*k+:8] = a.data[8*k+:8];
+      bt.keep[k]      = 1'b1;
+    end
+    if (two) begin
+      len_b = int'(b.hdr.len_m1) + 1;
+      for (int k = 0; k < len_b; k++) begin
+        bt.data[256+8*k+:8] = b.data[8*k+:8];
+        bt.keep[32+k]       = 1'b1;
+      end
+    end
+    bt.last = two ? b.hdr.eop : a.hdr.eop;
+    bt.last = bt.last | aborted;
+    bt.user = {aborted, a.hdr.cls};
+    return bt;
+  endfunction
+
+  // Reference rules for one complete record reaching the check
+  function automatic void model_record(rec_t r);
+    mc_chan_t c;
+    c = r.hdr.chan;
+    if (rec_is_release(r.hdr)) begin
+      relq.push_back('{chan: c, count: 6'(r.hdr.len_m1) + 6'd1});
+      return;
+    end
+    if (window[c] == 0 || (overdraw[c] && od_held[c] >= window[c])) begin
+      drops_expected++;
+      return;
+    end
+    if (overdraw[c]) od_held[c]++;
+    if (!r.hdr.sop && !open_m[c]) return;
+    open_m[c] = !r.hdr.eop;
+    if (half_m[c]) begin
+      expq[c].push_back(make_beat(half_rec[c], r, 1'b1, 1'b0));
+      half_m[c] = 1'b0;
+    end else if (r.hdr.eop) begin
+      expq[c].push_back(make_beat(r, r, 1'b0, 1'b0));
+    end else begin
+      half_m[c]   = 1'b1;
+      half_rec[c] = r;
+    end
+  endfunction
+
+  function automatic void model_init();
+    for (int c = 0; c < int'(N); c++) begin
+      if (open_m[c]) begin
+        beat_t bt;
+        if (half_m[c]) begin
+          bt = make_beat(half_rec[c], half_rec[c], 1'b0, 1'b1);
+        end else begin
+          bt      = '{data: '0, keep: '0, last: 1'b1, user: 2'b10};
+          bt.user = {1'b1, half_rec[c].hdr.cls};
+        end
+        expq[c].push_back(bt);
+      end
+      open_m[c] = 1'b0;
+      half_m[c] = 1'b0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Packet source
+  // ===========================================================================
+
+  function automatic void queue_packet(mc_chan_t c, int bytes, bit cls);
+    int left;
+    int first;
+    left  = bytes;
+    first = 1;
+    while (left > 0) begin
+      rec_t r;
+      int   n;
+      n = (left > 32) ? 32 : left;
+      r.hdr.chan   = c;
+      r.hdr.len_m1 = 5'(n - 1);
+      r.hdr.cls    = cls;
+      r.hdr.sop    = first[0];
+      r.hdr.eop    = (left == n);
+      for (int k = 0; k < 32; k++) r.data[8*k+:8] = (k < n) ? 8'($urandom) : 8'h00;
+      txq[c].push_back(r);
+      left -= n;
+      first = 0;
+    end
+  endfunction
+
+  function automatic void queue_release(mc_chan_t c, int count);
+    rec_t r;
+    r.hdr.chan   = c;
+    r.hdr.len_m1 = 5'(count - 1);
+    r.hdr.cls    = 1'b0;
+    r.hdr.sop    = 1'b1;
+    r.hdr.eop    = 1'b0;
+    r.data       = '0;
+    txq[c].push_front(r);
+  endfunction
+
+  function automatic int random_size();
+    int sel;
+    sel = $urandom_range(0, 9);
+    if (sel < 3) return $urandom_range(1, 32);
+    if (sel < 5) return 64;
+    if (sel < 8) return 256;
+    return $urandom_range(33, 600);
+  endfunction
+
+  // ===========================================================================
+  // Flit packer, as the transmitter fills payloads
+  // ===========================================================================
+
+  rec_t carry;
+  int   carry_sent;
+  bit   carry_valid;
+  int   pad_pct;
+
+  // Picks a channel whose head record may go, respecting the sender credit
+  function automatic int next_chan();
+    int start;
+    start = $urandom_range(0, N - 1);
+    for (int i = 0; i < int'(N); i++) begin
+      int c;
+      c = (start + i) % N;
+      if (txq[c].size() != 0) begin
+        if (rec_is_release(txq[c][0].hdr) || credit[c] > 0 || window[c] == 0 || overdraw[c])
+          return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit build_flit(output mc_payload_t pay);
+    int pos;
+    int ends;
+    bit any;
+    pay  = '0;
+    pos  = 0;
+    ends = 0;
+    any  = 1'b0;
+
+    if (carry_valid) begin
+      int len;
+      len = int'(carry.hdr.len_m1) + 1;
+      for (int k = carry_sent; k < len; k++) pay[8*(k-carry_sent)+:8] = carry.data[8*k+:8];
+      pos         = len - carry_sent;
+      ends        = 1;
+      any         = 1'b1;
+      carry_valid = 1'b0;
+      model_record(carry);
+    end
+
+    forever begin
+      int   c;
+      int   len;
+      rec_t r;
+      if (pos > int'(PayBytes) - 2) break;
+      if ($urandom_range(0, 99) < pad_pct) break;
+      c = next_chan();
+      if (c < 0) break;
+      r   = txq[c][0];
+      len = rec_is_release(r.hdr) ? 0 : int'(r.hdr.len_m1) + 1;
+      if (pos + 2 + len <= int'(PayBytes) && ends == 2) break;
+      void'(txq[c].pop_front());
+      if (!rec_is_release(r.hdr) && window[c] != 0) credit[c]--;
+      pay[8*pos+:16] = r.hdr;
+      any = 1'b1;
+      pos += 2;
+      for (int k = 0; k < len; k++) begin
+        if (pos + k < int'(PayBytes)) pay[8*(pos+k)+:8] = r.data[8*k+:8];
+      end
+      if (pos + len <= int'(PayBytes)) begin
+        pos += len;
+        ends++;
+        model_record(r);
+      end else begin
+        carry       = r;
+        carry_sent  = int'(PayBytes) - pos;
+        carry_valid = 1'b1;
+        break;
+      end
+    end
+    return any;
+  endfunction
+
+  // ===========================================================================
+  // Drivers and monitors
+  // ===========================================================================
+
+  bit               send_en;
+  int               ready_pct;
+  int               tready_pct;
+  bit               ready_force;
+  logic     [N-1:0] ready_mask;
+  int               low_beats        [N];
+  bit               was_low          [N];
+  int               cycle;
+  bit               rst_held_q;
+  int               refused;
+  int               sent_flits;
+  int               last_acc_cycle;
+  int               last_tlast_cycle;
+  mc_chan_t         last_tlast_chan;
+
+  always @(posedge clk) begin
+    mc_payload_t pay;
+    cycle <= cycle + 1;
+
+    // Credit model, registered like mc_credgen
+    for (int i = 0; i < 2; i++) begin
+      if (rst_n && evt.recv_valid[i]) begin
+        held[evt.recv_chan[i]]++;
+        if (held[evt.recv_chan[i]] > window[evt.recv_chan[i]])
+          fail($sformatf("channel %0d received beyond its window", evt.recv_chan[i]));
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (rst_n && evt.free_valid[i]) begin
+        held[evt.free_chan[i]]--;
+        credit[evt.free_chan[i]]++;
+        if (held[evt.free_chan[i]] < 0)
+          fail($sformatf("channel %0d freed below zero", evt.free_chan[i]));
+      end
+    end
+    for (int c = 0; c < int'(N); c++) begin
+      avail_ge1[c] <= (window[c] - held[c]) >= 1;
+      avail_ge2[c] <= (window[c] - held[c]) >= 2;
+    end
+    if (rst_n && evt.rel_valid) begin
+      if (relq.size() == 0) fail("unexpected release event");
+      else begin
+        rel_t e;
+        e = relq.pop_front();
+        if (e.chan != evt.rel_chan || e.count != evt.rel_count)
+          fail($sformatf(
+               "release %0d/%0d, expected %0d/%0d", evt.rel_chan, evt.rel_count, e.chan, e.count));
+      end
+    end
+    if (rst_n && drop_evt) drops_seen++;
+    rst_held_q <= !rst_n;
+    if (!rst_n && rst_held_q && (m_tvalid || evt.recv_valid != 0 || evt.free_valid != 0 || evt.rel_valid || drop_evt))
+      fail("output active in reset");
+
+    // Flit source; a flit follows a cycle in which room was high
+    acc_valid <= 1'b0;
+    if (send_en && rst_n && !link.init) begin
+      if (!room) refused++;
+      else if (build_flit(pay)) begin
+        acc_valid   <= 1'b1;
+        acc_payload <= pay;
+        sent_flits++;
+        last_acc_cycle <= cycle + 1;
+      end
+    end
+
+    // Consumer readiness
+    m_tready <= ($urandom_range(0, 99) < tready_pct);
+    for (int c = 0; c < int'(N); c++) begin
+      if (ready_force) rx_chan_ready[c] <= ready_mask[c];
+      else if ($urandom_range(0, 99) >= ready_pct) rx_chan_ready[c] <= ~rx_chan_ready[c];
+    end
+
+    // Output monitor
+    for (int c = 0; c < int'(N); c++) begin
+      if (rx_chan_ready[c]) begin
+        was_low[c]   = 1'b0;
+        low_beats[c] = 0;
+      end
+    end
+    if (rst_n && m_tvalid && m_tready) begin
+      mc_chan_t c;
+      c = m_tdest;
+      beats_seen++;
+      if (was_low[c]) begin
+        low_beats[c]++;
+        if (low_beats[c] > ReadyBound)
+          fail($sformatf("channel %0d: %0d beats after its ready fell", c, low_beats[c]));
+      end
+      if (expq[c].size() == 0) begin
+        fail($sformatf("unexpected beat on channel %0d", c));
+      end else begin
+        beat_t e;
+        e = expq[c].pop_front();
+        if (m_tkeep != e.keep || m_tlast != e.last || m_tuser != e.user ||
+            m_tdata != (e.data & byte_mask(
+                e.keep
+            )))
+          fail($sformatf(
+               "channel %0d beat mismatch keep %h/%h last %0d/%0d user %0d/%0d",
+               c,
+               m_tkeep,
+               e.keep,
+               m_tlast,
+               e.last,
+               m_tuser,
+               e.user
+               ));
+      end
+      if (m_tlast) begin
+        last_tlast_cycle <= cycle;
+        last_tlast_chan  <= c;
+      end
+    end
+    for (int c = 0; c < int'(N); c++) begin
+      if (!rx_chan_ready[c]) was_low[c] = 1'b1;
+    end
+  end
+
+  // Cases reached inside the buffer, reported at the end
+  int cov_shared;
+  int cov_back_to_back;
+  int cov_forward;
+  int cov_marker;
+  int cov_abort_half;
+  int cov_discard;
+  int cov_release;
+  int cov_full_cycles;
+
+  int bank_log[N][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 2; i++) begin
+        if (dut.wr_data[i])
+          bank_log[dut.cand[i].rec.hdr.chan].push_back(int'(dut.alloc_ptr[i]) / 256);
+      end
+      cov_shared += int'(dut.u_out.cur_shared);
+      cov_back_to_back += int'(dut.u_out.back_to_back);
+      cov_forward += int'(dut.u_out.fwd_hit_q);
+      cov_marker += int'(dut.sweep_done && dut.alloc[0]);
+      cov_abort_half += int'(dut.sweep_done && !dut.alloc[0]);
+      cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
+      cov_release += int'(evt.rel_valid);
+      cov_full_cycles += int'(dut.bank_free == '0);
+    end
+  end
+
+  // TKEEP is contiguous from byte 0
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_tvalid |-> ((m_tkeep & (m_tkeep + 1'b1)) == '0));
+
+  // AXI4-Stream: held with stable data until accepted
+  a_axis_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tkeep
+  ) && $stable(
+      m_tlast
+  ) && $stable(
+      m_tdest
+  ) && $stable(
+      m_tuser
+  ));
+
+  // ===========================================================================
+  // Helpers for the sequence
+  // ===========================================================================
+
+  function automatic int pending_beats();
+    int total;
+    total = 0;
+    for (int c = 0; c < int'(N); c++) total += expq[c].size();
+    return total;
+  endfunction
+
+  function automatic int pending_records();
+    int total;
+    total = carry_valid ? 1 : 0;
+    for (int c = 0; c < int'(N); c++) total += txq[c].size();
+    return total;
+  endfunction
+
+  task automatic drain(string phase);
+    int waited;
+    ready_force = 1'b1;
+    ready_mask  = '1;
+    tready_pct  = 100;
+    waited      = 0;
+    while ((pending_records() != 0 || pending_beats() != 0 || relq.size() != 0) &&
+           waited < DrainLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (pending_beats() != 0 || relq.size() != 0 || pending_records() != 0)
+      fail($sformatf(
+           "%s: %0d beats, %0d releases, %0d records left",
+           phase,
+           pending_beats(),
+           relq.size(),
+           pending_records()
+           ));
+    for (int c = 0; c < int'(N); c++) begin
+      if (held[c] != 0) fail($sformatf("%s: channel %0d still holds %0d cells", phase, c, held[c]));
+    end
+    $display("%s: done, %0d beats, %0d flits, %0d refused, drops %0d/%0d", phase, beats_seen,
+             sent_flits, refused, drops_seen, drops_expected);
+  endtask
+
+  task automatic set_windows(int value);
+    for (int c = 0; c < int'(N); c++) begin
+      credit[c] = credit[c] + value - window[c];
+      window[c] = value;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    link           = '0;
+    acc_valid      = 1'b0;
+    acc_payload    = '0;
+    avail_ge1      = '0;
+    avail_ge2      = '0;
+    m_tready       = 1'b0;
+    rx_chan_ready  = '1;
+    send_en        = 1'b0;
+    ready_pct      = 97;
+    tready_pct     = 80;
+    ready_force    = 1'b0;
+    ready_mask     = '1;
+    pad_pct        = 0;
+    carry_valid    = 1'b0;
+    cycle          = 0;
+    drops_expected = 0;
+    drops_seen     = 0;
+    errors         = 0;
+    for (int c = 0; c < int'(N); c++) begin
+      window[c] = Window;
+      credit[c] = Window;
+      held[c]   = 0;
+      open_m[c] = 1'b0;
+      half_m[c] = 1'b0;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Latency of a 64-byte packet into an idle buffer
+    ready_force = 1'b1;
+    tready_pct  = 100;
+    queue_packet(8'd17, 64, 1'b1);
+    send_en = 1'b1;
+    repeat (20) @(posedge clk);
+    if (last_tlast_chan != 8'd17 || last_tlast_cycle - last_acc_cycle > LatencyMax)
+      fail($sformatf("latency %0d cycles", last_tlast_cycle - last_acc_cycle));
+    $display("latency: acc_valid of the last flit to TLAST, %0d cycles",
+             last_tlast_cycle - last_acc_cycle);
+    drain("latency");
+
+    // Sustained rate: 256-byte packets over 32 channels, consumer always ready
+    begin
+      int start_cycle;
+      int start_flits;
+      int start_refused;
+      int start_beats;
+      for (int p = 0; p < 40; p++) begin
+        for (int c = 0; c < 32; c++) queue_packet(8'(c * 8), 256, 1'b0);
+      end
+      start_cycle   = cycle;
+      start_flits   = sent_flits;
+      start_refused = refused;
+      start_beats   = beats_seen;
+      while (pending_records() != 0) @(posedge clk);
+      $display("rate: %0d flits in %0d cycles, %0d refused, %0d beats out",
+               sent_flits - start_flits, cycle - start_cycle, refused - start_refused,
+               beats_seen - start_beats);
+      if ((sent_flits - start_flits) * 100 < (cycle - start_cycle) * 99 ||
+          (refused - start_refused) * 1000 > sent_flits - start_flits)
+        fail("sustained input rate not reached");
+    end
+    drain("rate");
+
+    // Random traffic over many channels with releases, padding and stalls
+    ready_force = 1'b0;
+    tready_pct  = 80;
+    pad_pct     = 3;
+    for (int c = 200; c < 204; c++) begin
+      window[c] = 0;
+      credit[c] = 0;
+    end
+    for (int p = 0; p < 2500; p++) begin
+      mc_chan_t c;
+      c = 8'($urandom_range(0, 255));
+      if ($urandom_range(0, 3) == 0) c = 8'($urandom_range(0, 7));
+      queue_packet(c, random_size(), $urandom_range(0, 4) == 0);
+      if ($urandom_range(0, 30) == 0)
+        queue_release(8'($urandom_range(0, 255)), $urandom_range(1, 31));
+      if (p % 100 == 99) begin
+        while (pending_records() > 200) @(posedge clk);
+      end
+    end
+    drain("random");
+
+    // Two records of one channel in a flit with one credit left
+    ready_force = 1'b1;
+    ready_mask  = '1;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    for (int c = 204; c < 208; c++) begin
+      ready_mask[c] = 1'b0;
+      window[c]     = 1;
+      credit[c]     = 1;
+      overdraw[c]   = 1'b1;
+      od_held[c]    = 0;
+      for (int p = 0; p < 4; p++) queue_packet(8'(c), 20, 1'b0);
+      while (pending_records() != 0) @(posedge clk);
+    end
+    repeat (30) @(posedge clk);
+    for (int c = 204; c < 208; c++) begin
+      if (expq[c].size() != 1) fail($sformatf("channel %0d holds %0d beats", c, expq[c].size()));
+    end
+    drain("credit");
+    for (int c = 204; c < 208; c++) begin
+      overdraw[c] = 1'b0;
+      window[c]   = Window;
+      credit[c]   = Window;
+    end
+
+    // Full buffer: 255 stalled channels hold cells and one channel keeps flowing
+    set_windows(StallWindow);
+    pad_pct     = 0;
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    for (int c = 0; c < int'(N) - 1; c++) queue_packet(8'(c), 32 * StallWindow, 1'b0);
+    while (pending_records() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    ready_mask[N-1] = 1'b1;
+    begin
+      int start_beats;
+      int waited;
+      start_beats = beats_seen;
+      for (int p = 0; p < 60; p++) queue_packet(8'(N - 1), random_size(), 1'b0);
+      waited = 0;
+      while ((pending_records() != 0 || expq[N-1].size() != 0) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (expq[N-1].size() != 0) fail("ready channel blocked behind stalled channels");
+      for (int c = 0; c < int'(N) - 1; c++) begin
+        if (expq[c].size() != StallWindow / 2) fail($sformatf("stalled channel %0d moved", c));
+      end
+      $display("stall: %0d beats of the ready channel in %0d cycles", beats_seen - start_beats,
+               waited);
+    end
+    // Read rate: every stalled channel released at once, consumer always ready
+    begin
+      int start_cycle;
+      int start_beats;
+      ready_mask  = '1;
+      start_cycle = cycle;
+      start_beats = beats_seen;
+      while (beats_seen - start_beats < 1000) @(posedge clk);
+      $display("read rate: 1000 beats in %0d cycles", cycle - start_cycle);
+      if (cycle - start_cycle > 1010) fail("read rate below one beat per cycle");
+    end
+    drain("stall");
+    set_windows(Window);
+
+    // Full buffer of single-cell beats; two freed cells in one bank must take a pair
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    for (int c = 0; c < int'(N); c++) begin
+      bank_log[c].delete();
+      for (int p = 0; p < StallWindow; p++) queue_packet(8'(c), 32, 1'b0);
+    end
+    while (pending_records() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    begin
+      int pair_chan;
+      pair_chan = -1;
+      for (int c = 0; c < int'(N); c++) begin
+        if (pair_chan < 0 && bank_log[c].size() >= 2 && bank_log[c][0] == bank_log[c][1])
+          pair_chan = c;
+      end
+      if (pair_chan < 0) begin
+        fail("no channel with two head cells in one bank");
+      end else begin
+        for (int k = 0; k < 2; k++) begin
+          ready_mask[pair_chan] = 1'b1;
+          @(posedge clk);
+          ready_mask[pair_chan] = 1'b0;
+          repeat (10) @(posedge clk);
+        end
+        if (expq[pair_chan].size() != StallWindow - 2)
+          fail("single ready pulses moved other beats");
+        queue_packet(8'(pair_chan), 64, 1'b0);
+        repeat (30) @(posedge clk);
+        $display("pair: channel %0d, bank %0d", pair_chan, bank_log[pair_chan][0]);
+      end
+    end
+    drain("pair");
+
+    // Peer reset: open packets are aborted, complete ones delivered
+    ready_force = 1'b0;
+    tready_pct  = 70;
+    for (int c = 0; c < 40; c++) begin
+      queue_packet(8'(c), random_size(), 1'b0);
+      queue_packet(8'(c), 96 + 32 * $urandom_range(0, 6), $urandom_range(0, 1));
+    end
+    // Hold back each second packet's tail so that it is open at the reset
+    begin
+      rec_t tails[N][$];
+      for (int c = 0; c < 40; c++) begin
+        int keep_n;
+        keep_n = txq[c].size() - $urandom_range(1, 3);
+        while (txq[c].size() > keep_n) tails[c].push_front(txq[c].pop_back());
+      end
+      while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
+      send_en = 1'b0;
+      repeat (8) @(posedge clk);
+      carry_valid = 1'b0;
+      model_init();
+      link.init <= 1'b1;
+      @(posedge clk);
+      link.init <= 1'b0;
+      for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
+      repeat (3) @(posedge clk);
+
+      // Orphaned tails are discarded and their credit returned
+      for (int c = 0; c < 40; c++) begin
+        while (tails[c].size() != 0) txq[c].push_back(tails[c].pop_front());
+        queue_packet(8'(c), random_size(), 1'b1);
+      end
+      send_en = 1'b1;
+    end
+    drain("init");
+
+    // Reset in mid-traffic, then a flit in the first cycle after it
+    ready_force = 1'b0;
+    tready_pct  = 80;
+    pad_pct     = 3;
+    for (int p = 0; p < 300; p++) queue_packet(8'($urandom_range(0, 63)), random_size(), 1'b0);
+    repeat (400) @(posedge clk);
+    send_en = 1'b0;
+    rst_n   = 1'b0;
+    repeat (3) @(posedge clk);
+    for (int c = 0; c < int'(N); c++) begin
+      txq[c].delete();
+      expq[c].delete();
+      held[c]   = 0;
+      credit[c] = window[c];
+      open_m[c] = 1'b0;
+      half_m[c] = 1'b0;
+    end
+    relq.delete();
+    carry_valid = 1'b0;
+    queue_packet(8'd5, 64, 1'b1);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    send_en = 1'b1;
+    drain("reset");
+
+    if (drops_seen != drops_expected)
+      fail($sformatf("drops %0d, expected %0d", drops_seen, drops_expected));
+    $display("cases: shared %0d, back-to-back %0d, forwarded %0d, markers %0d, aborted halves %0d",
+             cov_shared, cov_back_to_back, cov_forward, cov_marker, cov_abort_half);
+    $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
+             cov_release, cov_full_cycles);
+    if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0)
+      fail("a required case was not reached");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED seed %0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,359 @@
+// =============================================================================
+// mc_rxbuf_out.sv : receive read pipeline and output queue
+// =============================================================================
+
+module mc_rxbuf_out
+  import mc_pkg::*;
+#(
+    parameter mc_cfg_t CFG = CFG_A,
+    localparam int unsigned N = CFG.channels,
+    localparam int unsigned Banks = CFG.rx_banks,
+    localparam int unsigned PtrW = $clog2(CFG.rx_cells),
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned AddrW = PtrW - BankW,
+    localparam int unsigned BeatDescW = 2 * PtrW + 10
+) (
+    input  logic                                    clk,
+    // Assertions use the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                    rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic     [        N-1:0]                rx_chan_ready,
+    input  logic     [          1:0]                beat_done,
+    input  mc_chan_t [          1:0]                beat_chan,
+    input  logic     [          1:0][BeatDescW-1:0] beat_new,
+    output logic     [          1:0]                head_direct,
+    input  logic                                    disc_wait,
+    input  logic     [          1:0]                link_we,
+    input  logic     [          1:0][     PtrW-1:0] link_waddr,
+    output logic                                    link_re,
+    output logic     [     PtrW-1:0]                link_raddr,
+    input  logic     [BeatDescW-1:0]                link_rdata,
+    input  mc_cell_t [    Banks-1:0]                bank_rdata,
+    output logic     [          2:0]                rd_en,
+    output logic     [          2:0][     PtrW-1:0] rd_ptr,
+    output logic     [    Banks-1:0]                read_banks,
+    output logic     [          1:0]                rd_free,
+    output logic     [          1:0]                rd_credit,
+    output logic     [          1:0][     PtrW-1:0] rd_free_ptr,
+    output mc_chan_t                                rd_free_chan,
+    output logic                                    m_tvalid,
+    input  logic                                    m_tready,
+    output logic     [    BeatW-1:0]                m_tdata,
+    output logic     [BeatBytes-1:0]                m_tkeep,
+    output logic                                    m_tlast,
+    output logic     [    ChanW-1:0]                m_tdest,
+    output logic     [          1:0]                m_tuser
+);
+
+  // ===========================================================================
+  // Sizes and types
+  // ===========================================================================
+
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+  localparam int unsigned HalfBytes = BeatBytes / 2;
+
+  typedef logic [PtrW-1:0] ptr_t;
+
+  // Same layout as the descriptor built by the writer in mc_rxbuf
+  typedef struct packed {
+    ptr_t       cell_a;
+    ptr_t       cell_b;
+    logic       two;
+    logic [4:0] len_m1;
+    logic       last;
+    logic       aborted;
+    logic       marker;
+    logic       cls;
+  } beat_t;
+
+  typedef struct packed {
+    logic [BeatW-1:0]     data;
+    logic [BeatBytes-1:0] keep;
+    logic                 last;
+    mc_chan_t             dest;
+    logic [1:0]           user;
+  } out_beat_t;
+
+  // Each helper reads one field of the pointer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BankW-1:0] bank_of(ptr_t ptr);
+    return ptr[PtrW-1:AddrW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [Banks-1:0] bank_bit(ptr_t ptr);
+    logic [Banks-1:0] mask;
+    mask = '0;
+    mask[bank_of(ptr)] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic logic [HalfBytes-1:0] half_keep(logic [4:0] len_m1);
+    logic [HalfBytes-1:0] keep;
+    for (int k = 0; k < int'(HalfBytes); k++) keep[k] = k <= int'(len_m1);
+    return keep;
+  endfunction
+
+  logic     [N-1:0] has_beat;
+  logic             grant_valid;
+  mc_chan_t         grant_chan;
+  beat_t    [  1:0] written;
+  beat_t            stored;
+
+  assign written[0] = beat_t'(beat_new[0]);
+  assign written[1] = beat_t'(beat_new[1]);
+  assign stored = beat_t'(link_rdata);
+
+  // ===========================================================================
+  // Output arbiter
+  // ===========================================================================
+
+  beat_t               head_q     [N];
+  logic  [      N-1:0] head_lat;
+  logic                arb_hold;
+  logic                pick;
+  logic                pop;
+  logic  [OutCntW-1:0] resv_q;
+  logic                out_full;
+  beat_t               cur;
+  logic                cur_shared;
+
+  always_comb begin
+    for (int c = 0; c < int'(N); c++) head_lat[c] = head_q[c].cls;
+  end
+
+  assign pop        = m_tvalid && m_tready;
+  assign out_full   = (resv_q - OutCntW'(pop)) >= OutCntW'(OutDepth);
+  assign cur_shared = grant_valid && cur.two && (bank_of(cur.cell_a) == bank_of(cur.cell_b));
+
+  // A shared-bank pair reads its second cell in the next cycle, and a waiting
+  // discard needs a cycle without read frees.
+  assign arb_hold   = out_full || cur_shared || disc_wait;
+
+  mc_rxbuf_arb #(
+      .CFG(CFG)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .chan_ready (rx_chan_ready),
+      .head_lat   (head_lat),
+      .hold       (arb_hold),
+      .inc_valid  (beat_done),
+      .inc_chan   (beat_chan),
+      .pop_valid  (pop),
+      .pop_chan   (m_tdest),
+      .pick       (pick),
+      .grant_valid(grant_valid),
+      .grant_chan (grant_chan),
+      .has_beat   (has_beat)
+  );
+
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  logic     prev_valid_q;
+  mc_chan_t prev_chan_q;
+  logic     fwd_hit_q;
+  beat_t    fwd_beat_q;
+  beat_t    next_beat;
+  logic     back_to_back;
+  logic     head_upd;
+  logic     sec_valid_q;
+  ptr_t     sec_ptr_q;
+
+  assign next_beat = fwd_hit_q ? fwd_beat_q : stored;
+  assign back_to_back = grant_valid && prev_valid_q && (prev_chan_q == grant_chan);
+  assign cur = back_to_back ? next_beat : head_q[grant_chan];
+  assign head_upd     = prev_valid_q &&
+                        (has_beat[prev_chan_q] || (grant_valid && grant_chan == prev_chan_q));
+
+  // The second of two beats of one channel always links behind the first
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      head_direct[i] = beat_done[i] && !has_beat[beat_chan[i]] &&
+                       !(grant_valid && grant_chan == beat_chan[i]);
+    end
+    if (beat_done[0] && beat_chan[0] == beat_chan[1]) head_direct[1] = 1'b0;
+  end
+
+  assign link_re    = grant_valid;
+  assign link_raddr = cur.cell_a;
+
+  always_comb begin
+    rd_en      = '0;
+    rd_ptr[0]  = cur.cell_a;
+    rd_ptr[1]  = cur.cell_b;
+    rd_ptr[2]  = sec_ptr_q;
+    rd_en[0]   = grant_valid && !cur.marker;
+    rd_en[1]   = grant_valid && cur.two && !cur_shared;
+    rd_en[2]   = sec_valid_q;
+
+    read_banks = '0;
+    for (int r = 0; r < 3; r++) begin
+      if (rd_en[r]) read_banks = read_banks | bank_bit(rd_ptr[r]);
+    end
+
+    // Marker cells return to the bitmap without a credit event
+    rd_free      = '0;
+    rd_credit    = '0;
+    rd_free_ptr  = '0;
+    rd_free_chan = grant_valid ? grant_chan : prev_chan_q;
+    if (grant_valid) begin
+      rd_free[0]     = 1'b1;
+      rd_credit[0]   = !cur.marker;
+      rd_free_ptr[0] = cur.cell_a;
+      rd_free[1]     = rd_en[1];
+      rd_credit[1]   = rd_en[1];
+      rd_free_ptr[1] = cur.cell_b;
+    end else if (sec_valid_q) begin
+      rd_free[0]     = 1'b1;
+      rd_credit[0]   = 1'b1;
+      rd_free_ptr[0] = sec_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_chan_q  <= '0;
+      fwd_hit_q    <= 1'b0;
+      sec_valid_q  <= 1'b0;
+      resv_q       <= '0;
+    end else begin
+      prev_valid_q <= grant_valid;
+      prev_chan_q <= grant_valid ? grant_chan : prev_chan_q;
+      fwd_hit_q    <= link_re && ((link_we[0] && link_waddr[0] == link_raddr) ||
+                                  (link_we[1] && link_waddr[1] == link_raddr));
+      sec_valid_q <= cur_shared;
+      resv_q <= resv_q + OutCntW'(pick) - OutCntW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_beat_q <= (link_we[1] && link_waddr[1] == link_raddr) ? written[1] : written[0];
+    if (cur_shared) sec_ptr_q <= cur.cell_b;
+  end
+
+  // Head descriptors: the writer fills an empty channel, the reader advances
+  always_ff @(posedge clk) begin
+    if (head_upd) head_q[prev_chan_q] <= next_beat;
+    for (int i = 0; i < 2; i++) begin
+      if (head_direct[i]) head_q[beat_chan[i]] <= written[i];
+    end
+  end
+
+  // ===========================================================================
+  // Data capture
+  // ===========================================================================
+
+  logic      p1_valid_q;
+  mc_chan_t  p1_chan_q;
+  beat_t     p1_beat_q;
+  logic      p1_shared_q;
+  logic      p2_valid_q;
+  mc_chan_t  p2_chan_q;
+  beat_t     p2_beat_q;
+  mc_cell_t  p2_low_q;
+  logic      push;
+  out_beat_t push_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= grant_valid;
+      p2_valid_q <= p1_valid_q && p1_shared_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      p1_chan_q   <= grant_chan;
+      p1_beat_q   <= cur;
+      p1_shared_q <= cur_shared;
+    end
+    if (p1_valid_q && p1_shared_q) begin
+      p2_chan_q <= p1_chan_q;
+      p2_beat_q <= p1_beat_q;
+      p2_low_q  <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+    end
+  end
+
+  always_comb begin
+    beat_t    bt;
+    mc_cell_t low;
+    mc_cell_t high;
+    bt             = p2_valid_q ? p2_beat_q : p1_beat_q;
+    push           = p2_valid_q || (p1_valid_q && !p1_shared_q);
+    push_beat.dest = p2_valid_q ? p2_chan_q : p1_chan_q;
+    low            = p2_valid_q ? p2_low_q : bank_rdata[bank_of(bt.cell_a)];
+    high           = bank_rdata[bank_of(bt.cell_b)];
+    if (bt.marker) begin
+      push_beat.data = '0;
+      push_beat.keep = '0;
+    end else if (bt.two) begin
+      push_beat.data = {high, low};
+      push_beat.keep = {half_keep(bt.len_m1), {HalfBytes{1'b1}}};
+    end else begin
+      push_beat.data = {{CellW{1'b0}}, low};
+      push_beat.keep = {{HalfBytes{1'b0}}, half_keep(bt.len_m1)};
+    end
+    push_beat.last = bt.last;
+    push_beat.user = {bt.aborted, bt.cls};
+  end
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+
+  out_beat_t [OutDepth-1:0] out_q;
+  logic      [ OutCntW-1:0] out_cnt_q;
+  logic      [ OutCntW-1:0] out_slot;
+
+  assign out_slot = out_cnt_q - OutCntW'(pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_cnt_q <= '0;
+    else out_cnt_q <= out_cnt_q + OutCntW'(push) - OutCntW'(pop);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < int'(OutDepth); i++) begin
+      if (push && (out_slot == OutCntW'(i))) out_q[i] <= push_beat;
+      else if (pop && (i + 1 < int'(OutDepth))) out_q[i] <= out_q[i+1];
+    end
+  end
+
+  assign m_tvalid = out_cnt_q != '0;
+  assign m_tdata  = out_q[0].data;
+  assign m_tkeep  = out_q[0].keep;
+  assign m_tlast  = out_q[0].last;
+  assign m_tdest  = out_q[0].dest;
+  assign m_tuser  = out_q[0].user;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_head_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_upd |-> !(head_direct[0] && beat_chan[0] == prev_chan_q) &&
+                 !(head_direct[1] && beat_chan[1] == prev_chan_q));
+
+  a_out_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> out_slot < OutCntW'(OutDepth));
+
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_tvalid && !m_tready |=> m_tvalid && $stable(
+      out_q[0]
+  ));
+
+  a_shared_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_shared |=> !grant_valid);
+
+endmodule

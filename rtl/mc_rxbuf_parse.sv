@@ -1,0 +1,225 @@
+// =============================================================================
+// mc_rxbuf_parse.sv : record parser for accepted flit payloads
+// =============================================================================
+
+module mc_rxbuf_parse
+  import mc_pkg::*;
+#(
+    parameter type record_t = mc_record_t
+) (
+    input  logic              clk,
+    // Assertions use the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic              rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic              flush,
+    input  logic              acc_valid,
+    input  mc_payload_t       acc_payload,
+    output logic        [1:0] rec_valid,
+    output record_t     [1:0] rec,
+    output logic              overrun
+);
+
+  // ===========================================================================
+  // Widths and helpers
+  // ===========================================================================
+
+  localparam int unsigned PosW = $clog2(PayBytes + 2 + CellBytes);
+  localparam int unsigned SlotW = $clog2(PayBytes + 1);
+  localparam int unsigned HaveW = $clog2(CellBytes);
+  localparam int unsigned EndPos = PayBytes;
+  localparam int unsigned Slots = 3;
+
+  typedef logic [PayBytes:0] pos_oh_t;
+
+  function automatic mc_cell_t keep_mask(logic [4:0] len_m1, logic is_release);
+    mc_cell_t mask;
+    for (int k = 0; k < int'(CellBytes); k++) begin
+      mask[8*k+:8] = (!is_release && (k <= int'(len_m1))) ? 8'hFF : 8'h00;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [5:0] data_len(mc_rec_hdr_t hdr);
+    return rec_is_release(hdr) ? 6'd0 : 6'(hdr.len_m1) + 6'd1;
+  endfunction
+
+  // ===========================================================================
+  // Partial record carried from the previous flit
+  // ===========================================================================
+
+  logic                    part_valid_q;
+  mc_rec_hdr_t             part_hdr_q;
+  logic        [HaveW-1:0] part_have_q;
+  mc_cell_t                part_data_q;
+
+  logic        [      5:0] part_rem;
+  mc_cell_t                part_done;
+
+  assign part_rem = data_len(part_hdr_q) - 6'(part_have_q);
+  assign part_done = (part_data_q | (CellW'(acc_payload) << (8 * part_have_q))) & keep_mask(
+      part_hdr_q.len_m1, 1'b0
+  );
+
+  // ===========================================================================
+  // Per-position decode
+  // ===========================================================================
+
+  mc_rec_hdr_t [PayBytes-1:0] hdr_at;
+  logic        [PayBytes-1:0] pad_at;
+  logic        [PayBytes-1:0] fits_at;
+  pos_oh_t     [PayBytes-1:0] next_at;
+
+  always_comb begin
+    for (int p = 0; p < int'(PayBytes); p++) begin
+      logic [PosW-1:0] stop;
+      hdr_at[p][7:0] = acc_payload[8*p+:8];
+      hdr_at[p][15:8] = (p + 1 < int'(PayBytes)) ? acc_payload[8*(p+1)+:8] : 8'h00;
+
+      // A lone last byte cannot hold a header, so it is always padding
+      pad_at[p] = rec_is_pad(acc_payload[8*p+:8]) || (p + 1 == int'(PayBytes));
+
+      stop = PosW'(p + 2) + PosW'(data_len(hdr_at[p]));
+      fits_at[p] = stop <= PosW'(PayBytes);
+      next_at[p] = '0;
+      if (pad_at[p] || !fits_at[p]) next_at[p][EndPos] = 1'b1;
+      else next_at[p][SlotW'(stop)] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Header chain
+  // ===========================================================================
+
+  pos_oh_t     [Slots-1:0]           slot_oh;
+  logic        [Slots-1:0]           slot_rec;
+  logic        [Slots-1:0]           slot_fits;
+  mc_rec_hdr_t [Slots-1:0]           slot_hdr;
+  logic        [Slots-1:0][PosW-1:0] slot_pos;
+  mc_cell_t    [Slots-1:0]           slot_data;
+
+  always_comb begin
+    slot_oh[0] = '0;
+    slot_oh[0][part_valid_q?part_rem : '0] = 1'b1;
+
+    for (int k = 0; k < int'(Slots); k++) begin
+      logic pad;
+      slot_hdr[k]  = '0;
+      slot_fits[k] = 1'b0;
+      slot_pos[k]  = '0;
+      pad          = 1'b0;
+      if (k > 0) begin
+        slot_oh[k] = '0;
+        for (int p = 0; p < int'(PayBytes); p++) begin
+          slot_oh[k] = slot_oh[k] | (slot_oh[k-1][p] ? next_at[p] : '0);
+        end
+        slot_oh[k][EndPos] = slot_oh[k][EndPos] | slot_oh[k-1][EndPos];
+      end
+      for (int p = 0; p < int'(PayBytes); p++) begin
+        if (slot_oh[k][p]) begin
+          slot_hdr[k]  = slot_hdr[k] | hdr_at[p];
+          slot_fits[k] = slot_fits[k] | fits_at[p];
+          slot_pos[k]  = slot_pos[k] | PosW'(p);
+          pad          = pad | pad_at[p];
+        end
+      end
+      slot_rec[k] = !slot_oh[k][EndPos] && !pad;
+      slot_data[k] = CellW'(acc_payload >> (8 * (slot_pos[k] + PosW'(2)))) &
+          keep_mask(slot_hdr[k].len_m1, rec_is_release(slot_hdr[k]));
+    end
+  end
+
+  // ===========================================================================
+  // Complete records and the new partial
+  // ===========================================================================
+
+  logic    [1:0] out_valid;
+  record_t [1:0] out_rec;
+  logic          new_part;
+  logic    [1:0] part_slot;
+  logic          too_many;
+
+  always_comb begin
+    out_valid = '0;
+    out_rec   = '0;
+    new_part  = 1'b0;
+    part_slot = '0;
+    too_many  = 1'b0;
+
+    if (part_valid_q) begin
+      out_valid[0]    = 1'b1;
+      out_rec[0].hdr  = part_hdr_q;
+      out_rec[0].data = part_done;
+      out_valid[1]    = slot_rec[0] && slot_fits[0];
+      out_rec[1].hdr  = slot_hdr[0];
+      out_rec[1].data = slot_data[0];
+      too_many        = slot_rec[0] && slot_fits[0] && slot_rec[1] && slot_fits[1];
+      new_part        = slot_rec[0] ? !slot_fits[0] : 1'b0;
+      if (slot_rec[0] && slot_fits[0] && slot_rec[1] && !slot_fits[1]) begin
+        new_part  = 1'b1;
+        part_slot = 2'd1;
+      end
+    end else begin
+      out_valid[0]    = slot_rec[0] && slot_fits[0];
+      out_rec[0].hdr  = slot_hdr[0];
+      out_rec[0].data = slot_data[0];
+      out_valid[1]    = out_valid[0] && slot_rec[1] && slot_fits[1];
+      out_rec[1].hdr  = slot_hdr[1];
+      out_rec[1].data = slot_data[1];
+      too_many        = out_valid[1] && slot_rec[2] && slot_fits[2];
+      if (slot_rec[0] && !slot_fits[0]) begin
+        new_part = 1'b1;
+      end else if (out_valid[0] && slot_rec[1] && !slot_fits[1]) begin
+        new_part  = 1'b1;
+        part_slot = 2'd1;
+      end else if (out_valid[1] && slot_rec[2] && !slot_fits[2]) begin
+        new_part  = 1'b1;
+        part_slot = 2'd2;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid    <= '0;
+      part_valid_q <= 1'b0;
+      overrun      <= 1'b0;
+    end else if (flush) begin
+      rec_valid    <= '0;
+      part_valid_q <= 1'b0;
+      overrun      <= 1'b0;
+    end else begin
+      rec_valid <= acc_valid ? out_valid : 2'b00;
+      overrun   <= acc_valid && too_many;
+      if (acc_valid) part_valid_q <= new_part;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_valid) begin
+      rec <= out_rec;
+      if (new_part) begin
+        part_hdr_q  <= slot_hdr[part_slot];
+        part_have_q <= HaveW'(PosW'(PayBytes - 2) - slot_pos[part_slot]);
+        part_data_q <= slot_data[part_slot];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // A header never straddles, so a partial always completes in the next flit
+  a_part_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid && part_valid_q |-> part_rem <= 6'(PayBytes));
+
+  a_two_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !too_many);
+
+endmodule
