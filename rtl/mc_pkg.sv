@@ -4,6 +4,9 @@
 
 package mc_pkg;
 
+  // Each build and the proofs use their own subset of these constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // ===========================================================================
   // Configuration
   // ===========================================================================
@@ -156,9 +159,11 @@ package mc_pkg;
   } mc_rec_hdr_t;
 
   // Release record: SOP set, EOP clear, len_m1 below 31, returns len_m1 + 1
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic rec_is_release(mc_rec_hdr_t hdr);
     return hdr.sop && !hdr.eop && (hdr.len_m1 != 5'd31);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A zero first header byte marks padding to the end of the flit
   function automatic logic rec_is_pad(logic [7:0] first_byte);
@@ -339,5 +344,7 @@ package mc_pkg;
   localparam logic [15:0] DefCapCells      = 16'd512;
   localparam logic [15:0] DefQuantumBytes  = 16'd256;
   localparam logic [15:0] DefQuotaCells    = 16'd512;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -10,7 +10,10 @@ module mc_sync_reset #(
     output logic rst_out_n
 );
 
+  // The last stage drives asynchronous resets downstream by design
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] chain;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) chain <= '0;

@@ -1,0 +1,680 @@
+// =============================================================================
+// tb_csr.sv : register block against a cycle model of the register map
+// =============================================================================
+
+module tb_csr;
+
+  import mc_pkg::*;
+
+  localparam int Events = 16;
+  localparam int Chans = 256;
+  localparam int Tables = 4;
+  localparam int TableWaits = 2;
+  localparam int RandomTransfers = 3000;
+
+  localparam logic [31:0] ExpId = 32'h4D43_3243;
+  localparam logic [31:0] ExpVersion = 32'h0001_0000;
+  localparam logic [15:0] ErrorEvents = 16'h3F18;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic               clk;
+  logic               rst_n;
+  logic               psel;
+  logic               penable;
+  logic               pwrite;
+  logic        [11:0] paddr;
+  logic        [31:0] pwdata;
+  logic        [ 3:0] pstrb;
+  logic        [ 2:0] pprot;
+  logic        [31:0] prdata;
+  logic               pready;
+  logic               pslverr;
+  logic               irq;
+  mc_ctrl_t           ctrl;
+  mc_status_t         status;
+  mc_event_t          events;
+  mc_tbl_req_t        tbl_req;
+  logic        [15:0] tbl_rdata_txbuf;
+  logic        [15:0] tbl_rdata_sched;
+  logic        [15:0] tbl_rdata_credgen;
+
+  mc_csr #(
+      .CFG(CFG_A)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .ctrl             (ctrl),
+      .status           (status),
+      .events           (events),
+      .tbl_req          (tbl_req),
+      .tbl_rdata_txbuf  (tbl_rdata_txbuf),
+      .tbl_rdata_sched  (tbl_rdata_sched),
+      .tbl_rdata_credgen(tbl_rdata_credgen)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ===========================================================================
+  // Table owners
+  // ===========================================================================
+
+  logic [15:0] owner_table[Tables][Chans];
+
+  function automatic logic [15:0] table_reset(int tbl);
+    case (tbl)
+      TBL_RESV:    return DefResvCells;
+      TBL_CAP:     return DefCapCells;
+      TBL_QUANTUM: return DefQuantumBytes;
+      default:     return DefQuotaCells;
+    endcase
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < Tables; t++) begin
+        for (int c = 0; c < Chans; c++) owner_table[t][c] <= table_reset(t);
+      end
+      tbl_rdata_credgen <= '0;
+      tbl_rdata_sched   <= '0;
+      tbl_rdata_txbuf   <= '0;
+    end else begin
+      if (tbl_req.wr) owner_table[tbl_req.tbl][tbl_req.chan] <= tbl_req.wdata;
+      if (tbl_req.rd) begin
+        case (tbl_req.tbl)
+          TBL_RESV, TBL_CAP: tbl_rdata_credgen <= owner_table[tbl_req.tbl][tbl_req.chan];
+          TBL_QUANTUM:       tbl_rdata_sched <= owner_table[tbl_req.tbl][tbl_req.chan];
+          default:           tbl_rdata_txbuf <= owner_table[tbl_req.tbl][tbl_req.chan];
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register model
+  // ===========================================================================
+
+  // Register state after the last clock edge
+  logic [31:0] m_count         [Events];
+  logic [15:0] m_int_status;
+  logic [15:0] m_int_enable;
+  logic        m_err_valid;
+  logic [ 3:0] m_err_index;
+  logic        m_link_en;
+  logic        m_retrain;
+  logic [15:0] m_replay_timer;
+  logic [15:0] m_nak_timer;
+  logic [ 7:0] m_replay_limit;
+  logic [23:0] m_train_timeout;
+  logic [ 3:0] m_share_shift;
+  logic [15:0] m_release_idle;
+  logic [11:0] m_release_floor;
+  logic [ 7:0] m_marker_limit;
+  logic [ 7:0] m_chan_sel;
+  logic [15:0] m_table         [Tables] [Chans];
+  logic [15:0] m_events_d;
+
+  // Transfer in flight and the response expected for it
+  bit          t_busy;
+  bit          t_write;
+  logic [11:0] t_addr;
+  logic [31:0] t_wdata;
+  logic [ 3:0] t_strb;
+  int          t_done_edge;
+  logic [31:0] t_rdata;
+  bit          t_err;
+  int          edge_count;
+
+  int          errors;
+  int          checks;
+
+  function automatic void model_reset();
+    for (int i = 0; i < Events; i++) m_count[i] = '0;
+    m_int_status    = '0;
+    m_int_enable    = '0;
+    m_err_valid     = 1'b0;
+    m_err_index     = '0;
+    m_link_en       = 1'b1;
+    m_retrain       = 1'b0;
+    m_replay_timer  = 16'd640;
+    m_nak_timer     = 16'd512;
+    m_replay_limit  = 8'd8;
+    m_train_timeout = 24'd65536;
+    m_share_shift   = 4'd0;
+    m_release_idle  = 16'd1024;
+    m_release_floor = 12'd16;
+    m_marker_limit  = 8'd4;
+    m_chan_sel      = '0;
+    for (int c = 0; c < Chans; c++) begin
+      m_table[TBL_RESV][c]    = 16'd4;
+      m_table[TBL_CAP][c]     = 16'd512;
+      m_table[TBL_QUANTUM][c] = 16'd256;
+      m_table[TBL_QUOTA][c]   = 16'd512;
+    end
+    m_events_d = '0;
+    t_busy     = 1'b0;
+  endfunction
+
+  function automatic logic [15:0] event_bits(mc_event_t ev);
+    return {
+      ev.link_down,
+      ev.link_up,
+      ev.train_timeout,
+      ev.tkeep_err,
+      ev.marker_err,
+      ev.rec_drop,
+      ev.retrain,
+      ev.replay_limit,
+      ev.replay,
+      ev.nak_rx,
+      ev.nak_tx,
+      ev.seq_err,
+      ev.crc_err,
+      ev.flit_rx,
+      ev.data_tx,
+      ev.flit_tx
+    };
+  endfunction
+
+  function automatic mc_event_t event_of(logic [15:0] bits);
+    mc_event_t ev;
+    ev.flit_tx       = bits[0];
+    ev.data_tx       = bits[1];
+    ev.flit_rx       = bits[2];
+    ev.crc_err       = bits[3];
+    ev.seq_err       = bits[4];
+    ev.nak_tx        = bits[5];
+    ev.nak_rx        = bits[6];
+    ev.replay        = bits[7];
+    ev.replay_limit  = bits[8];
+    ev.retrain       = bits[9];
+    ev.rec_drop      = bits[10];
+    ev.marker_err    = bits[11];
+    ev.tkeep_err     = bits[12];
+    ev.train_timeout = bits[13];
+    ev.link_up       = bits[14];
+    ev.link_down     = bits[15];
+    return ev;
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                        logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    return result;
+  endfunction
+
+  function automatic int table_of(logic [11:0] addr);
+    case (addr & 12'hFFC)
+      12'h084: return TBL_RESV;
+      12'h088: return TBL_CAP;
+      12'h08C: return TBL_QUANTUM;
+      12'h090: return TBL_QUOTA;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] table_mask(int tbl);
+    case (tbl)
+      TBL_RESV, TBL_CAP: return 16'h0FFF;
+      TBL_QUANTUM:       return 16'hFFFF;
+      default:           return 16'h03FF;
+    endcase
+  endfunction
+
+  // Read value of an address in the current model state; mapped is cleared
+  // for an unmapped address
+  function automatic logic [31:0] model_read(logic [11:0] addr, output bit mapped);
+    logic [11:0] a;
+    a      = addr & 12'hFFC;
+    mapped = 1'b1;
+    if (a >= 12'h040 && a < 12'h080) return m_count[(a-12'h040)>>2];
+    case (a)
+      12'h000: return ExpId;
+      12'h004: return ExpVersion;
+      12'h008: return {31'b0, m_link_en};
+      12'h00C: begin
+        return {
+          8'b0,
+          status.rx_lanes,
+          status.tx_lanes,
+          status.rx_width,
+          status.tx_width,
+          1'b0,
+          status.state
+        };
+      end
+      12'h010: return {8'b0, status.rx_lane_map};
+      12'h014: return {16'b0, m_int_status};
+      12'h018: return {16'b0, m_int_enable};
+      12'h01C: return {m_err_valid, 27'b0, m_err_index};
+      12'h020: return {16'b0, m_replay_timer};
+      12'h024: return {16'b0, m_nak_timer};
+      12'h028: return {24'b0, m_replay_limit};
+      12'h02C: return {8'b0, m_train_timeout};
+      12'h030: return {28'b0, m_share_shift};
+      12'h034: return {16'b0, m_release_idle};
+      12'h038: return {20'b0, m_release_floor};
+      12'h03C: return {24'b0, m_marker_limit};
+      12'h080: return {24'b0, m_chan_sel};
+      12'h084, 12'h088, 12'h08C, 12'h090: begin
+        return {16'b0, m_table[table_of(a)][m_chan_sel] & table_mask(table_of(a))};
+      end
+      default: begin
+        mapped = 1'b0;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("%s", what);
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  // ===========================================================================
+  // Model step and checks at every clock edge
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      edge_count++;
+      model_edge();
+    end
+  end
+
+  // The outputs are compared before the edge with the state the model holds
+  // after the previous edge, then the model takes this edge.
+  task automatic model_edge();
+    logic [15:0] ev;
+    logic [15:0] clear_int;
+    logic [15:0] hits;
+    bit          clear_err;
+    bit          clear_count[Events];
+    bit          mapped;
+    bit          done;
+    int          tbl;
+    logic [31:0] value;
+
+    // Outputs
+    done = t_busy && (t_done_edge == edge_count);
+    checks++;
+    if (pready !== done)
+      fail($sformatf("pready %0b, expected %0b at edge %0d", pready, done, edge_count));
+    if (done) begin
+      if (pslverr !== t_err)
+        fail($sformatf("pslverr %0b, expected %0b, address %03h", pslverr, t_err, t_addr));
+      if (!t_write && prdata !== t_rdata)
+        fail($sformatf("read %03h = %08h, expected %08h", t_addr, prdata, t_rdata));
+    end
+    if (irq !== |(m_int_status & m_int_enable)) fail("irq differs from the enabled status");
+    if (ctrl.link_enable !== m_link_en || ctrl.retrain_req !== m_retrain ||
+        ctrl.replay_timer !== m_replay_timer || ctrl.nak_timer !== m_nak_timer ||
+        ctrl.replay_limit !== m_replay_limit || ctrl.train_timeout !== m_train_timeout ||
+        ctrl.share_shift !== m_share_shift || ctrl.release_idle !== m_release_idle ||
+        ctrl.release_floor !== m_release_floor || ctrl.marker_err_limit !== m_marker_limit)
+      fail("ctrl differs from the model");
+
+    // Setup phase: capture the read value of this edge
+    if (psel && !penable) begin
+      if (t_busy) fail("setup while a transfer is open");
+      tbl         = table_of(paddr);
+      value       = model_read(paddr, mapped);
+      t_busy      = 1'b1;
+      t_write     = pwrite;
+      t_addr      = paddr;
+      t_wdata     = pwdata;
+      t_strb      = pstrb;
+      t_err       = !mapped;
+      t_rdata     = (pwrite || !mapped) ? '0 : value;
+      t_done_edge = edge_count + 1 + ((tbl >= 0) ? TableWaits : 0);
+      if (tbl == TBL_RESV && pwrite && status.state == LS_ACTIVE) t_err = 1'b1;
+    end
+
+    // Write completing at this edge
+    clear_int = '0;
+    clear_err = 1'b0;
+    for (int i = 0; i < Events; i++) clear_count[i] = 1'b0;
+    m_retrain = 1'b0;
+    if (done) begin
+      t_busy = 1'b0;
+      if (t_write && !t_err) begin
+        case (t_addr & 12'hFFC)
+          12'h008: begin
+            m_link_en = merge({31'b0, m_link_en}, t_wdata, t_strb) [0];
+            m_retrain = t_strb[0] && t_wdata[1];
+          end
+          12'h014: clear_int = merge('0, t_wdata, t_strb) [15:0];
+          12'h018: m_int_enable = merge({16'b0, m_int_enable}, t_wdata, t_strb) [15:0];
+          12'h01C: clear_err = 1'b1;
+          12'h020: m_replay_timer = merge({16'b0, m_replay_timer}, t_wdata, t_strb) [15:0];
+          12'h024: m_nak_timer = merge({16'b0, m_nak_timer}, t_wdata, t_strb) [15:0];
+          12'h028: m_replay_limit = merge({24'b0, m_replay_limit}, t_wdata, t_strb) [7:0];
+          12'h02C: m_train_timeout = merge({8'b0, m_train_timeout}, t_wdata, t_strb) [23:0];
+          12'h030: m_share_shift = merge({28'b0, m_share_shift}, t_wdata, t_strb) [3:0];
+          12'h034: m_release_idle = merge({16'b0, m_release_idle}, t_wdata, t_strb) [15:0];
+          12'h038: m_release_floor = merge({20'b0, m_release_floor}, t_wdata, t_strb) [11:0];
+          12'h03C: m_marker_limit = merge({24'b0, m_marker_limit}, t_wdata, t_strb) [7:0];
+          12'h080: m_chan_sel = merge({24'b0, m_chan_sel}, t_wdata, t_strb) [7:0];
+          12'h084, 12'h088, 12'h08C, 12'h090: begin
+            tbl = table_of(t_addr);
+            m_table[tbl][m_chan_sel] =
+                merge({16'b0, m_table[tbl][m_chan_sel]}, t_wdata, t_strb) [15:0] & table_mask(tbl);
+          end
+          default: begin
+            if ((t_addr & 12'hFFC) >= 12'h040 && (t_addr & 12'hFFC) < 12'h080)
+              clear_count[(t_addr&12'h03C)>>2] = 1'b1;
+          end
+        endcase
+      end
+    end
+
+    // Events registered at the previous edge
+    ev = m_events_d;
+    for (int i = 0; i < Events; i++) begin
+      if (clear_count[i]) m_count[i] = {31'b0, ev[i]};
+      else if (ev[i]) m_count[i] = m_count[i] + 1;
+    end
+    m_int_status = (m_int_status & ~clear_int) | ev;
+    hits = ev & ErrorEvents;
+    if (clear_err || !m_err_valid) begin
+      m_err_valid = |hits;
+      m_err_index = '0;
+      for (int i = Events - 1; i >= 0; i--) if (hits[i]) m_err_index = 4'(i);
+    end
+    m_events_d = event_bits(events);
+  endtask
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+
+  int wait_cycles;
+
+  // Callers start a transfer away from the rising edge, and the bus is
+  // released 1 time unit after the completing edge.
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'b0;
+    pprot   = 3'($urandom);
+    @(posedge clk);
+    #1;
+    penable     = 1'b1;
+    wait_cycles = 0;
+    @(posedge clk);
+    while (!pready) begin
+      wait_cycles++;
+      if (wait_cycles > 8) $fatal(1, "no pready for %03h", addr);
+      @(posedge clk);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit          err;
+    apb(1'b1, addr, data, 4'hF, rdata, err);
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] rdata);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, rdata, err);
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  int event_rate;
+
+  // Events and status change only on the falling edge
+  always @(negedge clk) begin
+    logic [15:0] bits;
+    if (event_rate > 0) begin
+      for (int i = 0; i < Events; i++) bits[i] = ($urandom % 100) < event_rate;
+      events <= event_of(bits);
+    end
+  end
+
+  task automatic apply_reset(int hold);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (hold) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  // One-cycle event pulse in the cycle that ends at the next edge
+  task automatic pulse_event(int index);
+    logic [15:0] bits;
+    bits = '0;
+    bits[index] = 1'b1;
+    fork
+      begin
+        events <= event_of(bits);
+        @(posedge clk);
+        events <= '0;
+      end
+    join_none
+  endtask
+
+  task automatic check_owners();
+    for (int t = 0; t < Tables; t++) begin
+      for (int c = 0; c < Chans; c++) begin
+        if (owner_table[t][c] !== m_table[t][c])
+          fail($sformatf(
+               "table %0d channel %0d holds %04h, expected %04h",
+               t,
+               c,
+               owner_table[t][c],
+               m_table[t][c]
+               ));
+      end
+    end
+  endtask
+
+  function automatic logic [11:0] random_addr();
+    int pick;
+    pick = $urandom % 100;
+    if (pick < 10) return 12'(($urandom % 1024) << 2);
+    if (pick < 40) return 12'h084 + 12'(($urandom % 4) << 2);
+    if (pick < 45) return 12'h080;
+    if (pick < 75) return 12'h040 + 12'(($urandom % 16) << 2);
+    return 12'(($urandom % 16) << 2);
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  logic [                  31:0] rdata;
+  bit                            err;
+  int                            seed;
+  int                            refused;
+  int                            collisions;
+  logic [$bits(mc_status_t)-1:0] status_raw;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors     = 0;
+    checks     = 0;
+    edge_count = 0;
+    event_rate = 0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = '0;
+    pwdata     = '0;
+    pstrb      = '0;
+    pprot      = '0;
+    events     = '0;
+    status     = '0;
+    rst_n      = 1'b0;
+    model_reset();
+
+    // Access in the first cycle after reset
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    read_reg(12'h000, rdata);
+    if (rdata !== ExpId) fail("ID in the first cycle after reset");
+
+    // Reset values
+    for (int a = 0; a < 12'h0A0; a += 4) begin
+      read_reg(12'(a), rdata);
+    end
+
+    // Read and write with random strobes
+    for (int i = 0; i < 200; i++) begin
+      logic [11:0] addr;
+      addr = 12'(($urandom % 40) << 2);
+      apb(1'b1, addr, $urandom, 4'($urandom), rdata, err);
+      read_reg(addr, rdata);
+    end
+
+    // Unmapped addresses
+    for (int a = 12'h094; a < 12'h100; a += 4) begin
+      apb(1'b1, 12'(a), $urandom, 4'hF, rdata, err);
+      if (!err) fail("unmapped write without pslverr");
+      read_reg(12'(a), rdata);
+    end
+    read_reg(12'hFFC, rdata);
+
+    // Retrain request pulse
+    write_reg(12'h008, 32'h3);
+    write_reg(12'h008, 32'h1);
+
+    // Interrupt enable and W1C, with an event set in the cycle of the clear
+    write_reg(12'h018, 32'hFFFF);
+    collisions = 0;
+    for (int i = 0; i < Events; i++) begin
+      // The setup edge registers the event, the access edge applies both
+      pulse_event(i);
+      apb(1'b1, 12'h014, 32'(1) << i, 4'hF, rdata, err);
+      read_reg(12'h014, rdata);
+      if (!rdata[i]) fail($sformatf("INT_STATUS bit %0d cleared by a colliding W1C", i));
+      else collisions++;
+      write_reg(12'h014, 32'hFFFF);
+    end
+
+    // Counter and error log writes meeting an event
+    for (int i = 0; i < Events; i++) begin
+      pulse_event(i);
+      apb(1'b1, 12'h040 + 12'(i << 2), '0, 4'hF, rdata, err);
+      read_reg(12'h040 + 12'(i << 2), rdata);
+      if (rdata !== 32'd1) fail($sformatf("COUNT[%0d] after a colliding clear", i));
+      pulse_event(i);
+      apb(1'b1, 12'h01C, '0, 4'hF, rdata, err);
+      read_reg(12'h01C, rdata);
+    end
+
+    // Tables through the owners
+    for (int i = 0; i < 300; i++) begin
+      logic [11:0] addr;
+      write_reg(12'h080, $urandom % Chans);
+      addr = 12'h084 + 12'(($urandom % 4) << 2);
+      apb(1'b1, addr, $urandom, 4'($urandom), rdata, err);
+      if (wait_cycles != TableWaits) fail("table write wait states");
+      read_reg(addr, rdata);
+      if (wait_cycles != TableWaits) fail("table read wait states");
+    end
+
+    // Reservation writes refused while active
+    refused = 0;
+    status.state = LS_ACTIVE;
+    for (int i = 0; i < 20; i++) begin
+      write_reg(12'h080, $urandom % Chans);
+      apb(1'b1, 12'h084, $urandom, 4'hF, rdata, err);
+      if (err) refused++;
+      apb(1'b1, 12'h088, $urandom, 4'hF, rdata, err);
+      if (err) fail("CHAN_CAP refused while active");
+    end
+    if (refused != 20) fail("CHAN_RESV write accepted while active");
+    status = '0;
+
+    // Random traffic with random events and status
+    event_rate = 5;
+    for (int i = 0; i < RandomTransfers; i++) begin
+      logic [11:0] addr;
+      addr = random_addr();
+      if ($urandom % 8 == 0) begin
+        @(negedge clk);
+        status_raw = {$urandom, $urandom};
+        status     = mc_status_t'(status_raw);
+      end
+      apb(1'($urandom), addr, ($urandom % 4 == 0) ? 32'hFFFF_FFFF : $urandom, 4'($urandom), rdata,
+          err);
+      if ($urandom % 4 == 0) idle($urandom % 3);
+    end
+
+    idle(4);
+    check_owners();
+
+    // Reset in the middle of a table write, then access in the first cycle
+    fork
+      begin
+        write_reg(12'h080, 32'd7);
+        apb(1'b1, 12'h08C, 32'h1234, 4'hF, rdata, err);
+      end
+      begin
+        repeat (3) @(posedge clk);
+        #2;
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    event_rate = 0;
+    events     = '0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    model_reset();
+    repeat (2) @(posedge clk);
+    if (pready !== 1'b0) fail("pready during reset");
+    if (|tbl_req.wr || |tbl_req.rd) fail("table request during reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    write_reg(12'h080, 32'd7);
+    read_reg(12'h08C, rdata);
+    if (rdata !== 32'd256) fail("CHAN_QUANTUM after reset");
+    for (int a = 0; a < 12'h0A0; a += 4) read_reg(12'(a), rdata);
+
+    idle(4);
+    check_owners();
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("collisions %0d, refused %0d, edges checked %0d", collisions, refused, checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
