@@ -1,0 +1,290 @@
+=============================
+Link Training (mc_train)
+=============================
+
+1. Design
+=========
+
+``mc_train`` brings the link up and keeps it up. It qualifies the receive
+lanes, aligns and identifies them, chooses the width of each direction, runs
+the exchange handshake of the chapter Link Protocol (section 6) and then holds
+the link active until a retrain cause appears. A retrain keeps the protocol
+state of every other unit, and the link comes back with ``link.resume``. After
+a reset of either side both sides come back with ``link.init``.
+
+``mc_link_phy`` wraps ``mc_lane_tx``, ``mc_lane_rx`` and ``mc_train``. The
+lanes are described in the chapter Lanes. ``mc_train`` drives the transmit
+lanes with training words while the link is not active and reads the
+receive lanes through their registered lane view and their deskewed training
+slots.
+
+2. Ports of mc_link_phy
+=======================
+
+The wrapper has the ports below, besides ``clk`` and ``rst_n``.
+
+============== ===== ============== ==================================================
+Port           Dir   Type           Description
+============== ===== ============== ==================================================
+ctrl           in    mc_ctrl_t      Register settings
+flit_valid     in    1              Flit from the framer
+flit_ready     out   1              Flit accepted (lanes chapter, section 4.2)
+flit           in    512            Flit
+phy_tx_*       both                 PHY transmit (lanes chapter, section 2.1)
+phy_rx_*       in                   PHY receive and ``phy_rx_ready``
+rx_flit_valid  out   1              Flit to mc_rxchk, only while ``link.active``
+rx_flit        out   512            Flit
+exp_seq        in    10             E of mc_rxchk, sent in exchange words
+retrain_req    in    1              Retrain request of mc_replay
+link           out   mc_link_ctl_t  Link control for every unit
+status         out   mc_status_t    Link status for mc_csr
+marker_err_evt out   1              Marker slot with a bad word, while active
+retrain_evt    out   1              Retrain entered from the active state
+timeout_evt    out   1              Training attempt timed out
+link_up_evt    out   1              ``link.active`` rose
+link_down_evt  out   1              ``link.active`` fell
+============== ===== ============== ==================================================
+
+3. Exchange Message
+===================
+
+Every training word carries the message below in bits 55:28. The word itself
+is given in the chapter Lanes (section 3.1). All eight lanes of a column carry
+the same message.
+
+====== ======== ===================================================================
+Bits   Field    Meaning
+====== ======== ===================================================================
+1:0    kind     0: training word, 1: exchange word, 2 and 3 reserved
+9:2    rx_lanes Transmit lanes of the peer that this side receives in order
+10     seen     Training word: this side has aligned on the peer in this round
+11     req      Initialization requested, from reset until a grant arrives
+12     grant    A peer request was received and this side will initialize
+13     ready    No own request, and a peer exchange word without request arrived
+23:14  exp      E of this side, zero while an initialization is owed
+27:24  reserved 0
+====== ======== ===================================================================
+
+A receiver uses ``seen`` only in training words and the other fields only in
+exchange words. The fields hold the state of the cycle in which the word is
+taken by the transmit lanes.
+
+4. State Machine
+================
+
+The states are listed below with their code in ``status.state``.
+
+============ ======== ====================================================================
+State        Code     Behaviour
+============ ======== ====================================================================
+Reset        0        One cycle after reset
+Wait PHY     1        Training words sent. Waits for the quiet time to end, for
+                      ``phy_rx_ready`` and for block lock on at least two lanes
+Discover     2        Training words sent. Lanes qualified, aligned and identified
+Exchange     3        Exchange words sent. Handshake of section 6
+Active       4        Flits sent and received
+Retrain      5        One cycle on leaving the active state for a retrain. Discovery
+                      that follows a retrain also reports 5
+Down         6        Training words with ``seen`` clear. Entered when
+                      ``ctrl.link_enable`` is low and after a timeout
+============ ======== ====================================================================
+
+A round starts on entering Discover. Its state (``seen``, grant, the peer
+exchange word and the peer's readiness) is cleared, while the own request and
+an owed initialization are kept until they are answered. A round restarts in
+Discover when a training word with ``seen`` clear arrives in Exchange, and when
+a lane in use loses lock or its deskew FIFO overflows.
+
+5. Discovery
+============
+
+5.1 Lane qualification
+----------------------
+
+A receive lane is healthy after 16 consecutive valid training words with block
+lock. A word that is not a valid training word resets its count, and so does
+lost lock. A word with valid low leaves it unchanged. The healthy set must
+hold at least two lanes and stay unchanged for 64 cycles before alignment
+starts.
+
+5.2 Alignment and identification
+--------------------------------
+
+Alignment starts on the healthy set with a target column number 32 columns
+ahead of the training word then held by the lowest healthy lane. It must
+complete within 256 cycles, or qualification starts over. Each aligned lane
+then reports the transmit lane of the peer in its training words. Two lanes
+that report the same transmit lane make the round start qualification again.
+
+5.3 Width
+---------
+
+Each direction picks its width from the set of transmit lanes that its
+receiver has identified, as in the table below. The receiver reports that set
+in ``rx_lanes``, so both ends of a direction derive the same width and lane
+order.
+
+================ ======= ==========================================================
+Lanes received   Width   Logical lane k is carried by
+================ ======= ==========================================================
+8                x8      Transmit lane k
+4 to 7           x4      The k-th lowest numbered transmit lane of the set
+2 or 3           x2      The k-th lowest numbered transmit lane of the set
+0 or 1           none    The link cannot go active, the attempt times out
+================ ======= ==========================================================
+
+The receiver uses the width from the end of discovery. The transmitter takes
+its width from the ``rx_lanes`` field of the peer's exchange words when it
+goes active. After identification only the lanes of the chosen width remain in
+use, and discovery ends with ``seen`` set in the training words.
+
+6. Exchange and Activation
+==========================
+
+6.1 Reading messages
+--------------------
+
+Messages are read from deskewed training slots (lanes chapter, section 5.3),
+only after ``seen`` is set and never in the quiet time. Because the active
+side checks training slots in the same column stream, it sees the last words
+of a round in the order in which it decided to go active, whatever the skew.
+
+In Discover with ``seen`` set, a training word with ``seen`` set, or any
+exchange word, moves the side to Exchange, and an exchange word is also
+applied at once.
+
+6.2 Handshake
+-------------
+
+Each exchange word received is applied by the rules below, in this order,
+which are those of the chapter Link Protocol (section 6.3).
+
+1. ``grant`` set while the own request is held: the request, the peer's
+   readiness and the recorded peer word are cleared.
+2. ``req`` set: an initialization is owed, ``grant`` is sent from now on, and
+   the recorded peer word and the peer's readiness are cleared.
+3. ``req`` clear: ``grant`` is no longer sent, the peer's ``exp`` and
+   ``rx_lanes`` are recorded, and ``ready`` set marks the peer ready.
+
+In Exchange, eight consecutive flit slots whose header type is IDLE, DATA,
+IDLE_NAK or DATA_NAK also mark the peer ready, provided the own request is
+clear and a peer word without request has been recorded. The side goes active
+when its own request is clear, a peer word without request is recorded, the
+peer is ready and the recorded ``rx_lanes`` give a width other than none.
+
+6.3 link.init and link.resume
+-----------------------------
+
+The side goes from Exchange to Active through one cycle in which exactly one of
+``link.init`` and ``link.resume`` is high and ``link.active`` is still low.
+``link.active`` rises in the next cycle, together with ``link.tx_width``,
+``link.rx_width`` and the transmit lane map, and ``link_up_evt`` pulses in
+that cycle. ``link.init`` is chosen when an initialization is owed, which is
+after reset and after a request of the peer was received. ``link.resume`` is
+chosen otherwise, and ``link.peer_exp`` holds the peer's ``exp`` from that
+cycle until the next activation. Each exchange word reports ``exp`` as zero
+while an initialization is owed, because mc_rxchk zeroes E only at
+``link.init``.
+
+7. Leaving the Active State
+===========================
+
+A retrain starts in the cycle after any of the causes below is seen while
+active. ``link.active`` falls, and ``retrain_evt`` and ``link_down_evt``
+pulse.
+
+- ``ctrl.retrain_req`` or ``retrain_req`` from mc_replay
+- Block lock lost on a lane in use, or ``phy_rx_ready`` low
+- A deskew FIFO overflow
+- ``marker_fail``, a lane at ``ctrl.marker_err_limit`` consecutive bad markers
+- A training slot other than an exchange word with ``ready`` set and ``req``
+  clear, which are the trailing words of the round just finished
+
+When ``ctrl.link_enable`` falls the side goes to Down from any state, with
+``link_down_evt`` if it was active, and stays there until the bit is set
+again. Down sends training words with ``seen`` clear, so an active peer
+retrains and then waits in Discover.
+
+8. Timers
+=========
+
+The fixed timers are listed below. ``ctrl.train_timeout`` is the only
+register-set timer.
+
+==================== ========= =====================================================
+Timer                Cycles    Use
+==================== ========= =====================================================
+Quiet time           1,024     From reset, received messages are ignored and
+                               discovery does not start
+Qualification run    16        Valid training words that make a lane healthy
+Settle               64        Unchanged healthy set before alignment
+Alignment            256       Limit for alignment
+Attempt              Register  Cycles in Wait PHY, Discover and Exchange, set by
+                               ``ctrl.train_timeout`` (65,536 after reset, 0
+                               disables)
+Hold after timeout   64        Time in Down after a timeout
+==================== ========= =====================================================
+
+When the attempt timer expires, ``timeout_evt`` pulses and the side spends the
+hold time in Down before it tries again from Wait PHY. The own request and an
+owed initialization survive the timeout.
+
+9. Status
+=========
+
+The status fields are given below.
+
+============== ==============================================================
+Field          Value
+============== ==============================================================
+state          Code of section 4
+tx_width       Width used by the transmit lanes
+rx_width       Width used by the receive lanes
+tx_lanes       Own transmit lanes that the peer reports in ``rx_lanes``
+rx_lanes       Own receive lanes found healthy and identified
+rx_lane_map    Logical lane of physical receive lane i at bits 3i+2:3i, for
+               the lanes in use, zero elsewhere
+============== ==============================================================
+
+10. Verification
+================
+
+The testbench ``tb_train`` (``make unit U=train``) joins two ``mc_link_phy``
+instances through lane models with a fixed delay of 20 cycles plus up to 16
+words of skew (reversed lanes one way and shuffled lanes the other), 3% valid
+gaps per lane and the PHY not ready in 5% of cycles. Each end has a framer
+stub that sends numbered flits and goes back to ``link.peer_exp`` on resume,
+and a checker that accepts data flits strictly in sequence and checks their
+contents. The test runs the steps below in one simulation and checks the
+number of ``link.init`` and ``link.resume`` pulses on each end after each
+step, that every resume point equals the peer's E, and that data flows both
+ways afterwards.
+
+========================================== ============================================
+Step                                       Expected
+========================================== ============================================
+Both ends leave reset                      One init on each end, x8 both ways, B
+                                           reports the reversed lane map
+``ctrl.retrain_req`` on A                  One resume on each end
+``retrain_req`` of replay on B             One resume on each end
+Reset of B alone under traffic             One init on each end
+Reset of A, A's exchange words damaged     One init on each end
+(300 columns)
+Reset of A, B's exchange words damaged     One init on each end
+(300 columns)
+Lane 2 from A to B loses lock              One resume on each end, A to B at x4,
+                                           B to A at x8, lane sets reported
+Lane restored, retrain from B              One resume on each end, x8 both ways
+Markers on one lane from A to B damaged    Exactly 4 marker errors at B (the reset
+                                           limit), then one resume on each end
+Lanes 1, 3, 4, 6 and 7 from A to B lose    One resume on each end, A to B at x2 on
+lock                                       lanes 0 and 2, B to A at x8
+Lanes restored, retrain from A             One resume on each end, x8 both ways
+``ctrl.link_enable`` low on A for 9,000    A in Down, B times out at least once, one
+cycles, then high                          resume on each end
+========================================== ============================================
+
+No other marker error is allowed in the run. The test ran on seeds 1 to 12
+and passed on each. It does not reorder or hold back messages, so the rules that only
+matter for stale words after a reset (the quiet time and the order of the
+handshake rules) are covered by the protocol model alone.

@@ -1,0 +1,7 @@
+rtl/mc_pkg.sv
+rtl/mc_lane_pkg.sv
+rtl/mc_lane_tx.sv
+rtl/mc_lane_rx.sv
+dv/unit/lane/tb_lane_fmt.sv
+dv/unit/lane/tb_lane_dir.sv
+dv/unit/lane/tb_lane.sv

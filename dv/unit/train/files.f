@@ -1,0 +1,10 @@
+rtl/mc_pkg.sv
+rtl/mc_lane_pkg.sv
+rtl/mc_lane_tx.sv
+rtl/mc_lane_rx.sv
+rtl/mc_train.sv
+rtl/mc_link_phy.sv
+dv/unit/lane/tb_lane_fmt.sv
+dv/unit/train/tb_train_wire.sv
+dv/unit/train/tb_train_side.sv
+dv/unit/train/tb_train.sv

@@ -1,0 +1,150 @@
+// =============================================================================
+// mc_lane_pkg.sv : training word, marker and exchange formats
+// =============================================================================
+
+package mc_lane_pkg;
+
+  import mc_pkg::*;
+
+  // ===========================================================================
+  // Widths and fixed values
+  // ===========================================================================
+
+  localparam int unsigned LaneIdxW = $clog2(Lanes);
+  localparam int unsigned PatternW = 12;
+  localparam int unsigned CountW = 8;
+  localparam int unsigned CheckW = 8;
+  localparam int unsigned CheckedW = LaneW - CheckW;
+  localparam int unsigned PhaseW = 2;
+
+  localparam logic [PatternW-1:0] TrainPattern = 12'hA5C;
+  localparam logic [PatternW-1:0] MarkerPattern = 12'h3C9;
+  localparam logic [CheckW-1:0] CheckPoly = 8'h07;
+
+  // ===========================================================================
+  // Exchange message carried in every training word
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    MSG_TRAIN    = 2'd0,
+    MSG_EXCHANGE = 2'd1,
+    MSG_RSVD2    = 2'd2,
+    MSG_RSVD3    = 2'd3
+  } mc_msg_kind_e;
+
+  typedef struct packed {
+    logic [3:0]   rsvd;
+    mc_seq_t      exp_seq;   // next expected receive sequence (E)
+    logic         ready;     // no own request and a peer word without request seen
+    logic         grant;     // peer request received, counters initialized
+    logic         req;       // initialization requested since reset
+    logic         seen;      // a peer training word arrived in this round
+    logic [7:0]   rx_lanes;  // peer transmit lanes received in good order
+    mc_msg_kind_e kind;
+  } mc_train_msg_t;
+
+  // ===========================================================================
+  // Training word and alignment marker (one lane word each)
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [CheckW-1:0]   check;    // CRC-8 of bits 55:0
+    mc_train_msg_t       msg;      // zero in a marker
+    logic [CountW-1:0]   count;    // training column number, zero in a marker
+    logic                rsvd;
+    logic [LaneIdxW-1:0] lane;     // physical lane (training) or logical lane (marker)
+    logic [PatternW-1:0] pattern;
+    mc_ftype_e           ftype;    // always FT_TRAIN
+  } mc_train_word_t;
+
+  // ===========================================================================
+  // Check field
+  // ===========================================================================
+
+  // CRC-8 with polynomial x^8 + x^2 + x + 1, zero preset, bit 55 first
+  function automatic logic [CheckW-1:0] check_of(logic [CheckedW-1:0] bits);
+    logic [CheckW-1:0] crc;
+    logic              feedback;
+    crc = '0;
+    for (int i = CheckedW - 1; i >= 0; i--) begin
+      feedback = crc[CheckW-1] ^ bits[i];
+      crc      = {crc[CheckW-2:0], 1'b0} ^ (feedback ? CheckPoly : '0);
+    end
+    return crc;
+  endfunction
+
+  function automatic logic check_ok(logic [LaneW-1:0] word);
+    return word[LaneW-1-:CheckW] == check_of(word[CheckedW-1:0]);
+  endfunction
+
+  // ===========================================================================
+  // Builders and classifiers
+  // ===========================================================================
+
+  function automatic logic [LaneW-1:0] make_train_word(
+      logic [LaneIdxW-1:0] lane, logic [CountW-1:0] count, mc_train_msg_t msg);
+    mc_train_word_t word;
+    word         = '0;
+    word.ftype   = FT_TRAIN;
+    word.pattern = TrainPattern;
+    word.lane    = lane;
+    word.count   = count;
+    word.msg     = msg;
+    word.check   = check_of(word[CheckedW-1:0]);
+    return word;
+  endfunction
+
+  function automatic logic [LaneW-1:0] make_marker(logic [LaneIdxW-1:0] lane);
+    mc_train_word_t word;
+    word         = '0;
+    word.ftype   = FT_TRAIN;
+    word.pattern = MarkerPattern;
+    word.lane    = lane;
+    word.check   = check_of(word[CheckedW-1:0]);
+    return word;
+  endfunction
+
+  // Each classifier reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_train_word(logic [LaneW-1:0] word);
+    mc_train_word_t fields;
+    fields = word;
+    return fields.ftype == FT_TRAIN && fields.pattern == TrainPattern && !fields.rsvd && check_ok(
+        word
+    );
+  endfunction
+
+  // Lane number is compared by the receiver against the logical slot
+  function automatic logic is_marker_word(logic [LaneW-1:0] word);
+    mc_train_word_t fields;
+    fields = word;
+    return fields.ftype == FT_TRAIN && fields.pattern == MarkerPattern &&
+        fields.count == '0 && fields.msg == '0 && !fields.rsvd && check_ok(
+        word
+    );
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Width helpers
+  // ===========================================================================
+
+  // Words per column and columns per flit at each width
+  function automatic int unsigned width_words(mc_width_e width);
+    case (width)
+      W_X8:    return 8;
+      W_X4:    return 4;
+      W_X2:    return 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [PhaseW-1:0] last_phase(mc_width_e width);
+    case (width)
+      W_X4:    return 2'd1;
+      W_X2:    return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+endpackage
