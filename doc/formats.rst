@@ -30,8 +30,8 @@ Every flit carries a complete header. The table below gives its fields.
 Bits     Field  Contents
 ======== ====== ================================================================
 3:0      type   Flit type (section 2.1)
-13:4     seq    Data flit: its sequence number. Idle flit: the next sequence
-                number the transmitter will assign
+13:4     seq    Data flit: its sequence number. Idle flit: the sequence number
+                of the next data flit the transmitter will send
 23:14    ack    Next sequence number the sender's receiver expects (E)
 31:24    chan0  Channel of the first credit update
 43:32    limit0 Low 12 bits of that channel's cumulative limit

@@ -1,6 +1,6 @@
-===========================
+=========================
 Maratea-C2C Specification
-===========================
+=========================
 
 .. toctree::
    :maxdepth: 2
@@ -21,7 +21,10 @@ Maratea-C2C Specification
    units/rxbuf
    units/credgen
    units/csr
+   implementation
+   formal
    model_link
    model_credit
    verification
+   build_b
    design_review

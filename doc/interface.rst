@@ -1,6 +1,6 @@
-=====================================
+===================================
 Maratea-C2C Interface Specification
-=====================================
+===================================
 
 1. Ports of mc_top_duplex
 =========================
@@ -78,7 +78,9 @@ Port             Dir   Width Description
 m_axis_tvalid    out   1     Beat valid; held with stable data until accepted
 m_axis_tready    in    1     Beat accepted when both are high
 m_axis_tdata     out   512   Byte k at bits 8k+7:8k
-m_axis_tkeep     out   64    Contiguous from byte 0; all ones on non-final beats
+m_axis_tkeep     out   64    Contiguous from byte 0; all ones on non-final beats;
+                             zero only on the null beat that closes an aborted
+                             packet
 m_axis_tlast     out   1     Final beat of a packet
 m_axis_tdest     out   8     Channel
 m_axis_tuser     out   2     Bit 0: latency class. Bit 1: packet aborted because
@@ -89,9 +91,13 @@ rx_chan_ready    in    256   Bit c high: the consumer of channel c can take beat
 Beats of different channels interleave. Within a channel, beats arrive in order
 and every packet ends with TLAST. A channel whose ``rx_chan_ready`` bit is low
 is not picked, so it never blocks another channel. The ready vector is sampled
-when a beat is picked, and the receive buffer chapter states how many beats of
-a channel may still appear after its bit falls. A beat of an aborted packet
-carries TUSER bit 1 and TLAST, and the rest of that packet is never delivered.
+when a beat is picked, and at most two beats of a channel appear after the
+cycle in which its bit is sampled low.
+
+A packet cut by a reset of the peer ends with a beat that carries TUSER bit 1
+and TLAST, and the rest of that packet is never delivered. When every beat of
+the packet held so far has already been delivered, that closing beat is a null
+beat with TKEEP zero. Otherwise TUSER bit 1 and TLAST ride the last beat held.
 
 1.4 PHY
 -------

@@ -1,6 +1,6 @@
-=====================
+====================
 Maratea-C2C Overview
-=====================
+====================
 
 1. Design
 =========
@@ -34,22 +34,22 @@ updates ride the link headers of the opposite direction.
 
 The table below lists the units and their storage.
 
-============= ============================================================ ==========================================
-Unit          Job                                                          Storage
-============= ============================================================ ==========================================
-mc_txbuf      Staging in per-channel linked cells, bypass, quota           1,024 cells, 8 banks of 128 x 256 bits
-mc_sched      One-cycle pick, latency class first, DRR among bulk          Per-channel counts and deficits
-mc_txcred     Limits, consumed counts, eligibility, idle release           Per-channel registers
-mc_pack       Record packing into payloads                                 Two record queues
-mc_replay     Sequence numbers, replay buffer, go-back-N, timers           256 entries of 416 bits
-mc_pack_framer Header fill, CRC-32 in two stages                           None
-mc_lane       Striping, markers, lane identification, deskew               Deskew FIFOs
-mc_train      Discovery, exchange, initialization, retrain                 None
-mc_rxchk      CRC and sequence check, NAK, header extraction               None
-mc_rxbuf      Record parsing, cells, output arbiter                        2,048 cells, 8 banks of 256 x 256 bits
-mc_credgen    Cumulative limits, changed queue, calendar, pool             Per-channel registers
-mc_csr        Registers, statistics, error log, interrupt                  Flops
-============= ============================================================ ==========================================
+============== ============================================================ ==========================================
+Unit           Job                                                          Storage
+============== ============================================================ ==========================================
+mc_txbuf       Staging in per-channel linked cells, bypass, quota           1,024 cells, 8 banks of 128 x 256 bits
+mc_sched       One-cycle pick, latency class first, DRR among bulk          Per-channel counts and deficits
+mc_txcred      Limits, consumed counts, eligibility, idle release           Per-channel registers
+mc_pack        Record packing into payloads                                 Two record queues
+mc_replay      Sequence numbers, replay buffer, go-back-N, timers           256 entries of 416 bits
+mc_pack_framer Header fill, CRC-32 in two stages                            None
+mc_lane        Striping, markers, lane identification, deskew               Deskew FIFOs
+mc_train       Discovery, exchange, initialization, retrain                 None
+mc_rxchk       CRC and sequence check, NAK, header extraction               None
+mc_rxbuf       Record parsing, cells, output arbiter                        2,048 cells, 8 banks of 256 x 256 bits
+mc_credgen     Cumulative limits, changed queue, calendar, pool             Per-channel registers
+mc_csr         Registers, statistics, error log, interrupt                  Flops
+============== ============================================================ ==========================================
 
 3. Clocks, Resets and RAMs
 ==========================

@@ -1,6 +1,6 @@
-===========================
+=========================
 Maratea-C2C Link Protocol
-===========================
+=========================
 
 1. Design
 =========
@@ -41,9 +41,9 @@ type and are described in the chapter Credit Rules.
 Type         seq                                      ack
 ============ ======================================== ===========================
 DATA         Sequence of this flit                    E of the sending side
-IDLE         N of the sending side                    E of the sending side
+IDLE         R of the sending side                    E of the sending side
 DATA_NAK     Sequence of this flit                    E, and a NAK from E
-IDLE_NAK     N of the sending side                    E, and a NAK from E
+IDLE_NAK     R of the sending side                    E, and a NAK from E
 ============ ======================================== ===========================
 
 The framer fills the acknowledge, the NAK bit and the credit updates at send
@@ -51,9 +51,10 @@ time, for new and replayed flits alike. A replayed flit therefore carries the
 current values and never the ones of its first transmission. Only data flits
 are stored for replay.
 
-An idle flit sent in the middle of a replay shows a gap at the receiver and
-can draw a NAK, which restarts the replay from E. This is safe but costs a
-counted replay, so mc_replay sends the flits of a replay back to back.
+R is the sequence of the next data flit the transmitter will send. Outside a
+replay R equals N. During a replay R is the next flit to be resent, so an idle
+flit sent while a go-back-N starts never looks ahead of the receiver's E and
+draws no needless NAK. mc_replay also sends the flits of a replay back to back.
 
 3. Transmitter
 ==============

@@ -1,0 +1,86 @@
+===============================
+Maratea-C2C Design Review Table
+===============================
+
+1. Findings on the Plan
+=======================
+
+The architecture plan was reviewed before design work by reviewers who worked
+concrete cases through it. The table below keeps each failing case, its
+severity, the fix now in the design, and the test or run that covers it. Test
+names are those of ``make test`` (``unit.<unit>`` for a unit testbench,
+``top.<test>`` for a top-level test of two joined instances) and of
+``make model``.
+
+==== ====================================== ======== ========================================== ==========================================
+No.  Failing case                           Severity Fix                                        Test or run
+==== ====================================== ======== ========================================== ==========================================
+1    An initial acknowledge of zero read    High     Acknowledge and NAK carry the next         top.crc_first, top.crc_wrap,
+     as "last accepted" releases flit 0              expected sequence E. A value v is valid    unit.replay, model mc_link
+     while it is still on the wire                   when (v - A) mod 1024 is at most
+                                                     (N - A) mod 1024
+2    Two growth events in one cycle         High     All credit events of a cycle are combined  unit.credgen (two receives at pool_free
+     overdraw the pool and pool_free wraps           in one stage and growth never exceeds      0, 1 and 2), top.pool_exhaust, model
+                                                     pool_free, checked by an assertion         mc_credit
+3    Build B samples a binary acknowledge   High     Gray-coded acknowledge, NAK as a           Not built. Build B is not in this
+     through a plain synchronizer                    handshaked event, window check at the      release
+                                                     transmitter
+4    After a one-sided reset the survivor   High     The survivor keeps T, sets R to zero, F    unit.credgen (initialization phase),
+     re-advertises cells it still holds              to minus the occupied cells and L to F+T   top.reset_stalled
+5    A lost exchange message leaves one     High     Initialization is a request and            model mc_link (one-way loss),
+     side initialized and the other resumed          acknowledge handshake, and neither side    unit.train (exchange words lost in each
+                                                     goes active until all are acknowledged     direction), top.lane_kill
+6    Idle and stalled channels hold pool    High     Share rule on borrowed cells and release   top.throughput. The prelude with one
+     credit, and later channels miss 92%             of surplus credit by idle channels         channel at full rate that then goes
+                                                                                                idle, and with two stalled consumers,
+                                                                                                is not yet in the test
+7    A latency packet overtakes bulk        High     A channel with bulk records granted but    unit.sched, unit.pack, top.mixed_class
+     records of its own channel                      not packed has its latency bit and its
+                                                     bypass masked
+8    A change of limit in the cycle its     Medium   The channel is queued again                unit.credgen (frees on the pop cycle),
+     queue entry is taken is lost                                                               model mc_credit
+9    Write priority in the banked buffers   High     Reads first, grant registered a cycle      unit.rxbuf (sustained rate),
+     starves the readers                             ahead, writes to banks not being read      unit.txbuf, top.throughput
+10   Per-channel statistics need more RAM   Medium   Two-level counters                         Not built. Per-channel statistics are
+     port cycles than a single-port RAM has                                                     not in this release
+11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched, see the
+     consumed at the grant cannot close at           from the one-hot grant                     implementation chapter
+     3.0 ns
+12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  Not built. Build B is not in this
+     cannot fit the build A budget                   trip                                       release
+13   The credit bound breaks during the     Medium   One calendar slot in every second header   unit.credgen (boosted sweep),
+     calendar sweep after a NAK                      during the sweep                           top.credit_return
+14   Replays after CRC errors on idle       Low      Only a replay that resends a flit counts   unit.replay, top.idle_errors
+     flits force a retrain
+15   A full build B window makes an idle    Low      Build B window of 511 flits with 512       Not built. CFG_B sets the window and
+     flit's sequence look like a duplicate           entries                                    mc_replay lints with it, but no build B
+                                                                                                test exists
+==== ====================================== ======== ========================================== ==========================================
+
+2. Findings of the Second Review
+================================
+
+A second reading of the plan and the requirements raised the cases below. The
+table below gives each case with its outcome in this release.
+
+==== ====================================== ======== ========================================== ==========================================
+No.  Failing case                           Severity Fix                                        Test or run
+==== ====================================== ======== ========================================== ==========================================
+S1   User data that looks like a marker or  High     Markers are removed only at their counted  unit.lane (flits that carry marker and
+     training word is removed or forces a            position. Training words carry type 0xF,   training words at every lane)
+     retrain on every replay                         which no valid header has, and count only
+                                                     when every active lane carries one
+S2   Initialization leaves old records      High     link.init flushes the packer queues, the   unit.pack, unit.rxbuf, top.reset_mid_a,
+     and credits in the pipelines                    grants in flight and the partial record    top.reset_mid_b. The build B sideband
+                                                     of the receive buffer                      part is not built
+S3   The different-bank rule deadlocks the  High     Consecutive cells may share a bank when    unit.rxbuf (255 stalled channels and one
+     receive buffer when consumers stall             no other bank has a free cell, and the     ready channel), unit.txbuf (small
+                                                     reader then takes two cycles               configurations)
+S4   A quota alone lets uncredited          High     Two reserved staging cells per channel     unit.txbuf
+     channels fill the staging buffer                plus a per-channel cap on the shared cells
+S5   The first sideband frame after a       High     Rule in the specification: no normal       Not built. Build B is not in this
+     sideband-only reset acknowledges                frame until the acknowledge synchronizer   release
+     flits never received                            and the credit FIFO hold real values
+S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles)
+     longer than the corrupted-flit limit            sent again within 200 cycles
+==== ====================================== ======== ========================================== ==========================================
