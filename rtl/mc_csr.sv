@@ -194,6 +194,7 @@ module mc_csr
   // ===========================================================================
 
   logic           setup;
+  logic           start;
   word_t          word;
   logic           hit;
   logic           is_table;
@@ -201,6 +202,10 @@ module mc_csr
   logic    [31:0] read_value;
 
   assign setup = psel && !penable;
+
+  // A transfer whose setup phase fell inside reset starts from its access
+  // phase, so a master that began right after reset is not left waiting.
+  assign start = psel && !pready_q;
   assign word  = paddr[11:2];
 
   always_comb begin
@@ -311,7 +316,7 @@ module mc_csr
 
       case (tbl_state_q)
         TBL_IDLE: begin
-          if (setup) begin
+          if (start) begin
             word_q   <= word;
             write_q  <= pwrite;
             wdata_q  <= pwdata;

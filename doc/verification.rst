@@ -1,0 +1,268 @@
+===============================
+Maratea-C2C Top-Level Testbench
+===============================
+
+1. Structure
+============
+
+The top-level testbench (``tb_top``) joins two build A tops, A and B, through
+a lane model. Every component is a plain SystemVerilog class in ``tb_pkg``.
+The testbench is cycle based: at each rising clock edge it samples every
+output of both tops, steps the classes in a fixed order and drives the inputs
+for the next cycle with nonblocking assignments. Test sequences run in
+``tb_top`` and wait on the falling edge, so knob changes never race the step.
+
+The classes are listed in the table below.
+
+==================== ==========================================================
+Class                Role
+==================== ==========================================================
+``tb_packet``        User packet: channel, class, length and data bytes
+``tb_axis_source``   AXI4-Stream driver with per-channel queues, urgent queue,
+                     random gaps and optional respect of ``tx_chan_ready``
+``tb_axis_sink``     AXI4-Stream monitor with random ``m_axis_tready`` and
+                     per-channel ready modes (ready, random, stalled)
+``tb_apb_driver``    APB4 master with queued requests
+``tb_lane_model``    One direction of the link: delay, skew, lane order, valid
+                     gaps, lane loss, bit errors, and the PHY lock and ready
+``tb_wire_monitor``  Decoder and protocol checker on one transmit port
+``tb_link_model``    Transaction-level model of the link and scoreboard
+``tb_env``           Owns all of the above and the watchdog
+==================== ==========================================================
+
+1.1 Lane and PHY model
+----------------------
+
+Each direction has its own lane model. A word that leaves ``phy_tx_data`` in
+cycle t, while ``phy_tx_valid`` and ``phy_tx_ready`` are high, appears on the
+peer's ``phy_rx_data`` in cycle t + 96 + skew of its lane. The 192-cycle round
+trip is therefore the default. Skew is drawn per lane from 0 to 16 words, and
+the lane order can be reversed. A valid gap holds a lane's word for one cycle
+and is only inserted while the lane's total delay stays within 16 words of
+skew. Block lock rises per lane some 20 cycles after start. A killed lane
+drops lock and valid and carries random data.
+
+Bit errors are flipped after the transmit monitor, in a payload or CRC bit of
+logical lanes 1 to 7, so that a corrupted column is never taken for training.
+A test can corrupt the data flit with a given sequence number or the next idle
+flits.
+
+1.2 Wire monitor
+----------------
+
+The wire monitor decodes every column on a transmit port at x8. A column whose
+bits 3:0 hold ``FT_TRAIN`` is a training word or marker. Two or more such
+columns take the link out of the active state, and the next flit starts a new
+epoch when an initialization is expected (bring-up or a reset of either
+instance) or resumes the old epoch otherwise. The checks on every flit are
+listed below.
+
+===================== =========================================================
+Check                 Rule
+===================== =========================================================
+CRC                   Bits 511:480 equal zlib ``crc32`` of bytes 0 to 59, computed
+                      over DPI-C
+Type                  Idle, data, idle NAK or data NAK
+Idle sequence         Equals the next sequence to be assigned
+Data sequence         The next sequence (new flit) or one of the last 256 (replay)
+Replay                A replayed payload equals the original payload of its
+                      sequence
+Acknowledge           Never moves back and never passes the peer's next
+                      sequence
+Limit                 A limit sent for a channel never moves back in an epoch
+Credit                Every record, and every release count, fits the limit the
+                      transmitter can have accepted
+Records               No header straddles two flits, at most two records end in
+                      one flit, every non-final record holds 32 bytes
+Packets               Records rebuild the accepted packets of each channel in
+                      order, with their class and data
+===================== =========================================================
+
+The accepted limit follows the transmitter's window, so an update still behind
+zero after a one-sided reset is ignored as ``mc_txcred`` ignores it. Limits are
+taken from the peer's transmit port, which is earlier than the transmitter
+sees them, so the credit check can only be too lenient, never too strict.
+
+1.3 Reference model and scoreboard
+----------------------------------
+
+The model keeps, per direction and channel, the packets accepted at the
+source in acceptance order. A packet enters the model when its first beat is
+accepted and is complete when its last beat is accepted. Every packet leaving
+``m_axis`` must equal the head of its channel's queue in length, data and
+class, and is removed from it. Delivery is therefore checked in order and
+exactly once.
+
+A reset changes the predictions as follows:
+
+- Packets of the reset instance that its peer had acknowledged in full
+  (their last record is in a flit below the peer's acknowledge) must still be
+  delivered complete. Its other packets may be delivered, aborted or lost.
+- Packets of the other instance whose first record was sent before the
+  initialization may be delivered, aborted or lost. Packets not started are
+  sent in the new epoch and must be delivered.
+- A packet cut short at the source by the reset can only be aborted or lost.
+
+A packet that may be lost is skipped when a later packet of its channel
+arrives. An aborted delivery (``m_axis_tuser[1]``) must match the head of a
+packet that may be aborted. Packets that must be delivered are never skipped.
+
+1.4 Output rules
+----------------
+
+The sink checks, for every beat: TKEEP all ones on non-final beats and
+contiguous from byte 0 on the final beat, a class bit constant within a
+packet, a beat held stable while ``m_axis_tready`` is low, and at most two
+beats of a channel after its ``rx_chan_ready`` bit falls.
+
+1.5 Watchdog and end of test
+----------------------------
+
+The watchdog fails a test after 100,000 cycles without an accepted or
+delivered beat while traffic is pending. A test waits at most 400,000 cycles
+for its traffic to drain. At the end every packet that must be delivered has
+been delivered, no output packet is left open, and ``COUNT[10]`` (rec_drop)
+reads zero on both instances. The test then prints a line starting with
+``TEST PASSED``.
+
+2. Running
+==========
+
+``make top BUILD=<dir>`` builds the testbench into ``<dir>/top/Vtb``. A test
+runs as ``Vtb +verilator+rand+reset+2 +verilator+seed+N +TEST=<name> +seed=N``.
+The tests and their seeds are listed in ``dv/tests/top_tests.txt`` and run by
+``make test``. Each measured figure is printed as
+``MEASURE <name> <value> <unit> target <target>``, and a missed target fails
+the test.
+
+3. Tests
+========
+
+The tests are listed in the table below. Every test also runs every check of
+section 1.
+
+=============== ===============================================================
+Test            Stimulus and checks
+=============== ===============================================================
+bringup         Reset of both tops to active at x8. ID, VERSION, widths.
+                3,000 idle cycles with idle flits only, no CRC error, no
+                retrain
+single_packet   One packet each way, bulk and latency class
+random_traffic  Packets of 1 to 1,024 bytes on 24 channels each way, 20 %
+                latency class, random skew, reversed lanes, valid gaps, source
+                gaps, one source ignoring ``tx_chan_ready``, random
+                ``m_axis_tready``, random and stalled channel readies
+mixed_class     Alternating latency and bulk packets on channel 7 while 16 bulk
+                channels saturate both directions (per-channel order)
+wrap            Over 4,096 records on one channel and over 2,048 data flits, so
+                sequence numbers wrap twice and the channel's credit counters
+                wrap. The wraps are checked to have happened
+pool_exhaust    Packets of 1 to 8 bytes on 200 channels whose consumers are
+                stalled. The sum of accepted limits must reach the pool and
+                never exceed 2,048 cells
+reset_mid_a     Reset of A alone under traffic both ways. An APB read of ID and
+                an AXI beat are presented in the first cycle after
+                ``rst_n`` rises. The read must return the ID and the packet
+                must be delivered
+reset_mid_b     The same with B reset
+reset_stalled   B's consumer of channel 20 stalled with about 500 cells held,
+                then A reset. Every held packet acknowledged before the reset
+                must be delivered after the stall ends
+lane_kill       A reset, then lane 5 of A to B killed once B reaches the
+                exchange. The link must come up narrower than x8 in that
+                direction and deliver all new traffic
+crc_first       The first data flit after bring-up is corrupted. Replay and
+                ``crc_err`` must be seen and all traffic delivered
+crc_wrap        The first data flit after a sequence wrap is corrupted
+idle_errors     Twelve corrupted idle flits each way on an idle link.
+                ``crc_err`` must count exactly twelve, with no retrain
+latency_idle    Targets of section 4, rows 1 and 2
+latency_bulk    Target of section 4, row 3
+credit_return   Target of section 4, row 4
+throughput      Target of section 4, row 5
+=============== ===============================================================
+
+4. Measured Targets
+===================
+
+Every target is measured at x8 with the 96-cycle one-way delay. The testbench
+was built with ``make top`` and each test was run as in section 2 with seed 1.
+The table below gives the worst case over the samples of that run.
+
+======================== ============== =========== ======== ============
+Figure                   Test           Target      Measured Result
+======================== ============== =========== ======== ============
+Transmit latency         latency_idle   8 cycles    8        met
+Receive latency          latency_idle   12 cycles   12       met
+Latency behind bulk      latency_bulk   2 cycles    4        not met
+Credit return            credit_return  12 cycles   4        met
+Credit return after NAK  credit_return  12 cycles   4        met
+Throughput A to B        throughput     92 %        92.3     met
+Throughput B to A        throughput     92 %        92.3     met
+Corrupted-flit stall     none           224 cycles  none     not measured
+======================== ============== =========== ======== ============
+
+The transmit latency uses a 64-byte latency-class packet on an idle credited
+link. It runs from the first cycle in which TVALID shows the packet's first
+beat to the cycle in which the flit holding its last record is on
+``phy_tx_data``. The latency behind bulk is the same figure taken while 16
+bulk channels keep the link at 92 % of payload, less the idle figure. The
+receive latency, at zero skew, runs from the cycle in which the flit holding
+the packet's first record reaches ``phy_rx_data`` to the TLAST transfer.
+
+The credit return runs from the output transfer that frees a channel's cells
+to the first header on ``phy_tx_data`` whose limit covers them, with 8
+channels freed at once. The second credit figure is taken right after a
+corrupted flit from B has drawn a NAK. Throughput counts the record data bytes
+of new data flits over 5,000 cycles, after 3,000 cycles of warm-up, against 52
+bytes per cycle.
+
+4.1 Results
+-----------
+
+The table below gives the result of every test and seed in the test list.
+Failing tests stay in the list and are named in ``dv/tests/known_issues.txt``.
+
+============== ======== ====== ===================================================
+Test           Seeds    Result Cause of failure
+============== ======== ====== ===================================================
+bringup        1        pass
+single_packet  1, 2     pass
+random_traffic 1, 2, 3  pass
+mixed_class    1, 2     pass
+wrap           1        pass
+pool_exhaust   1        pass
+reset_mid_a    1, 2     fail   The APB read presented in the first cycle after
+                               ``rst_n`` rises gets no PREADY in 2,000 cycles
+reset_mid_b    1, 2     fail   As reset_mid_a
+reset_stalled  1        fail   As reset_mid_a. The stalled channel's advertised
+                               limit also stops at 372 cells, where the credit
+                               rules let it borrow up to about 511
+lane_kill      1        fail   As reset_mid_a
+crc_first      1, 2     pass
+crc_wrap       1        pass
+idle_errors    1        pass
+latency_idle   1        pass
+latency_bulk   1        fail   Target missed
+credit_return  1        pass
+throughput     1        pass
+============== ======== ====== ===================================================
+
+With ``+reset_access_delay=10``, which presents the first APB read and AXI beat
+ten cycles after ``rst_n`` rises, reset_mid_a, reset_mid_b and lane_kill pass
+with seed 1, and reset_stalled fails only on the 372-cell hold. In that
+lane_kill run the lane was lost in the exchange state and the link came up
+with A to B narrower than x8.
+
+5. Limits of the Testbench
+==========================
+
+Outputs are not checked in the first three cycles of simulation, where they
+still hold their random initial values. From then on every output that must be
+low in reset is checked whenever ``rst_n`` is low.
+
+The wire monitor decodes x8 only. In ``lane_kill`` the degraded direction is
+not decoded after the lane is lost, so its sequence, credit and record checks
+are off, while the scoreboard still checks every delivery. The corrupted-flit
+stall target (round trip plus 32 cycles) and the statistics counters other
+than ``crc_err``, ``replay``, ``retrain`` and ``rec_drop`` are not measured.

@@ -1,0 +1,4 @@
+-f rtl/mc_top_duplex.f
++incdir+dv/tb
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,678 @@
+// =============================================================================
+// tb_tests.svh : top-level tests, selected by +TEST=<name>
+// =============================================================================
+
+// =============================================================================
+// Register map
+// =============================================================================
+
+localparam bit [11:0] RegId       = 12'h000;
+localparam bit [11:0] RegVersion  = 12'h004;
+localparam bit [11:0] RegStatus   = 12'h00C;
+localparam bit [11:0] RegCount    = 12'h040;
+localparam bit [11:0] RegChanResv = 12'h084;
+localparam bit [11:0] RegUnmapped = 12'hFFC;
+
+localparam bit [31:0] IdValue      = 32'h4D43_3243;
+localparam bit [31:0] VersionValue = 32'h0001_0000;
+
+localparam int unsigned EvCrcErr  = 3;
+localparam int unsigned EvNakTx   = 5;
+localparam int unsigned EvReplay  = 7;
+localparam int unsigned EvRetrain = 9;
+localparam int unsigned EvRecDrop = 10;
+
+localparam int unsigned StateActive   = 4;
+localparam int unsigned StateExchange = 3;
+localparam int unsigned WidthX8       = 3;
+
+string       test_name;
+int unsigned seed;
+int unsigned reset_access_delay;
+string       deferred_failure;
+
+// =============================================================================
+// Basic steps
+// =============================================================================
+
+task automatic cycles(int unsigned n);
+  repeat (n) @(negedge clk);
+endtask
+
+task automatic apb_wait(tb_apb_req r);
+  while (!r.done) @(negedge clk);
+endtask
+
+task automatic apb_read(int unsigned inst, bit [11:0] addr, output bit [31:0] data);
+  tb_apb_req r = env.apb[inst].post(0, addr);
+  apb_wait(r);
+  if (r.err) tb_fail($sformatf("inst %0d APB read of %h answered PSLVERR", inst, addr));
+  data = r.rdata;
+endtask
+
+task automatic read_count(int unsigned inst, int unsigned event_index, output bit [31:0] data);
+  apb_read(inst, RegCount + 12'(4 * event_index), data);
+endtask
+
+task automatic read_status(int unsigned inst, output int unsigned state,
+                           output int unsigned tx_width, output int unsigned rx_width);
+  bit [31:0] status;
+  apb_read(inst, RegStatus, status);
+  state    = status[2:0];
+  tx_width = status[5:4];
+  rx_width = status[7:6];
+endtask
+
+// Both directions carry flits of a new epoch
+task automatic wait_link_up(int unsigned timeout);
+  longint start = tb_cycle;
+  forever begin
+    if ((env.monitor[0].active || env.monitor[0].blind) && env.monitor[1].active &&
+        tb_cycle - env.monitor[1].last_flit_cycle < 4 &&
+        (env.monitor[0].blind || tb_cycle - env.monitor[0].last_flit_cycle < 4) &&
+        (!env.monitor[0].expect_init || env.monitor[0].blind) && !env.monitor[1].expect_init)
+      break;
+    if (tb_cycle - start > timeout) tb_fail($sformatf("link not active after %0d cycles", timeout));
+    cycles(8);
+  end
+  $display("[%0d] flits flow both ways", tb_cycle);
+  cycles(64);
+endtask
+
+task automatic bring_up();
+  for (int i = 0; i < 2; i++) begin
+    env.rst_n[i] = 0;
+    env.lane[i].restart_lock(tb_cycle);
+  end
+  cycles(20);
+  for (int i = 0; i < 2; i++) env.rst_n[i] = 1;
+  wait_link_up(200000);
+
+  // Initial credit updates cross the link once
+  cycles(600);
+  model_progress();
+endtask
+
+function automatic void model_progress();
+  env.model.last_progress = tb_cycle;
+endfunction
+
+task automatic drain(int unsigned timeout);
+  longint start = tb_cycle;
+  model_progress();
+  while (env.busy()) begin
+    if (tb_cycle - start > timeout) begin
+      env.model.report();
+      for (int d = 0; d < 2; d++)
+        $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d,
+                 env.monitor[d].flits, env.monitor[d].data_flits, env.monitor[d].replayed_flits,
+                 env.monitor[d].records);
+      tb_fail($sformatf("traffic not drained after %0d cycles", timeout));
+    end
+    cycles(64);
+  end
+endtask
+
+task automatic check_count(int unsigned inst, int unsigned event_index, bit [31:0] expected,
+                           string what);
+  bit [31:0] value;
+  read_count(inst, event_index, value);
+  if (value != expected)
+    tb_fail($sformatf("inst %0d %s count %0d, expected %0d", inst, what, value, expected));
+endtask
+
+task automatic check_count_min(int unsigned inst, int unsigned event_index, bit [31:0] minimum,
+                               string what);
+  bit [31:0] value;
+  read_count(inst, event_index, value);
+  if (value < minimum)
+    tb_fail($sformatf("inst %0d %s count %0d, expected at least %0d", inst, what, value, minimum));
+endtask
+
+task automatic finish_test();
+  drain(400000);
+  cycles(200);
+  for (int i = 0; i < 2; i++) begin
+    check_count(i, EvRecDrop, 0, "rec_drop");
+    foreach (env.sink[i].open[c])
+      if (env.sink[i].open[c])
+        tb_fail($sformatf("inst %0d chan %0d: packet left open at the output", i, c));
+  end
+  env.model.report();
+  if (deferred_failure != "") tb_fail(deferred_failure);
+  for (int d = 0; d < 2; d++)
+    $display("wire dir %0d: flits %0d data %0d replayed %0d idle %0d nak %0d releases %0d wraps %0d",
+             d, env.monitor[d].flits, env.monitor[d].data_flits, env.monitor[d].replayed_flits,
+             env.monitor[d].idle_flits, env.monitor[d].nak_flits, env.monitor[d].releases,
+             env.monitor[d].seq_wraps);
+  $display("TEST PASSED %s seed %0d cycles %0d", test_name, seed, tb_cycle);
+  $finish;
+endtask
+
+function automatic void measure(string name, real value, string unit, real target, bit at_most);
+  $display("MEASURE %s %0.1f %s target %0.1f", name, value, unit, target);
+  if (at_most ? value > target : value < target)
+    tb_fail($sformatf("%s %0.1f %s misses the target %0.1f", name, value, unit, target));
+endfunction
+
+// =============================================================================
+// Traffic
+// =============================================================================
+
+function automatic void send_random(int unsigned inst, int unsigned count, int unsigned first_chan,
+                                    int unsigned chans, int unsigned min_len, int unsigned max_len,
+                                    int unsigned latency_pct);
+  for (int k = 0; k < count; k++) begin
+    bit [7:0] chan = 8'(first_chan + ($urandom % chans));
+    int unsigned len = min_len + ($urandom % (max_len - min_len + 1));
+    bit cls = ($urandom % 100) < latency_pct;
+    env.source[inst].push(tb_packet::make(chan, cls, len));
+  end
+endfunction
+
+function automatic void send_randomized(int unsigned inst, int unsigned count,
+                                        int unsigned first_chan, int unsigned chans,
+                                        int unsigned latency_pct);
+  for (int k = 0; k < count; k++) begin
+    tb_packet p = new();
+    if (!p.randomize() with {
+          chan inside {[first_chan : first_chan + chans - 1]};
+          cls dist {1 := latency_pct, 0 := 100 - latency_pct};
+        })
+      tb_fail("packet randomization failed");
+    env.source[inst].push(p);
+  end
+endfunction
+
+// =============================================================================
+// Reset of one instance
+// =============================================================================
+
+// Holds the instance in reset, then presents an APB read and an AXI beat in
+// the first cycle after rst_n rises
+task automatic reset_instance(int unsigned inst, int unsigned length, output tb_apb_req first_apb,
+                              output tb_packet first_packet);
+  bit honor;
+  $display("[%0d] reset of instance %0d", tb_cycle, inst);
+  env.rst_n[inst] = 0;
+  env.source[inst].hold = 1;
+  env.monitor[0].expect_init = 1;
+  env.monitor[1].expect_init = 1;
+
+  // Transfers of the edge that asserts reset still count
+  cycles(1);
+  env.source[inst].abandon();
+  env.sink[inst].reset_state();
+  env.model.instance_reset(inst);
+  cycles(length);
+
+  // A nonzero +reset_access_delay moves both accesses later, to separate a
+  // first-cycle fault from a reset fault
+  first_packet = tb_packet::make(8'd77, 1'b0, 100);
+  env.rst_n[inst] = 1;
+  if (reset_access_delay > 0) cycles(reset_access_delay);
+  env.source[inst].push_urgent(first_packet);
+  first_apb = env.apb[inst].post(0, RegId);
+  env.source[inst].hold = 0;
+
+  // tx_chan_ready is still low in this cycle, so the beat ignores it
+  honor = env.source[inst].honor_ready;
+  env.source[inst].honor_ready = 0;
+  cycles(1);
+  env.source[inst].honor_ready = honor;
+  if (!env.source[inst].tvalid || !env.apb[inst].psel)
+    tb_fail("access not presented in the first cycle after reset");
+endtask
+
+task automatic check_first_access(tb_apb_req first_apb, tb_packet first_packet);
+  apb_wait(first_apb);
+  if (first_apb.err || first_apb.rdata != IdValue)
+    tb_fail($sformatf("first APB read after reset returned %h err %0d", first_apb.rdata,
+                      first_apb.err));
+  $display("first APB read after reset completed in %0d cycles",
+           first_apb.end_cycle - first_apb.start_cycle);
+  if (first_packet.deliver_cycle < 0)
+    tb_fail("packet presented in the first cycle after reset was not delivered");
+endtask
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+task automatic test_bringup();
+  bit [31:0] value;
+  int unsigned state, tx_width, rx_width;
+  bring_up();
+  for (int i = 0; i < 2; i++) begin
+    apb_read(i, RegId, value);
+    if (value != IdValue) tb_fail($sformatf("inst %0d ID %h", i, value));
+    apb_read(i, RegVersion, value);
+    if (value != VersionValue) tb_fail($sformatf("inst %0d VERSION %h", i, value));
+    read_status(i, state, tx_width, rx_width);
+    if (state != StateActive) tb_fail($sformatf("inst %0d STATE %0d with flits flowing", i, state));
+    if (tx_width != WidthX8 || rx_width != WidthX8)
+      tb_fail($sformatf("inst %0d widths tx %0d rx %0d, expected x8", i, tx_width, rx_width));
+  end
+  // Unmapped address and a reservation write while active both answer PSLVERR
+  for (int i = 0; i < 2; i++) begin
+    tb_apb_req r = env.apb[i].post(0, RegUnmapped);
+    apb_wait(r);
+    if (!r.err || r.rdata != 0)
+      tb_fail($sformatf("inst %0d unmapped read: err %0d data %h", i, r.err, r.rdata));
+    r = env.apb[i].post(1, RegChanResv, 32'd8);
+    apb_wait(r);
+    if (!r.err) tb_fail($sformatf("inst %0d CHAN_RESV write while active was accepted", i));
+    apb_read(i, RegChanResv, value);
+    if (value != 32'd4) tb_fail($sformatf("inst %0d CHAN_RESV reads %0d after a refused write", i, value));
+  end
+
+  cycles(3000);
+  for (int d = 0; d < 2; d++) begin
+    if (env.monitor[d].idle_flits < 3000 || env.monitor[d].data_flits != 0)
+      tb_fail($sformatf("dir %0d: %0d idle and %0d data flits on an idle link", d,
+                        env.monitor[d].idle_flits, env.monitor[d].data_flits));
+    if (env.monitor[d].activations != 1) tb_fail($sformatf("dir %0d left the active state", d));
+  end
+  for (int i = 0; i < 2; i++) begin
+    check_count(i, EvCrcErr, 0, "crc_err");
+    check_count(i, EvRetrain, 0, "retrain");
+  end
+  finish_test();
+endtask
+
+task automatic test_single_packet();
+  bring_up();
+  env.source[0].push(tb_packet::make(8'd3, 1'b0, 100));
+  env.source[1].push(tb_packet::make(8'd250, 1'b1, 64));
+  drain(20000);
+  if (env.model.delivered[0] != 1 || env.model.delivered[1] != 1)
+    tb_fail("one packet each way was not delivered");
+  finish_test();
+endtask
+
+task automatic test_random_traffic();
+  for (int d = 0; d < 2; d++) begin
+    env.lane[d].randomize_skew(12);
+    env.lane[d].gap_pct = 2;
+  end
+  env.lane[1].reverse_lanes();
+  bring_up();
+
+  // Backpressure of every kind
+  env.source[0].gap_pct = 10;
+  env.source[1].gap_pct = 5;
+  env.source[1].honor_ready = 0;
+  for (int i = 0; i < 2; i++) begin
+    env.sink[i].ready_pct = 70;
+    for (int c = 0; c < 4; c++) env.sink[i].set_mode(40 + c, CR_RANDOM);
+    env.sink[i].set_mode(50, CR_STALLED);
+    env.sink[i].set_mode(51, CR_STALLED);
+  end
+
+  send_randomized(0, 200, 40, 24, 20);
+  send_randomized(1, 200, 40, 24, 20);
+  send_random(0, 400, 40, 24, 1, 1024, 20);
+  send_random(1, 400, 40, 24, 1, 1024, 20);
+  cycles(4000);
+  for (int i = 0; i < 2; i++) begin
+    env.sink[i].set_mode(50, CR_READY);
+    env.sink[i].set_mode(51, CR_READY);
+  end
+  finish_test();
+endtask
+
+// Mixed classes on one channel while bulk traffic saturates the link
+task automatic test_mixed_class();
+  bring_up();
+  for (int k = 0; k < 300; k++) begin
+    env.source[0].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
+    env.source[1].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
+    if (k % 3 == 0) begin
+      env.source[0].push(tb_packet::make(8'd7, k % 2 == 0, 32 + $urandom % 300));
+      env.source[1].push(tb_packet::make(8'd7, k % 2 == 1, 32 + $urandom % 300));
+    end
+  end
+  finish_test();
+endtask
+
+// Sequence numbers wrap at 1,024 and the channel's credit counters at 4,096
+task automatic test_wrap();
+  bring_up();
+  send_random(0, 1100, 9, 1, 97, 128, 0);
+  send_random(1, 300, 9, 4, 1, 256, 10);
+  drain(400000);
+  $display("sequence wraps %0d, chan 9 records %0d, chan 9 limit %0d", env.monitor[0].seq_wraps,
+           env.monitor[0].consumed_abs[9], env.monitor[0].limit_abs[9]);
+  if (env.monitor[0].seq_wraps < 2) tb_fail("sequence numbers did not wrap twice");
+  if (env.monitor[0].consumed_abs[9] <= 4096 || env.monitor[0].limit_abs[9] <= 4096)
+    tb_fail("credit counters of chan 9 did not wrap");
+  finish_test();
+endtask
+
+// Tiny packets to stalled consumers exhaust the receive pool
+task automatic test_pool_exhaust();
+  longint unsigned sum;
+  bring_up();
+  for (int c = 0; c < 200; c++) env.sink[1].set_mode(c, CR_STALLED);
+  send_random(0, 3000, 0, 200, 1, 8, 10);
+  send_random(1, 200, 0, 32, 1, 300, 10);
+  for (int t = 0; t < 100; t++) begin
+    cycles(50);
+    sum = 0;
+    for (int c = 0; c < 256; c++) sum += env.monitor[0].limit_abs[c];
+    if (sum > rx_cells_total())
+      tb_fail($sformatf("advertised cells %0d exceed the receive buffer with nothing freed", sum));
+  end
+  $display("[%0d] pool held: %0d cells advertised, %0d records sent", tb_cycle, sum,
+           env.monitor[0].records);
+  if (sum + 64 < rx_cells_total())
+    tb_fail($sformatf("pool not exhausted: %0d cells advertised", sum));
+  env.sink[1].all_ready();
+  finish_test();
+endtask
+
+function automatic longint unsigned rx_cells_total();
+  return CFG_A.rx_cells;
+endfunction
+
+task automatic run_reset_mid(int unsigned inst);
+  tb_apb_req first_apb;
+  tb_packet first_packet;
+  bring_up();
+  send_random(0, 400, 0, 16, 1, 600, 20);
+  send_random(1, 400, 0, 16, 1, 600, 20);
+  cycles(1500 + $urandom % 500);
+  reset_instance(inst, 20, first_apb, first_packet);
+  wait_link_up(200000);
+  send_random(0, 100, 0, 16, 1, 600, 20);
+  send_random(1, 100, 0, 16, 1, 600, 20);
+  drain(400000);
+  check_first_access(first_apb, first_packet);
+  finish_test();
+endtask
+
+// A stalled consumer holds about 500 cells when its peer resets
+task automatic test_reset_stalled();
+  tb_apb_req first_apb;
+  tb_packet first_packet;
+  int unsigned must = 0;
+  bring_up();
+  env.sink[1].set_mode(20, CR_STALLED);
+  send_random(0, 260, 20, 1, 64, 64, 0);
+  send_random(1, 200, 30, 8, 1, 300, 10);
+  for (int t = 0; t < 400 && env.monitor[0].consumed_abs[20] < 500; t++) cycles(50);
+  cycles(400);
+  $display("[%0d] chan 20 holds %0d records", tb_cycle, env.monitor[0].consumed_abs[20]);
+  // A short hold still runs the reset, and fails the test at the end
+  if (env.monitor[0].consumed_abs[20] < 450)
+    deferred_failure = $sformatf("stalled channel held only %0d cells, limit %0d",
+                                 env.monitor[0].consumed_abs[20], env.monitor[0].limit_abs[20]);
+  reset_instance(0, 20, first_apb, first_packet);
+  foreach (env.model.expected[0][20][i]) if (env.model.expected[0][20][i].must_deliver) must++;
+  $display("%0d held packets must still be delivered", must);
+  if (must < 150) tb_fail($sformatf("only %0d held packets acknowledged before the reset", must));
+  wait_link_up(200000);
+  send_random(0, 200, 30, 8, 1, 300, 10);
+  cycles(1000);
+  env.sink[1].all_ready();
+  drain(400000);
+  check_first_access(first_apb, first_packet);
+  finish_test();
+endtask
+
+// A lane of A to B is lost during the exchange that follows a reset of A
+task automatic test_lane_kill();
+  tb_apb_req first_apb;
+  tb_packet first_packet;
+  int unsigned state, tx_width, rx_width;
+  bit killed = 0;
+  bring_up();
+  send_random(0, 200, 0, 16, 1, 600, 20);
+  send_random(1, 200, 0, 16, 1, 600, 20);
+  cycles(1500);
+  reset_instance(0, 20, first_apb, first_packet);
+  env.monitor[0].blind = 1;
+  // B first notices the reset and leaves the active state
+  state = StateActive;
+  for (int t = 0; t < 20000 && state == StateActive; t++) read_status(1, state, tx_width, rx_width);
+  if (state == StateActive) tb_fail("B never left the active state after the reset of A");
+
+  // Kill in the exchange, or as soon as the link is back if it was missed
+  for (int t = 0; t < 20000 && !killed; t++) begin
+    read_status(1, state, tx_width, rx_width);
+    if (state == StateExchange || state == StateActive) begin
+      env.lane[0].kill(5);
+      killed = 1;
+      $display("[%0d] lane 5 of A to B killed in state %0d", tb_cycle, state);
+    end
+  end
+  if (!killed) tb_fail("exchange never reached after the reset");
+  wait_link_up(400000);
+  read_status(0, state, tx_width, rx_width);
+  if (tx_width == WidthX8) tb_fail("A still transmits at x8 with a lane lost");
+  read_status(1, state, tx_width, rx_width);
+  if (rx_width == WidthX8) tb_fail("B still receives at x8 with a lane lost");
+  send_random(0, 200, 0, 16, 1, 600, 20);
+  send_random(1, 200, 0, 16, 1, 600, 20);
+  drain(400000);
+  check_first_access(first_apb, first_packet);
+  finish_test();
+endtask
+
+task automatic test_crc_first();
+  bring_up();
+  env.lane[0].corrupt_seq = 0;
+  send_random(0, 20, 0, 4, 1, 300, 20);
+  send_random(1, 20, 0, 4, 1, 300, 20);
+  drain(50000);
+  if (env.lane[0].corrupt_done != 1) tb_fail("first data flit was not corrupted");
+  if (env.monitor[0].replayed_flits == 0) tb_fail("no flit replayed after the corrupted flit");
+  check_count_min(1, EvCrcErr, 1, "crc_err");
+  check_count_min(0, EvReplay, 1, "replay");
+  finish_test();
+endtask
+
+task automatic test_crc_wrap();
+  bring_up();
+  send_random(0, 1400, 0, 8, 40, 64, 10);
+  send_random(1, 300, 0, 8, 1, 300, 10);
+  while (env.monitor[0].next_abs < 1000) begin
+    if (env.source[0].idle()) tb_fail("traffic ended before the sequence wrap");
+    cycles(1);
+  end
+  env.lane[0].corrupt_seq = 0;
+  drain(100000);
+  if (env.lane[0].corrupt_done != 1) tb_fail("first flit after the wrap was not corrupted");
+  if (env.monitor[0].seq_wraps == 0) tb_fail("sequence did not wrap");
+  check_count_min(1, EvCrcErr, 1, "crc_err");
+  check_count_min(0, EvReplay, 1, "replay");
+  finish_test();
+endtask
+
+task automatic test_idle_errors();
+  int unsigned hits = 12;
+  bring_up();
+  for (int k = 0; k < hits; k++) begin
+    env.lane[0].corrupt_idle_count = 1;
+    env.lane[1].corrupt_idle_count = 1;
+    cycles(400);
+  end
+  cycles(2000);
+  for (int d = 0; d < 2; d++) begin
+    if (env.lane[d].corrupt_done != hits) tb_fail($sformatf("dir %0d: corruption not applied", d));
+    if (env.monitor[d].activations != 1) tb_fail($sformatf("dir %0d retrained on idle errors", d));
+  end
+  for (int i = 0; i < 2; i++) begin
+    check_count(i, EvCrcErr, hits, "crc_err");
+    check_count(i, EvRetrain, 0, "retrain");
+  end
+  send_random(0, 5, 0, 4, 1, 300, 20);
+  send_random(1, 5, 0, 4, 1, 300, 20);
+  finish_test();
+endtask
+
+// =============================================================================
+// Measurements
+// =============================================================================
+
+task automatic latency_probe(int unsigned inst, bit [7:0] chan, output longint tx_lat,
+                             output longint rx_lat);
+  tb_packet p = tb_packet::make(chan, 1'b1, 64);
+  env.source[inst].push_urgent(p);
+  for (int t = 0; t < 5000 && p.deliver_cycle < 0; t++) cycles(1);
+  if (p.deliver_cycle < 0) tb_fail("latency packet not delivered");
+  tx_lat = p.eop_cycle - p.present_cycle;
+  rx_lat = p.deliver_cycle - (p.sop_cycle + env.lane[inst].delay);
+  $display("latency probe inst %0d chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d",
+           inst, chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle);
+endtask
+
+task automatic test_latency_idle();
+  longint tx_lat, rx_lat, tx_max = 0, rx_max = 0;
+  bring_up();
+  for (int k = 0; k < 6; k++) begin
+    latency_probe(k % 2, 8'(5 + k), tx_lat, rx_lat);
+    if (tx_lat > tx_max) tx_max = tx_lat;
+    if (rx_lat > rx_max) rx_max = rx_lat;
+    cycles(300);
+  end
+  measure("tx_latency_tvalid_to_last_lane_word", real'(tx_max), "cycles", 8.0, 1);
+  measure("rx_latency_first_lane_word_to_tlast", real'(rx_max), "cycles", 12.0, 1);
+  finish_test();
+endtask
+
+task automatic test_latency_bulk();
+  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0, bulk_start;
+  longint unsigned bulk_bytes;
+  bring_up();
+  for (int k = 0; k < 3; k++) begin
+    latency_probe(0, 8'd200, tx_lat, rx_lat);
+    if (tx_lat > idle_max) idle_max = tx_lat;
+    cycles(300);
+  end
+  for (int k = 0; k < 3000; k++) env.source[0].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
+  cycles(2000);
+  bulk_bytes = env.monitor[0].user_bytes;
+  bulk_start = tb_cycle;
+  for (int k = 0; k < 10; k++) begin
+    latency_probe(0, 8'd200, tx_lat, rx_lat);
+    if (tx_lat > bulk_max) bulk_max = tx_lat;
+    if (env.source[0].pending_count < 100) tb_fail("bulk traffic ran out during the probes");
+    cycles(150 + $urandom % 50);
+  end
+  $display("latency packet: idle %0d cycles, behind bulk %0d cycles", idle_max, bulk_max);
+  $display("bulk load during the probes: %0.1f %% of payload", 100.0 *
+           real'(env.monitor[0].user_bytes - bulk_bytes) / (real'(PayBytes) * real'(tb_cycle - bulk_start)));
+  measure("latency_extra_behind_bulk", real'(bulk_max - idle_max), "cycles", 2.0, 1);
+  finish_test();
+endtask
+
+task automatic credit_round(int unsigned first, bit after_nak);
+  for (int c = first; c < first + 8; c++) begin
+    env.sink[1].set_mode(c, CR_STALLED);
+    env.source[0].push(tb_packet::make(8'(c), 1'b0, 64));
+  end
+  cycles(800);
+
+  // A corrupted flit from B draws a NAK, and B's calendar then takes every
+  // second header
+  if (after_nak) begin
+    env.lane[1].corrupt_idle_count = 1;
+    cycles(230);
+  end
+
+  // Every receive update has been sent, so the next increase comes from a free
+  for (int c = first; c < first + 8; c++) begin
+    env.sink[1].watch[c] = 1;
+    env.sink[1].watch_base_cells[c] = env.sink[1].cells_freed[c];
+    env.sink[1].watch_base_limit[c] = env.monitor[0].limit_abs[c];
+  end
+  env.sink[1].credit_wire = env.monitor[0];
+  for (int c = first; c < first + 8; c++) env.sink[1].set_mode(c, CR_READY);
+  cycles(300);
+  for (int c = first; c < first + 8; c++) env.sink[1].watch[c] = 0;
+  if (env.monitor[0].watches.size() != 0)
+    tb_fail($sformatf("%0d freed cells never reached a header", env.monitor[0].watches.size()));
+endtask
+
+function automatic longint max_credit_sample(int unsigned from);
+  longint lag_max = 0;
+  for (int i = from; i < env.monitor[0].credit_samples.size(); i++)
+    if (env.monitor[0].credit_samples[i] > lag_max) lag_max = env.monitor[0].credit_samples[i];
+  return lag_max;
+endfunction
+
+task automatic test_credit_return();
+  longint plain_max, nak_max;
+  int unsigned plain_samples;
+  bring_up();
+  for (int round = 0; round < 4; round++) credit_round(10 + 8 * round, 0);
+  plain_samples = env.monitor[0].credit_samples.size();
+  plain_max = max_credit_sample(0);
+  credit_round(50, 1);
+  nak_max = max_credit_sample(plain_samples);
+  $display("%0d credit return samples, %0d after a NAK", plain_samples,
+           env.monitor[0].credit_samples.size() - plain_samples);
+  if (plain_samples < 32 || env.monitor[0].credit_samples.size() - plain_samples < 8)
+    tb_fail("too few credit return samples");
+  if (env.lane[1].corrupt_done != 1) tb_fail("no flit corrupted before the last round");
+  measure("credit_return_8_pending", real'(plain_max), "cycles", 12.0, 1);
+  measure("credit_return_8_pending_after_nak", real'(nak_max), "cycles", 12.0, 1);
+  finish_test();
+endtask
+
+task automatic test_throughput();
+  longint unsigned bytes_start[2];
+  longint start;
+  int unsigned window = 5000;
+  real ratio[2];
+  bring_up();
+  for (int k = 0; k < 1800; k++) begin
+    env.source[0].push(tb_packet::make(8'(64 + k % 32), 1'b0, 256));
+    env.source[1].push(tb_packet::make(8'(64 + k % 32), 1'b0, 256));
+  end
+  cycles(3000);
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
+  cycles(window);
+  for (int d = 0; d < 2; d++) begin
+    if (env.source[d].pending_count < 32) tb_fail("offered load ran out in the window");
+    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+               (real'(PayBytes) * real'(tb_cycle - start));
+  end
+  measure("throughput_a_to_b", ratio[0], "percent", 92.0, 0);
+  measure("throughput_b_to_a", ratio[1], "percent", 92.0, 0);
+  finish_test();
+endtask
+
+// =============================================================================
+// Selection
+// =============================================================================
+
+initial begin
+  if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("reset_access_delay=%d", reset_access_delay)) reset_access_delay = 0;
+  void'($urandom(seed));
+  $display("test %s seed %0d", test_name, seed);
+  case (test_name)
+    "bringup":        test_bringup();
+    "single_packet":  test_single_packet();
+    "random_traffic": test_random_traffic();
+    "mixed_class":    test_mixed_class();
+    "wrap":           test_wrap();
+    "pool_exhaust":   test_pool_exhaust();
+    "reset_mid_a":    run_reset_mid(0);
+    "reset_mid_b":    run_reset_mid(1);
+    "reset_stalled":  test_reset_stalled();
+    "lane_kill":      test_lane_kill();
+    "crc_first":      test_crc_first();
+    "crc_wrap":       test_crc_wrap();
+    "idle_errors":    test_idle_errors();
+    "latency_idle":   test_latency_idle();
+    "latency_bulk":   test_latency_bulk();
+    "credit_return":  test_credit_return();
+    "throughput":     test_throughput();
+    default:          tb_fail($sformatf("unknown test %s", test_name));
+  endcase
+end
