@@ -1,6 +1,6 @@
-==========================
+=====================
 Credit Pipeline Model
-==========================
+=====================
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-=================================
+===============================
 Maratea-C2C Link Protocol Model
-=================================
+===============================
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-==========================
+================
 mc_csr Registers
-==========================
+================
 
 1. Design
 =========

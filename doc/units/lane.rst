@@ -1,6 +1,6 @@
-==================
+===============
 Lanes (mc_lane)
-==================
+===============
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-==============================================
+===========================================
 Packer and Framer (mc_pack, mc_pack_framer)
-==============================================
+===========================================
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-================================
+=========================
 Receive buffer (mc_rxbuf)
-================================
+=========================
 
 1. Design
 =========

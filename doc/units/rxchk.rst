@@ -1,6 +1,6 @@
-============================
+========================
 Receive check (mc_rxchk)
-============================
+========================
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-=============================
+========================
 Link Training (mc_train)
-=============================
+========================
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-===========================
+=========================
 Staging Buffer (mc_txbuf)
-===========================
+=========================
 
 1. Design
 =========

@@ -1,6 +1,6 @@
-===================================
+==================================
 mc_txcred Transmit Credit Counters
-===================================
+==================================
 
 1. Design
 =========
