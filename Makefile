@@ -15,7 +15,7 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 
-.PHONY: all lint test elab model unit top synth pnr clean
+.PHONY: all lint test elab mutants formal model unit top synth pnr clean
 
 all: lint test elab
 
@@ -62,6 +62,28 @@ test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f
 	dv/run_tests.sh $(BUILD) $(UNITS)
 
 # -----------------------------------------------------------------------------
+# Mutants: one-line RTL faults of dv/mutants/mutants.tsv against unit tests
+# -----------------------------------------------------------------------------
+
+mutants:
+	dv/mutants/run.sh $(BUILD) $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs at reduced size, dv/formal/*.sby
+# -----------------------------------------------------------------------------
+
+PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for p in $(PROOFS); do \
+	  echo "== $$p"; \
+	  sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1 \
+	    || { tail -20 $(BUILD)/formal/$$p.log; exit 1; }; \
+	  grep -E 'DONE \(PASS' $(BUILD)/formal/$$p.log; \
+	done
+
+# -----------------------------------------------------------------------------
 # Protocol models (rumur), outside CI
 # -----------------------------------------------------------------------------
 
@@ -84,16 +106,26 @@ model: $(foreach m,$(MODELS),$(BUILD)/model/$(m))
 # Synthesis and layout with the OpenROAD flow (ASAP7), outside CI
 # -----------------------------------------------------------------------------
 
-SYN_TOP ?= mc_top_duplex
-ORFS = $(MAKE) -C $(BUILD)/flow/$(SYN_TOP) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-       MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(SYN_TOP) NUM_CORES=$(JOBS)
+SYN_TOP   ?= mc_top_duplex
+SYN_UNIT  ?=
+SYN_CORES ?= 4
+SYN_WORK   = $(BUILD)/flow/$(SYN_TOP)
+SYN_F      = $(if $(SYN_UNIT),$(CURDIR)/$(SYN_WORK)/files.f,$(CURDIR)/$(TOP_F))
+ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+       MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) MC_FILES=$(SYN_F) \
+       WORK_HOME=$(CURDIR)/$(SYN_WORK) NUM_CORES=$(SYN_CORES)
 
-synth:
-	@mkdir -p $(BUILD)/flow/$(SYN_TOP)
+# A unit not yet in the top file list is read from its own test list, less
+# the testbench files (SYN_UNIT=<name of dv/unit folder>)
+syn-files:
+	@mkdir -p $(SYN_WORK)
+	$(if $(SYN_UNIT),grep -v -e '^dv/' -e '^ *$$' dv/unit/$(SYN_UNIT)/files.f > $(SYN_WORK)/files.f)
+
+synth: syn-files
 	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_4_timing
 
-pnr:
-	@mkdir -p $(BUILD)/flow/$(SYN_TOP)
+pnr: syn-files
 	$(ORFS)
 
 clean:

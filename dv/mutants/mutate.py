@@ -58,7 +58,7 @@ def mutation(text):
     body = code_part(text)
     if re.search(r"^\s*(assert|assume|cover|localparam|parameter|typedef|import|`)", body):
         return None
-    if "assert property" in body or not body.strip():
+    if "assert property" in body or "|->" in body or "|=>" in body or not body.strip():
         return None
     for pattern, replacement in OPERATORS:
         match = re.search(pattern, body)
@@ -70,7 +70,7 @@ def mutation(text):
 def in_assertion_block(lines, index):
     # Lines after the assertion banner at the end of a module are not design
     for earlier in range(index, -1, -1):
-        if re.search(r"//\s*(Assertions|Properties)", lines[earlier], re.I):
+        if re.match(r"\s*//\s*(Assertions|Properties)\s*$", lines[earlier], re.I):
             return True
         if re.match(r"\s*endmodule", lines[earlier]) and earlier != index:
             return False
@@ -96,8 +96,9 @@ def candidates(units):
 
 def shuf(rows, count, seed):
     listing = "\n".join(str(i) for i in range(len(rows)))
-    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
-                            capture_output=True, check=True).stdout
+    source = subprocess.run(
+        ["bash", "-c", f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 < /dev/zero 2>/dev/null | head -c 1048576"],
+        capture_output=True, check=True).stdout
     Path("/tmp/mc_mutant_seed").write_bytes(source)
     picked = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/mc_mutant_seed"],
                             input=listing, capture_output=True, text=True, check=True).stdout
@@ -109,12 +110,21 @@ def draw(units, total, seed):
     if TABLE.exists():
         with TABLE.open() as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
-    control, data = candidates(units)
     taken = {(row["file"], str(row["line"])) for row in existing}
-    control = [r for r in control if (r["file"], str(r["line"])) not in taken]
-    data = [r for r in data if (r["file"], str(r["line"])) not in taken]
-    half = total // 2
-    rows = shuf(control, half, seed) + shuf(data, total - half, seed)
+
+    # Spread the rows over the units, half of them on control lines
+    rows = []
+    per_unit = total // len(units)
+    for index, unit in enumerate(units):
+        control, data = candidates([unit])
+        control = [r for r in control if (r["file"], str(r["line"])) not in taken]
+        data = [r for r in data if (r["file"], str(r["line"])) not in taken]
+        want_control = (per_unit + 1) // 2 if index % 2 == 0 else per_unit // 2
+        for row in shuf(control, want_control, f"{seed}-{unit}-control"):
+            rows.append({"kind": "control", **row})
+        for row in shuf(data, per_unit - want_control, f"{seed}-{unit}-data"):
+            rows.append({"kind": "data", **row})
+
     start = len(existing)
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
@@ -122,8 +132,7 @@ def draw(units, total, seed):
         for row in existing:
             writer.writerow(row)
         for offset, row in enumerate(rows):
-            kind = "control" if row in control else "data"
-            writer.writerow({"id": f"M{start + offset + 1:02d}", "kind": kind, **row})
+            writer.writerow({"id": f"M{start + offset + 1:02d}", **row})
 
 
 def apply(mutant_id, folder):
