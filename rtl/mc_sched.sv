@@ -103,7 +103,6 @@ module mc_sched
   qcred_t           bulk_cred_q;
   logic             grant_valid_q;
   logic             grant_prev_q;
-  logic             pick_wait_q;
   mc_chan_t         grant_chan_q;
   logic             grant_two_q;
   logic             grant_lat_q;
@@ -173,6 +172,7 @@ module mc_sched
   logic         fire;
   logic         lat_fire;
   logic         bulk_fire;
+  logic         byp_ok;
 
   // A new DRR round starts when no requesting bulk channel has deficit left
   assign refill  = drr_req == '0;
@@ -207,7 +207,7 @@ module mc_sched
   assign pick      = lat_any ? lat_gnt : bulk_gnt;
   assign pick_any  = lat_any || bulk_any;
   assign pick_two  = (pick & pair_ok) != '0;
-  assign fire      = pick_any && !byp_gnt;
+  assign fire      = pick_any && !byp_ok;
   assign lat_fire  = fire && lat_any;
   assign bulk_fire = fire && !lat_any;
 
@@ -216,28 +216,39 @@ module mc_sched
   // ===========================================================================
 
   // A bypass lands on rec_out one cycle after its grant, so it must not meet a
-  // RAM grant issued in this cycle or the one before. It also yields when the
-  // last pick had a request, so staged records are never starved.
+  // RAM grant issued in this cycle or the one before. A latency bypass held
+  // back only by such a grant stops new picks and releases until the slot
+  // frees, which takes at most two cycles.
+
+  // byp_gnt gates the txbuf write in its own cycle. Keep the 256-way pick out
+  // of it and test the request bitmaps with plain ORs.
 
   idx_t byp_idx;
   logic byp_in_range;
   logic byp_credit;
   logic byp_room;
+  logic byp_first;
+  logic slot_free;
+  logic bulk_wait;
 
   assign byp_idx = idx_t'(byp_req.chan);
   assign byp_in_range = int'(byp_req.chan) < N;
   assign byp_credit = byp_req.two ? ge2[byp_idx] : ge1[byp_idx];
   assign byp_room     = byp_req.lat ? (byp_req.two ? lat_room2 : lat_room1) :
       (byp_req.two ? bulk_room2 : bulk_room1);
+  assign bulk_wait = bulk_req != '0;
+  assign byp_first = byp_req.lat ? !lat_any : !(lat_any || bulk_wait);
+  assign slot_free = !grant_valid_q && !grant_prev_q;
 
-  assign byp_gnt = byp_valid && enable && byp_in_range && !grant_valid_q && !grant_prev_q &&
-      !pick_wait_q && !order_mask[byp_idx] && byp_credit && byp_room;
+  assign byp_ok = byp_valid && enable && byp_in_range && byp_first && !order_mask[byp_idx] &&
+      byp_credit && byp_room;
+  assign byp_gnt = byp_ok && slot_free;
 
   // ===========================================================================
   // Release grant
   // ===========================================================================
 
-  assign rel_fire = enable && rel_valid && !pick_any && !byp_gnt && bulk_room1;
+  assign rel_fire = enable && rel_valid && !pick_any && !byp_ok && bulk_room1;
 
   // ===========================================================================
   // Per-channel updates from the one-hot grant
@@ -356,7 +367,6 @@ module mc_sched
     if (!rst_n) begin
       grant_valid_q  <= 1'b0;
       grant_prev_q   <= 1'b0;
-      pick_wait_q    <= 1'b0;
       grant_chan_q   <= '0;
       grant_two_q    <= 1'b0;
       grant_lat_q    <= 1'b0;
@@ -365,7 +375,6 @@ module mc_sched
     end else begin
       grant_valid_q <= fire || rel_fire;
       grant_prev_q  <= grant_valid_q && !link.init;
-      pick_wait_q   <= pick_any;
       if (fire || rel_fire) begin
         grant_chan_q   <= fire ? pick_chan : rel_chan;
         grant_two_q    <= fire && pick_two;
@@ -431,6 +440,15 @@ module mc_sched
   assert property (@(posedge clk) disable iff (!rst_n) !(byp_gnt && grant_valid));
 
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> !byp_gnt);
+
+  logic lat_byp_wait;
+
+  assign lat_byp_wait = byp_ok && byp_req.lat;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lat_byp_wait ##1 lat_byp_wait ##1 lat_byp_wait |-> byp_gnt);
+
+  assert property (@(posedge clk) disable iff (!rst_n) byp_gnt |-> !fire && !rel_fire);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(fire && rel_fire));
 

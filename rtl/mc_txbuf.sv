@@ -58,6 +58,7 @@ module mc_txbuf
   localparam int unsigned CountW = $clog2(Cells + 1);
   localparam int unsigned FreeW = $clog2(BankDepth + 1);
   localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
+  localparam logic [1:0] BypWaitMax = 2'd2;
   localparam int unsigned Resv = CFG.tx_resv_cells;
   localparam int unsigned WideW = CountW + 2;
   localparam int unsigned KeepIdxW = $clog2(BeatBytes);
@@ -316,16 +317,16 @@ module mc_txbuf
   // Read side
   // ===========================================================================
 
-  logic                          grant_release;
-  mc_chan_t                      gc;
-  logic                          read_go;
-  logic     [               1:0] consume;
-  list_t                         grant_list;
-  addr_t                         after1;
-  addr_t                         after2;
-  bank_t                         read_bank0;
-  bank_t                         read_bank1;
-  logic     [         Banks-1:0] read_mask;
+  logic                 grant_release;
+  mc_chan_t             gc;
+  logic                 read_go;
+  logic     [      1:0] consume;
+  list_t                grant_list;
+  addr_t                after1;
+  addr_t                after2;
+  bank_t                read_bank0;
+  bank_t                read_bank1;
+  logic     [Banks-1:0] read_mask;
 
   assign grant_release = grant.rel;
 
@@ -361,6 +362,9 @@ module mc_txbuf
   logic               place;
   logic   [      1:0] append;
   logic               bypass_take;
+  logic               byp_hold;
+  logic               grant_seen_q;
+  logic   [      1:0] byp_wait_q;
   addr_t              new0;
   addr_t              new1;
   logic               same_chan;
@@ -380,13 +384,29 @@ module mc_txbuf
   assign new1        = {pick1[BankW-1:0], free_head[pick1[BankW-1:0]]};
 
   // The write is gated by the bypass grant, which sched returns in the same
-  // cycle, so a refused bypass still writes without losing a cycle.
+  // cycle. A refused bypass writes at once unless it is held as below.
   assign bypass_take = byp_valid && byp_gnt;
-  assign place       = in_valid && quota_ok && pick0[BankW] && !bypass_take;
-  assign append      = !place ? 2'd0 : (cells_left == 2'd2 && pick1[BankW]) ? 2'd2 : 2'd1;
-  assign in_split    = place && cells_left == 2'd2 && !pick1[BankW];
-  assign in_take     = bypass_take || (place && !in_split);
-  assign same_chan   = read_go && place && (gc == ac);
+  assign place       = in_valid && quota_ok && pick0[BankW] && !bypass_take && !byp_hold;
+
+  // A latency beat refused while a grant holds the rec_out slot stays in the
+  // input register for up to two cycles, because sched frees the slot for it
+  // in that time. Any other refusal writes it to the RAM at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_seen_q <= 1'b0;
+      byp_wait_q   <= '0;
+    end else begin
+      grant_seen_q <= grant_valid && !link.init;
+      byp_wait_q   <= byp_hold ? byp_wait_q + 2'd1 : '0;
+    end
+  end
+
+  assign byp_hold = byp_valid && beat_cls && !byp_gnt && (grant_valid || grant_seen_q) &&
+      byp_wait_q != BypWaitMax;
+  assign append = !place ? 2'd0 : (cells_left == 2'd2 && pick1[BankW]) ? 2'd2 : 2'd1;
+  assign in_split = place && cells_left == 2'd2 && !pick1[BankW];
+  assign in_take = bypass_take || (place && !in_split);
+  assign same_chan = read_go && place && (gc == ac);
 
   always_comb begin
     write_mask = '0;

@@ -113,27 +113,40 @@ it has room for.
 3.6 Bypass
 ----------
 
-``byp_gnt`` is asserted in the cycle of ``byp_valid`` when all of the
-following hold:
+A bypass request is eligible in a cycle when all of the following hold:
 
 - the link is active and no ``link.init`` is present;
-- ``grant_valid`` is low in this cycle and was low in the previous cycle;
-- the pick of the previous cycle found no request;
+- no staged record of equal or higher priority requests in this cycle, which
+  means no latency request for a latency beat and no request at all for a
+  bulk beat;
 - the channel has no bulk record in flight;
 - the channel has one credit, or two for a two-record beat;
 - the target pack queue has room for the beat.
 
-A bypass suppresses the pick of its cycle, so a bypass and a RAM grant never
-land on ``rec_out`` in the same cycle. Because a bypass is only granted after
-a cycle in which no staged record requested, staged records are never starved.
+``byp_gnt`` is asserted in the same cycle when the request is eligible and
+``grant_valid`` is low in this cycle and was low in the previous cycle. A
+bypass lands on ``rec_out`` one cycle after its grant and a RAM grant two
+cycles after it is presented, so this rule keeps them apart.
+
+An eligible request stops the pick and the release grant of its cycle. When
+a latency beat is refused only because of a recent RAM grant, no new grant
+is issued while it waits, so ``byp_gnt`` is asserted at the latest in the
+second cycle after the first eligible request. The bound holds only when
+``mc_txbuf`` presents the refused beat again in the following cycles. A beat
+that is written to the RAM instead is served through the staging path.
+
+The eligibility terms are the request bitmaps reduced by OR gates and the
+credit and order bits of the requesting channel. The 256-way pick is kept out
+of ``byp_gnt``, because ``mc_txbuf`` gates its RAM write with it in the same
+cycle.
 
 3.7 Release grants
 ------------------
 
-A release grant is issued when the pick has no request, no bypass is granted,
-the bulk queue has room and ``mc_txcred`` offers a candidate. The grant names
-the channel and carries ``rel_m1``. The record goes to the bulk queue and
-counts as a bulk record in flight.
+A release grant is issued when the pick has no request, no bypass request is
+eligible, the bulk queue has room and ``mc_txcred`` offers a candidate. The
+grant names the channel and carries ``rel_m1``. The record goes to the bulk
+queue and counts as a bulk record in flight.
 
 4. Timing
 =========
@@ -149,6 +162,7 @@ Event in cycle t                         Effect
 pick in cycle t                          ``grant_valid`` and ``grant`` in t+1, credit
                                          and staged count already reduced in t+1
 ``byp_valid``                            ``byp_gnt`` in t, credit reduced in t+1
+latency ``byp_valid`` eligible from t    ``byp_gnt`` by t+2 while the beat is held
 ``ret`` with an accepted update          credit usable by the pick of cycle t+2
 ``lat_pop``, ``bulk_pop``                queue credit usable in t+1
 ``bulk_busy[c]``                         masks channel c in cycle t
@@ -195,8 +209,13 @@ model predicts ``byp_gnt`` and the next grant, and both are compared with the
 unit. Release grants are checked against the release rules instead of being
 predicted. The testbench also models the pack queues and checks their depth,
 pops the latency queue first and checks the order of every channel's records,
-and plays an honest peer that never lets consumption pass its limit. The
-phases of one run are listed below.
+and plays an honest peer that never lets consumption pass its limit.
+
+A refused latency bypass request is presented again, unchanged, for up to four
+cycles, as ``mc_txbuf`` may do. Independently of the predicted answer, the
+testbench counts the cycles in which a latency request is eligible and
+``byp_gnt`` stays low, and fails when a third such cycle follows two others.
+The phases of one run are listed below.
 
 ===== ======================================================================
 Phase Content and check
@@ -214,25 +233,36 @@ Phase Content and check
 6     Directed updates: a step of 2,048 is ignored, pairs (5, 9) and (14, 12)
       give 14 credits, a step of 2,047 is accepted and the next step of 2,048
       is ignored, checked by the exact number of records sent
+7     Four backlogged bulk channels (30 to 33) popped at one or two records
+      a cycle, so a grant is issued nearly every cycle, and a two-record
+      latency bypass on channel 40 about every 27 cycles, 6,500 cycles:
+      every probe is granted and at least one waits two cycles for the slot
 ===== ======================================================================
 
 The results of the runs are given below.
 
-====== ======= ==========================================================
-Seed   Result  Grants (latency, bulk, bypass, release)
-====== ======= ==========================================================
-1      pass    8,400, 29,665, 118, 199
-2      pass    8,292, 29,747, 106, 199
-3      pass    8,347, 29,744, 86, 197
-4      pass    8,232, 29,821, 118, 195
-====== ======= ==========================================================
+====== ======= ================================= ===========================
+Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after
+               release)                          0, 1 and 2 refusals
+====== ======= ================================= ===========================
+1      pass    8,176, 35,594, 519, 198           5, 1, 219
+2      pass    8,145, 35,547, 515, 194           5, 0, 219
+3      pass    8,256, 35,542, 572, 201           5, 0, 219
+4      pass    8,215, 35,555, 530, 197           5, 0, 222
+====== ======= ================================= ===========================
 
-The measured DRR shares of seed 1 were 0.1004, 0.2005, 0.3997 and 0.2993
+The measured DRR shares of seed 1 were 0.0998, 0.2002, 0.4008 and 0.2993
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
-each. Three faults were put into copies of the RTL by hand and each failed
-both seeds tried: a bypass allowed after a RAM grant in the previous cycle,
-the second update compared with the limit held before the first, and the
-latency bit left unmasked while bulk records are in flight.
+each. Three faults were put into copies of the RTL by hand, and each failed
+seeds 1 and 2:
+
+- picks not stopped while a latency bypass waits;
+- a bypass allowed after a RAM grant in the previous cycle;
+- a latency bypass refused while a bulk record requests.
+
+With the first fault, the grant comparison and the unit's own bypass
+assertion were also removed in one copy, and the refusal count alone failed
+seed 1 at cycle 159.
 
 The credit pipeline was checked with the rumur model described in the credit
 model chapter before this unit was written.

@@ -141,7 +141,10 @@ Beat accepted with a bad TKEEP         ``tkeep_err`` high in t+1
 has no cell in the buffer and ``link.init`` is low. The request names the
 records still to be sent, so the second half of a split beat is requested as
 one record. When the bypass is not granted, the beat is written in the same
-cycle if it can be placed. A table read and write of one channel in one cycle
+cycle if it can be placed. The exception is a latency-class beat refused while
+a RAM grant was presented in this or the previous cycle. It stays in the
+holding register for up to two cycles, because mc_sched holds off its picks to
+free the ``rec_out`` slot for it within that time. A table read and write of one channel in one cycle
 returns the old value.
 
 ``head_two_ok[c]`` is high while no two adjacent cells of channel c's list sit

@@ -20,6 +20,10 @@ module tb_sched;
   localparam int ReleaseFloor = 3;
   localparam int PeerWindow = 300;
   localparam int StagedMax = 48;
+  localparam int ProbeChan = 40;
+  localparam int ProbeGap = 23;
+  localparam int HoldMax = 4;
+  localparam int LatWaitMax = 2;
 
   // ===========================================================================
   // DUT
@@ -109,7 +113,7 @@ module tb_sched;
   int m_bulk_ptr;
   bit m_gv;
   bit m_gv_prev;
-  bit m_wait;
+  int m_lat_wait;
   bit m_exp_valid;
   int m_exp_chan;
   bit m_exp_two;
@@ -157,6 +161,14 @@ module tb_sched;
   int stale_sent;
   bit post_init;
   bit ret_manual;
+  bit held_valid;
+  bit held_now;
+  mc_bypass_req_t held_req;
+  int held_cycles;
+  int probe_timer;
+  int probes_sent;
+  int probes_granted;
+  int lat_wait_hist[LatWaitMax+1];
 
   function automatic int md(int value);
     return ((value % Modulus) + Modulus) % Modulus;
@@ -187,7 +199,7 @@ module tb_sched;
     m_bulk_ptr  = 0;
     m_gv        = 1'b0;
     m_gv_prev   = 1'b0;
-    m_wait      = 1'b0;
+    m_lat_wait  = 0;
   endtask
 
   // ===========================================================================
@@ -209,6 +221,7 @@ module tb_sched;
     bit pick_lat;
     bit pick_two;
     bit byp_ok;
+    bit byp_elig;
     bit fire;
     int bc;
     int n;
@@ -287,16 +300,35 @@ module tb_sched;
     end
     pick_two = pick >= 0 && pair[pick];
 
-    // Bypass
+    // Bypass: a latency beat yields only to waiting latency records, a bulk beat
+    // to any waiting record. An eligible beat stops picks and releases, and is
+    // granted once no grant was issued in this or the previous cycle.
     bc = int'(byp_req.chan);
-    byp_ok = byp_valid && enable && !m_gv && !m_gv_prev && !m_wait && !masked[bc] &&
+    byp_elig = byp_valid && enable && !masked[bc] &&
+        (byp_req.lat ? !has_lat : !(has_lat || has_bulk)) &&
         (byp_req.two ? m_avail[bc] >= 2 : m_avail[bc] >= 1) &&
         (byp_req.lat ? (byp_req.two ? m_lat_cred >= 2 : m_lat_cred >= 1) :
                        (byp_req.two ? m_bulk_cred >= 2 : m_bulk_cred >= 1));
+    byp_ok = byp_elig && !m_gv && !m_gv_prev;
     if (byp_gnt !== byp_ok)
       fail($sformatf("byp_gnt %0b, model expects %0b (chan %0d)", byp_gnt, byp_ok, bc));
-    fire = pick >= 0 && !byp_ok;
-    m_rel_allowed = enable && pick < 0 && !byp_ok && m_bulk_cred >= 1;
+    fire = pick >= 0 && !byp_elig;
+    m_rel_allowed = enable && pick < 0 && !byp_elig && m_bulk_cred >= 1;
+
+    // Latency bypass bound, judged on the unit's own answer
+    if (byp_elig && byp_req.lat && byp_gnt) begin
+      lat_wait_hist[m_lat_wait]++;
+      m_lat_wait = 0;
+    end else if (byp_elig && byp_req.lat) begin
+      m_lat_wait++;
+      if (m_lat_wait > LatWaitMax) begin
+        fail($sformatf("latency bypass of channel %0d refused %0d cycles in a row", bc, m_lat_wait
+             ));
+        m_lat_wait = LatWaitMax;
+      end
+    end else begin
+      m_lat_wait = 0;
+    end
     for (int c = 0; c < N; c++) m_idle_prev[c] = m_idle[c];
 
     // Limit acceptance, the second update after the first
@@ -394,7 +426,6 @@ module tb_sched;
 
     m_gv_prev = m_gv && !link.init;
     m_gv = fire;
-    m_wait = pick >= 0;
     m_exp_valid = fire;
     m_exp_chan = pick;
     m_exp_two = fire && pick_two;
@@ -472,6 +503,7 @@ module tb_sched;
     rec_t r;
     budget = $urandom_range(0, 2);
     if (phase == 2 || phase == 3) budget = 1;
+    if (phase == 7) budget = $urandom_range(1, 2);
     lp = 0;
     bp = 0;
     while (budget > 0 && lat_q.size() > 0) begin
@@ -522,9 +554,11 @@ module tb_sched;
     if (stage_on && $urandom_range(0, 99) < (phase == 1 ? 60 : 95)) begin
       ch = active_set[$urandom_range(0, active_set.size()-1)];
       // Keep every channel backlogged while shares are measured
-      if (phase == 2 || phase == 3)
+      if (phase == 7) ch = active_set[$urandom_range(1, active_set.size()-1)];
+      if (phase == 2 || phase == 3 || phase == 7)
         foreach (active_set[i])
-        if (staged_q[active_set[i]].size() < staged_q[ch].size()) ch = active_set[i];
+        if (active_set[i] != ProbeChan || phase != 7)
+          if (staged_q[active_set[i]].size() < staged_q[ch].size()) ch = active_set[i];
       if (staged_q[ch].size() + 2 <= StagedMax) begin
         stage_valid = 1'b1;
         stage_chan  = mc_chan_t'(ch);
@@ -543,10 +577,28 @@ module tb_sched;
       if ($urandom_range(0, 15) == 0) head_two_ok[c] = $urandom_range(0, 3) != 0;
     end
 
-    // Bypass for an empty channel
+    // Bypass for an empty channel, a refused latency beat may be kept
     byp_valid = 1'b0;
     byp_req   = '0;
-    if (allow_bypass && $urandom_range(0, 99) < 20) begin
+    held_now  = 1'b0;
+    if (held_valid) begin
+      ch = int'(held_req.chan);
+      if (staged_q[ch].size() == 0 && !(stage_valid && int'(stage_chan) == ch)) begin
+        byp_valid = 1'b1;
+        byp_req   = held_req;
+        held_now  = 1'b1;
+      end
+    end else if (phase == 7) begin
+      if (probe_timer > 0) probe_timer--;
+      else begin
+        byp_valid    = 1'b1;
+        byp_req.chan = mc_chan_t'(ProbeChan);
+        byp_req.two  = 1'b1;
+        byp_req.lat  = 1'b1;
+        probe_timer  = ProbeGap + $urandom_range(0, 7);
+        probes_sent++;
+      end
+    end else if (allow_bypass && $urandom_range(0, 99) < 20) begin
       ch = active_set[$urandom_range(0, active_set.size()-1)];
       if (staged_q[ch].size() == 0 && !(stage_valid && int'(stage_chan) == ch)) begin
         byp_valid    = 1'b1;
@@ -599,6 +651,10 @@ module tb_sched;
     if (rst_n) begin
       model_edge();
       flow_edge();
+      if (byp_valid && byp_gnt && phase == 7 && int'(byp_req.chan) == ProbeChan) probes_granted++;
+      held_cycles = held_now ? held_cycles + 1 : 0;
+      held_valid = byp_valid && byp_req.lat && !byp_gnt && held_cycles < HoldMax && !link.init;
+      held_req = byp_req;
       if (link.init) begin
         lat_q.delete();
         bulk_q.delete();
@@ -644,8 +700,10 @@ module tb_sched;
     tbl_req.tbl = TBL_QUANTUM;
     tbl_req.chan = mc_chan_t'(ch);
     tbl_req.wdata = 16'(bytes);
-    m_quantum[ch] = bytes;
+
+    // The model takes the new quantum only after the edge that writes it
     @(negedge clk);
+    m_quantum[ch] = bytes;
     drive();
     tbl_req = '0;
     tbl_req.rd = 1'b1;
@@ -686,6 +744,14 @@ module tb_sched;
     cycle = 0;
     post_init = 1'b0;
     ret_manual = 1'b0;
+    held_valid = 1'b0;
+    held_now = 1'b0;
+    held_req = '0;
+    held_cycles = 0;
+    probe_timer = 0;
+    probes_sent = 0;
+    probes_granted = 0;
+    for (int i = 0; i <= LatWaitMax; i++) lat_wait_hist[i] = 0;
     link = '0;
     ctrl = '0;
     ctrl.release_idle = 16'(ReleaseIdle);
@@ -851,6 +917,27 @@ module tb_sched;
 
     stage_on = 1'b0;
     run_cycles(300);
+
+    // Latency bypass probes behind saturating bulk grants
+    phase = 7;
+    ret_manual = 1'b0;
+    stage_on = 1'b1;
+    credit_on = 1'b1;
+    active_set = '{ProbeChan, 30, 31, 32, 33};
+    probes_sent = 0;
+    probes_granted = 0;
+    for (int i = 0; i <= LatWaitMax; i++) lat_wait_hist[i] = 0;
+
+    // First probe once the probe channel holds credit
+    probe_timer = 200;
+    run_cycles(6500);
+    stage_on = 1'b0;
+    run_cycles(300);
+    $display("phase 7: probes %0d granted %0d, granted after 0/1/2 refusals %0d/%0d/%0d",
+             probes_sent, probes_granted, lat_wait_hist[0], lat_wait_hist[1], lat_wait_hist[2]);
+    if (probes_granted != probes_sent) fail("a latency probe was never bypassed");
+    if (lat_wait_hist[LatWaitMax] == 0) fail("no probe waited for the rec_out slot");
+
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("lat %0d bulk %0d bypass %0d release %0d stale %0d", lat_grants, bulk_grants,
              byp_grants, rel_grants, stale_sent);
