@@ -127,7 +127,7 @@ def draw(units, total, seed):
 
     start = len(existing)
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in existing:
             writer.writerow(row)

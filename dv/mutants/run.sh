@@ -44,6 +44,7 @@ run_mutant() {
 rm -f "$build"/*.result
 while IFS=$'\t' read -r id file line kind old new test; do
   [ "$id" = id ] && continue
+  test=${test%$'\r'}
   unit=${test#unit.}
   case " $units " in *" $unit "*) ;; *) continue ;; esac
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
