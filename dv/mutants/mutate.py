@@ -147,8 +147,12 @@ def apply(mutant_id, folder):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        print(f"{mutant_id}: line gone")
-        return 3
+        # A line that moved is still the same line when its text is unique
+        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            print(f"{mutant_id}: line gone")
+            return 3
+        index = moved[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
