@@ -76,7 +76,7 @@ way (a 192-cycle round trip), seed 1.
 |---|---|---|---|
 | TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 cycles | `make test`, top.latency_idle |
 | First lane word to TLAST, same packet, zero skew | 12 cycles | 12 cycles | `make test`, top.latency_idle |
-| Extra wait behind saturating bulk | 2 cycles | 4 cycles | `make test`, top.latency_bulk |
+| Extra wait behind saturating bulk | 2 cycles | 2 cycles | `make test`, top.latency_bulk |
 | Freed cell to credit in a header, 8 channels pending | 12 cycles | 4 cycles | `make test`, top.credit_return |
 | Same, right after a NAK | 12 cycles | 4 cycles | `make test`, top.credit_return |
 | Payload capacity, 256-byte packets, 32 bulk channels, A to B | 92% | 92.3% | `make test`, top.throughput |
@@ -84,9 +84,6 @@ way (a 192-cycle round trip), seed 1.
 
 ## Known issues
 
-- The latency-class packet behind saturating bulk traffic waits 4 extra cycles
-  against a target of 2 (top.latency_bulk fails and is listed in
-  `dv/tests/known_issues.txt`).
 - Build B (`mc_top_tx`, `mc_top_rx`, `mc_sbfc`) is not built. Its rules are in
   `doc/build_b.rst`.
 - Per-channel statistics are not built. The registers hold link statistics only.
