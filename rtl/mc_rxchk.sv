@@ -121,8 +121,10 @@ module mc_rxchk
     in_order = ahead == '0;
     behind   = ahead[SeqMsb];
 
-    accept   = good && hdr.ftype[FtDataBit] && in_order && room;
-    refuse   = good && hdr.ftype[FtDataBit] && in_order && !room;
+    // A flit still in the pipeline when active falls is dropped, because E
+    // is frozen until the resume resends from it
+    accept   = good && hdr.ftype[FtDataBit] && in_order && room && link.active;
+    refuse   = good && hdr.ftype[FtDataBit] && in_order && !room && link.active;
     gap      = good && !in_order && !behind;
     raise    = (s2_valid_q && !good) || refuse || gap;
     expire   = (nak_q == NAK_SENT) && (timer_q == 16'd1);
@@ -209,6 +211,9 @@ module mc_rxchk
 
   a_accept_room :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> room);
+
+  a_accept_active :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> $past(link.active));
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({accept, refuse, gap}));

@@ -123,6 +123,13 @@ While ``link.active`` is low the state is held at NONE and E is kept. The
 replay at resume already resends from E, so a NAK held across a retrain would
 only cost a second replay.
 
+A data flit is accepted or refused only while ``link.active`` is high in its
+decision cycle (f+2). The lanes stop delivering flits when the link leaves the
+active state, but the flits already in the pipeline reach their decision
+after it. They are discarded without ``acc_valid``, because E does not
+advance while the link is down, and the peer resends them from E at resume.
+Accepting them would deliver the same payload twice to ``mc_rxbuf``.
+
 5. Initialization
 =================
 
@@ -144,3 +151,10 @@ requested but not sent at five eighths, and a reset at three quarters, with
 the next flit in the first cycle after it. Seeds 1, 2 and 3 were run
 and passed, each with accepted, refused, duplicate and bad flits and NAK timer
 expiries reached.
+
+A second retrain is applied at eleven sixteenths. The transmitter model then
+sends only in-order data flits, one per cycle with ``room`` high, and
+``link.active`` falls with three of them in the pipeline. The model expects
+them to be discarded and resent after the resume, and the test requires at
+least one such flit. This case fails on a design that accepts a flit while
+``link.active`` is low.

@@ -103,6 +103,7 @@ module tb_rxchk;
   int         n_bad;
   int         n_refused;
   int         n_expired;
+  int         n_dropped;
 
   function automatic void fail(string msg);
     $display("ERROR t=%0t %s", $time, msg);
@@ -110,15 +111,16 @@ module tb_rxchk;
     if (errors > 10) $fatal(1, "too many errors");
   endfunction
 
-  function automatic void raise_nak();
-    if (m_nak == M_NONE) begin
+  // The NAK state stays at NONE while the link is down
+  function automatic void raise_nak(logic live);
+    if (live && m_nak == M_NONE) begin
       m_nak = M_PEND;
       n_nak++;
     end
   endfunction
 
   // One flit at its decision cycle
-  function automatic expect_t decide(mc_flit_t f, logic room_now);
+  function automatic expect_t decide(mc_flit_t f, logic room_now, logic live);
     expect_t      e;
     mc_link_hdr_t hdr;
     logic         good;
@@ -135,7 +137,7 @@ module tb_rxchk;
     if (!good) begin
       e.crc_bad = 1'b1;
       n_bad++;
-      raise_nak();
+      raise_nak(live);
       return e;
     end
     e.ret.valid      = 1'b1;
@@ -147,24 +149,26 @@ module tb_rxchk;
     diff             = (int'(hdr.seq) - int'(m_exp) + SeqMod) % SeqMod;
     if (is_data) begin
       if (diff == 0) begin
-        if (room_now) begin
+        if (!live) begin
+          n_dropped++;
+        end else if (room_now) begin
           e.acc = 1'b1;
           m_exp = m_exp + 1'b1;
           if (m_nak == M_SENT) m_nak = M_NONE;
           n_acc++;
         end else begin
           n_refused++;
-          raise_nak();
+          raise_nak(live);
         end
       end else if (diff >= SeqMod / 2) begin
         n_dup++;
       end else begin
         e.seq_bad = 1'b1;
-        raise_nak();
+        raise_nak(live);
       end
     end else if (diff != 0 && diff < SeqMod / 2) begin
       e.seq_bad = 1'b1;
-      raise_nak();
+      raise_nak(live);
     end
     return e;
   endfunction
@@ -179,6 +183,7 @@ module tb_rxchk;
   int      idle_pct;
   int      dup_pct;
   int      room_pct;
+  logic    clean_run;
 
   function automatic mc_flit_t make_flit(logic data, mc_seq_t seq, logic nak);
     mc_flit_t     f;
@@ -199,6 +204,17 @@ module tb_rxchk;
     mc_flit_t f;
     int       sel;
     logic     nak;
+    // In-order data only, as the lanes deliver it between replays
+    if (clean_run) begin
+      if (go_back) begin
+        go_back  = 1'b0;
+        next_seq = m_exp;
+      end
+      f = make_flit(1'b1, next_seq, 1'b0);
+      next_seq = next_seq + 1'b1;
+      return f;
+    end
+
     nak = ($urandom_range(0, 9) == 0);
     sel = $urandom_range(0, 99);
     if (sel < idle_pct) begin
@@ -290,7 +306,7 @@ module tb_rxchk;
         end
       end
       exp_valid <= pipe_valid[Stages-2];
-      if (pipe_valid[Stages-2]) exp_q <= decide(pipe_flit[Stages-2], room);
+      if (pipe_valid[Stages-2]) exp_q <= decide(pipe_flit[Stages-2], room, link.active);
 
       for (int i = Stages - 1; i > 0; i--) begin
         pipe_flit[i]  <= pipe_flit[i-1];
@@ -302,7 +318,7 @@ module tb_rxchk;
 
     // Drivers
     flit_valid <= 1'b0;
-    if (send_en && rst_n && $urandom_range(0, 9) != 0) begin
+    if (send_en && rst_n && (clean_run || $urandom_range(0, 9) != 0)) begin
       flit_valid <= 1'b1;
       flit       <= next_flit();
       sent++;
@@ -354,6 +370,7 @@ module tb_rxchk;
     idle_pct       = 15;
     dup_pct        = 5;
     room_pct       = 97;
+    clean_run      = 1'b0;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -386,6 +403,27 @@ module tb_rxchk;
     link.active <= 1'b1;
     go_back = 1'b1;
     send_en = 1'b1;
+    while (sent < Flits * 11 / 16) @(posedge clk);
+
+    // Retrain with in-order flits in the pipeline. They must be dropped,
+    // because E stays frozen and the resume resends them from E.
+    send_en = 1'b0;
+    repeat (Stages + 2) @(posedge clk);
+    clean_run = 1'b1;
+    room_pct  = 100;
+    go_back   = 1'b1;
+    send_en   = 1'b1;
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    send_en     = 1'b0;
+    link.active = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    link.active = 1'b1;
+    clean_run   = 1'b0;
+    room_pct    = 90;
+    go_back     = 1'b1;
+    send_en     = 1'b1;
     while (sent < Flits * 3 / 4) @(posedge clk);
 
     // Reset in mid-traffic; the next flit arrives in the first cycle after it
@@ -403,10 +441,10 @@ module tb_rxchk;
     repeat (20) @(posedge clk);
 
     $display(
-        "flits %0d: accepted %0d, bad %0d, duplicates %0d, refused %0d, NAKs %0d, expiries %0d",
-        sent, n_acc, n_bad, n_dup, n_refused, n_nak, n_expired);
+        "flits %0d: accepted %0d, bad %0d, duplicates %0d, refused %0d, NAKs %0d, expiries %0d, dropped %0d",
+        sent, n_acc, n_bad, n_dup, n_refused, n_nak, n_expired, n_dropped);
     if (n_acc < Flits / 4 || n_nak == 0 || n_dup == 0 || n_bad == 0 || n_refused == 0 ||
-        n_expired == 0)
+        n_expired == 0 || n_dropped == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
