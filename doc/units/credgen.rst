@@ -83,6 +83,15 @@ is empty. With 7 channels ahead of it at x8, the slot rules of section 4 place
 it in the 5th header in normal operation and in the 6th header during a boosted
 sweep, which is 8 cycles after the free and within the 12-cycle credit bound.
 
+A channel whose consumer is stalled gains window only as its cells arrive, and
+each arrival that grows B raises L by one. Its unused credit therefore stays at
+its reservation, and the transmitter can send only that many cells per credit
+round trip. With a reservation of 4 and a round trip of about 220 cycles (96
+cycles of lane delay each way, as in the top-level testbench), a stalled
+channel alone takes about 28,000 cycles to hold 500 cells. It stops growing
+when B reaches half of the pool that was free when it started (one cell more
+when two cells arrive in the last growing cycle), or its cap.
+
 4. Slot Allocation
 ==================
 
@@ -196,6 +205,11 @@ Credit bound                  Eight channels changed from a quiet link, in pairs
 Re-queue                      A free on a channel in the cycle its offered entry is taken,
                               in either slot, 32 times
 Low load                      Random events on 8 channels with the 12-cycle bound checked
+Stalled channel               Channel 250 receives two cells a cycle without frees until its
+                              credit runs out. B must end where the share rule or the cap
+                              stops it, computed from the pool free at the start, with L
+                              raised by the same count. Release records must then return
+                              every borrowed cell
 Pool                          pool_free of 2, 0 and 1 with two growing receives in one cycle,
                               then an exhausted pool under traffic on 192 channels
 Busy queue                    16 channels keep the queue full for 6,000 cycles while single
@@ -217,6 +231,10 @@ after an initialization until every channel has been sent once, because the
 calendar may carry a channel long before its entry in the refilled queue leaves,
 and the rules repeat only the queue entry.
 
+In the stalled-channel phase the pool free at the start was 653, 765 and 690
+cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed, and
+channel 250 ended with 327, 383 and 346 borrowed cells.
+
 The results of ``make unit U=credgen`` are listed below. The worst figures are
 those of the checked updates. The calendar gap is the longest run of headers
 without a channel, over the whole test.
@@ -224,9 +242,9 @@ without a channel, over the whole test.
 ===== ======= ======= ======= ============ ============ ============ ======
 Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
-1     65,860  57,199  1,787   5 cycles     97 cycles    2,047        Pass
-2     65,943  57,286  1,864   5 cycles     97 cycles    2,047        Pass
-3     65,912  57,243  1,893   5 cycles     97 cycles    2,047        Pass
+1     66,218  57,506  1,787   5 cycles     97 cycles    2,047        Pass
+2     66,450  57,792  1,864   5 cycles     97 cycles    2,047        Pass
+3     66,373  57,761  1,893   5 cycles     97 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
 
 To confirm that the checks can fail, five one-line faults were put into copies

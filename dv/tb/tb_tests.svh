@@ -400,7 +400,11 @@ task automatic test_reset_stalled();
   env.sink[1].set_mode(20, CR_STALLED);
   send_random(0, 260, 20, 1, 64, 64, 0);
   send_random(1, 200, 30, 8, 1, 300, 10);
-  for (int t = 0; t < 400 && env.monitor[0].consumed_abs[20] < 500; t++) cycles(50);
+
+  // A stalled channel grows only as its cells arrive, so it gains its
+  // reservation of 4 cells per credit round trip (about 220 cycles over the
+  // 96-cycle lanes). Reaching 500 cells takes about 28,000 cycles.
+  for (int t = 0; t < 800 && env.monitor[0].consumed_abs[20] < 500; t++) cycles(50);
   cycles(400);
   $display("[%0d] chan 20 holds %0d records", tb_cycle, env.monitor[0].consumed_abs[20]);
   // A short hold still runs the reset, and fails the test at the end

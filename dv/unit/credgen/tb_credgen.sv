@@ -865,6 +865,65 @@ module tb_credgen;
     idle(4);
   endtask
 
+  // A stalled channel alone borrows until the share rule or its cap stops it
+  task automatic test_stalled_alone(int chan);
+    int pool_start;
+    int limit_start;
+    int expect_borrow;
+    int share;
+    int count;
+
+    pool_start = mPool;
+    limit_start = mL[chan];
+
+    // Two receives a cycle, and the second one compares against the share of
+    // the cycle start, so the channel can end one cell past half of the pool
+    expect_borrow = 0;
+    forever begin
+      share = pool_start - expect_borrow;
+      if (expect_borrow >= share || expect_borrow >= mCap[chan]) break;
+      if (expect_borrow + 1 < share && expect_borrow + 1 < mCap[chan]) expect_borrow += 2;
+      else expect_borrow += 1;
+    end
+    if (mB[chan] != 0) $fatal(1, "stalled channel %0d starts with %0d borrowed", chan, mB[chan]);
+
+    forever begin
+      next_cycle();
+      void'(add_recv(chan));
+      void'(add_recv(chan));
+      nx_take = 1'b1;
+      commit();
+      if (unused(chan) == 0) break;
+    end
+    idle(40);
+    if (mB[chan] != expect_borrow || int'(u_dut.limit[chan]) != wrap(limit_start + expect_borrow))
+      $fatal(
+          1,
+          "stalled channel %0d: limit %0d, borrowed %0d, expected %0d more cells from a pool of %0d",
+          chan,
+          u_dut.limit[chan],
+          mB[chan],
+          expect_borrow,
+          pool_start
+      );
+
+    $display("stalled channel %0d borrowed %0d cells from a free pool of %0d", chan, mB[chan],
+             pool_start);
+
+    // Freed cells stay with the channel below its share, so release records return them
+    drain_cells(chan, 1);
+    while (mB[chan] > 0) begin
+      next_cycle();
+      count = (unused(chan) < RelMax) ? unused(chan) : RelMax;
+      if (!add_release(chan, count)) $fatal(1, "no credit left to release on %0d", chan);
+      nx_take = 1'b1;
+      commit();
+    end
+    idle(40);
+    if (mPool != pool_start)
+      $fatal(1, "pool_free %0d after the release, was %0d", mPool, pool_start);
+  endtask
+
   task automatic test_pool();
     share_shift = 0;
     shrink_pool(2);
@@ -1060,6 +1119,7 @@ module tb_credgen;
     bound_mode = 1'b0;
     $display("bounds done at cycle %0d, %0d bounded credits", now, bound_hits);
 
+    test_stalled_alone(250);
     test_pool();
     $display("pool tests done at cycle %0d", now);
     test_busy(6000);
