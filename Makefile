@@ -39,7 +39,7 @@ elab:
 # Unit tests: dv/unit/<u>/files.f names the sources, top module tb_<u>
 # -----------------------------------------------------------------------------
 
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/*/*)
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -76,12 +76,13 @@ PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for p in $(PROOFS); do \
-	  echo "== $$p"; \
-	  sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1 \
-	    || { tail -20 $(BUILD)/formal/$$p.log; exit 1; }; \
-	  grep -E 'DONE \(PASS' $(BUILD)/formal/$$p.log; \
-	done
+	@status=0; for p in $(PROOFS); do \
+	  if sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; then \
+	    echo "PASS formal $$p"; \
+	  else \
+	    echo "FAIL formal $$p"; tail -5 $(BUILD)/formal/$$p.log; status=1; \
+	  fi; \
+	done; exit $$status
 
 # -----------------------------------------------------------------------------
 # Protocol models (rumur), outside CI

@@ -1,0 +1,298 @@
+// =============================================================================
+// tb_txcred.sv : random run of the transmit credit proof harness
+// =============================================================================
+
+module tb_txcred;
+  import mc_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam mc_cfg_t CFG = CFG_FORMAL;
+  localparam int N = CFG.channels;
+  localparam int Modulus = 1 << CFG.cred_bits;
+  localparam int StepMax = (1 << (CFG.cred_bits - 1)) - 1;
+  localparam int Cycles = 40000;
+  localparam int InitEvery = 3000;
+
+  // ===========================================================================
+  // Harnesses
+  // ===========================================================================
+
+  // Both harnesses see a peer that follows the credit rules. The second one
+  // also sees release settings rewritten under traffic. A peer that breaks the
+  // rules trips the assertions of mc_txcred itself, so it is left to the proof.
+
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
+  int                   seed;
+
+  mc_link_ctl_t         link;
+  mc_ctrl_t             honest_ctrl;
+  mc_ctrl_t             write_ctrl;
+  mc_ret_t              honest_ret;
+  mc_ret_t              write_ret;
+
+  logic         [N-1:0] honest_take_one;
+  logic         [N-1:0] honest_take_two;
+  logic         [N-1:0] honest_busy;
+  logic                 honest_rel_issue;
+  logic         [N-1:0] honest_ge1;
+  logic         [N-1:0] honest_ge2;
+  logic                 honest_rel_valid;
+  mc_chan_t             honest_rel_chan;
+  logic         [N-1:0] honest_rel_onehot;
+  logic         [  4:0] honest_rel_m1;
+
+  logic         [N-1:0] write_take_one;
+  logic         [N-1:0] write_take_two;
+  logic         [N-1:0] write_busy;
+  logic                 write_rel_issue;
+  logic         [N-1:0] write_ge1;
+  logic         [N-1:0] write_ge2;
+  logic                 write_rel_valid;
+  mc_chan_t             write_rel_chan;
+  logic         [N-1:0] write_rel_onehot;
+  logic         [  4:0] write_rel_m1;
+
+  always #5 clk = ~clk;
+
+  fv_txcred #(
+      .HonestPeer(1'b1),
+      .StableCtrl(1'b1),
+      .CheckFloor(1'b1)
+  ) u_honest (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link      (link),
+      .ctrl      (honest_ctrl),
+      .ret       (honest_ret),
+      .take_one  (honest_take_one),
+      .take_two  (honest_take_two),
+      .busy      (honest_busy),
+      .rel_issue (honest_rel_issue),
+      .ge1       (honest_ge1),
+      .ge2       (honest_ge2),
+      .rel_valid (honest_rel_valid),
+      .rel_chan  (honest_rel_chan),
+      .rel_onehot(honest_rel_onehot),
+      .rel_m1    (honest_rel_m1)
+  );
+
+  fv_txcred #(
+      .HonestPeer(1'b1),
+      .StableCtrl(1'b0),
+      .CheckFloor(1'b0)
+  ) u_write (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link      (link),
+      .ctrl      (write_ctrl),
+      .ret       (write_ret),
+      .take_one  (write_take_one),
+      .take_two  (write_take_two),
+      .busy      (write_busy),
+      .rel_issue (write_rel_issue),
+      .ge1       (write_ge1),
+      .ge2       (write_ge2),
+      .rel_valid (write_rel_valid),
+      .rel_chan  (write_rel_chan),
+      .rel_onehot(write_rel_onehot),
+      .rel_m1    (write_rel_m1)
+  );
+
+  // ===========================================================================
+  // Honest peer
+  // ===========================================================================
+
+  // Counts are kept unwrapped. The peer limit stays within StepMax of the
+  // credit consumed, and every header carries a limit the peer held at most
+  // StepMax credits ago.
+
+  int peer_limit[2][N];
+  int consumed  [2][N];
+
+  function automatic mc_cred_upd_t peer_update(input int side);
+    mc_cred_upd_t update;
+    int           chan;
+    int           value;
+    chan  = $urandom_range(N - 1);
+    value = peer_limit[side][chan] - int'($urandom_range(StepMax));
+    if ($urandom_range(3) == 0) value = peer_limit[side][chan];
+    if (value < 0) value = 0;
+    update.chan  = mc_chan_t'(chan);
+    update.limit = mc_limit_t'(value);
+    if ($urandom_range(15) == 0) update.chan = mc_chan_t'(N + $urandom_range(200));
+    return update;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int accepted_count;
+  int release_count;
+  int take_count;
+  int write_release_count;
+
+  // Takes follow ge1 and ge2. The release offer falls combinationally when its
+  // channel turns busy, so it is sampled after the busy bits settle.
+  task automatic drive_takes(input logic [N-1:0] ge1, input logic [N-1:0] ge2, input int busy_pct,
+                             output logic [N-1:0] take_one, output logic [N-1:0] take_two,
+                             output logic [N-1:0] busy);
+    take_one = '0;
+    take_two = '0;
+    for (int c = 0; c < N; c++) begin
+      busy[c] = $urandom_range(99) < busy_pct;
+      if (ge2[c] && ($urandom_range(3) == 0)) take_two[c] = 1'b1;
+      else if (ge1[c] && ($urandom_range(2) == 0)) take_one[c] = 1'b1;
+    end
+  endtask
+
+  task automatic drive_idle();
+    link             = '0;
+    honest_ret       = '0;
+    write_ret        = '0;
+    honest_take_one  = '0;
+    honest_take_two  = '0;
+    honest_busy      = '0;
+    honest_rel_issue = 1'b0;
+    write_take_one   = '0;
+    write_take_two   = '0;
+    write_busy       = '0;
+    write_rel_issue  = 1'b0;
+  endtask
+
+  task automatic drive_cycle(input int cycle);
+    int busy_pct;
+    busy_pct = ((cycle / 500) % 2 == 0) ? 40 : 2;
+
+    link.active = ($urandom_range(49) != 0);
+    link.init = (cycle % InitEvery) == InitEvery - 1;
+
+    // Peer moves ahead while it stays inside the rule
+    for (int side = 0; side < 2; side++) begin
+      for (int c = 0; c < N; c++) begin
+        if ($urandom_range(3) == 0) begin
+          int room;
+          room = consumed[side][c] + StepMax - peer_limit[side][c];
+          if (room > 0) peer_limit[side][c] += $urandom_range(room);
+        end
+      end
+    end
+
+    honest_ret.valid      = $urandom_range(3) != 0;
+    honest_ret.cred_valid = 2'($urandom);
+    honest_ret.cred[0]    = peer_update(0);
+    honest_ret.cred[1]    = peer_update(0);
+
+    write_ret.valid       = $urandom_range(3) != 0;
+    write_ret.cred_valid  = 2'($urandom);
+    write_ret.cred[0]     = peer_update(1);
+    write_ret.cred[1]     = peer_update(1);
+
+    if ($urandom_range(999) == 0) begin
+      write_ctrl.release_idle  = 16'($urandom_range(6));
+      write_ctrl.release_floor = 12'($urandom_range(Modulus));
+    end
+
+    honest_rel_issue = 1'b0;
+    write_rel_issue  = 1'b0;
+    drive_takes(honest_ge1, honest_ge2, busy_pct, honest_take_one, honest_take_two, honest_busy);
+    drive_takes(write_ge1, write_ge2, busy_pct, write_take_one, write_take_two, write_busy);
+
+    #1;
+    if (honest_rel_valid && ($urandom_range(1) == 0)) begin
+      honest_take_one  = '0;
+      honest_take_two  = '0;
+      honest_rel_issue = 1'b1;
+    end
+    if (write_rel_valid && ($urandom_range(1) == 0)) begin
+      write_take_one  = '0;
+      write_take_two  = '0;
+      write_rel_issue = 1'b1;
+    end
+  endtask
+
+  // Consumption seen by the peer, and event counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (link.init) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int c = 0; c < N; c++) begin
+            peer_limit[side][c] = 0;
+            consumed[side][c]   = 0;
+          end
+        end
+      end else begin
+        for (int c = 0; c < N; c++) begin
+          if (honest_take_one[c]) consumed[0][c] += 1;
+          if (honest_take_two[c]) consumed[0][c] += 2;
+          if (write_take_one[c]) consumed[1][c] += 1;
+          if (write_take_two[c]) consumed[1][c] += 2;
+          if (u_honest.accepted[c]) accepted_count++;
+        end
+        if (honest_rel_issue) begin
+          consumed[0][int'(honest_rel_chan)] += int'(honest_rel_m1) + 1;
+          release_count++;
+        end
+        if (write_rel_issue) begin
+          consumed[1][int'(write_rel_chan)] += int'(write_rel_m1) + 1;
+          write_release_count++;
+        end
+        take_count += $countones(honest_take_one | honest_take_two);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    for (int side = 0; side < 2; side++) begin
+      for (int c = 0; c < N; c++) begin
+        peer_limit[side][c] = 0;
+        consumed[side][c]   = 0;
+      end
+    end
+    accepted_count            = 0;
+    release_count             = 0;
+    take_count                = 0;
+    write_release_count       = 0;
+
+    honest_ctrl               = '0;
+    honest_ctrl.release_idle  = 16'(2 + $urandom_range(5));
+    honest_ctrl.release_floor = 12'($urandom_range(3));
+    write_ctrl                = '0;
+    write_ctrl.release_idle   = 16'd3;
+    write_ctrl.release_floor  = 12'd1;
+
+    drive_idle();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      drive_cycle(cycle);
+    end
+    @(negedge clk);
+    drive_idle();
+    repeat (4) @(posedge clk);
+
+    $display("tb_txcred: accepted %0d, taken %0d, released %0d (with writes %0d)", accepted_count,
+             take_count, release_count, write_release_count);
+    if (accepted_count < 1000) $fatal(1, "too few accepted updates: %0d", accepted_count);
+    if (take_count < 1000) $fatal(1, "too few credits taken: %0d", take_count);
+    if (release_count < 20) $fatal(1, "too few releases: %0d", release_count);
+    if (write_release_count < 20) $fatal(1, "too few releases with writes");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
