@@ -45,7 +45,7 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/*
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 unit: $(BUILD)/unit/$(U)/Vtb
-	dv/run_unit.sh $(U) $(BUILD)
+	UNIT_ONLY=1 dv/run_tests.sh $(BUILD) $(U)
 
 # -----------------------------------------------------------------------------
 # Top-level tests

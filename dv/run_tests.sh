@@ -6,23 +6,55 @@ set -u
 build=$1
 shift
 units="$*"
+jobs=${JOBS:-$(nproc)}
 known_file=dv/tests/known_issues.txt
+list="$build/regress.list"
+mkdir -p "$build"
+: > "$list"
+
+# One line per run: name, executable, log, plusargs
+for unit in $units; do
+  for seed in $(cat "dv/unit/$unit/seeds" 2>/dev/null || echo 1); do
+    echo "unit.$unit.s$seed $build/unit/$unit/Vtb $build/unit/$unit/seed$seed.log +verilator+seed+$seed +seed=$seed" >> "$list"
+  done
+done
+if [ "${UNIT_ONLY:-0}" != 1 ] && [ -f dv/tests/top_tests.txt ]; then
+  while read -r test seeds; do
+    case "$test" in ""|\#*) continue ;; esac
+    for seed in $seeds; do
+      echo "top.$test.s$seed $build/top/Vtb $build/top/$test.s$seed.log +verilator+seed+$seed +seed=$seed +TEST=$test" >> "$list"
+    done
+  done < dv/tests/top_tests.txt
+fi
+
+run_one() {
+  local name=$1 exe=$2 log=$3
+  shift 3
+  if [ ! -x "$exe" ]; then
+    echo "missing executable $exe" > "$log"
+    echo 0 > "$log.ok"
+    return
+  fi
+  timeout 1200 "$exe" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then echo 1 > "$log.ok"; else echo 0 > "$log.ok"; fi
+}
+export -f run_one
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$list"
+
 passed=0
 failed=0
 known=0
 failures=""
-
-is_known() {
-  [ -f "$known_file" ] && grep -qE "^$1( |$)" "$known_file"
-}
-
-record() {
-  local name=$1 ok=$2 log=$3
+while read -r name exe log args; do
+  ok=$(cat "$log.ok" 2>/dev/null || echo 0)
+  known_here=0
+  [ -f "$known_file" ] && grep -qE "^$name( |$)" "$known_file" && known_here=1
   if [ "$ok" = 1 ]; then
     passed=$((passed + 1))
     echo "PASS $name"
-    if is_known "$name"; then echo "  note: $name passes but is listed in $known_file"; fi
-  elif is_known "$name"; then
+    [ $known_here = 1 ] && echo "  note: $name passes but is listed in $known_file"
+  elif [ $known_here = 1 ]; then
     known=$((known + 1))
     echo "KNOWN-ISSUE $name (log $log)"
   else
@@ -31,51 +63,8 @@ record() {
     echo "FAIL $name (log $log)"
     tail -8 "$log" | sed 's/^/  | /'
   fi
-}
-
-run_one() {
-  local exe=$1 log=$2
-  shift 2
-  timeout 900 "$exe" +verilator+rand+reset+2 "$@" > "$log" 2>&1
-  local rc=$?
-  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then echo 1; else echo 0; fi
-}
-
-# Unit tests
-for unit in $units; do
-  exe="$build/unit/$unit/Vtb"
-  for seed in $(cat "dv/unit/$unit/seeds" 2>/dev/null || echo 1); do
-    name="unit.$unit.s$seed"
-    log="$build/unit/$unit/seed$seed.log"
-    if [ -x "$exe" ]; then
-      ok=$(run_one "$exe" "$log" +verilator+seed+"$seed" +seed="$seed")
-    else
-      echo "missing executable $exe" > "$log"
-      ok=0
-    fi
-    record "$name" "$ok" "$log"
-  done
-done
-
-# Top-level tests
-if [ -f dv/tests/top_tests.txt ]; then
-  exe="$build/top/Vtb"
-  while read -r test seeds; do
-    case "$test" in ""|\#*) continue ;; esac
-    for seed in $seeds; do
-      name="top.$test.s$seed"
-      log="$build/top/$test.s$seed.log"
-      if [ -x "$exe" ]; then
-        ok=$(run_one "$exe" "$log" +verilator+seed+"$seed" +seed="$seed" +TEST="$test")
-        grep -h '^MEASURE' "$log" 2>/dev/null | sed "s/^/  $test: /"
-      else
-        echo "missing executable $exe" > "$log"
-        ok=0
-      fi
-      record "$name" "$ok" "$log"
-    done
-  done < dv/tests/top_tests.txt
-fi
+  grep -h '^MEASURE' "$log" 2>/dev/null | sed "s/^/  /"
+done < "$list"
 
 echo "Known issues: $known failing tests listed in $known_file"
 [ -n "$failures" ] && echo "Unexpected failures:$failures"

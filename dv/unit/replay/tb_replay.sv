@@ -66,6 +66,8 @@ module tb_replay;
   bit          m_redirect;
   int          m_idles;  // idle flits since the last go-back
   bit          m_started;  // a resent flit went out since the last go-back
+  int          m_load_oldest;  // A after the cycle that loaded txf
+  int          m_load_next;  // N after the cycle that loaded txf
   bit          exp_replay_evt;
   bit          exp_limit_evt;
 
@@ -126,15 +128,17 @@ module tb_replay;
   // ===========================================================================
 
   task automatic model_init();
-    m_next     = 0;
-    m_oldest   = 0;
-    m_send     = 0;
-    m_count    = 0;
-    m_timer    = 0;
-    m_grace    = 0;
-    m_redirect = 0;
-    m_idles    = 0;
-    m_started  = 1;
+    m_next        = 0;
+    m_oldest      = 0;
+    m_send        = 0;
+    m_count       = 0;
+    m_timer       = 0;
+    m_grace       = 0;
+    m_redirect    = 0;
+    m_idles       = 0;
+    m_started     = 1;
+    m_load_oldest = 0;
+    m_load_next   = 0;
     fwd_line.delete();
     back_line.delete();
     p_expect  = 0;
@@ -186,6 +190,18 @@ module tb_replay;
 
   task automatic check_flit();
     int s = int'(txf.seq);
+
+    // Released flits never enter txf
+    if (txf.data && seq_dist(m_load_oldest, s) >= seq_dist(m_load_oldest, m_load_next))
+      $fatal(
+          1,
+          "released flit %0d sent, A %0d N %0d at its load, cycle %0d",
+          s,
+          m_load_oldest,
+          m_load_next,
+          cycle
+      );
+
     if (m_grace) begin
       // Loaded before the go-back: any stored flit or an idle flit
       if (txf.data && txf.payload != m_store[s]) $fatal(1, "grace flit %0d payload wrong", s);
@@ -393,7 +409,47 @@ module tb_replay;
       pay_ready_taken = 1;
     end
 
+    if (txf_ready) begin
+      m_load_oldest = m_oldest;
+      m_load_next   = m_next;
+    end
+
     peer_step();
+  endtask
+
+  // ===========================================================================
+  // Acknowledge during a replay read
+  // ===========================================================================
+
+  // Flit 0 is lost, the link retrains and resumes from 0, and an acknowledge
+  // of 1 lands while the read of flit 0 is in flight. The acknowledge is not
+  // one the peer model would send, so both sides are initialized afterwards.
+  task automatic ack_during_read();
+    int guard = 0;
+    knobs(4, 0, 0, 0, 100, 100);
+    while (m_next != 1 && guard < 20) begin
+      step();
+      guard++;
+    end
+    if (m_next != 1) $fatal(1, "flit 0 was not taken");
+    pay_pct = 0;
+    step();
+
+    want_active = 0;
+    step();
+    fwd_line.delete();
+    back_line.delete();
+    want_active = 1;
+    want_resume = 1;
+    step();
+    if (p_expect != 0 || m_oldest != 0) $fatal(1, "resume did not start from flit 0");
+
+    back_line.push_back('{due: cycle + 1, ack: 1, nak: 1'b0});
+    repeat (4) step();
+    if (m_oldest != 1) $fatal(1, "acknowledge during the replay read was not taken");
+
+    want_init = 1;
+    step();
   endtask
 
   // ===========================================================================
@@ -475,6 +531,8 @@ module tb_replay;
     want_active = 1;
     want_init   = 1;
     step();
+
+    ack_during_read();
 
     // Clean link, acknowledges only
     knobs(20, 0, 60, 0, 70, 90);
