@@ -2,25 +2,50 @@
 # config.mk : OpenROAD flow configuration, ASAP7, build A
 # =============================================================================
 
+# ===========================================================================
+# Design
+# ===========================================================================
+
+MC_FILES                  ?= $(MC_ROOT)/rtl/mc_top_duplex.f
+
 export DESIGN_NAME         = $(MC_TOP)
-export PLATFORM            = asap7
 export DESIGN_NICKNAME     = $(MC_TOP)
+export PLATFORM            = asap7
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
-export VERILOG_FILES       = $(shell sed -e 's|^|$(MC_ROOT)/|' $(MC_ROOT)/rtl/mc_top_duplex.f)
+export VERILOG_FILES       = $(shell sed -e '/^ *$$/d' -e 's|^|$(MC_ROOT)/|' $(MC_FILES))
 export VERILOG_DEFINES     = -DMC_FAKERAM
-export SYNTH_SLANG_ARGS    = --ignore-assertions
 export SDC_FILE            = $(MC_ROOT)/syn/constraints.sdc
 
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# Some flow releases already pass --ignore-assertions in their preamble, and
+# slang rejects the option given twice, so it is added only where missing.
+SLANG_IGNORES_ASSERTIONS  := $(shell grep -l -e '--ignore-assertions' $(FLOW_HOME)/scripts/synth_preamble.tcl)
+SLANG_ASSERTION_ARGS       = $(if $(SLANG_IGNORES_ASSERTIONS),,--ignore-assertions)
+
+# Per-channel and per-cell tables are written from unrolled loops, which
+# Yosys turns into memories with one write port per iteration, and its write
+# priority pass then runs for hours. Arrays are kept as flip-flops instead.
+export SYNTH_SLANG_ARGS    = $(SLANG_ASSERTION_ARGS) --no-implicit-memories
+
+# ===========================================================================
+# Macros
+# ===========================================================================
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# ===========================================================================
+# Corners and floorplan
+# ===========================================================================
 
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO    = 2 2
-export GDS_ALLOW_EMPTY     = fake.*
 export ADDER_MAP_FILE      =
 export CORE_UTILIZATION    = 40
