@@ -42,6 +42,15 @@ module tb_rxbuf;
 
   always #1 clk = ~clk;
 
+  // Cycle watchdog, far above the length of a passing run
+  localparam int WatchdogCycles = 500_000;
+  int watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count++;
+    if (watchdog_count > WatchdogCycles) $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
+  end
+
   mc_rxbuf #(
       .CFG(CFG)
   ) dut (
