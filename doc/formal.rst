@@ -52,14 +52,14 @@ machine, with further solver jobs running beside them.
 ================= ====== ========================= ========================= ========
 Proof             Unit   Engine                    Result                    Run time
 ================= ====== ========================= ========================= ========
-``txcred``        txcred smtbmc yices, k-induction pass, unbounded (depth 8) 28 s
-``txcred_free``   txcred smtbmc yices, k-induction pass, unbounded (depth 6) 17 s
-``txcred_floor``  txcred smtbmc yices              fail at step 4            6 s
-``replay``        replay abc pdr                   pass, unbounded           24 s
-``replay_data``   replay abc pdr                   pass, unbounded           323 s
-``replay_order``  replay abc pdr                   pass, unbounded           316 s
-``replay_bounds`` replay smtbmc yices, BMC         pass, bounded to depth 16 43 s
-``replay_resend`` replay abc pdr                   fail at step 5            8 s
+``txcred``        txcred smtbmc yices, k-induction pass, unbounded (depth 8) 56 s
+``txcred_free``   txcred smtbmc yices, k-induction pass, unbounded (depth 6) 19 s
+``txcred_floor``  txcred smtbmc yices, k-induction pass, unbounded (depth 8) 49 s
+``replay``        replay abc pdr                   pass, unbounded           27 s
+``replay_data``   replay abc pdr                   pass, unbounded           196 s
+``replay_order``  replay abc pdr                   pass, unbounded           224 s
+``replay_bounds`` replay smtbmc yices, BMC         pass, bounded to depth 16 79 s
+``replay_resend`` replay abc pdr                   pass, unbounded           88 s
 ================= ====== ========================= ========================= ========
 
 Two proofs fail because of the RTL. Their counterexamples are given in
@@ -326,9 +326,8 @@ Test             Seeds Result
 ================ ===== ========================================================
 ``tb_txcred``    1-3   Pass (about 13,300 accepted updates, 33,500 credits
                        taken and 73 to 150 releases per seed)
-``tb_fv_replay`` 1-3   Fail on No resend (2, 2 and 6 times per run with the
-                       error limit raised). No other property fails, and
-                       about 31,500 flits are delivered in order per seed.
+``tb_fv_replay`` 1-3   Pass (31,500 to 31,983 flits delivered in order and
+                       428 to 487 NAKs per seed)
 ================ ===== ========================================================
 
 6. Not Proved

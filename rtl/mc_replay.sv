@@ -136,6 +136,7 @@ module mc_replay
   // Flit choice
   // ===========================================================================
 
+  logic read_released;
   logic take_pending;
   logic new_ok;
   logic load_new;
@@ -147,9 +148,15 @@ module mc_replay
   // cycle of a go-back is resent with the replay.
   assign new_ok       = link.active && !link.init && replay_seq == next_seq && !read_pending &&
       outstanding < seq_t'(Window);
+
+  // Drop read data of a flit acknowledged in this cycle. No redirect covers
+  // it when the read pointer is already past the acknowledge. A resume
+  // always redirects, so only the acknowledge is compared.
+  assign read_released = ack_ok && (read_seq - oldest_seq) < ack_span;
+
   assign pay_ready = txf_ready && new_ok;
   assign load_new = pay_valid && pay_ready;
-  assign take_pending = read_pending && !redirect;
+  assign take_pending = read_pending && !redirect && !read_released;
 
   // A read whose data is not taken is issued again, because the RAM output
   // is only valid in the cycle after a read.
@@ -297,6 +304,11 @@ module mc_replay
 
   a_replay_inside :
   assert property (@(posedge clk) disable iff (!rst_n) (replay_seq - oldest_seq) <= outstanding);
+
+  // Only flits still unacknowledged enter the output register
+  a_load_unreleased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txf_ready && !link.init && take_pending |-> (read_seq - oldest_new) < (next_seq - oldest_new));
 
   a_txf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

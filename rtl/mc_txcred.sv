@@ -208,14 +208,32 @@ module mc_txcred
   // ===========================================================================
 
   // A scan pointer visits one channel per cycle and latches the amount. It
-  // stays on a channel until the surplus is gone. Credit only grows while the
-  // channel stays idle, so the latched amount stays safe.
+  // stays on a channel until the surplus is gone.
+
+  typedef logic [CB:0] wide_t;
 
   cred_t scan_surplus;
+  cred_t cand_avail;
+  wide_t cand_need;
+  logic  cand_covered;
   logic  cand_live;
 
   assign scan_surplus = avail_q[scan_q] - floor_cap;
-  assign cand_live    = cand_valid_q && |(cand_onehot_q & rel_ok);
+
+  // Offered channel credit
+  always_comb begin
+    cand_avail = '0;
+    for (int c = 0; c < N; c++) begin
+      if (cand_onehot_q[c]) cand_avail = cand_avail | avail_q[c];
+    end
+  end
+
+  // The offer is withdrawn when a raised release_floor no longer leaves room
+  // for it, and the scan then latches a smaller amount. The floor sum is formed
+  // beside the one-hot select to keep the sched loop shallow.
+  assign cand_need    = wide_t'(floor_cap) + wide_t'(cand_m1_q) + wide_t'(1);
+  assign cand_covered = wide_t'(cand_avail) >= cand_need;
+  assign cand_live    = cand_valid_q && cand_covered && |(cand_onehot_q & rel_ok);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -86,6 +86,14 @@ Valid acknowledge beyond R        Release to v, and the replay continues from
 A replay restarts cleanly when a new go-back-N arrives during one. A payload
 taken in the cycle of a go-back is part of the replayed range.
 
+A released flit is never loaded into the output register. A valid
+acknowledge can arrive while the RAM read of a flit is in flight and
+release that flit without any redirect, because R is already past the new A.
+The read data is then dropped and an idle flit carrying R is loaded in its
+place. The check is made against the acknowledge of the cycle in which the
+data would be loaded. A flit already held in the output register is not
+withdrawn, because ``txf`` must stay stable until the framer takes it.
+
 4. Timer and Replay Limit
 =========================
 
@@ -122,7 +130,8 @@ idle flit carrying the replay start, or the new payload if one was taken. The
 RAM read issued in that cycle completes in the next, so replayed flits follow
 back to back from the second cycle. When ``txf_ready`` is low, the pending
 read is issued again, because the RAM output is valid only in the cycle after
-a read.
+a read. A read dropped by an acknowledge costs one idle flit and leaves the
+timing of the following reads unchanged.
 
 6. Initialization and Retrain
 =============================
@@ -149,7 +158,15 @@ sequence numbers, no idle flit inside a replay and at most two before its
 first resent flit. It also checks ``pay_ready`` in every cycle with a payload
 offered, that every payload taken is on ``txf`` in the next cycle,
 ``retrain_req``, ``replay_evt`` and ``limit_evt``. The one flit
-already loaded when a go-back arrives is checked only for its payload.
+already loaded when a go-back arrives is checked only for its payload. Every
+data flit taken must also lie in [A, N) as they stood after the cycle that
+loaded it, so that no flit released before its load is sent.
+
+A directed case runs first. Flit 0 is lost, the link retrains and resumes
+from 0, and a valid acknowledge of 1 is injected in the cycle in which the
+read of flit 0 completes. It then requires an idle flit in place of flit 0,
+and initializes both sides because the injected acknowledge is not one the
+peer model would send. This case fails on the unit without the dropped read.
 
 The phases are a clean link, a full window behind a 150-cycle delay, random
 loss with invalid acknowledges and timer replays, total loss of returns until
@@ -165,12 +182,25 @@ Check                                  Result
 ====================================== =====================================
 Seeds 1, 2 and 3                       Pass
 Sequence wraps at 1,024 per seed       12 to 14
-Go-backs per seed                      179 to 189
-Timer expiries per seed                22 or 23
-Invalid acknowledges per seed          235 to 263
-Cycles with the window full per seed   466 to 468
-Retrains on the replay limit per seed  10
+Go-backs per seed                      177 to 190
+Timer expiries per seed                22 to 24
+Invalid acknowledges per seed          223 to 248
+Cycles with the window full per seed   462 to 467
+Retrains on the replay limit per seed  8 to 10
 ====================================== =====================================
+
+The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
+chapter. The proofs run on this revision gave the results below.
+
+================= ==============================================
+Proof             Result
+================= ==============================================
+``replay``        pass, unbounded (PDR)
+``replay_data``   pass, unbounded (PDR)
+``replay_order``  pass, unbounded (PDR)
+``replay_resend`` pass, unbounded (PDR)
+``replay_bounds`` pass, bounded to depth 16 (BMC)
+================= ==============================================
 
 Seven single-line faults were also applied to copies of the unit and run on
 seed 1. Six were caught. The survivor lets the timer count while

@@ -114,10 +114,17 @@ A scan pointer visits one channel per cycle. When it finds an idle channel
 with A above the floor, it latches the channel and the amount
 min(A - floor, 31) and offers it on ``rel_valid``. The pointer stays on that
 channel until its surplus is gone, so a channel holding 500 surplus credits
-empties in 17 releases. While the offer waits, A can only grow, so the amount
-stays covered. The offer is withdrawn when the channel becomes active. A
-granted release reduces A and raises S by the amount, as if that many records
-had been sent.
+empties in 17 releases. A granted release reduces A and raises S by the
+amount, as if that many records had been sent.
+
+While the offer waits, A can only grow, but ``ctrl.release_floor`` can be
+raised. The offer is therefore valid only while A of the offered channel,
+less the current floor, is at least ``rel_m1`` + 1. It is withdrawn when
+this fails or when the channel becomes active. The scan pointer has not moved
+on, so the channel is latched again with the smaller amount two cycles later.
+A of the offered channel is selected by an AND-OR over ``rel_onehot``, and the
+floor plus the amount is summed beside it, so the check adds one comparator
+to the ``rel_valid`` path.
 
 6. Initialization
 =================
@@ -142,6 +149,9 @@ release issue                      ``rel_issue`` only with ``rel_valid`` and no
 release amount                     the offered amount never exceeds A
 ================================== ============================================
 
+The release floor is not asserted in the unit. It is checked by the
+``txcred`` and ``txcred_floor`` proofs.
+
 The within-half assertion holds for an honest peer. A proof with an
 unconstrained ``ret`` must assume the peer rule of section 3.
 
@@ -151,4 +161,16 @@ unconstrained ``ret`` must assume the peer rule of section 3.
 The unit is tested inside ``mc_sched`` by ``tb_sched`` (current, stale,
 repeated and paired updates, counters wrapping past 4,096, the half-range step
 at both edges, releases), which is described in the scheduler chapter. The
-unit was also linted at ``CFG_FORMAL``. No SymbiYosys proof was run.
+unit was also linted at ``CFG_FORMAL``. ``tb_txcred`` (unit test ``txcred``,
+seeds 1 to 3) runs the proof harness in simulation and passes.
+
+The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
+chapter. Their results for this revision are listed below.
+
+================= ============================================
+Proof             Result
+================= ============================================
+``txcred``        pass, k-induction at depth 8
+``txcred_free``   pass, k-induction at depth 6
+``txcred_floor``  pass, k-induction at depth 8
+================= ============================================
