@@ -62,8 +62,9 @@ Proof             Unit   Engine                    Result                    Run
 ``replay_resend`` replay abc pdr                   pass, unbounded           88 s
 ================= ====== ========================= ========================= ========
 
-Two proofs fail because of the RTL. Their counterexamples are given in
-sections 3.4 and 4.4. The failing properties are kept as they are.
+Every proof passes. Two of them, ``txcred_floor`` and ``replay_resend``,
+failed on the first version of the RTL. Sections 3.4 and 4.4 give those
+counterexamples and the changes that closed them. No property was changed.
 
 3. Transmit Credit Proofs
 =========================
@@ -147,8 +148,10 @@ never exceeds L - S, which is what makes the induction close.
 unbounded by k-induction at depth 6. It checks neither Half range nor the
 release amounts, because both need an honest peer.
 
-``txcred_floor`` (honest peer, settings that change) fails on Release floor
-in the base case. The counterexample is listed below.
+``txcred_floor`` (honest peer, settings that change) failed on Release floor
+in the base case on the first version of mc_txcred. The counterexample is
+listed below. An offer is now withdrawn when the channel's credit no longer
+covers the current floor plus the offered amount, and the proof passes.
 
 ==== ==================================================================
 Step Event
@@ -265,9 +268,9 @@ cycles: a go-back held up by ``txf_ready`` low, followed at once by a timer
 replay. The worst case therefore lies above 12 cycles, and the value 24 is a
 target that has not been proved.
 
-``replay_resend`` fails at step 5. The solver may pick a different trace on
-another run, but every trace found so far has the same cause. The trace of
-the recorded run is listed below.
+``replay_resend`` failed at step 5 on the first version of mc_replay. The
+trace of the recorded run is listed below. Read data that arrives in the cycle
+an acknowledge releases it is now dropped, and the proof passes.
 
 ==== ==================================================================
 Step Event
