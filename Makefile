@@ -76,9 +76,13 @@ PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 formal:
 	@mkdir -p $(BUILD)/formal
+	@for p in $(PROOFS); do \
+	  ( sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; \
+	    echo $$? > $(BUILD)/formal/$$p.rc ) & \
+	done; wait
 	@status=0; for p in $(PROOFS); do \
-	  if sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; then \
-	    echo "PASS formal $$p"; \
+	  if [ "$$(cat $(BUILD)/formal/$$p.rc)" = 0 ] && grep -q 'DONE (PASS' $(BUILD)/formal/$$p.log; then \
+	    echo "PASS formal $$p: $$(grep -oE 'DONE \(PASS[^)]*\)' $(BUILD)/formal/$$p.log | tail -1)"; \
 	  else \
 	    echo "FAIL formal $$p"; tail -5 $(BUILD)/formal/$$p.log; status=1; \
 	  fi; \

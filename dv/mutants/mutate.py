@@ -147,12 +147,14 @@ def apply(mutant_id, folder):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # A line that moved is still the same line when its text is unique
-        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(moved) != 1:
+        # A line that moved keeps its text; take the nearest copy within a
+        # short distance, and only when no other copy is as near
+        moved = sorted((abs(i - index), i) for i, text in enumerate(lines)
+                       if text.strip() == row["old"])
+        if not moved or moved[0][0] > 20 or (len(moved) > 1 and moved[1][0] == moved[0][0]):
             print(f"{mutant_id}: line gone")
             return 3
-        index = moved[0]
+        index = moved[0][1]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

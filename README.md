@@ -51,7 +51,7 @@ and the register header is `sw/mc_regs.h`.
 The test command, also run by CI (`.ci/run`), is
 
 ```
-make lint test elab
+make lint && make -j4 test && make elab mutants formal
 ```
 
 | Target | What it runs |
@@ -59,8 +59,9 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on `mc_top_duplex` |
 | `make test` | Every unit testbench in `dv/unit/` and every top-level test in `dv/tests/top_tests.txt`, on fixed seeds, assertions on |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
+| `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
 | `make model` | The two rumur protocol models in `dv/model/` (outside CI) |
-| `make formal` | SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
