@@ -43,6 +43,14 @@ UNIT_OF = [
 ]
 
 
+NOTE = ("# Deliberate test faults. Each row is applied only to a copy of rtl/ by "
+        "mutate.py apply, never to the design, to check that its unit test fails.\n")
+
+
+def table_lines(handle):
+    return (line for line in handle if not line.startswith("#"))
+
+
 def unit_of(name):
     for prefix, unit in UNIT_OF:
         if name.startswith(prefix):
@@ -109,7 +117,7 @@ def draw(units, total, seed):
     existing = []
     if TABLE.exists():
         with TABLE.open() as handle:
-            existing = list(csv.DictReader(handle, delimiter="\t"))
+            existing = list(csv.DictReader(table_lines(handle), delimiter="\t"))
     taken = {(row["file"], str(row["line"])) for row in existing}
 
     # Spread the rows over the units, half of them on control lines
@@ -127,6 +135,7 @@ def draw(units, total, seed):
 
     start = len(existing)
     with TABLE.open("w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in existing:
@@ -137,7 +146,7 @@ def draw(units, total, seed):
 
 def apply(mutant_id, folder):
     with TABLE.open() as handle:
-        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+        rows = {row["id"]: row for row in csv.DictReader(table_lines(handle), delimiter="\t")}
     row = rows[mutant_id]
     target = Path(folder)
     if target.exists():

@@ -43,7 +43,7 @@ run_mutant() {
 
 rm -f "$build"/*.result
 while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = id ] && continue
+  case "$id" in id|\#*) continue ;; esac
   test=${test%$'\r'}
   unit=${test#unit.}
   case " $units " in *" $unit "*) ;; *) continue ;; esac
