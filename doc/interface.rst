@@ -191,8 +191,11 @@ The four channel table registers read and write the entry of the channel in
 ``CHAN_SEL``. The reset values apply to every channel. ``CHAN_RESV`` may be
 written only while STATE is not active. A write while active completes with
 ``pslverr`` and changes nothing, because a reservation changed under traffic
-would break the sum of windows. A new value takes effect at the next
-initialization. The sum of all reservations must not exceed 2,048 cells.
+would break the sum of windows. A write while the link is not active moves the
+channel's reservation toward the new value by one cell per cycle, as the credit
+rules chapter states, and a raise stops where the free pool runs out, so the
+register can read back lower than written. The sum of all reservations must
+not exceed 2,048 cells.
 
 2.1 Events
 ----------
