@@ -650,6 +650,245 @@ task automatic test_throughput();
 endtask
 
 // =============================================================================
+// Corrupted-flit stall
+// =============================================================================
+
+// Cycle of each event, taken at the falling edge on the ports of both tops
+typedef struct {
+  longint a_tx_first;
+  longint a_tx_replay;
+  longint b_rx_first;
+  longint b_rx_replay;
+  longint b_tx_nak;
+  longint a_rx_nak;
+  longint a_tx_before;
+  longint a_rx_ack;
+} stall_events_t;
+
+function automatic bit column_is_data(bit [FlitW-1:0] column, bit [SeqW-1:0] seq);
+  mc_link_hdr_t hdr = mc_link_hdr_t'(column[63:0]);
+  return hdr.ftype inside {FT_DATA, FT_DATA_NAK} && hdr.seq == seq;
+endfunction
+
+function automatic bit column_is_nak(bit [FlitW-1:0] column);
+  mc_link_hdr_t hdr = mc_link_hdr_t'(column[63:0]);
+  return hdr.ftype inside {FT_IDLE_NAK, FT_DATA_NAK};
+endfunction
+
+function automatic bit column_acks(bit [FlitW-1:0] column, bit [SeqW-1:0] seq);
+  mc_link_hdr_t hdr = mc_link_hdr_t'(column[63:0]);
+  return hdr.ftype != FT_TRAIN && hdr.ack == seq;
+endfunction
+
+// The stall is the time from the cycle the corrupted copy of flit S is on
+// B's phy_rx_data to the cycle its replayed copy is there. The lanes have no
+// skew, so every lane is the slowest one. The wire and PHY round trip is the
+// A to B transit of the corrupted flit plus the B to A transit of its NAK.
+task automatic test_crc_stall();
+  stall_events_t ev = '{default: -1};
+  bit [SeqW-1:0] target;
+  longint stall, round_trip, ack_trip;
+  real stall_target;
+  bring_up();
+
+  // Steady data stream from A to B
+  for (int k = 0; k < 900; k++) env.source[0].push(tb_packet::make(8'(64 + k % 32), 1'b0, 256));
+  cycles(2000);
+  if (env.source[0].pending_count < 200) tb_fail("offered load ran out before the corruption");
+  target = SeqW'(env.monitor[0].next_seq + 16);
+  env.lane[0].corrupt_seq = int'(target);
+  $display("[%0d] corrupting data flit %0d of A to B", tb_cycle, target);
+
+  for (int t = 0; t < 4000 && (ev.b_rx_replay < 0 || ev.a_rx_ack < 0); t++) begin
+    cycles(1);
+
+    // A transmit port
+    if (phy_tx_valid[0] && phy_tx_ready[0]) begin
+      if (ev.a_tx_before < 0 && column_is_data(phy_tx_data[0], target - 1'b1))
+        ev.a_tx_before = tb_cycle;
+      if (column_is_data(phy_tx_data[0], target)) begin
+        if (ev.a_tx_first < 0) ev.a_tx_first = tb_cycle;
+        else if (ev.a_tx_replay < 0) ev.a_tx_replay = tb_cycle;
+      end
+    end
+
+    // B receive port
+    if (&phy_rx_valid[1] && column_is_data(phy_rx_data[1], target)) begin
+      if (ev.b_rx_first < 0) ev.b_rx_first = tb_cycle;
+      else if (ev.b_rx_replay < 0) ev.b_rx_replay = tb_cycle;
+    end
+
+    // NAK from B to A
+    if (ev.b_rx_first >= 0 && ev.b_tx_nak < 0 && phy_tx_valid[1] && phy_tx_ready[1] &&
+        column_is_nak(phy_tx_data[1]))
+      ev.b_tx_nak = tb_cycle;
+    if (ev.b_tx_nak >= 0 && ev.a_rx_nak < 0 && &phy_rx_valid[0] && column_is_nak(phy_rx_data[0]))
+      ev.a_rx_nak = tb_cycle;
+
+    // Acknowledge of flit S-1 back at A
+    if (ev.a_tx_before >= 0 && ev.a_rx_ack < 0 && &phy_rx_valid[0] &&
+        column_acks(phy_rx_data[0], target))
+      ev.a_rx_ack = tb_cycle;
+  end
+
+  if (env.lane[0].corrupt_done != 1) tb_fail("data flit was not corrupted");
+  if (ev.b_rx_replay < 0 || ev.a_rx_nak < 0 || ev.a_tx_replay < 0 || ev.a_rx_ack < 0)
+    tb_fail($sformatf("replay of flit %0d not seen: A tx %0d/%0d, B rx %0d/%0d, NAK %0d/%0d",
+                      target, ev.a_tx_first, ev.a_tx_replay, ev.b_rx_first, ev.b_rx_replay,
+                      ev.b_tx_nak, ev.a_rx_nak));
+
+  // Figures
+  stall        = ev.b_rx_replay - ev.b_rx_first;
+  round_trip   = (ev.b_rx_first - ev.a_tx_first) + (ev.a_rx_nak - ev.b_tx_nak);
+  ack_trip     = ev.a_rx_ack - ev.a_tx_before;
+  stall_target = round_trip == 192 ? real'(round_trip + 32) : 224.0;
+  $display("flit %0d: A tx %0d, B rx %0d, NAK B tx %0d, NAK A rx %0d, replay A tx %0d, B rx %0d",
+           target, ev.a_tx_first, ev.b_rx_first, ev.b_tx_nak, ev.a_rx_nak, ev.a_tx_replay,
+           ev.b_rx_replay);
+  $display("stall parts: NAK path %0d, wire and PHY %0d, replay start %0d, acknowledge round trip %0d",
+           ev.b_tx_nak - ev.b_rx_first, round_trip, ev.a_tx_replay - ev.a_rx_nak, ack_trip);
+  measure("corrupted_flit_stall", real'(stall), "cycles", stall_target, 1);
+  measure("round_trip_wire_phy", real'(round_trip), "cycles", 192.0, 1);
+
+  check_count_min(1, EvCrcErr, 1, "crc_err");
+  check_count_min(0, EvReplay, 1, "replay");
+  finish_test();
+endtask
+
+// =============================================================================
+// Throughput with held credit
+// =============================================================================
+
+localparam int unsigned BulkFirstChan = 64;
+localparam int unsigned BulkChans     = 32;
+localparam int unsigned BurstChan     = 10;
+localparam int unsigned StallChan     = 20;
+
+function automatic int unsigned bulk_pending(int unsigned inst);
+  int unsigned count = 0;
+  for (int c = BulkFirstChan; c < BulkFirstChan + BulkChans; c++)
+    count += env.source[inst].pending[c].size();
+  return count;
+endfunction
+
+// Same load and window as the throughput test, on channels 64 to 95
+task automatic bulk_throughput(string label);
+  longint unsigned bytes_start[2];
+  longint start;
+  int unsigned window = 5000;
+  real ratio[2];
+  longint unused_sum[2] = '{0, 0};
+  int unsigned not_ready[2] = '{0, 0};
+  for (int k = 0; k < 1800; k++)
+    for (int i = 0; i < 2; i++)
+      env.source[i].push(tb_packet::make(8'(BulkFirstChan + k % BulkChans), 1'b0, 256));
+  cycles(3000);
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
+
+  // Unused credit and staging room of the bulk channels, for triage
+  for (int t = 0; t < window / 100; t++) begin
+    cycles(100);
+    for (int d = 0; d < 2; d++)
+      for (int c = BulkFirstChan; c < BulkFirstChan + BulkChans; c++) begin
+        unused_sum[d] += unused_credit(d, c);
+        if (!tx_chan_ready[d][c]) not_ready[d]++;
+      end
+  end
+
+  for (int d = 0; d < 2; d++) begin
+    if (bulk_pending(d) < BulkChans) tb_fail("offered load ran out in the window");
+    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+               (real'(PayBytes) * real'(tb_cycle - start));
+    $display("bulk dir %0d: mean unused credit %0.1f cells, tx_chan_ready low in %0.1f %% of samples",
+             d, real'(unused_sum[d]) / real'(window / 100),
+             100.0 * real'(not_ready[d]) / real'(BulkChans * (window / 100)));
+  end
+  $display("throughput %s: A to B %0.1f %%, B to A %0.1f %%", label, ratio[0], ratio[1]);
+  measure($sformatf("throughput_%s_a_to_b", label), ratio[0], "percent", 92.0, 0);
+  measure($sformatf("throughput_%s_b_to_a", label), ratio[1], "percent", 92.0, 0);
+endtask
+
+function automatic longint unused_credit(int unsigned dir, int unsigned chan);
+  return env.monitor[dir].limit_abs[chan] - env.monitor[dir].consumed_abs[chan];
+endfunction
+
+// One channel runs alone at full rate, then idles past RELEASE_IDLE
+task automatic test_throughput_after_burst();
+  longint unsigned bytes_start[2];
+  longint start;
+  bring_up();
+
+  // Burst
+  for (int k = 0; k < 800; k++)
+    for (int i = 0; i < 2; i++) env.source[i].push(tb_packet::make(8'(BurstChan), 1'b0, 256));
+  cycles(2000);
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
+  cycles(2000);
+  for (int d = 0; d < 2; d++)
+    $display("burst dir %0d: %0.1f %% of payload from cycle %0d to %0d, chan %0d unused %0d",
+             d, 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+             (real'(PayBytes) * real'(tb_cycle - start)), start, tb_cycle, BurstChan,
+             unused_credit(d, BurstChan));
+  drain(100000);
+
+  // Idle well past the 1,024-cycle release interval and one round trip
+  cycles(2500);
+  for (int d = 0; d < 2; d++)
+    $display("after idle dir %0d: chan %0d unused %0d, %0d release records", d, BurstChan,
+             unused_credit(d, BurstChan), env.monitor[d].releases);
+
+  bulk_throughput("after_burst");
+  finish_test();
+endtask
+
+// Two consumers of each direction stall and their channels fill
+task automatic test_throughput_stalled();
+  longint held[2][2], last_total = -1;
+  int unsigned flat = 0;
+  int unsigned stall_packets;
+
+  // +stall_packets=N changes the backlog of each stalled channel (default 256,
+  // 512 cells, of which the receive window takes about 346)
+  if (!$value$plusargs("stall_packets=%d", stall_packets)) stall_packets = 256;
+  bring_up();
+
+  // Single-beat packets, so that the source never waits inside a packet of a
+  // stalled channel
+  for (int i = 0; i < 2; i++)
+    for (int s = 0; s < 2; s++) begin
+      env.sink[i].set_mode(StallChan + s, CR_STALLED);
+      for (int k = 0; k < stall_packets; k++)
+        env.source[1-i].push(tb_packet::make(8'(StallChan + s), 1'b0, 64));
+    end
+
+  // Stalled windows grow by one cell per cell received, so wait until the
+  // held count stops moving
+  for (int t = 0; t < 40000 / 500 && flat < 4; t++) begin
+    longint total = 0;
+    cycles(500);
+    for (int d = 0; d < 2; d++)
+      for (int s = 0; s < 2; s++) total += env.monitor[d].consumed_abs[StallChan+s];
+    flat = total == last_total ? flat + 1 : 0;
+    last_total = total;
+  end
+  for (int d = 0; d < 2; d++)
+    for (int s = 0; s < 2; s++) begin
+      held[d][s] = env.monitor[d].consumed_abs[StallChan+s];
+      $display("[%0d] dir %0d chan %0d holds %0d cells, limit %0d", tb_cycle, d, StallChan + s,
+               held[d][s], env.monitor[d].limit_abs[StallChan+s]);
+      if (held[d][s] < 100 && deferred_failure == "")
+        deferred_failure = $sformatf("dir %0d chan %0d holds only %0d cells", d, StallChan + s,
+                                     held[d][s]);
+    end
+
+  bulk_throughput("stalled");
+  for (int i = 0; i < 2; i++) env.sink[i].all_ready();
+  finish_test();
+endtask
+
+// =============================================================================
 // Selection
 // =============================================================================
 
@@ -660,23 +899,26 @@ initial begin
   void'($urandom(seed));
   $display("test %s seed %0d", test_name, seed);
   case (test_name)
-    "bringup":        test_bringup();
-    "single_packet":  test_single_packet();
-    "random_traffic": test_random_traffic();
-    "mixed_class":    test_mixed_class();
-    "wrap":           test_wrap();
-    "pool_exhaust":   test_pool_exhaust();
-    "reset_mid_a":    run_reset_mid(0);
-    "reset_mid_b":    run_reset_mid(1);
-    "reset_stalled":  test_reset_stalled();
-    "lane_kill":      test_lane_kill();
-    "crc_first":      test_crc_first();
-    "crc_wrap":       test_crc_wrap();
-    "idle_errors":    test_idle_errors();
-    "latency_idle":   test_latency_idle();
-    "latency_bulk":   test_latency_bulk();
-    "credit_return":  test_credit_return();
-    "throughput":     test_throughput();
-    default:          tb_fail($sformatf("unknown test %s", test_name));
+    "bringup":                test_bringup();
+    "single_packet":          test_single_packet();
+    "random_traffic":         test_random_traffic();
+    "mixed_class":            test_mixed_class();
+    "wrap":                   test_wrap();
+    "pool_exhaust":           test_pool_exhaust();
+    "reset_mid_a":            run_reset_mid(0);
+    "reset_mid_b":            run_reset_mid(1);
+    "reset_stalled":          test_reset_stalled();
+    "lane_kill":              test_lane_kill();
+    "crc_first":              test_crc_first();
+    "crc_wrap":               test_crc_wrap();
+    "idle_errors":            test_idle_errors();
+    "latency_idle":           test_latency_idle();
+    "latency_bulk":           test_latency_bulk();
+    "credit_return":          test_credit_return();
+    "throughput":             test_throughput();
+    "crc_stall":              test_crc_stall();
+    "throughput_after_burst": test_throughput_after_burst();
+    "throughput_stalled":     test_throughput_stalled();
+    default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
