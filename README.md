@@ -71,32 +71,59 @@ package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, and zlib
 ## Measured results
 
 The figures below were measured on build A at x8 with 96 cycles of delay each
-way (a 192-cycle round trip), seed 1.
+way (a 192-cycle round trip), seed 1, by the top-level tests that `make test`
+runs.
 
-| Figure | Target | Measured | Make target and test |
+| Figure | Target | Measured | Test |
 |---|---|---|---|
-| TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 cycles | `make test`, top.latency_idle |
-| First lane word to TLAST, same packet, zero skew | 12 cycles | 12 cycles | `make test`, top.latency_idle |
-| Extra wait behind saturating bulk | 2 cycles | 2 cycles | `make test`, top.latency_bulk |
-| Freed cell to credit in a header, 8 channels pending | 12 cycles | 4 cycles | `make test`, top.credit_return |
-| Same, right after a NAK | 12 cycles | 4 cycles | `make test`, top.credit_return |
-| Payload capacity, 256-byte packets, 32 bulk channels, A to B | 92% | 92.3% | `make test`, top.throughput |
-| Same, B to A | 92% | 92.3% | `make test`, top.throughput |
+| TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 cycles | top.latency_idle |
+| First lane word to TLAST, same packet, zero skew | 12 cycles | 12 cycles | top.latency_idle |
+| Extra wait behind saturating bulk | 2 cycles | 2 cycles | top.latency_bulk |
+| Freed cell to credit in a header, 8 channels pending | 12 cycles | 4 cycles | top.credit_return |
+| Same, right after a NAK | 12 cycles | 4 cycles | top.credit_return |
+| Corrupted-flit stall | 224 cycles | 213 cycles | top.crc_stall |
+| Payload capacity, 256-byte packets, 32 bulk channels, each way | 92% | 92.3% | top.throughput |
+| Same, after one channel ran alone and went idle, each way | 92% | 92.3% | top.throughput_after_burst |
+| Same, with two stalled consumers holding about 345 cells each | 92% | 90.2% (missed) | top.throughput_stalled |
+
+Unit-level synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
+SYN_UNIT=<unit>`) gave positive slack at 333 MHz for mc_crc32, mc_pack_framer,
+mc_pack, mc_lane_tx and mc_lane_rx. `doc/implementation.rst` has the figures.
 
 ## Known issues
 
+- With two stalled consumers holding about 345 cells each, 32 bulk channels
+  reach 90.2% of payload against the 92% target (top.throughput_stalled, listed
+  in `dv/tests/known_issues.txt`). The cause has not been found.
+- One channel running alone reached 86.5% of payload, with credit to spare, in
+  the prelude of top.throughput_after_burst, which has no target of its own.
+  The receive output arbiter delivers at most two beats of one channel in three
+  cycles (the price of its two-beat bound after `rx_chan_ready` falls), which is
+  a likely limit. The cause has not been confirmed.
 - Build B (`mc_top_tx`, `mc_top_rx`, `mc_sbfc`) is not built. Its rules are in
   `doc/build_b.rst`.
 - Per-channel statistics are not built. The registers hold link statistics only.
-- Lane degrade after a lane loss is exercised by the lane and training unit
-  tests. At the top level the wire monitor decodes x8 only, so a degraded
-  direction is checked by the scoreboard alone.
-- The corrupted-flit stall target (round trip plus 32 cycles) is not measured.
-- A single channel receives at most two beats in three cycles, below the 0.76
-  beats per cycle of one 256-byte channel at the full link rate. Traffic spread
-  over several channels is not limited by this.
-- Coverage, formal proofs and mutants are not yet part of CI. Layout (`make
-  pnr`) has not been run, and `make synth` has been run on units only (see
-  `doc/implementation.rst`).
-- The testbench starts with reset asserted but without a falling edge, so the
-  first three cycles of outputs are not checked in simulation.
+- Coverage (90% of lines and branches with the test plan's cover points) is not
+  measured and not part of CI.
+- Synthesis of mc_txbuf and mc_sched did not finish (technology mapping ran for
+  over 20 and 60 minutes and was stopped), mc_credgen and mc_rxbuf were not
+  synthesized, and the whole top has not been synthesized. Layout (`make pnr`)
+  and the gate-level check from X have not been run.
+- The wire monitor of the top-level testbench decodes x8 only, so after a lane
+  loss the degraded direction is checked by the scoreboard alone. Degrade to x4
+  and x2 is exercised by the lane and training unit tests.
+- While active, the lanes are not realigned on markers. They are aligned once in
+  discovery, markers check that alignment, and repeated marker errors force a
+  retrain that realigns.
+- A flit already held in mc_replay's output register while the lanes stall is
+  not withdrawn if an acknowledge releases it in that time, so it can be sent
+  once more. The receiver discards it as a duplicate.
+- The 24-cycle bound on new data after a go-back in mc_replay is a target, not a
+  proved figure. The go-back bound is proved to depth 16.
+- Mutant M14 is waived as equivalent by reading the RTL, not by an equivalence
+  proof (`dv/mutants/waivers.tsv`).
+- After an initialization, mc_rxbuf closes open packets one channel per cycle,
+  up to 256 cycles, and a second initialization within that time is not
+  supported.
+- The testbench starts with reset asserted but without a falling edge, so
+  outputs are not checked in the first three cycles of simulation.
