@@ -30,10 +30,9 @@ No.  Failing case                           Severity Fix                        
 5    A lost exchange message leaves one     High     Initialization is a request and            model mc_link (one-way loss),
      side initialized and the other resumed          acknowledge handshake, and neither side    unit.train (exchange words lost in each
                                                      goes active until all are acknowledged     direction), top.lane_kill
-6    Idle and stalled channels hold pool    High     Share rule on borrowed cells and release   top.throughput. The prelude with one
-     credit, and later channels miss 92%             of surplus credit by idle channels         channel at full rate that then goes
-                                                                                                idle, and with two stalled consumers,
-                                                                                                is not yet in the test
+6    Idle and stalled channels hold pool    High     Share rule on borrowed cells and release   top.throughput_after_burst (92.3%),
+     credit, and later channels miss 92%             of surplus credit by idle channels         top.throughput_stalled (90.2%, still
+                                                                                                open and listed as a known issue)
 7    A latency packet overtakes bulk        High     A channel with bulk records granted but    unit.sched, unit.pack, top.mixed_class
      records of its own channel                      not packed has its latency bit and its
                                                      bypass masked
@@ -46,8 +45,8 @@ No.  Failing case                           Severity Fix                        
 11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched, see the
      consumed at the grant cannot close at           from the one-hot grant                     implementation chapter
      3.0 ns
-12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  Not built. Build B is not in this
-     cannot fit the build A budget                   trip                                       release
+12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  top.crc_stall for build A (213
+     cannot fit the build A budget                   trip                                       cycles). Build B is not built
 13   The credit bound breaks during the     Medium   One calendar slot in every second header   unit.credgen (boosted sweep),
      calendar sweep after a NAK                      during the sweep                           top.credit_return
 14   Replays after CRC errors on idle       Low      Only a replay that resends a flit counts   unit.replay, top.idle_errors

@@ -141,118 +141,92 @@ the test.
 The tests are listed in the table below. Every test also runs every check of
 section 1.
 
-=============== ===============================================================
-Test            Stimulus and checks
-=============== ===============================================================
-bringup         Reset of both tops to active at x8. ID, VERSION, widths.
-                3,000 idle cycles with idle flits only, no CRC error, no
-                retrain
-single_packet   One packet each way, bulk and latency class
-random_traffic  Packets of 1 to 1,024 bytes on 24 channels each way, 20 %
-                latency class, random skew, reversed lanes, valid gaps, source
-                gaps, one source ignoring ``tx_chan_ready``, random
-                ``m_axis_tready``, random and stalled channel readies
-mixed_class     Alternating latency and bulk packets on channel 7 while 16 bulk
-                channels saturate both directions (per-channel order)
-wrap            Over 4,096 records on one channel and over 2,048 data flits, so
-                sequence numbers wrap twice and the channel's credit counters
-                wrap. The wraps are checked to have happened
-pool_exhaust    Packets of 1 to 8 bytes on 200 channels whose consumers are
-                stalled. The sum of accepted limits must reach the pool and
-                never exceed 2,048 cells
-reset_mid_a     Reset of A alone under traffic both ways. An APB read of ID and
-                an AXI beat are presented in the first cycle after
-                ``rst_n`` rises. The read must return the ID and the packet
-                must be delivered
-reset_mid_b     The same with B reset
-reset_stalled   B's consumer of channel 20 stalled with about 500 cells held,
-                then A reset. Every held packet acknowledged before the reset
-                must be delivered after the stall ends
-lane_kill       A reset, then lane 5 of A to B killed once B reaches the
-                exchange. The link must come up narrower than x8 in that
-                direction and deliver all new traffic
-crc_first       The first data flit after bring-up is corrupted. Replay and
-                ``crc_err`` must be seen and all traffic delivered
-crc_wrap        The first data flit after a sequence wrap is corrupted
-idle_errors     Twelve corrupted idle flits each way on an idle link.
-                ``crc_err`` must count exactly twelve, with no retrain
-latency_idle    Targets of section 4, rows 1 and 2
-latency_bulk    Target of section 4, row 3
-credit_return   Target of section 4, row 4
-throughput      Target of section 4, row 5
-=============== ===============================================================
+====================== ===============================================================
+Test                   Stimulus and checks
+====================== ===============================================================
+bringup                Reset of both tops to active at x8. ID, VERSION, widths.
+                       3,000 idle cycles with idle flits only, no CRC error, no
+                       retrain
+single_packet          One packet each way, bulk and latency class
+random_traffic         Packets of 1 to 1,024 bytes on 24 channels each way, 20 %
+                       latency class, random skew, reversed lanes, valid gaps, source
+                       gaps, one source ignoring ``tx_chan_ready``, random
+                       ``m_axis_tready``, random and stalled channel readies
+mixed_class            Alternating latency and bulk packets on channel 7 while 16 bulk
+                       channels saturate both directions (per-channel order)
+wrap                   Over 4,096 records on one channel and over 2,048 data flits, so
+                       sequence numbers wrap twice and the channel's credit counters
+                       wrap. The wraps are checked to have happened
+pool_exhaust           Packets of 1 to 8 bytes on 200 channels whose consumers are
+                       stalled. The sum of accepted limits must reach the pool and
+                       never exceed 2,048 cells
+reset_mid_a            Reset of A alone under traffic both ways. An APB read of ID and
+                       an AXI beat are presented in the first cycle after
+                       ``rst_n`` rises. The read must return the ID and the packet
+                       must be delivered
+reset_mid_b            The same with B reset
+reset_stalled          B's consumer of channel 20 stalled with about 500 cells held,
+                       then A reset. Every held packet acknowledged before the reset
+                       must be delivered after the stall ends
+lane_kill              A reset, then lane 5 of A to B killed once B reaches the
+                       exchange. The link must come up narrower than x8 in that
+                       direction and deliver all new traffic
+crc_first              The first data flit after bring-up is corrupted. Replay and
+                       ``crc_err`` must be seen and all traffic delivered
+crc_wrap               The first data flit after a sequence wrap is corrupted
+idle_errors            Twelve corrupted idle flits each way on an idle link.
+                       ``crc_err`` must count exactly twelve, with no retrain
+latency_idle           Targets of section 4, rows 1 and 2
+latency_bulk           Target of section 4, row 3
+credit_return          Target of section 4, row 4
+throughput             Target of section 4, row 5
+crc_stall              One data flit corrupted under steady traffic. The stall is
+                       counted from the corrupted copy on B's receive lanes to the
+                       replayed copy there, against the round trip plus 32 cycles
+throughput_after_burst The throughput run after one channel ran alone at full rate
+                       and then idled past RELEASE_IDLE, so that its credit returns
+throughput_stalled     The throughput run while the consumers of two other channels
+                       are stalled and hold about 345 cells each
+====================== ===============================================================
 
 4. Measured Targets
 ===================
 
-Every target is measured at x8 with the 96-cycle one-way delay. The testbench
-was built with ``make top`` and each test was run as in section 2 with seed 1.
-The table below gives the worst case over the samples of that run.
+Every target is measured at x8 with the 96-cycle one-way delay, by the tests
+that ``make test`` runs with seed 1. The table below gives the worst case over
+the samples of that run.
 
-======================== ============== =========== ======== ============
-Figure                   Test           Target      Measured Result
-======================== ============== =========== ======== ============
-Transmit latency         latency_idle   8 cycles    8        met
-Receive latency          latency_idle   12 cycles   12       met
-Latency behind bulk      latency_bulk   2 cycles    4        not met
-Credit return            credit_return  12 cycles   4        met
-Credit return after NAK  credit_return  12 cycles   4        met
-Throughput A to B        throughput     92 %        92.3     met
-Throughput B to A        throughput     92 %        92.3     met
-Corrupted-flit stall     none           224 cycles  none     not measured
-======================== ============== =========== ======== ============
+======================== ====================== =========== ======== ========
+Figure                   Test                   Target      Measured Result
+======================== ====================== =========== ======== ========
+Transmit latency         latency_idle           8 cycles    8        met
+Receive latency          latency_idle           12 cycles   12       met
+Latency behind bulk      latency_bulk           2 cycles    2        met
+Credit return            credit_return          12 cycles   4        met
+Credit return after NAK  credit_return          12 cycles   4        met
+Corrupted-flit stall     crc_stall              224 cycles  213      met
+Throughput A to B        throughput             92 %        92.3     met
+Throughput B to A        throughput             92 %        92.3     met
+Throughput after burst   throughput_after_burst 92 %        92.3     met
+Throughput, two stalled  throughput_stalled     92 %        90.2     not met
+======================== ====================== =========== ======== ========
 
 The transmit latency uses a 64-byte latency-class packet on an idle credited
-link. It runs from the first cycle in which TVALID shows the packet's first
-beat to the cycle in which the flit holding its last record is on
-``phy_tx_data``. The latency behind bulk is the same figure taken while 16
-bulk channels keep the link at 92 % of payload, less the idle figure. The
-receive latency, at zero skew, runs from the cycle in which the flit holding
-the packet's first record reaches ``phy_rx_data`` to the TLAST transfer.
-
-The credit return runs from the output transfer that frees a channel's cells
-to the first header on ``phy_tx_data`` whose limit covers them, with 8
-channels freed at once. The second credit figure is taken right after a
-corrupted flit from B has drawn a NAK. Throughput counts the record data bytes
-of new data flits over 5,000 cycles, after 3,000 cycles of warm-up, against 52
-bytes per cycle.
+link, from the cycle TVALID and TREADY are both high to the cycle the last lane
+word of its second flit leaves. The receive latency runs from the first lane
+word of that packet at the peer to TLAST on its output. In crc_stall the stall
+was made of a NAK path of 9 cycles, the 96-cycle wire in each direction, and 12
+cycles from the NAK's arrival to the first replayed flit.
 
 4.1 Results
 -----------
 
-The table below gives the result of every test and seed in the test list.
-Failing tests stay in the list and are named in ``dv/tests/known_issues.txt``.
-
-============== ======== ====== ===================================================
-Test           Seeds    Result Cause of failure
-============== ======== ====== ===================================================
-bringup        1        pass
-single_packet  1, 2     pass
-random_traffic 1, 2, 3  pass
-mixed_class    1, 2     pass
-wrap           1        pass
-pool_exhaust   1        pass
-reset_mid_a    1, 2     fail   The APB read presented in the first cycle after
-                               ``rst_n`` rises gets no PREADY in 2,000 cycles
-reset_mid_b    1, 2     fail   As reset_mid_a
-reset_stalled  1        fail   As reset_mid_a. The stalled channel's advertised
-                               limit also stops at 372 cells, where the credit
-                               rules let it borrow up to about 511
-lane_kill      1        fail   As reset_mid_a
-crc_first      1, 2     pass
-crc_wrap       1        pass
-idle_errors    1        pass
-latency_idle   1        pass
-latency_bulk   1        fail   Target missed
-credit_return  1        pass
-throughput     1        pass
-============== ======== ====== ===================================================
-
-With ``+reset_access_delay=10``, which presents the first APB read and AXI beat
-ten cycles after ``rst_n`` rises, reset_mid_a, reset_mid_b and lane_kill pass
-with seed 1, and reset_stalled fails only on the 372-cell hold. In that
-lane_kill run the lane was lost in the exchange state and the link came up
-with A to B narrower than x8.
+Every test and seed in ``dv/tests/top_tests.txt`` passes except
+throughput_stalled, which misses its target and is listed in
+``dv/tests/known_issues.txt``. Its cause has not been found. With the
+stalled channels each holding 320 cells and nothing of theirs left staged at
+the transmitter, the same run reached 91.1 %, so the shortfall does not come
+from stalled data filling the staging buffer.
 
 5. Limits of the Testbench
 ==========================
@@ -263,6 +237,6 @@ low in reset is checked whenever ``rst_n`` is low.
 
 The wire monitor decodes x8 only. In ``lane_kill`` the degraded direction is
 not decoded after the lane is lost, so its sequence, credit and record checks
-are off, while the scoreboard still checks every delivery. The corrupted-flit
-stall target (round trip plus 32 cycles) and the statistics counters other
-than ``crc_err``, ``replay``, ``retrain`` and ``rec_drop`` are not measured.
+are off, while the scoreboard still checks every delivery. The statistics
+counters other than ``crc_err``, ``replay``, ``retrain`` and ``rec_drop`` are
+not checked.
