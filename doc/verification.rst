@@ -240,3 +240,29 @@ not decoded after the lane is lost, so its sequence, credit and record checks
 are off, while the scoreboard still checks every delivery. The statistics
 counters other than ``crc_err``, ``replay``, ``retrain`` and ``rec_drop`` are
 not checked.
+
+6. Planned Tests
+================
+
+The tests below belong to parts that are not built in this release. They are
+part of the test plan and will join the list when build B lands.
+
+======================== ===========================================================
+Test                     Stimulus and checks
+======================== ===========================================================
+b_sideband_reset         Reset of the sideband domain of mc_top_rx alone while the
+                         transmitter holds A = 900, N = 100 and the receiver expects
+                         950. No flit may be released before the receiver accepted
+                         it, and no credit update of channel 0 with limit 0 may be
+                         accepted from an empty credit FIFO
+b_ack_crossing           Build B traffic with the sideband and core clocks at
+                         unrelated phases. No released flit lies beyond the
+                         receiver's expected sequence, and each NAK causes exactly
+                         one go-back-N
+b_window_full            Build B with 511 flits outstanding and the last one lost.
+                         A NAK follows without the replay timer
+b_tx_reset_credit        mc_top_tx reset alone while the sideband credit FIFO of
+                         mc_top_rx holds limits of the old epoch. No old limit is
+                         accepted after initialization
+b_crc_stall              Corrupted-flit stall of build B against its own round trip
+======================== ===========================================================
