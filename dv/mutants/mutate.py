@@ -11,6 +11,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
@@ -107,9 +108,11 @@ def shuf(rows, count, seed):
     source = subprocess.run(
         ["bash", "-c", f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 < /dev/zero 2>/dev/null | head -c 1048576"],
         capture_output=True, check=True).stdout
-    Path("/tmp/mc_mutant_seed").write_bytes(source)
-    picked = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/mc_mutant_seed"],
-                            input=listing, capture_output=True, text=True, check=True).stdout
+    with tempfile.NamedTemporaryFile() as random_source:
+        random_source.write(source)
+        random_source.flush()
+        picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={random_source.name}"],
+                                input=listing, capture_output=True, text=True, check=True).stdout
     return [rows[int(i)] for i in picked.split()]
 
 
