@@ -17,14 +17,13 @@ run_mutant() {
     result=gone
   else
     ln -sfn "$root/dv" "$folder/dv"
-    if ! (cd "$folder" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j 2 -O2 -CFLAGS -O1 \
-        -f dv/unit/"$unit"/files.f $(cat dv/unit/"$unit"/vflags 2>/dev/null) \
-        --top-module tb_"$unit" -Mdir obj -o ../Vtb > build.log 2>&1); then
+    # The unit test is built by the Makefile's own rule, inside the copy
+    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. JOBS=2 "unit/$unit/Vtb" \
+        > "$folder/build.log" 2>&1; then
       result=build-error
     else
       for seed in $(cat "dv/unit/$unit/seeds" 2>/dev/null || echo 1); do
-        timeout 600 "$folder/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+        timeout 600 "$folder/unit/$unit/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
           > "$folder/seed$seed.log" 2>&1
         local rc=$?
         if [ $rc -eq 124 ]; then result=timeout; break; fi
