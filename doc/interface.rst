@@ -261,3 +261,83 @@ instance that was not reset keeps every complete packet it holds and delivers
 it, and aborts packets it holds only in part (TUSER bit 1). Packets that it had
 sent in part or in full, but that the reset instance had not yet delivered, are
 lost. Packets not yet started are sent after initialization.
+
+4. Ports of the build B tops
+============================
+
+Build B is two modules. ``mc_top_tx`` sends data lanes and receives the
+sideband, and ``mc_top_rx`` receives the data lanes and drives the sideband.
+Both take ``CFG = mc_pkg::CFG_B``. The core ports of each top (clock and reset,
+AXI4-Stream, PHY, APB4 and interrupt) have the names, widths and behaviour of
+section 1, less the groups listed as absent below.
+
+4.1 mc_top_tx
+-------------
+
+``mc_top_tx`` has the clock and reset, the AXI4-Stream input with
+``tx_chan_ready``, the PHY transmit ports, and APB4 with ``irq``. It has no
+AXI4-Stream output and no PHY receive ports. Its sideband receive ports are
+listed in the table below.
+
+============== ===== ===== ========================================================
+Port           Dir   Width Description
+============== ===== ===== ========================================================
+sb_rx_clk      in    1     Forwarded sideband clock, 125 MHz
+sb_rx_rst_n    in    1     Active-low reset of the sideband receive domain,
+                           asserted asynchronously
+sb_rx_sync     in    1     High in the first clock cycle of each frame
+sb_rx_data     in    4     DDR data, sampled on both edges of ``sb_rx_clk``
+============== ===== ===== ========================================================
+
+4.2 mc_top_rx
+-------------
+
+``mc_top_rx`` has the clock and reset, the AXI4-Stream output with
+``rx_chan_ready``, the PHY receive ports, and APB4 with ``irq``. It has no
+AXI4-Stream input and no PHY transmit ports. Its sideband transmit ports are
+listed in the table below.
+
+============== ===== ===== ========================================================
+Port           Dir   Width Description
+============== ===== ===== ========================================================
+sb_clk         in    1     Sideband source clock, 125 MHz, unrelated to ``clk``
+sb_rst_n       in    1     Active-low reset of the sideband transmit domain,
+                           asserted asynchronously
+sb_tx_clk      out   1     Forwarded clock, ``sb_clk`` through the DDR output
+                           wrapper, edge aligned with the data
+sb_tx_sync     out   1     High in the first clock cycle of each frame
+sb_tx_data     out   4     DDR data, changing on both edges of ``sb_tx_clk``
+============== ===== ===== ========================================================
+
+The forwarded clock leaves edge aligned with the data. The board, or the
+sideband model of the testbench, delays it by a quarter period (2 ns) so that
+each edge samples the middle of a data half cycle.
+
+4.3 Sideband frame
+------------------
+
+A frame is 64 bits sent in eight ``sb_tx_clk`` cycles, four bits per edge.
+Edge k of the frame (the rising edge of cycle k/2 for even k, the falling edge
+for odd k) carries frame bits 4k+3:4k on data wires 3:0. ``sb_tx_sync`` is high
+for the first cycle of each frame and low for the other seven. Frames follow
+each other without gaps. The fields are listed in the table below.
+
+====== ======= =======================================================================
+Bits   Field   Contents
+====== ======= =======================================================================
+3:0    type    0x1 acknowledge only, 0x2 with one credit update, 0x3 with two,
+               0x8 training; other values are dropped as bad frames
+4      nak     Go-back-N from ``ack`` (normal frames)
+14:5   ack     Next expected sequence of the receiver
+34:15  cred0   Credit update: channel at 22:15, limit at 34:23
+54:35  cred1   Credit update: channel at 42:35, limit at 54:43
+55     rsvd    Zero
+63:56  crc     CRC-8 of bits 55:0
+====== ======= =======================================================================
+
+The CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07) with an initial value of
+zero, no reflection and no final inversion, over the seven bytes of bits 55:0
+taken from byte 0 (bits 7:0) up, each byte most significant bit first. A frame
+with a bad CRC or an unknown type is dropped, and the transmit side keeps the
+last good values. The training frame reuses bits 55:4 for the exchange message
+given in the training chapter.

@@ -223,6 +223,38 @@ package mc_pkg;
   } mc_ret_t;
 
   // ===========================================================================
+  // Build B sideband frame (64 bits, sent from bit 0 up, four bits per edge)
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    SB_NONE   = 4'h0,  // never sent, an all-zero frame is not a frame
+    SB_CRED0  = 4'h1,  // acknowledge only
+    SB_CRED1  = 4'h2,  // acknowledge and cred0
+    SB_CRED2  = 4'h3,  // acknowledge, cred0 and cred1
+    SB_TRAIN  = 4'h8   // training exchange, body as mc_sb_train_t
+  } mc_sb_type_e;
+
+  // Frame body, bits 55:4 between the type and the CRC-8
+  typedef struct packed {
+    logic         rsvd;   // bit 55, zero
+    mc_cred_upd_t cred1;  // bits 54:35
+    mc_cred_upd_t cred0;  // bits 34:15
+    mc_seq_t      ack;    // bits 14:5, next expected sequence
+    logic         nak;    // bit 4
+  } mc_sb_body_t;
+
+  typedef struct packed {
+    logic [7:0]  crc;    // bits 63:56, CRC-8 of bits 55:0
+    mc_sb_body_t body;
+    mc_sb_type_e ftype;  // bits 3:0
+  } mc_sb_frame_t;
+
+  localparam int unsigned SbFrameW = 64;
+  localparam int unsigned SbBodyW  = 52;
+  localparam int unsigned SbWires  = 4;
+  localparam logic [7:0]  SbCrcPoly = 8'h07;
+
+  // ===========================================================================
   // Receive path interfaces
   // ===========================================================================
 
