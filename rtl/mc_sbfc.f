@@ -1,0 +1,2 @@
+rtl/mc_sbfc_tx.sv
+rtl/mc_sbfc_rx.sv
