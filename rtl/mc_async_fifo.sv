@@ -41,6 +41,8 @@ module mc_async_fifo #(
   // ===========================================================================
 
   logic            write_alive;
+  logic [PtrW-1:0] read_ptr;
+  logic [PtrW-1:0] read_gray;
   logic [PtrW-1:0] write_ptr;
   logic [PtrW-1:0] write_gray;
   logic [PtrW-1:0] read_gray_w;
@@ -99,8 +101,6 @@ module mc_async_fifo #(
   // ===========================================================================
 
   logic            read_alive;
-  logic [PtrW-1:0] read_ptr;
-  logic [PtrW-1:0] read_gray;
   logic [PtrW-1:0] write_gray_r;
   logic            empty;
   logic            pop;

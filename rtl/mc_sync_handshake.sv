@@ -23,6 +23,7 @@ module mc_sync_handshake #(
   // ===========================================================================
 
   logic             src_alive;
+  logic             acknowledge;
   logic             request;
   logic             acknowledge_s;
   logic [WIDTH-1:0] hold;
@@ -60,7 +61,6 @@ module mc_sync_handshake #(
   // ===========================================================================
 
   logic request_d;
-  logic acknowledge;
 
   mc_sync_bit #(
       .STAGES   (STAGES),
