@@ -105,21 +105,27 @@ module mc_sbfc_rx
   logic         [       FrameBeatW-1:0] count;
   logic         [SbFrameW-BeatBits-1:0] shift;
   logic                                 last_beat;
+  logic                                 pending_q;
   logic                                 done_q;
-  logic                                 cut_q;
+  logic                                 drop_q;
   mc_sb_frame_t                         frame_q;
 
   assign last_beat = locked && !sync_in && (count == FrameBeatW'(FrameBeats - 1));
 
+  // A complete frame is kept only if the next sync follows it directly.
+  // Otherwise it may be the head of a frame cut by a transmitter reset and
+  // padded with idle beats, whose CRC can pass by chance.
   always_ff @(posedge sb_rx_clk or negedge sb_local_rst_n) begin
     if (!sb_local_rst_n) begin
-      locked <= 1'b0;
-      count  <= '0;
-      done_q <= 1'b0;
-      cut_q  <= 1'b0;
+      locked    <= 1'b0;
+      count     <= '0;
+      pending_q <= 1'b0;
+      done_q    <= 1'b0;
+      drop_q    <= 1'b0;
     end else begin
-      done_q <= last_beat;
-      cut_q  <= sync_in && locked;
+      pending_q <= last_beat;
+      done_q    <= pending_q && sync_in;
+      drop_q    <= (pending_q && !sync_in) || (locked && sync_in);
       if (sync_in) begin
         locked <= 1'b1;
         count  <= FrameBeatW'(1);
@@ -157,9 +163,9 @@ module mc_sbfc_rx
 
   assign type_known       = frame_q.ftype inside {SB_CRED0, SB_CRED1, SB_CRED2, SB_TRAIN};
 
-  // A frame cut short by an early sync is reported like a bad CRC
-  assign push_valid       = done_q || cut_q;
-  assign push_entry.bad   = cut_q || (crc != frame_q.crc) || !type_known;
+  // Frames cut short or left without a following sync count as bad frames
+  assign push_valid       = done_q || drop_q;
+  assign push_entry.bad   = drop_q || (crc != frame_q.crc) || !type_known;
   assign push_entry.ftype = frame_q.ftype;
   assign push_entry.body  = frame_q.body;
 

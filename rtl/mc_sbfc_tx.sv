@@ -325,7 +325,7 @@ module mc_sbfc_tx
 
   always_ff @(posedge sb_clk or negedge sb_local_rst_n) begin
     if (!sb_local_rst_n) begin
-      beat   <= PrepBeat;
+      beat   <= '0;
       type_q <= SB_NONE;
       body_q <= '0;
     end else begin
