@@ -21,6 +21,7 @@ Maratea-C2C Specification
    units/rxbuf
    units/credgen
    units/csr
+   units/sbfc
    implementation
    formal
    model_link
