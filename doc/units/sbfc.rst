@@ -302,7 +302,8 @@ The testbench checks that every acknowledge is a value ``exp_seq`` held, never
 behind the previous one, and within the lag budget of section 7. Every NAK
 taken is on the wire exactly once and arrives exactly once unless its frame
 was corrupted or lost to a receive-side reset. Every credit pair taken is on
-the wire once and in order, and arrives unless its frame was corrupted. In
+the wire once and in order, and arrives unless its frame was corrupted. No
+pair taken before a ``link.init`` or a transmit-side reset is sent after it. In
 phases without resets the dropped frames equal the corrupted ones. No
 transfer is accepted during a reset, and the held acknowledge never changes
 without a good frame.

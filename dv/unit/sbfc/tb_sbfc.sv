@@ -177,6 +177,7 @@ module tb_sbfc;
   // ===========================================================================
 
   longint      tx_disturb;  // last end of a transmit-side reset or flush
+  longint      flush_time;  // last link.init or start of a transmit-side reset
   longint      rx_disturb;  // last end of a reset that can lose frames in flight
   longint      ack_disturb;  // last end of any event that stops normal frames
   logic        nak_pause;
@@ -315,6 +316,9 @@ module tb_sbfc;
             break;
           end
           if (taken[0].pair == pair) begin
+            // A frame already built when the flush came may still leave
+            if (taken[0].t < flush_time && $time > flush_time + 200_000)
+              fail($sformatf("credit pair %h of the old epoch sent after a flush", pair));
             entry.t_cred = taken.pop_front().t;
             break;
           end
@@ -583,6 +587,7 @@ module tb_sbfc;
     exp_jump       = 1'b1;
     @(posedge clk_t);
     link.init <= 1'b1;
+    flush_time = $time;
     @(posedge clk_t);
     link.init <= 1'b0;
     tx_core_cycles($urandom_range(1, 40));
@@ -617,6 +622,7 @@ module tb_sbfc;
         #($urandom_range(0, 2999));
         rst_t_n = 1'b0;
         nak_req = 1'b1;
+        flush_time = $time;
         #(hold);
         @(posedge clk_t);
         rst_t_n <= 1'b1;
@@ -627,6 +633,7 @@ module tb_sbfc;
         #($urandom_range(0, 7999));
         sb_rst_n = 1'b0;
         nak_req = 1'b1;
+        flush_time = $time;
         last_tx_sb_reset = $time;
         #(hold);
         sb_rst_n = 1'b1;
@@ -732,6 +739,7 @@ module tb_sbfc;
     ack_last         = 0;
     train_last       = 0;
     tx_disturb       = 0;
+    flush_time       = 0;
     rx_disturb       = 0;
     ack_disturb      = 0;
     last_tx_sb_reset = 0;
