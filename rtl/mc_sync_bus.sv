@@ -22,12 +22,14 @@ module mc_sync_bus #(
   // value at random, so a bus whose bits move together can tear.
   localparam realtime JitterPs = 400.0;
 
-  realtime             changed_at[ WIDTH];
-  logic    [WIDTH-1:0] last_d;
-  logic    [WIDTH-1:0] chain     [STAGES];
+  realtime                 changed_at [ WIDTH];
+  int unsigned             unresolved;
+  logic        [WIDTH-1:0] last_d;
+  logic        [WIDTH-1:0] chain      [STAGES];
 
   initial begin
-    last_d = d;
+    unresolved = 0;
+    last_d     = d;
     for (int i = 0; i < WIDTH; i++) changed_at[i] = -1.0e9;
   end
 
@@ -36,13 +38,18 @@ module mc_sync_bus #(
     last_d = d;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // A plain always block, because the edge count is also set by the initial
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < STAGES; stage++) chain[stage] <= '0;
     end else begin
       for (int i = 0; i < WIDTH; i++) begin
-        if ($realtime - changed_at[i] < JitterPs && $urandom_range(0, 1) == 1) chain[0][i] <= !d[i];
-        else chain[0][i] <= d[i];
+        if ($realtime - changed_at[i] < JitterPs && $urandom_range(0, 1) == 1) begin
+          chain[0][i] <= !d[i];
+          unresolved  <= unresolved + 1;
+        end else begin
+          chain[0][i] <= d[i];
+        end
       end
       for (int stage = 1; stage < STAGES; stage++) chain[stage] <= chain[stage-1];
     end

@@ -829,6 +829,10 @@ module tb_sbfc;
     if (cred_rx < 500) fail($sformatf("only %0d credit frames delivered", cred_rx));
     if (corrupt_skipped < 100) fail($sformatf("only %0d corrupted frames", corrupt_skipped));
     if (ack_lag_n < 500) fail("too few acknowledge lags measured");
+    if (u_tx.u_ack_sync.unresolved == 0)
+      fail("the acknowledge synchronizer never sampled a change");
+    $display("acknowledge sampling edges that took a changing bit as its old value: %0d",
+             u_tx.u_ack_sync.unresolved);
 
     $display("NAKs: %0d taken, %0d on the wire, %0d delivered", nak_sent_count, wire_naks, nak_rx);
     $display("credit pairs: %0d taken, %0d delivered; frames lost to resets: %0d", cred_take_count,
