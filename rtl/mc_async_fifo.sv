@@ -13,6 +13,7 @@ module mc_async_fifo #(
     input  logic             wrst_n,
     input  logic             wvalid,
     output logic             wready,
+    output logic             wempty,
     input  logic [WIDTH-1:0] wdata,
     input  logic             rclk,
     input  logic             rrst_n,
@@ -64,6 +65,9 @@ module mc_async_fifo #(
   assign full = (write_ptr[AddrW-1:0] == read_ptr_w[AddrW-1:0]) &&
                 (write_ptr[AddrW] != read_ptr_w[AddrW]);
   assign wready = write_alive && !full;
+
+  // Empty as seen from the write side, which lags the reads
+  assign wempty = write_ptr == read_ptr_w;
   assign push = wvalid && wready;
 
   always_ff @(posedge wclk or negedge wrst_n) begin

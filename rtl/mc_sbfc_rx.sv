@@ -182,6 +182,8 @@ module mc_sbfc_rx
     else push_alive <= 1'b1;
   end
 
+  // The writer has no use for the FIFO level
+  /* verilator lint_off PINCONNECTEMPTY */
   mc_async_fifo #(
       .WIDTH ($bits(entry_t)),
       .DEPTH (FrameFifoDepth),
@@ -191,6 +193,7 @@ module mc_sbfc_rx
       .wrst_n(sb_cross_rst_n),
       .wvalid(push_valid),
       .wready(push_ready),
+      .wempty(),
       .wdata (push_entry),
       .rclk  (clk),
       .rrst_n(core_cross_rst_n),
@@ -198,6 +201,7 @@ module mc_sbfc_rx
       .rready(1'b1),
       .rdata (pop_entry)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Core outputs

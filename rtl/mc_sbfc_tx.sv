@@ -233,12 +233,15 @@ module mc_sbfc_tx
 
   logic                         cred_push_valid;
   logic                         cred_push_ready;
+  logic                         cred_fifo_empty;
   logic                         cred_valid_sb;
   logic                         cred_pop;
   logic         [CredPairW-1:0] cred_pair_sb;
   mc_cred_upd_t [          1:0] cred_sb;
 
-  assign cred_push_valid = link.active && !link.init;
+  // One entry at most is kept, so that a pair waits for no other pair. The
+  // second entry only absorbs the pointer lag.
+  assign cred_push_valid = link.active && !link.init && cred_fifo_empty;
   assign hdr_cred_take   = cred_push_valid && cred_push_ready;
 
   mc_async_fifo #(
@@ -250,6 +253,7 @@ module mc_sbfc_tx
       .wrst_n(core_fifo_rst_n),
       .wvalid(cred_push_valid),
       .wready(cred_push_ready),
+      .wempty(cred_fifo_empty),
       .wdata (hdr_cred),
       .rclk  (sb_clk),
       .rrst_n(sb_fifo_rst_n),

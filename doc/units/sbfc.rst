@@ -84,8 +84,8 @@ the framer chooses the frame type and registers the body, in beat 7 it adds
 the CRC-8 and loads the frame into the output shift register, and beats 0 to
 7 of the next frame send one byte each. Bits 3:0 of the byte go out on the
 rising edge and bits 7:4 on the falling edge. ``sb_tx_sync`` is high in beat
-0. The frame that leaves therefore holds the values sampled three sideband
-cycles before its first beat.
+0. The output DDR register adds one cycle, so the first beat of a frame leaves
+two sideband cycles after its values were sampled.
 
 3.2 Frame Type
 --------------
@@ -130,13 +130,15 @@ of either domain intervenes, in which case it is lost and the NAK timer of
 3.5 Credit Updates
 ------------------
 
-``hdr_cred_take`` is asserted whenever ``link.active`` is high,
-``link.init`` is low and the credit FIFO has room. One FIFO entry holds both
-updates, and the FIFO has two entries. Because ``mc_credgen`` always offers
-two updates, the FIFO stays full in normal operation and each normal frame
-carries the oldest entry. A ``link.init`` pulse resets both sides of the FIFO
-for one core cycle plus the reset synchronizers, so no limit of the old epoch
-reaches the new one.
+One FIFO entry holds both updates, and the FIFO has two entries.
+``hdr_cred_take`` is asserted while ``link.active`` is high, ``link.init`` is
+low and the FIFO is empty as seen from the core side. The FIFO therefore
+holds one entry at most, and the second entry only covers the lag of the read
+pointer. A pair taken never waits behind another, and because the core side
+sees the FIFO empty about one sideband cycle after the framer takes an entry,
+the next pair still arrives in time for the next frame. A ``link.init`` pulse
+resets both sides of the FIFO for one core cycle plus the reset
+synchronizers, so no limit of the old epoch reaches the new one.
 
 4. Deframer
 ===========
@@ -214,8 +216,10 @@ output of ``mc_sbfc_rx`` that reports it. They are given in cycles of the
 333 MHz core clock with a 125 MHz sideband clock, without the wire delay,
 which adds to every figure. The worst case allows one extra synchronizer cycle
 at every crossing. The typical figure is the mean measured by the unit
-testbench. A dropped frame adds 21.3 cycles for each frame lost, and the first
-normal frame after a reset or training adds the readiness wait of section 3.2.
+testbench. Each dropped frame adds one frame time (21.3 cycles) to the
+acknowledge, and the first normal frame after a reset or training adds the
+readiness wait of section 3.2. A NAK or credit pair in a dropped frame is not
+sent again by the sideband.
 
 ============ ============================================= ========== =========== ===========
 Lag          Worst-case budget                             Worst      Measured    Measured
@@ -223,16 +227,17 @@ Lag          Worst-case budget                             Worst      Measured  
 ============ ============================================= ========== =========== ===========
 Acknowledge  Tc + 24 Ts + Ts/4 + 4 Tc                      70         67          56
 NAK          Tc + 24 Ts + Ts/4 + 4 Tc                      70         66          56
-Credit       Tc + 32 Ts + Ts/4 + 4 Tc                      91         80          79
+Credit       Tc + 24 Ts + Ts/4 + 4 Tc                      70         58          58
 ============ ============================================= ========== =========== ===========
 
 In the budget, Tc is the core period (3.0 ns) and Ts the sideband period
 (8.0 ns). The 24 Ts of the acknowledge are the synchronizer and the wait for
 beat 6 (11 Ts) and the frame until the following sync is seen at the far side
-(13 Ts). The credit waits up to one more frame behind the FIFO entry ahead of
-it. The measured figures come from ``make unit U=sbfc``, seed 3 (sideband at
-124.9 MHz, 0.7 ns of wire), less the wire delay. The other seeds give the same
-figures within one cycle.
+(13 Ts). A credit pair takes the same path through the FIFO pointers. In
+normal operation it is taken just after the previous frame was built, so its
+lag hardly varies. The measured figures come from ``make unit U=sbfc``, seed
+3 (sideband at 124.9 MHz, 0.7 ns of wire), less the wire delay. The other
+seeds give the same figures within one cycle.
 
 8. Wrappers
 ===========

@@ -560,7 +560,7 @@ module tb_sbfc;
   endfunction
 
   function automatic longint cred_bound_ps();
-    return ack_bound_ps() + 64'(2 * sb_half) * 8;
+    return ack_bound_ps();
   endfunction
 
   // ===========================================================================
