@@ -340,7 +340,7 @@ the same netlist and at the slow corner. The results are listed below.
 Module      Cells  Flops  Core internal      Sideband worst slack   Core port paths
                           worst slack
 =========== ====== ====== ================== ====================== ====================
-mc_sbfc_tx  1,613  397    2,332 ps           3,865 ps (half cycle)  See below
+mc_sbfc_tx  1,605  397    2,346 ps           3,865 ps (half cycle)  See below
 mc_sbfc_rx  2,209  511    2,398 ps           3,871 ps (half cycle)  1,629 ps
 =========== ====== ====== ================== ====================== ====================
 
@@ -349,7 +349,7 @@ of ``clk``, so the paths from it through ``mc_ddr_out`` to the sideband
 outputs show up to 106 ps of negative slack. These paths belong to the
 sideband clock and need the constraints of section 9. The combinational
 paths from ``nak_req`` to ``nak_sent`` and from ``link`` to ``hdr_cred_take``
-meet their port budgets with 496 ps and 348 ps to spare.
+meet their port budgets with 496 ps and 345 ps to spare.
 
 11. Limitations
 ===============
