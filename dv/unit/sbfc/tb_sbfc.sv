@@ -181,7 +181,6 @@ module tb_sbfc;
   longint      rx_disturb;  // last end of a reset that can lose frames in flight
   longint      ack_disturb;  // last end of any event that stops normal frames
   logic        nak_pause;
-  logic        in_reset_phase;
 
   // ===========================================================================
   // Transmit core stimulus
@@ -252,7 +251,6 @@ module tb_sbfc;
   int unsigned                write_index;
   logic        [ SbWires-1:0] err_mask;
   logic                       mon_clk;
-  logic                       mon_clk_q;
   logic                       in_frame;
   int unsigned                nibble;
   logic        [SbFrameW-1:0] frame_bits;
@@ -264,7 +262,6 @@ module tb_sbfc;
   int unsigned                corrupt_count;
   int unsigned                wire_frames;
   int unsigned                wire_naks;
-  longint                     last_frame_end;
   longint                     last_tx_sb_reset;
   wire_t                      wire_q           [        $];
 
