@@ -239,8 +239,8 @@ module mc_sbfc_tx
   logic         [CredPairW-1:0] cred_pair_sb;
   mc_cred_upd_t [          1:0] cred_sb;
 
-  // One entry at most is kept, so that a pair waits for no other pair. The
-  // second entry only absorbs the pointer lag.
+  // A pair is taken only into an empty FIFO, so it never waits behind
+  // another one. The second entry is never used.
   assign cred_push_valid = link.active && !link.init && cred_fifo_empty;
   assign hdr_cred_take   = cred_push_valid && cred_push_ready;
 

@@ -133,12 +133,13 @@ of either domain intervenes, in which case it is lost and the NAK timer of
 One FIFO entry holds both updates, and the FIFO has two entries.
 ``hdr_cred_take`` is asserted while ``link.active`` is high, ``link.init`` is
 low and the FIFO is empty as seen from the core side. The FIFO therefore
-holds one entry at most, and the second entry only covers the lag of the read
-pointer. A pair taken never waits behind another, and because the core side
-sees the FIFO empty about one sideband cycle after the framer takes an entry,
-the next pair still arrives in time for the next frame. A ``link.init`` pulse
-resets both sides of the FIFO for one core cycle plus the reset
-synchronizers, so no limit of the old epoch reaches the new one.
+holds one entry at most, and its second entry is there only because the depth
+of ``mc_async_fifo`` is a power of two. A pair taken never waits behind
+another. The core side sees the FIFO empty about one sideband cycle after the
+framer takes an entry, so the next pair still arrives in time for the next
+frame. A ``link.init`` pulse resets both sides of the FIFO for one core cycle
+plus the reset synchronizers, so no limit of the old epoch reaches the new
+one.
 
 4. Deframer
 ===========
@@ -202,7 +203,8 @@ mc_sbfc_tx         Framer cleared. Outputs are low, the forwarded clock keeps ru
 sb_rst_n           the first frame starts eight cycles after the reset leaves, so the frame
                    cut by the reset is dropped by the deframer. Crossings and credit FIFO
                    cleared.
-mc_sbfc_rx rst_n   Frame FIFO and outputs cleared. Frames arriving meanwhile are lost.
+mc_sbfc_rx rst_n   Frame FIFO, on both sides, and outputs cleared. Frames arriving meanwhile
+                   are lost.
 mc_sbfc_rx         Assembly and frame FIFO cleared. The deframer waits for the next sync.
 sb_rx_rst_n
 ================== ============================================================================
@@ -231,9 +233,9 @@ Credit       Tc + 24 Ts + Ts/4 + 4 Tc                      70         58        
 ============ ============================================= ========== =========== ===========
 
 In the budget, Tc is the core period (3.0 ns) and Ts the sideband period
-(8.0 ns). The 24 Ts of the acknowledge are the synchronizer and the wait for
-beat 6 (11 Ts) and the frame until the following sync is seen at the far side
-(13 Ts). A credit pair takes the same path through the FIFO pointers. In
+(8.0 ns). The 24 Ts are 11 Ts of synchronizer and wait for beat 6, plus 13 Ts
+from beat 6 until the sync after the frame is seen at the far side. A credit
+pair takes the same path through the FIFO pointers. In
 normal operation it is taken just after the previous frame was built, so its
 lag hardly varies. The measured figures come from ``make unit U=sbfc``, seed
 3 (sideband at 124.9 MHz, 0.7 ns of wire), less the wire delay. The other
@@ -313,7 +315,8 @@ the wire once and in order, and arrives unless its frame was corrupted. No
 pair taken before a ``link.init`` or a transmit-side reset is sent after it. In
 phases without resets the dropped frames equal the corrupted ones. No
 transfer is accepted during a reset, and the held acknowledge never changes
-without a good frame.
+without a good frame. The concurrent assertions of both modules and of their
+wrappers run in every test.
 
 The results below were measured by ``make JOBS=2 unit U=sbfc``.
 
@@ -360,5 +363,11 @@ meet their port budgets with 496 ps and 345 ps to spare.
   with the Gray register.
 - A NAK taken just before a reset of either domain is lost. The NAK timer
   covers it.
+- While normal frames are held back, training frames are sent even with
+  ``train_en`` low, and after a crossing reset they carry a zero body. The
+  training logic of ``mc_top_tx`` must ignore a training frame that it does
+  not expect.
+- The last good frame before a reset of ``sb_rst_n`` is dropped, because no
+  sync follows it.
 - The project constraints do not yet hold the sideband clocks or the
   crossing constraints of section 9.
