@@ -35,7 +35,6 @@ module mc_sbfc_tx
 
   localparam int unsigned SyncStages = 2;
   localparam int unsigned CredFifoDepth = 2;
-  localparam int unsigned CredPairW = 2 * $bits(mc_cred_upd_t);
   localparam int unsigned FrameBeats = SbFrameW / (2 * SbWires);
   localparam int unsigned FrameBeatW = $clog2(FrameBeats);
   localparam logic [FrameBeatW-1:0] PrepBeat = FrameBeatW'(FrameBeats - 2);
@@ -64,24 +63,14 @@ module mc_sbfc_tx
   // ===========================================================================
 
   // Every crossing is reset from both sides, so a reset of either domain
-  // clears both halves. The credit FIFO is also cleared by link.init.
+  // clears both halves.
 
   logic cross_rst_in_n;
   logic core_cross_rst_n;
   logic sb_cross_rst_n;
   logic sb_local_rst_n;
-  logic flush_q;
-  logic fifo_rst_in_n;
-  logic core_fifo_rst_n;
-  logic sb_fifo_rst_n;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flush_q <= 1'b0;
-    else flush_q <= link.init;
-  end
 
   assign cross_rst_in_n = rst_n && sb_rst_n;
-  assign fifo_rst_in_n  = rst_n && sb_rst_n && !flush_q;
 
   mc_sync_reset #(
       .STAGES(SyncStages)
@@ -105,22 +94,6 @@ module mc_sbfc_tx
       .clk      (sb_clk),
       .rst_in_n (sb_rst_n),
       .rst_out_n(sb_local_rst_n)
-  );
-
-  mc_sync_reset #(
-      .STAGES(SyncStages)
-  ) u_core_fifo_rst (
-      .clk      (clk),
-      .rst_in_n (fifo_rst_in_n),
-      .rst_out_n(core_fifo_rst_n)
-  );
-
-  mc_sync_reset #(
-      .STAGES(SyncStages)
-  ) u_sb_fifo_rst (
-      .clk      (sb_clk),
-      .rst_in_n (fifo_rst_in_n),
-      .rst_out_n(sb_fifo_rst_n)
   );
 
   // ===========================================================================
@@ -231,38 +204,69 @@ module mc_sbfc_tx
   // Credit FIFO
   // ===========================================================================
 
-  logic                         cred_push_valid;
-  logic                         cred_push_ready;
-  logic                         cred_fifo_empty;
-  logic                         cred_valid_sb;
-  logic                         cred_pop;
-  logic         [CredPairW-1:0] cred_pair_sb;
-  mc_cred_upd_t [          1:0] cred_sb;
+  typedef struct packed {
+    logic               epoch;
+    mc_cred_upd_t [1:0] pair;
+  } cred_entry_t;
+
+  logic        epoch;
+  logic        epoch_sb;
+  logic        cred_push_valid;
+  logic        cred_push_ready;
+  logic        cred_fifo_empty;
+  logic        cred_valid_sb;
+  logic        cred_stale;
+  logic        cred_current;
+  logic        cred_pop;
+  cred_entry_t cred_push;
+  cred_entry_t cred_head;
+
+  // Each link.init starts a new epoch. Entries of an older epoch are dropped
+  // on the sideband side, so no limit of the old epoch reaches the new one.
+  // The epoch bit arrives well before the next normal frame, because
+  // link.init comes while train_en is high.
+  always_ff @(posedge clk or negedge core_cross_rst_n) begin
+    if (!core_cross_rst_n) epoch <= 1'b0;
+    else if (link.init) epoch <= !epoch;
+  end
+
+  mc_sync_bit #(
+      .STAGES   (SyncStages),
+      .RESET_VAL(1'b0)
+  ) u_epoch_sync (
+      .clk  (sb_clk),
+      .rst_n(sb_cross_rst_n),
+      .d    (epoch),
+      .q    (epoch_sb)
+  );
 
   // A pair is taken only into an empty FIFO, so it never waits behind
   // another one. The second entry is never used.
   assign cred_push_valid = link.active && !link.init && cred_fifo_empty;
   assign hdr_cred_take   = cred_push_valid && cred_push_ready;
+  assign cred_push.epoch = epoch;
+  assign cred_push.pair  = hdr_cred;
 
   mc_async_fifo #(
-      .WIDTH (CredPairW),
+      .WIDTH ($bits(cred_entry_t)),
       .DEPTH (CredFifoDepth),
       .STAGES(SyncStages)
   ) u_cred_fifo (
       .wclk  (clk),
-      .wrst_n(core_fifo_rst_n),
+      .wrst_n(core_cross_rst_n),
       .wvalid(cred_push_valid),
       .wready(cred_push_ready),
       .wempty(cred_fifo_empty),
-      .wdata (hdr_cred),
+      .wdata (cred_push),
       .rclk  (sb_clk),
-      .rrst_n(sb_fifo_rst_n),
+      .rrst_n(sb_cross_rst_n),
       .rvalid(cred_valid_sb),
       .rready(cred_pop),
-      .rdata (cred_pair_sb)
+      .rdata (cred_head)
   );
 
-  assign cred_sb = cred_pair_sb;
+  assign cred_stale   = cred_valid_sb && (cred_head.epoch != epoch_sb);
+  assign cred_current = cred_valid_sb && (cred_head.epoch == epoch_sb);
 
   // ===========================================================================
   // Readiness for normal frames
@@ -281,12 +285,12 @@ module mc_sbfc_tx
 
   assign ack_loaded = ack_load_count == AckLoadW'(AckLoadCycles);
 
-  always_ff @(posedge sb_clk or negedge sb_fifo_rst_n) begin
-    if (!sb_fifo_rst_n) cred_seen <= 1'b0;
-    else if (cred_valid_sb) cred_seen <= 1'b1;
+  always_ff @(posedge sb_clk or negedge sb_cross_rst_n) begin
+    if (!sb_cross_rst_n) cred_seen <= 1'b0;
+    else if (cred_current) cred_seen <= 1'b1;
   end
 
-  assign normal_ok = ack_loaded && (cred_seen || cred_valid_sb) && !train_en_sb;
+  assign normal_ok = ack_loaded && (cred_seen || cred_current) && !train_en_sb;
 
   // ===========================================================================
   // Frame build
@@ -307,7 +311,7 @@ module mc_sbfc_tx
   assign prep     = beat == PrepBeat;
   assign load     = beat == LoadBeat;
   assign nak_take = prep && normal_ok && nak_pending;
-  assign cred_pop = prep && normal_ok && cred_valid_sb;
+  assign cred_pop = cred_stale || (prep && normal_ok && cred_current);
 
   always_comb begin
     body_next = '0;
@@ -315,10 +319,10 @@ module mc_sbfc_tx
     if (normal_ok) begin
       body_next.ack = ack_sb;
       body_next.nak = nak_pending;
-      if (cred_valid_sb) begin
+      if (cred_current) begin
         type_next       = SB_CRED2;
-        body_next.cred0 = cred_sb[0];
-        body_next.cred1 = cred_sb[1];
+        body_next.cred0 = cred_head.pair[0];
+        body_next.cred1 = cred_head.pair[1];
       end else begin
         type_next = SB_CRED0;
       end
@@ -405,7 +409,7 @@ module mc_sbfc_tx
   assert property (@(posedge clk) !core_cross_rst_n |-> !nak_sent);
 
   a_cred_quiet_in_reset :
-  assert property (@(posedge clk) !core_fifo_rst_n |-> !hdr_cred_take);
+  assert property (@(posedge clk) !core_cross_rst_n |-> !hdr_cred_take);
 
   a_cred_active :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_cred_take |-> link.active);
@@ -420,6 +424,10 @@ module mc_sbfc_tx
   a_nak_only_normal :
   assert property (@(posedge sb_clk) disable iff (!sb_cross_rst_n)
       nak_take |-> prep && (type_next != SB_TRAIN));
+
+  a_no_stale_pair :
+  assert property (@(posedge sb_clk) disable iff (!sb_cross_rst_n)
+      prep && normal_ok && cred_pop |-> cred_head.epoch == epoch_sb);
 
   a_type_known :
   assert property (@(posedge sb_clk) disable iff (!sb_local_rst_n)

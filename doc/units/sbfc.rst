@@ -33,7 +33,7 @@ Port          Dir   Type                Description
 ============= ===== =================== ====================================================
 clk           in    1                   Core clock
 rst_n         in    1                   Core reset, synchronized to ``clk``
-link          in    mc_link_ctl_t       ``link.init`` flushes the credit FIFO, credits are
+link          in    mc_link_ctl_t       ``link.init`` starts a new credit epoch, credits are
                                         taken only while ``link.active``
 exp_seq       in    mc_seq_t            Receiver's next expected sequence
 nak_req       in    1                   A NAK is owed
@@ -137,9 +137,16 @@ holds one entry at most, and its second entry is there only because the depth
 of ``mc_async_fifo`` is a power of two. A pair taken never waits behind
 another. The core side sees the FIFO empty about one sideband cycle after the
 framer takes an entry, so the next pair still arrives in time for the next
-frame. A ``link.init`` pulse resets both sides of the FIFO for one core cycle
-plus the reset synchronizers, so no limit of the old epoch reaches the new
-one.
+frame.
+
+Each ``link.init`` pulse starts a new epoch, and every entry carries the
+epoch bit of the cycle in which it was taken. The bit also crosses on its own
+synchronizer, and the framer drops any entry of another epoch as soon as it
+reaches the head of the FIFO, without sending it. No limit of the old epoch
+therefore reaches the new one. This relies on ``link.init`` arriving while
+``train_en`` is high, as the acknowledge jump does, because a normal frame
+follows at least six sideband cycles after ``train_en`` falls, which is more
+than the epoch bit needs.
 
 4. Deframer
 ===========
@@ -178,7 +185,8 @@ exp_seq             core to sideband    Gray register, 2 stages  Core reset for 
 NAK                 core to sideband    Toggle handshake         Either reset
 train_body          core to sideband    Held word, handshake     Either reset
 train_en            core to sideband    2 stages                 Either reset
-Credit updates      core to sideband    FIFO, 2 entries of 40    Either reset, and link.init
+Credit updates      core to sideband    FIFO, 2 entries of 41    Either reset
+Epoch               core to sideband    2 stages                 Either reset
 Frames              sideband to core    FIFO, 4 entries of 57    Either reset
 =================== =================== ======================== ===========================
 

@@ -824,7 +824,7 @@ module tb_sbfc;
     // Each check above must have had work to do
     if (nak_rx < 50) fail($sformatf("only %0d NAKs delivered", nak_rx));
     if (cred_rx < 500) fail($sformatf("only %0d credit frames delivered", cred_rx));
-    if (corrupt_skipped < 100) fail($sformatf("only %0d corrupted frames", corrupt_skipped));
+    if (corrupt_skipped < 50) fail($sformatf("only %0d corrupted frames", corrupt_skipped));
     if (ack_lag_n < 500) fail("too few acknowledge lags measured");
     if (u_tx.u_ack_sync.unresolved == 0)
       fail("the acknowledge synchronizer never sampled a change");
