@@ -337,7 +337,7 @@ Seed Sideband clock  Wire       Frames     Corrupted    Result
 4    124.9 MHz       1.5 ns     2,128      138          Pass
 ==== =============== ========== ========== ============ ========
 
-Seeds 5 to 24 were also run once by hand and passed. Verilator ``-Wall``
+Seeds 5 to 124 were also run once by hand and passed. Verilator ``-Wall``
 lint, slang and the Yosys structural checks of ``make elab`` were run on both
 modules alone. The blocks are not yet part of a shipped top, so ``make lint``
 and ``make elab`` do not cover them.
@@ -351,7 +351,7 @@ the same netlist and at the slow corner. The results are listed below.
 Module      Cells  Flops  Core internal      Sideband worst slack   Core port paths
                           worst slack
 =========== ====== ====== ================== ====================== ====================
-mc_sbfc_tx  1,605  397    2,346 ps           3,865 ps (half cycle)  See below
+mc_sbfc_tx  1,550  396    2,361 ps           3,865 ps (half cycle)  See below
 mc_sbfc_rx  2,209  511    2,398 ps           3,871 ps (half cycle)  1,629 ps
 =========== ====== ====== ================== ====================== ====================
 
@@ -360,7 +360,7 @@ of ``clk``, so the paths from it through ``mc_ddr_out`` to the sideband
 outputs show up to 106 ps of negative slack. These paths belong to the
 sideband clock and need the constraints of section 9. The combinational
 paths from ``nak_req`` to ``nak_sent`` and from ``link`` to ``hdr_cred_take``
-meet their port budgets with 496 ps and 345 ps to spare.
+meet their port budgets with 496 ps and 391 ps to spare.
 
 11. Limitations
 ===============
