@@ -263,4 +263,7 @@ module mc_sbfc_rx
   a_push_spacing :
   assert property (@(posedge sb_rx_clk) disable iff (!sb_local_rst_n) done_q |=> !done_q);
 
+  a_push_single :
+  assert property (@(posedge sb_rx_clk) disable iff (!sb_local_rst_n) !(done_q && drop_q));
+
 endmodule

@@ -30,6 +30,7 @@ module tb_sbfc;
     longint       t;
     longint       t_nak;
     longint       t_cred;
+    logic         generated;
   } wire_t;
 
   // ===========================================================================
@@ -292,7 +293,14 @@ module tb_sbfc;
     wire_t        entry;
     pair_t        pair;
     frame = mc_sb_frame_t'(frame_bits);
-    entry = '{frame: frame, corrupt: frame_corrupt, t: $time, t_nak: 0, t_cred: 0};
+    entry = '{
+        frame: frame,
+        corrupt: frame_corrupt,
+        t: $time,
+        t_nak: 0,
+        t_cred: 0,
+        generated: 1'b0
+    };
     wire_frames++;
     if (ref_crc8(frame_bits[55:0]) != frame.crc)
       fail($sformatf("frame CRC %02x, reference %02x", frame.crc, ref_crc8(frame_bits[55:0])));
@@ -329,7 +337,7 @@ module tb_sbfc;
         fail("the framer sent a frame type it never uses");
       end
     end
-    wire_q.push_back(entry);
+    if (!gen_mode) wire_q.push_back(entry);
   endtask
 
   always @(posedge mon_clk or negedge mon_clk) begin
@@ -380,8 +388,9 @@ module tb_sbfc;
     err_mask = '0;
     forever begin
       #(StepPs);
-      write_index            = (write_index + 1) % LineDepth;
-      line[write_index]      = {sb_tx_clk === 1'b1, sb_tx_sync === 1'b1, sb_tx_data};
+      write_index = (write_index + 1) % LineDepth;
+      if (gen_mode) line[write_index] = {sb_clk, gen_sync, gen_data};
+      else line[write_index] = {sb_tx_clk === 1'b1, sb_tx_sync === 1'b1, sb_tx_data};
       mask_line[write_index] = err_mask;
       mon_clk                = line[back(MonitorPs)][SbWires+1];
       sb_rx_clk              = line[back(wire_ps+QuarterPs)][SbWires+1];
@@ -436,7 +445,12 @@ module tb_sbfc;
     int     lowest;
     found  = -1;
     lowest = (ack_last > ack_base) ? int'(ack_last - ack_base) : 0;
+    // A value younger than the shortest path through both crossings and a
+    // whole frame cannot have arrived yet. Skipping it keeps a value that
+    // repeats within a short time, for example zero after a reset just past
+    // a wrap, from matching the wrong entry.
     for (slot = ack_hist.size() - 1; slot >= lowest; slot--) begin
+      if (ack_hist[slot].t > now - 64'(2 * sb_half) * 14) continue;
       if (ack_hist[slot].value == 32'(ret.ack)) begin
         found = ack_base + 64'(slot);
         break;
@@ -500,7 +514,7 @@ module tb_sbfc;
       if (!matched) fail("frame delivered that was not sent");
       if (ret.valid && matched) begin
         good_frames++;
-        check_ack($time, skipped);
+        if (!entry.generated) check_ack($time, skipped);
         held_ack   = ret.ack;
         held_valid = 1'b1;
         if (ret.nak) begin
@@ -527,7 +541,7 @@ module tb_sbfc;
       if (train_valid && matched) begin
         train_frames++;
         // A crossing reset returns the body to zero until the core offers it again
-        if (train_out != '0) begin
+        if (train_out != '0 && !entry.generated) begin
           while (train_last < train_hist.size() && train_hist[train_last] != train_out)
           train_last++;
           if (train_last >= train_hist.size()) fail("training body that was never offered");
@@ -559,6 +573,144 @@ module tb_sbfc;
   function automatic longint cred_bound_ps();
     return ack_bound_ps();
   endfunction
+
+  // ===========================================================================
+  // Frame generator
+  // ===========================================================================
+
+  // Drives the receive wires in place of the framer, with frame types and
+  // framing faults that the framer never produces
+  logic                      gen_mode;
+  logic                      gen_sync;
+  logic        [SbWires-1:0] gen_data;
+  int unsigned               gen_drops;
+
+  task automatic gen_beats(logic [SbFrameW-1:0] bits, int unsigned beats);
+    for (int beat = 0; beat < beats; beat++) begin
+      @(posedge sb_clk);
+      gen_sync = beat == 0;
+      gen_data = bits[8*beat+:4];
+      @(negedge sb_clk);
+      gen_data = bits[8*beat+4+:4];
+    end
+  endtask
+
+  task automatic gen_idle(int unsigned beats);
+    repeat (beats) begin
+      @(posedge sb_clk);
+      gen_sync = 1'b0;
+      gen_data = '0;
+    end
+  endtask
+
+  function automatic logic [SbFrameW-1:0] gen_frame(mc_sb_type_e ftype, logic good_crc);
+    mc_sb_frame_t frame;
+    frame.ftype     = ftype;
+    frame.body      = mc_sb_body_t'(SbBodyW'({$urandom, $urandom}));
+    frame.body.rsvd = 1'b0;
+    frame.crc       = ref_crc8({frame.body, frame.ftype});
+    if (!good_crc) frame.crc = frame.crc ^ 8'($urandom_range(1, 255));
+    return frame;
+  endfunction
+
+  task automatic gen_push(logic [SbFrameW-1:0] bits, logic drop);
+    wire_q.push_back('{frame: bits, corrupt: drop, t: $time, t_nak: 0, t_cred: 0,
+                     generated: 1'b1});
+    if (drop) gen_drops++;
+  endtask
+
+  task automatic generator_phase(int unsigned frames);
+    logic        [SbFrameW-1:0] bits;
+    mc_sb_type_e                ftype;
+    int unsigned                kind;
+
+    // Switch over, and let the frame cut by the switch drop out
+    err_percent = 0;
+    burst_left  = 0;
+    gen_sync    = 1'b0;
+    gen_data    = '0;
+    @(posedge sb_clk);
+    gen_mode   = 1'b1;
+    rx_disturb = $time;
+    gen_idle(12);
+    #(1_000_000);
+    err_events = 0;
+    gen_drops = 0;
+
+    // The all-zero frame has a good CRC and is still not a frame
+    bits = '0;
+    gen_beats(bits, 8);
+    gen_push(bits, 1'b1);
+
+    repeat (frames) begin
+      kind = $urandom_range(0, 9);
+      case (kind)
+        0, 1, 2, 3, 4: begin
+          ftype = mc_sb_type_e'($urandom_range(1, 3));
+          bits  = gen_frame(ftype, 1'b1);
+          gen_beats(bits, 8);
+          gen_push(bits, 1'b0);
+        end
+        5: begin
+          bits = gen_frame(SB_TRAIN, 1'b1);
+          gen_beats(bits, 8);
+          gen_push(bits, 1'b0);
+        end
+        6: begin
+          do
+          ftype = mc_sb_type_e'($urandom_range(0, 15));
+          while (ftype inside {SB_CRED0, SB_CRED1, SB_CRED2, SB_TRAIN});
+          bits = gen_frame(ftype, 1'b1);
+          gen_beats(bits, 8);
+          gen_push(bits, 1'b1);
+        end
+        7: begin
+          bits = gen_frame(mc_sb_type_e'($urandom_range(1, 3)), 1'b0);
+          gen_beats(bits, 8);
+          gen_push(bits, 1'b1);
+        end
+        8: begin
+          // Cut short by the sync of the next frame
+          bits = gen_frame(SB_CRED2, 1'b1);
+          gen_beats(bits, $urandom_range(1, 7));
+          gen_push(bits, 1'b1);
+        end
+        default: begin
+          // Complete, but no sync follows
+          bits = gen_frame(SB_CRED2, 1'b1);
+          gen_beats(bits, 8);
+          gen_push(bits, 1'b1);
+          gen_idle($urandom_range(1, 12));
+        end
+      endcase
+    end
+
+    // The last frame needs a sync behind it, so end on one that is dropped
+    bits = gen_frame(SB_CRED0, 1'b1);
+    gen_beats(bits, 8);
+    gen_push(bits, 1'b1);
+    gen_idle(20);
+    #(2_000_000);
+    if (err_events != gen_drops)
+      fail($sformatf("generated frames: %0d dropped, %0d expected", err_events, gen_drops));
+    foreach (wire_q[index]) begin
+      if (wire_q[index].generated && !wire_q[index].corrupt) begin
+        fail("generated frame never delivered");
+        break;
+      end
+    end
+    $display("generated frames: %0d dropped as expected, %0d good and training frames so far",
+             gen_drops, good_frames + train_frames);
+
+    // Switch back
+    @(posedge sb_clk);
+    gen_mode    = 1'b0;
+    rx_disturb  = $time;
+    ack_disturb = $time;
+    #(1_000_000);
+    err_events    = 0;
+    corrupt_count = 0;
+  endtask
 
   // ===========================================================================
   // Sequences
@@ -745,6 +897,10 @@ module tb_sbfc;
     cred_lag_max     = 0;
     train_hist.push_back('0);
     ack_hist.push_back('{value: 0, t: 0});
+    gen_mode  = 1'b0;
+    gen_sync  = 1'b0;
+    gen_data  = '0;
+    gen_drops = 0;
     clocks_go = 1'b1;
 
     // Watchdog
@@ -782,6 +938,9 @@ module tb_sbfc;
       #(4_000_000);
     end
     checkpoint("error bursts", 1'b1);
+
+    // Frame types and framing faults that the framer never sends
+    generator_phase(200);
 
     // Each reset alone in mid-traffic, in random order, and a retrain
     order = '{0, 1, 2, 3};
