@@ -310,6 +310,11 @@ Each seed runs the phases below in order.
   ``exp_seq``.
 - Random errors in 3% of frames.
 - Three bursts of 16 to 40 corrupted frames.
+- 200 frames from a frame generator in the testbench that replaces the framer
+  on the wires. It sends all three normal types, training frames, frames of
+  every unknown type with a good CRC (the all-zero frame among them), frames
+  with a bad CRC, frames cut short by a sync and frames followed by idle
+  beats. Each dropped frame is counted against the generator's own list.
 - Each of the four resets alone in mid-traffic, in random order, with
   ``nak_req`` high during the reset so that a NAK is offered in the first
   cycle after it, and a retrain between the second and third reset.
@@ -328,14 +333,17 @@ wrappers run in every test.
 
 The results below were measured by ``make JOBS=2 unit U=sbfc``.
 
-==== =============== ========== ========== ============ ========
-Seed Sideband clock  Wire       Frames     Corrupted    Result
-==== =============== ========== ========== ============ ========
-1    125.1 MHz       4.3 ns     2,162      126          Pass
-2    125.0 MHz       4.8 ns     2,122      128          Pass
-3    124.9 MHz       0.7 ns     2,134      137          Pass
-4    124.9 MHz       1.5 ns     2,128      138          Pass
-==== =============== ========== ========== ============ ========
+==== =============== ========== ========== ============ ============ ========
+Seed Sideband clock  Wire       Frames     Corrupted    Generated    Result
+                                                        and dropped
+==== =============== ========== ========== ============ ============ ========
+1    125.1 MHz       4.3 ns     2,395      120          71           Pass
+2    125.0 MHz       4.8 ns     2,418      117          88           Pass
+3    124.9 MHz       0.7 ns     2,402      143          84           Pass
+4    124.9 MHz       1.5 ns     2,392      139          78           Pass
+==== =============== ========== ========== ============ ============ ========
+
+Frames counts the frames sent by the framer.
 
 Seeds 5 to 124 were also run once by hand and passed. Verilator ``-Wall``
 lint, slang and the Yosys structural checks of ``make elab`` were run on both
