@@ -387,7 +387,7 @@ meet their port budgets with 496 ps and 391 ps to spare.
   sync follows it.
 - The project constraints do not yet hold the sideband clocks or the
   crossing constraints of section 9.
-- ASAP7 has no DDR register cell, so ``mc_ddr_out`` synthesizes to two flip-flops
-  and a multiplexer selected by the clock, and ``mc_ddr_in`` to a
-  falling-edge flip-flop. Both rely on the generated-clock constraints of
-  section 9 for their timing.
+- ASAP7 has no DDR register cell, so ``mc_ddr_out`` synthesizes to
+  flip-flops on both edges and a multiplexer selected by the clock, and
+  ``mc_ddr_in`` to flip-flops on both edges. Both rely on the clock
+  constraints of section 9 for their timing.
