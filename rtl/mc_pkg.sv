@@ -249,6 +249,20 @@ package mc_pkg;
     mc_sb_type_e ftype;  // bits 3:0
   } mc_sb_frame_t;
 
+  // Training frame body, overlaying mc_sb_body_t in frames of type SB_TRAIN.
+  // The low 28 bits hold the exchange message in the layout of the training
+  // word message, so both directions share one set of handshake rules.
+  typedef struct packed {
+    logic [27:0] rsvd;      // bits 55:28, zero
+    mc_seq_t     exp_seq;   // bits 27:18, next expected sequence (E)
+    logic        ready;     // bit 17
+    logic        grant;     // bit 16
+    logic        req;       // bit 15
+    logic        seen;      // bit 14
+    logic [7:0]  rx_lanes;  // bits 13:6, transmit lanes received in order
+    logic [1:0]  kind;      // bits 5:4, 0 training, 1 exchange
+  } mc_sb_train_t;
+
   localparam int unsigned SbFrameW = 64;
   localparam int unsigned SbBodyW  = 52;
   localparam int unsigned SbWires  = 4;

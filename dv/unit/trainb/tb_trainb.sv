@@ -1,0 +1,436 @@
+// =============================================================================
+// tb_trainb.sv : build B bring-up, retrain, resets and degrade
+// =============================================================================
+
+module tb_trainb;
+
+  import mc_pkg::*;
+
+  function automatic mc_cfg_t test_cfg();
+    mc_cfg_t cfg;
+    cfg                 = CFG_B;
+    cfg.marker_interval = 64;
+    return cfg;
+  endfunction
+
+  localparam mc_cfg_t CFG_T = test_cfg();
+  localparam int unsigned Watchdog = 600000;
+
+  logic        clk;
+  logic        rst_t;
+  logic        rst_r;
+  int unsigned seed;
+  longint      cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // ===========================================================================
+  // Transmitting end, receiving end, lanes and sideband
+  // ===========================================================================
+
+  mc_ctrl_t                       ctrl_t;
+  mc_ctrl_t                       ctrl_r;
+  logic                           replay_t;
+  logic         [Lanes*LaneW-1:0] tx_data;
+  logic                           tx_valid;
+  logic                           tx_ready;
+  logic         [Lanes*LaneW-1:0] rx_data;
+  logic         [      Lanes-1:0] rx_valid;
+  logic         [      Lanes-1:0] rx_lock;
+  logic         [      Lanes-1:0] dead;
+  logic                           drop_exch;
+  logic                           bad_marker;
+  int unsigned                    exch_seen;
+  int unsigned                    exch_dropped;
+  logic                           sb_en;
+  mc_sb_train_t                   sb_body;
+  logic                           sb_train_valid;
+  mc_sb_train_t                   sb_train;
+  logic                           sb_normal_valid;
+  logic                           sb_drop;
+  int unsigned                    sb_train_frames;
+  int unsigned                    sb_dropped;
+
+  mc_link_ctl_t link_t;
+  mc_link_ctl_t link_r;
+  mc_status_t   status_t;
+  mc_status_t   status_r;
+  mc_seq_t      exp_r;
+  int unsigned inits_t, resumes_t, ups_t, retrains_t, timeouts_t, data_t;
+  int unsigned inits_r, resumes_r, ups_r, retrains_r, timeouts_r, merr_r, data_r;
+
+  tb_trainb_tx_end #(
+      .CFG(CFG_T)
+  ) u_t (
+      .clk            (clk),
+      .rst_n          (rst_t),
+      .ctrl           (ctrl_t),
+      .replay_retrain (replay_t),
+      .phy_tx_data    (tx_data),
+      .phy_tx_valid   (tx_valid),
+      .phy_tx_ready   (tx_ready),
+      .sb_train_valid (sb_train_valid),
+      .sb_train       (sb_train),
+      .sb_normal_valid(sb_normal_valid),
+      .link           (link_t),
+      .status         (status_t),
+      .inits          (inits_t),
+      .resumes        (resumes_t),
+      .ups            (ups_t),
+      .retrains       (retrains_t),
+      .timeouts       (timeouts_t),
+      .data_tx        (data_t)
+  );
+
+  tb_trainb_rx_end #(
+      .CFG(CFG_T)
+  ) u_r (
+      .clk         (clk),
+      .rst_n       (rst_r),
+      .ctrl        (ctrl_r),
+      .phy_rx_data (rx_data),
+      .phy_rx_valid(rx_valid),
+      .phy_rx_lock (rx_lock),
+      .sb_train_en (sb_en),
+      .sb_train    (sb_body),
+      .link        (link_r),
+      .status      (status_r),
+      .exp_seq     (exp_r),
+      .inits       (inits_r),
+      .resumes     (resumes_r),
+      .ups         (ups_r),
+      .retrains    (retrains_r),
+      .timeouts    (timeouts_r),
+      .marker_errs (merr_r),
+      .data_rx     (data_r)
+  );
+
+  tb_train_wire #(
+      .DIR    (0),
+      .SKEW   (16),
+      .REVERSE(1)
+  ) u_wire (
+      .clk         (clk),
+      .seed        (seed),
+      .tx_data     (tx_data),
+      .tx_valid    (tx_valid),
+      .tx_ready    (tx_ready),
+      .rx_data     (rx_data),
+      .rx_valid    (rx_valid),
+      .rx_lock     (rx_lock),
+      .dead        (dead),
+      .drop_exch   (drop_exch),
+      .bad_marker  (bad_marker),
+      .exch_seen   (exch_seen),
+      .exch_dropped(exch_dropped)
+  );
+
+  tb_trainb_sideband u_sideband (
+      .clk         (clk),
+      .rx_rst_n    (rst_r),
+      .tx_rst_n    (rst_t),
+      .train_en    (sb_en),
+      .train_body  (sb_body),
+      .train_valid (sb_train_valid),
+      .train_out   (sb_train),
+      .normal_valid(sb_normal_valid),
+      .drop        (sb_drop),
+      .train_frames(sb_train_frames),
+      .dropped     (sb_dropped)
+  );
+
+  // ===========================================================================
+  // Resume point: the transmitting end goes back to the receiver's E
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_t && link_t.resume && link_t.peer_exp != exp_r)
+      $fatal(1, "transmitter resumes at %0d, receiver expects %0d", link_t.peer_exp, exp_r);
+  end
+
+  // ===========================================================================
+  // Scenario helpers
+  // ===========================================================================
+
+  int unsigned base_inits_t, base_inits_r, base_res_t, base_res_r;
+
+  function automatic mc_ctrl_t ctrl_default();
+    mc_ctrl_t c;
+    c                  = '0;
+    c.link_enable      = 1'b1;
+    c.replay_timer     = DefReplayTimer;
+    c.nak_timer        = DefNakTimer;
+    c.replay_limit     = DefReplayLimit;
+    c.train_timeout    = 24'd4000;
+    c.share_shift      = DefShareShift;
+    c.release_idle     = DefReleaseIdle;
+    c.release_floor    = DefReleaseFloor;
+    c.marker_err_limit = DefMarkerErrLim;
+    return c;
+  endfunction
+
+  task automatic snapshot();
+    base_inits_t = inits_t;
+    base_inits_r = inits_r;
+    base_res_t   = resumes_t;
+    base_res_r   = resumes_r;
+  endtask
+
+  task automatic expect_counts(string step, int init_t, int init_r, int res_t, int res_r);
+    if (inits_t - base_inits_t != init_t || inits_r - base_inits_r != init_r ||
+        resumes_t - base_res_t != res_t || resumes_r - base_res_r != res_r)
+      $fatal(1, "%s: init %0d/%0d resume %0d/%0d, want %0d/%0d %0d/%0d", step,
+             inits_t - base_inits_t, inits_r - base_inits_r, resumes_t - base_res_t,
+             resumes_r - base_res_r, init_t, init_r, res_t, res_r);
+  endtask
+
+  task automatic wait_down(string step);
+    int guard;
+    guard = 0;
+    while (link_t.active || link_r.active) begin
+      @(posedge clk);
+      if (++guard > 4000) $fatal(1, "%s: link did not go down", step);
+    end
+  endtask
+
+  // Both ends active and data moving
+  task automatic wait_up(string step);
+    int unsigned start;
+    int          guard;
+    guard = 0;
+    while (!(link_t.active && link_r.active)) begin
+      @(posedge clk);
+      if (++guard > 40000)
+        $fatal(1, "%s: link not up (T %s, R %s)", step, status_t.state.name(),
+               status_r.state.name());
+    end
+    start = data_r;
+    while (data_r < start + 300) begin
+      @(posedge clk);
+      if (!(link_t.active && link_r.active)) $fatal(1, "%s: link dropped", step);
+      if (++guard > 40000) $fatal(1, "%s: no data (%0d flits)", step, data_r - start);
+    end
+    $display("%s: up after %0d cycles at %s, rx lanes %h", step, guard, link_t.tx_width.name(),
+             status_r.rx_lanes);
+  endtask
+
+  task automatic expect_width(string step, mc_width_e width);
+    if (link_t.tx_width != width || link_r.rx_width != width || status_t.tx_width != width ||
+        status_r.rx_width != width)
+      $fatal(1, "%s: widths tx %s rx %s", step, link_t.tx_width.name(), link_r.rx_width.name());
+  endtask
+
+  task automatic reset_end(bit receiver);
+    if (receiver) rst_r <= 1'b0;
+    else rst_t <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_t <= 1'b1;
+    rst_r <= 1'b1;
+  endtask
+
+  task automatic pulse_retrain(bit receiver);
+    if (receiver) ctrl_r.retrain_req <= 1'b1;
+    else ctrl_t.retrain_req <= 1'b1;
+    @(posedge clk);
+    ctrl_r.retrain_req <= 1'b0;
+    ctrl_t.retrain_req <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle      = 0;
+    rst_t      = 1'b0;
+    rst_r      = 1'b0;
+    ctrl_t     = ctrl_default();
+    ctrl_r     = ctrl_default();
+    replay_t   = 1'b0;
+    dead       = '0;
+    drop_exch  = 1'b0;
+    bad_marker = 1'b0;
+    sb_drop    = 1'b0;
+    repeat (4) @(posedge clk);
+    if ($urandom % 2 == 0) rst_t <= 1'b1;
+    else rst_r <= 1'b1;
+    repeat ($urandom % 50) @(posedge clk);
+    rst_t <= 1'b1;
+    rst_r <= 1'b1;
+
+    // Bring-up from reset
+    snapshot();
+    wait_up("bring-up");
+    expect_counts("bring-up", 1, 1, 0, 0);
+    expect_width("bring-up", W_X8);
+    if (status_t.state != LS_ACTIVE || status_r.state != LS_ACTIVE || ups_t != 1 || ups_r != 1)
+      $fatal(1, "bring-up: status or link-up events wrong");
+    if (status_t.tx_lanes != 8'hFF || status_r.rx_lanes != 8'hFF)
+      $fatal(1, "bring-up: lanes tx %h rx %h", status_t.tx_lanes, status_r.rx_lanes);
+    for (int r = 0; r < Lanes; r++) begin
+      if (status_r.rx_lane_map[3*r+:3] != 3'(Lanes - 1 - r))
+        $fatal(1, "bring-up: lane map %h", status_r.rx_lane_map);
+    end
+    repeat (500) @(posedge clk);
+
+    // Retrain from the register of each end, and from replay
+    snapshot();
+    pulse_retrain(0);
+    wait_down("retrain at tx");
+    wait_up("retrain at tx");
+    expect_counts("retrain at tx", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
+
+    snapshot();
+    pulse_retrain(1);
+    wait_down("retrain at rx");
+    wait_up("retrain at rx");
+    expect_counts("retrain at rx", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
+
+    snapshot();
+    replay_t <= 1'b1;
+    @(posedge clk);
+    replay_t <= 1'b0;
+    wait_down("replay retrain");
+    wait_up("replay retrain");
+    expect_counts("replay retrain", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
+
+    // Sideband frames lost while active: no retrain
+    snapshot();
+    sb_drop <= 1'b1;
+    repeat (400) @(posedge clk);
+    sb_drop <= 1'b0;
+    repeat (200) @(posedge clk);
+    if (!link_t.active || !link_r.active) $fatal(1, "sideband loss: link went down");
+    expect_counts("sideband loss", 0, 0, 0, 0);
+
+    // Reset of each end alone under traffic
+    snapshot();
+    reset_end(1);
+    base_inits_r = 0;
+    base_res_r   = 0;
+    wait_up("reset rx");
+    expect_counts("reset rx", 1, 1, 0, 0);
+    repeat (300) @(posedge clk);
+
+    snapshot();
+    reset_end(0);
+    base_inits_t = 0;
+    base_res_t   = 0;
+    wait_up("reset tx");
+    expect_counts("reset tx", 1, 1, 0, 0);
+    repeat (300) @(posedge clk);
+
+    // Reset of the transmitter with its exchange words lost for a while
+    snapshot();
+    drop_exch <= 1'b1;
+    reset_end(0);
+    base_inits_t = 0;
+    base_res_t   = 0;
+    while (exch_dropped < 300) @(posedge clk);
+    drop_exch <= 1'b0;
+    wait_up("reset tx, exchange words lost");
+    expect_counts("reset tx, exchange words lost", 1, 1, 0, 0);
+    repeat (300) @(posedge clk);
+
+    // Reset of the receiver with its training frames lost for a while
+    snapshot();
+    sb_drop <= 1'b1;
+    reset_end(1);
+    base_inits_r = 0;
+    base_res_r   = 0;
+    repeat (3000) @(posedge clk);
+    sb_drop <= 1'b0;
+    wait_up("reset rx, frames lost");
+    expect_counts("reset rx, frames lost", 1, 1, 0, 0);
+    repeat (300) @(posedge clk);
+
+    // One lane lost: x4
+    snapshot();
+    dead[2] <= 1'b1;
+    wait_down("lane lost");
+    wait_up("lane lost");
+    expect_counts("lane lost", 0, 0, 1, 1);
+    expect_width("lane lost", W_X4);
+    if (status_r.rx_lanes != 8'hDF || status_t.tx_lanes != 8'hFB)
+      $fatal(1, "lane lost: lanes tx %h rx %h", status_t.tx_lanes, status_r.rx_lanes);
+    repeat (300) @(posedge clk);
+
+    snapshot();
+    dead[2] <= 1'b0;
+    repeat (100) @(posedge clk);
+    pulse_retrain(1);
+    wait_down("lane restored");
+    wait_up("lane restored");
+    expect_counts("lane restored", 0, 0, 1, 1);
+    expect_width("lane restored", W_X8);
+    repeat (300) @(posedge clk);
+
+    // Markers damaged on one lane: the receiver retrains at the error limit
+    snapshot();
+    bad_marker <= 1'b1;
+    wait_down("marker errors");
+    bad_marker <= 1'b0;
+    wait_up("marker errors");
+    expect_counts("marker errors", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
+
+    // Five lanes lost: x2
+    snapshot();
+    dead <= 8'b1101_1010;
+    wait_down("five lanes lost");
+    wait_up("five lanes lost");
+    expect_counts("five lanes lost", 0, 0, 1, 1);
+    expect_width("five lanes lost", W_X2);
+    if (status_t.tx_lanes != 8'b0010_0101) $fatal(1, "five lanes lost: tx lanes %h", status_t.tx_lanes);
+    dead <= '0;
+    repeat (100) @(posedge clk);
+    snapshot();
+    pulse_retrain(0);
+    wait_down("lanes back");
+    wait_up("lanes back");
+    expect_counts("lanes back", 0, 0, 1, 1);
+    expect_width("lanes back", W_X8);
+    repeat (300) @(posedge clk);
+
+    // Link disabled on the transmitter: the receiver times out
+    snapshot();
+    ctrl_t.link_enable <= 1'b0;
+    repeat (9000) @(posedge clk);
+    if (link_t.active || link_r.active || status_t.state != LS_DOWN)
+      $fatal(1, "disable: T %s, R %s", status_t.state.name(), status_r.state.name());
+    if (timeouts_r == 0) $fatal(1, "disable: receiver reported no training timeout");
+    ctrl_t.link_enable <= 1'b1;
+    wait_up("enable");
+    expect_counts("enable", 0, 0, 1, 1);
+
+    // Link disabled on the receiver: the transmitter times out
+    snapshot();
+    ctrl_r.link_enable <= 1'b0;
+    repeat (9000) @(posedge clk);
+    if (link_t.active || link_r.active || status_r.state != LS_DOWN)
+      $fatal(1, "disable rx: T %s, R %s", status_t.state.name(), status_r.state.name());
+    if (timeouts_t == 0) $fatal(1, "disable rx: transmitter reported no training timeout");
+    ctrl_r.link_enable <= 1'b1;
+    wait_up("enable rx");
+    expect_counts("enable rx", 0, 0, 1, 1);
+
+    $display("events T: %0d up %0d retrain %0d timeout; R: %0d up %0d retrain %0d timeout",
+             ups_t, retrains_t, timeouts_t, ups_r, retrains_r, timeouts_r);
+    $display("TEST PASSED tb_trainb seed %0d", seed);
+    $finish;
+  end
+
+endmodule
