@@ -14,6 +14,7 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
+SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
 .PHONY: all lint test elab mutants formal model unit top synth pnr clean
 
@@ -24,8 +25,11 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module $(TOP)
-	slang -q -f $(TOP_F) --top $(TOP)
+	@set -e; for t in $(SHIP_TOPS); do \
+	  echo "== lint $$t"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t; \
+	  slang -q -f rtl/$$t.f --top $$t; \
+	done
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys finds no latch, loop, undriven or multiply driven net

@@ -1,0 +1,23 @@
+rtl/mc_pkg.sv
+rtl/mc_lane_pkg.sv
+rtl/mc_ram_sp.sv
+rtl/mc_rf_1r1w.sv
+rtl/mc_sync_bit.sv
+rtl/mc_sync_reset.sv
+rtl/mc_crc32_table_pkg.sv
+rtl/mc_crc32.sv
+rtl/mc_lane_rx.sv
+rtl/mc_train_rx.sv
+rtl/mc_link_phy_rx.sv
+rtl/mc_rxchk.sv
+rtl/mc_rxbuf_parse.sv
+rtl/mc_rxbuf_arb.sv
+rtl/mc_rxbuf_out.sv
+rtl/mc_rxbuf.sv
+rtl/mc_credgen_state.sv
+rtl/mc_credgen_queue.sv
+rtl/mc_credgen_slot.sv
+rtl/mc_credgen.sv
+rtl/mc_csr.sv
+rtl/mc_sbfc_tx.sv
+rtl/mc_top_rx.sv
