@@ -19,5 +19,12 @@ rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
 rtl/mc_csr.sv
+rtl/mc_sync_bus.sv
+rtl/mc_sync_handshake.sv
+rtl/mc_rf_dual_clock.sv
+rtl/mc_async_fifo.sv
+rtl/mc_crc8.sv
+rtl/mc_ddr_out.sv
+rtl/mc_ddr_in.sv
 rtl/mc_sbfc_tx.sv
 rtl/mc_top_rx.sv
