@@ -155,8 +155,22 @@ module tb_topb;
   logic [LaneDelay-1:0][Lanes*LaneW-1:0] lane_pipe;
   logic [LaneDelay-1:0]                  valid_pipe;
 
+  // One bit error on lane 1 of the next data flit when requested
+  bit     inject;
+  longint inject_cycle;
+  logic [Lanes*LaneW-1:0] lane_in;
+
+  always_comb begin
+    lane_in = phy_tx_data;
+    if (inject && phy_tx_valid && phy_tx_data[3:0] == FT_DATA) lane_in[LaneW+17] = ~lane_in[LaneW+17];
+  end
+
   always @(posedge clk) begin
-    lane_pipe  <= {lane_pipe[LaneDelay-2:0], phy_tx_data};
+    if (inject && phy_tx_valid && phy_tx_data[3:0] == FT_DATA) begin
+      inject       <= 0;
+      inject_cycle <= cycle + LaneDelay;
+    end
+    lane_pipe  <= {lane_pipe[LaneDelay-2:0], lane_in};
     valid_pipe <= {valid_pipe[LaneDelay-2:0], phy_tx_valid};
   end
 
@@ -307,6 +321,86 @@ module tb_topb;
   end
 
   // ===========================================================================
+  // Sideband return times, from the receiving core to mc_replay and mc_txcred
+  // ===========================================================================
+
+  // Tracking starts once both ends have been active for a while, and stops
+  // at any reset or link event.
+  bit          track;
+  longint      track_start;
+  longint      active_since;
+  longint      exp_time[1024];
+  mc_seq_t     exp_prev;
+  mc_seq_t     ack_seen;
+  bit          ack_primed;
+  longint      ack_max;
+  longint      nak_req_max;
+  longint      nak_word_max;
+  longint      nak_req_cycle;
+  longint      cred_max;
+  int unsigned ack_samples;
+  int unsigned nak_samples;
+  int unsigned cred_samples;
+
+  typedef struct {
+    longint             when;
+    mc_cred_upd_t [1:0] pair;
+  } cred_take_t;
+
+  cred_take_t cred_q[$];
+
+  always @(posedge clk) begin
+    bit all_up;
+    all_up = rst_tx_n && rst_rx_n && sb_rst_tx_n && sb_rst_rx_n && u_tx.link.active &&
+        u_rx.link.active;
+    if (!all_up) begin
+      track        <= 0;
+      active_since <= cycle;
+      ack_primed   <= 0;
+    end else if (!track && cycle - active_since > 300) begin
+      track       <= 1;
+      track_start <= cycle;
+    end
+
+    // Receiver side
+    exp_prev <= u_rx.exp_seq;
+    if (u_rx.exp_seq != exp_prev) exp_time[u_rx.exp_seq] = cycle;
+    if (u_rx.nak_req && !$past(u_rx.nak_req)) nak_req_cycle = cycle;
+    // Pairs taken before a reset can still arrive, so the queue is never
+    // cleared, only bounded
+    if (rst_rx_n && u_rx.hdr_cred_take) cred_q.push_back('{when: cycle, pair: u_rx.hdr_cred});
+    if (cred_q.size() > 64) void'(cred_q.pop_front());
+
+    // Transmitter side
+    if (rst_tx_n && u_tx.ret.valid && u_tx.ret.cred_valid == 2'b11) begin
+      while (cred_q.size() != 0 && cred_q[0].pair != u_tx.ret.cred) void'(cred_q.pop_front());
+      if (cred_q.size() == 0) $fatal(1, "credit pair %h arrived that was never taken", u_tx.ret.cred);
+      if (track && cred_q[0].when >= track_start) begin
+        if (cycle - cred_q[0].when > cred_max) cred_max = cycle - cred_q[0].when;
+        cred_samples++;
+      end
+      void'(cred_q.pop_front());
+    end
+    if (track && u_tx.ret.valid) begin
+      if (ack_primed) begin
+        for (mc_seq_t v = ack_seen + 1'b1; v != u_tx.ret.ack + 1'b1; v++) begin
+          if (exp_time[v] >= track_start) begin
+            ack_max = (cycle - exp_time[v] > ack_max) ? cycle - exp_time[v] : ack_max;
+            ack_samples++;
+          end
+        end
+      end
+      ack_seen   <= u_tx.ret.ack;
+      ack_primed <= 1;
+      if (u_tx.ret.nak) begin
+        nak_samples++;
+        if (cycle - nak_req_cycle > nak_req_max) nak_req_max = cycle - nak_req_cycle;
+        if (cycle - inject_cycle > nak_word_max) nak_word_max = cycle - inject_cycle;
+      end
+    end
+  end
+
+  // ===========================================================================
   // APB
   // ===========================================================================
 
@@ -425,6 +519,16 @@ module tb_topb;
     void'($urandom(seed));
     cycle       = 0;
     src_enable  = 0;
+    inject      = 0;
+    inject_cycle = 0;
+    ack_max     = 0;
+    nak_req_max = 0;
+    nak_word_max = 0;
+    cred_max    = 0;
+    ack_samples = 0;
+    nak_samples = 0;
+    cred_samples = 0;
+    nak_req_cycle = 0;
     delivered   = 0;
     lost        = 0;
     aborted     = 0;
@@ -453,6 +557,25 @@ module tb_topb;
     // Each sideband domain alone, then each core alone
     sideband_reset(1, "sideband reset of mc_top_rx");
     sideband_reset(0, "sideband reset of mc_top_tx");
+
+    // One corrupted flit: a NAK crosses the sideband and replay recovers it
+    for (int k = 0; k < 3; k++) begin
+      src_enable = 1;
+      repeat (200) @(posedge clk);
+      inject = 1;
+      traffic(30);
+      drain("bit error");
+    end
+    if (nak_samples == 0) $fatal(1, "bit error: no NAK reached mc_top_tx");
+
+    $display("MEASURE ack_sideband max %0d cycles over %0d acknowledged flits (receiver E to mc_top_tx)",
+             ack_max, ack_samples);
+    $display("MEASURE nak_sideband max %0d cycles from NAK request, %0d from the bad lane word, %0d NAKs",
+             nak_req_max, nak_word_max, nak_samples);
+    $display("MEASURE cred_sideband max %0d cycles from take to mc_top_tx over %0d credit pairs",
+             cred_max, cred_samples);
+    if (ack_samples == 0 || cred_samples == 0) $fatal(1, "no acknowledge or credit measured");
+
     core_reset(1, "core reset of mc_top_rx");
     core_reset(0, "core reset of mc_top_tx");
 
