@@ -1,44 +1,275 @@
-======================================
-Maratea-C2C Build B Sideband (Planned)
-======================================
+===================
+Maratea-C2C Build B
+===================
 
-1. Status
+1. Design
 =========
 
-Build B is not built in this release. This chapter fixes the rules that its
-sideband must follow, so that the units already built keep to them. Every
-other chapter describes build A.
+Build B splits the link controller into a transmit-only top, ``mc_top_tx``,
+and a receive-only top, ``mc_top_rx``. The data lanes run from
+``mc_top_tx`` to ``mc_top_rx``. Acknowledges, NAKs, credit updates and the
+receiver's training messages run back on a sideband of four DDR data wires, a
+forwarded clock and a sync wire at 125 MHz, driven by ``mc_top_rx``. Both tops
+take ``CFG = mc_pkg::CFG_B``, which gives a replay buffer of 512 entries and a
+window of 511 flits. The ports are given in the interface specification
+(section 4) and the sideband frame in its section 4.3.
 
-2. Design
+``mc_top_tx`` contains ``mc_txbuf``, ``mc_sched`` with ``mc_txcred``,
+``mc_pack``, ``mc_replay``, ``mc_pack_framer``, the transmit half of the
+lanes and training (``mc_link_phy_tx``), the sideband deframer
+``mc_sbfc_rx`` and ``mc_csr``. ``mc_top_rx`` contains the receive half of the
+lanes and training (``mc_link_phy_rx``), ``mc_rxchk``, ``mc_rxbuf``,
+``mc_credgen``, the sideband framer ``mc_sbfc_tx`` and ``mc_csr``. The units
+are those of build A and behave as their chapters state, except where this
+chapter says otherwise.
+
+The block diagram below shows the two tops.
+
+::
+
+  mc_top_tx                                          mc_top_rx
+  AXI-S in -> txbuf -> pack -> replay -> framer -> lane tx ==lanes==> lane rx -> rxchk -> rxbuf -> AXI-S out
+                ^                ^                  ^                   |          |        |
+             sched/txcred <------+ ret          train_tx            train_rx    E, NAK   credgen
+                ^                |                  ^                   |          |        |
+                +------------ sbfc_rx <=========== sideband =========== sbfc_tx <--+--------+
+
+2. Return Path
+==============
+
+2.1 Forward headers
+-------------------
+
+The forward link headers carry zero in the acknowledge and both credit
+updates, and ``mc_rxchk`` of ``mc_top_rx`` ignores those fields. Flit types are
+IDLE and DATA only, because the transmitting end never sends a NAK.
+
+2.2 Sideband frames
+-------------------
+
+``mc_sbfc_tx`` sends one 64-bit frame every 64 ns, back to back. While
+``mc_top_rx`` is not active, and for 32 core cycles after it goes active, it
+sends training frames (type 0x8) that carry its exchange message. Otherwise it
+sends normal frames. Each normal frame carries the receiver's next expected
+sequence E as the acknowledge, the NAK flag and up to two credit updates
+taken from ``mc_credgen``. The frame contents are fixed two sideband cycles
+before the frame starts.
+
+``mc_sbfc_rx`` checks each frame and passes good ones to the core of
+``mc_top_tx``. A good normal frame becomes one ``mc_ret_t`` with ``valid`` set,
+which ``mc_replay`` reads for the acknowledge and NAK and ``mc_txcred`` reads
+for the credits, exactly as a received header in build A. A good training
+frame goes to ``mc_train_tx``. A frame with a bad CRC-8 or an unknown type is
+dropped and counted.
+
+The rules below hold for the return path.
+
+- The acknowledge crosses into the sideband domain Gray coded. It moves by at
+  most one per core cycle, except at ``link.init``, and training frames are
+  sent for 32 core cycles after that jump.
+- Each NAK request of ``mc_rxchk`` crosses through a handshake and goes out in
+  exactly one normal frame. ``nak_sent`` pulses when the request enters the
+  handshake, which starts the NAK timer. A NAK lost with its frame is
+  covered by the NAK timer and the replay timer.
+- ``mc_replay`` ignores an acknowledge outside its window, as in build A.
+- ``mc_credgen`` hands a pair of updates to a two-entry crossing FIFO in every
+  cycle that the FIFO has room. ``link.init`` of ``mc_top_rx`` empties that
+  FIFO, so that no limit of the old epoch reaches the new one.
+- After a reset of its sideband domain, ``mc_top_rx`` sends no normal frame
+  until the acknowledge synchronizer has held its value for four sideband
+  cycles and the credit FIFO has supplied a pair of real updates. Training
+  frames may be sent in the meantime.
+- ``mc_credgen`` receives no peer NAK in build B, because a lost sideband
+  frame is not reported back. Lost updates are repaired by the calendar slots
+  alone.
+
+3. Training
+===========
+
+Training follows the rules of build A (chapter Link Protocol, section 6),
+with each direction of the handshake on its own medium. ``mc_top_tx`` sends
+training and exchange words on every lane. ``mc_top_rx`` qualifies, aligns,
+identifies and deskews those lanes as in build A and answers with training
+frames on the sideband. The frame body (``mc_sb_train_t``) holds the exchange
+message in the layout of the training word message. The training chapter
+gives both halves (section 11).
+
+The handshake is the request and acknowledge of build A. A side that leaves
+reset requests initialization in every exchange message until the peer
+grants it, and neither side goes active, nor sends a data flit of the new
+epoch, while a request of either side is unanswered. A retrain keeps
+sequence, acknowledge, replay and credit state, and ``mc_top_tx`` resumes with
+go-back-N from the E that ``mc_top_rx`` reports in its exchange frames. The
+width of the link is chosen by ``mc_top_rx`` from the lanes it identifies (x8,
+x4 on the four lowest healthy lanes, x2 on the two lowest) and reported in
+``rx_lanes``, from which ``mc_top_tx`` derives the same lane map.
+
+The causes of a retrain at each top are listed below.
+
+============ ================================================================
+Top          Retrain causes while active
+============ ================================================================
+mc_top_tx    ``CTRL.RETRAIN``, the replay limit, and a good training frame
+             other than an exchange frame with ``ready`` set and ``req``
+             clear
+mc_top_rx    ``CTRL.RETRAIN``, block lock lost on a lane in use,
+             ``phy_rx_ready`` low, a deskew FIFO overflow, the marker error
+             limit, and a training slot other than an exchange word with
+             ``ready`` set and ``req`` clear
+============ ================================================================
+
+A loss of the sideband alone never starts a retrain directly. With no
+acknowledge, ``mc_replay`` replays on its timer and, after ``REPLAY_LIMIT``
+replays without progress, requests a retrain.
+
+4. Resets
 =========
 
-Build B is a transmit-only top (``mc_top_tx``) and a receive-only top
-(``mc_top_rx``). The data lanes run from the first to the second. The return
-information runs back on a sideband of four DDR data wires, a forwarded clock
-and a sync wire at 125 MHz, driven by ``mc_top_rx``. A frame is 64 bits sent in
-eight sideband clock cycles with sync high in the first. It holds a 4-bit frame
-type, a NAK flag, the 10-bit acknowledge, two credit updates, one reserved bit
-and a CRC-8. A frame with a bad CRC is dropped, and the last good values are
-kept. The forward link headers carry zero in the acknowledge and credit fields.
+Each top has a core domain (``rst_n``) and a sideband domain (``sb_rx_rst_n``
+at ``mc_top_tx``, ``sb_rst_n`` at ``mc_top_rx``). Every reset is asserted
+asynchronously and released through a two-stage synchronizer of its own
+clock. A reset of either side of a clock crossing clears both sides of it.
+The table below gives what a reset of each domain alone does.
 
-The replay buffer has 512 entries and the window is 511 flits, so that a full
-window never makes an idle flit's sequence read as a duplicate.
+======================= =================================================== ===================================================
+Domain reset            Own top                                             Other domains and the peer
+======================= =================================================== ===================================================
+mc_top_tx core          Every unit returns to reset. Staged user data is    mc_top_rx sees training words while active, retrains
+                        lost. The deframer's crossing FIFO is cleared.      and initializes with mc_top_tx (link.init at both).
+                        Training words are sent from the second cycle after It aborts packets it holds in part (TUSER bit 1),
+                        reset, and received frames are ignored for the      delivers complete ones, keeps each channel's window
+                        1,024-cycle quiet time                              and empties its sideband credit FIFO
+mc_top_tx sideband      The deframer's input registers, frame assembly and  No effect on mc_top_rx. Frames sent during the reset
+                        crossing FIFO return to reset. The core keeps       are lost. Acknowledges resume with the next good
+                        running, with no acknowledge or credit arriving     frame, credits with the calendar, and a lost NAK
+                                                                            with the NAK timer. A reset longer than the replay
+                                                                            timer times the replay limit leads to a retrain
+mc_top_rx core          Every unit returns to reset. Packets held are lost. mc_top_tx sees a training frame while active,
+                        The framer's crossings are cleared, so it sends     retrains and initializes with mc_top_rx. Its replay
+                        training frames with a zero body until training     buffer is emptied. Packets partly sent are lost at
+                        supplies a message                                  the receiver, packets not started are sent after
+                                                                            initialization
+mc_top_rx sideband      The framer returns to reset and its crossings are   As a sideband reset of mc_top_tx. The first normal
+                        cleared. The forwarded clock keeps running, and     frame follows the rule of section 2.2
+                        sync and data are low during the reset
+======================= =================================================== ===================================================
 
-3. Rules
-========
+No port accepts a transfer while the logic behind it is in reset.
+``s_axis_tready``, ``m_axis_tvalid``, ``phy_tx_valid``, ``pready`` and ``irq``
+are low during a core reset and for the two cycles it takes to leave it, as
+in build A. A transfer presented in the first cycle after ``rst_n`` rises is
+held until the top leaves reset. The sideband inputs of ``mc_top_tx`` are
+ignored during its sideband reset, and a frame cut by a reset is dropped as a
+bad frame.
 
-The rules below apply to the sideband.
+5. Registers
+============
 
-- The acknowledge crosses into the sideband domain Gray coded, and the framer
-  samples it at the start of each frame.
-- Each NAK is an event that crosses through a handshake and goes out in
-  exactly one frame. The NAK timer covers a lost frame.
-- The transmitter ignores an acknowledge outside its window, as in build A.
-- After a reset of the sideband domain alone, ``mc_top_rx`` sends no normal
-  frame until its acknowledge synchronizer has loaded the current value and
-  its credit FIFO has supplied two real updates. Training frames may be sent in
-  the meantime.
-- When ``mc_top_tx`` is reset alone, ``mc_top_rx`` flushes its sideband credit
-  FIFO at initialization, so that no limit of the old epoch reaches the new one.
-- The corrupted-flit stall is measured against build B's own round trip, which
-  includes the wait for a frame, the frame itself and both clock crossings.
+Both tops have the register map of build A. The differences are listed below.
+
+================ ==================================================================
+Register         Difference
+================ ==================================================================
+STATUS           mc_top_tx reports RX_WIDTH and RX_LANES as zero and TX_LANES as
+                 the lanes that mc_top_rx reports. mc_top_rx reports TX_WIDTH and
+                 TX_LANES as zero
+LANE_MAP         Zero at mc_top_tx
+CHAN_RESV,       At mc_top_tx these read zero and writes have no effect
+CHAN_CAP
+CHAN_QUANTUM,    At mc_top_rx these read zero and writes have no effect
+CHAN_QUOTA
+Timers           REPLAY_TIMER, REPLAY_LIMIT, RELEASE_IDLE and RELEASE_FLOOR act at
+                 mc_top_tx only. NAK_TIMER, SHARE_SHIFT and MARKER_ERR_LIMIT act
+                 at mc_top_rx only. TRAIN_TIMEOUT and CTRL act at both
+================ ==================================================================
+
+The events of the missing half never occur, and neither does nak_rx at
+``mc_top_rx``. Three events change meaning, as the table below gives.
+
+====== ============ ===============================================================
+Event  Top          Meaning in build B
+====== ============ ===============================================================
+3      mc_top_tx    crc_err: sideband frame dropped for a bad CRC-8 or type
+5      mc_top_rx    nak_tx: NAK request handed to the sideband
+6      mc_top_tx    nak_rx: normal frame with the NAK flag received
+====== ============ ===============================================================
+
+6. Bounds
+=========
+
+The bounds below are computed from the design and are measured by the smoke
+test ``tb_topb`` (``make unit U=topb``, seeds 1 and 2) where the table says so.
+They count core cycles of 3.0 ns and exclude the board's delay of the
+sideband wires beyond the 2 ns clock delay. A frame lasts 64 ns, about 21.3
+core cycles.
+
+================================================ ========== ==========================
+Path                                             Computed   Measured (make unit U=topb)
+================================================ ========== ==========================
+Receiver's E advances to its acknowledge at       69         63
+mc_replay of mc_top_tx
+NAK request of mc_rxchk to the NAK at mc_replay   69         62
+Bad lane word at mc_top_rx to the NAK at          76         68
+mc_replay
+Credit pair taken by the framer to mc_txcred      78         77
+Freed cell to its credit at mc_txcred, 8          189        not measured
+channels pending
+Same, during the calendar sweep after a retrain   210        not measured
+================================================ ========== ==========================
+
+The acknowledge path is one core register, the synchronizer (at most three
+sideband cycles), the wait for the next frame (at most one frame), the frame
+itself with its preparation and output registers (ten sideband cycles), the
+input registers and frame check (three sideband cycles) and the crossing FIFO
+and output register (four core cycles), 205 ns in all. A NAK crosses through
+its handshake in the same time as the acknowledge. A credit pair waits
+behind one older pair in the two-entry crossing FIFO, so it leaves in the
+second frame after it is taken. With 8 channels pending, ``mc_credgen`` needs
+five takes, one per frame, when one of them goes to the calendar, and six
+during the calendar sweep after a retrain.
+
+A frame lost to a CRC error costs no acknowledge, because the next good
+frame carries a later E. Its credit updates are repaired by the calendar,
+which reaches every channel within 2,048 frames (131 us) under a full changed
+queue and within 128 frames (8.2 us) on an idle one. The corrupted-flit stall
+of build B is the NAK path above plus the forward lane delay and the replay
+start of ``mc_replay`` (12 cycles), measured against build B's own round trip.
+It has not been measured.
+
+7. Verification
+===============
+
+Two tests cover build B in this release.
+
+================ =================================================================
+Test             Stimulus and checks
+================ =================================================================
+unit.trainb      ``mc_link_phy_tx`` and ``mc_link_phy_rx`` joined by the build A lane
+                 model (20 cycles plus up to 16 words of skew, reversed lanes, 3%
+                 valid gaps) and a frame-level sideband model (one frame every 21
+                 or 22 cycles, 34 cycles of delay). Bring-up, retrain from each
+                 register and from replay, 400 cycles of lost frames, a reset of each
+                 end alone, resets with lost exchange words and lost frames, lane
+                 loss to x4 and x2 and back, marker errors, and link disable at each
+                 end. Checks the number of init and resume pulses at each end, the
+                 resume point, widths, lane sets and in-order data. Seeds 1 to 8
+unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through with 24
+                 cycles of delay, sideband wires straight through with a 2 ns
+                 clock delay and the sideband clock at an unrelated phase. Random
+                 packets of 1 to 300 bytes on six channels with random
+                 ``m_axis_tready``, checked against a model of the packets sent:
+                 in order, exactly once and intact. Bring-up, a reset of each
+                 sideband domain in mid-traffic with no packet lost, three
+                 corrupted flits recovered by NAK and replay, and a reset of each
+                 core in mid-traffic with an APB read of ID in the first cycle after
+                 it. Seeds 1 and 2
+================ =================================================================
+
+The rumur link model (``make model``) covers build A. It does not model the
+two media of build B: the frame cadence of the sideband, the lag of the
+training body crossing, the settle time after ``link.init``, the crossing
+FIFOs and their clearing by a reset of one domain, or a loss that hits only
+the sideband. The handshake rules are those of build A, so the model's result
+on them carries over. The planned tests of the verification chapter (section
+6) have not been written, and the build B statistics and credit-return bound
+have not been measured.

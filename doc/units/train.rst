@@ -12,8 +12,9 @@ the link active until a retrain cause appears. A retrain keeps the protocol
 state of every other unit, and the link comes back with ``link.resume``. After
 a reset of either side both sides come back with ``link.init``.
 
-``mc_link_phy`` wraps ``mc_lane_tx``, ``mc_lane_rx`` and ``mc_train``. The
-lanes are described in the chapter Lanes. ``mc_train`` drives the transmit
+``mc_link_phy`` wraps ``mc_lane_tx``, ``mc_lane_rx`` and ``mc_train`` in
+build A. Build B uses a transmit half and a receive half, given in section 11.
+The lanes are described in the chapter Lanes. ``mc_train`` drives the transmit
 lanes with training words while the link is not active and reads the
 receive lanes through their registered lane view and their deskewed training
 slots.
@@ -288,3 +289,184 @@ No other marker error is allowed in the run. The test ran on seeds 1 to 12
 and passed on each. It does not reorder or hold back messages, so the rules that only
 matter for stale words after a reset (the quiet time and the order of the
 handshake rules) are covered by the protocol model alone.
+
+11. Build B
+===========
+
+11.1 Structure
+--------------
+
+In build B the two ends of the handshake sit in different tops, and each
+direction of the handshake uses its own medium. ``mc_link_phy_tx`` in
+``mc_top_tx`` holds ``mc_lane_tx`` and ``mc_train_tx``, which sends training
+and exchange words on the lanes and reads the receiver's messages from
+sideband training frames. ``mc_link_phy_rx`` in ``mc_top_rx`` holds
+``mc_lane_rx`` and ``mc_train_rx``, which discovers the lanes as in section 5
+and sends its messages in sideband training frames. Both follow the states of
+section 4 with their round rules and the handshake of section 6.2.
+``mc_link_phy`` and ``mc_train`` serve build A only and are unchanged.
+
+11.2 Ports
+----------
+
+``mc_link_phy_tx`` has the ports below, besides ``clk`` and ``rst_n``.
+
+=============== ===== ============== ==================================================
+Port            Dir   Type           Description
+=============== ===== ============== ==================================================
+ctrl            in    mc_ctrl_t      Register settings
+flit_valid      in    1              Flit from the framer
+flit_ready      out   1              Flit accepted
+flit            in    512            Flit
+phy_tx_*        both                 PHY transmit
+sb_train_valid  in    1              Good training frame from mc_sbfc_rx, one cycle
+sb_train        in    mc_sb_train_t  Its body
+sb_normal_valid in    1              Good normal frame from mc_sbfc_rx, one cycle
+retrain_req     in    1              Retrain request of mc_replay
+link            out   mc_link_ctl_t  Link control, ``rx_width`` is none
+status          out   mc_status_t    Link status, receive fields zero
+retrain_evt     out   1              As in build A
+timeout_evt     out   1              As in build A
+link_up_evt     out   1              As in build A
+link_down_evt   out   1              As in build A
+=============== ===== ============== ==================================================
+
+``mc_link_phy_rx`` has the ports below, besides ``clk`` and ``rst_n``.
+
+=============== ===== ============== ==================================================
+Port            Dir   Type           Description
+=============== ===== ============== ==================================================
+ctrl            in    mc_ctrl_t      Register settings
+phy_rx_*        in                   PHY receive and ``phy_rx_ready``
+rx_flit_valid   out   1              Flit to mc_rxchk, only while ``link.active``
+rx_flit         out   512            Flit
+sb_train_en     out   1              Level: send training frames
+sb_train        out   mc_sb_train_t  Body of the training frames
+exp_seq         in    10             E of mc_rxchk
+link            out   mc_link_ctl_t  Link control, ``tx_width`` is none
+status          out   mc_status_t    Link status, transmit fields zero
+marker_err_evt  out   1              As in build A
+retrain_evt     out   1              As in build A
+timeout_evt     out   1              As in build A
+link_up_evt     out   1              As in build A
+link_down_evt   out   1              As in build A
+=============== ===== ============== ==================================================
+
+11.3 Training frame body
+------------------------
+
+A sideband frame of type 0x8 carries the receiver's message in its body
+(``mc_sb_train_t``), with the field layout of the message of section 3. The
+table below gives the frame bits.
+
+====== ======== ===================================================================
+Bits   Field    Meaning
+====== ======== ===================================================================
+5:4    kind     0: training frame, 1: exchange frame, 2 and 3 reserved
+13:6   rx_lanes Transmit lanes of mc_top_tx that mc_top_rx receives in order
+14     seen     Training frame: mc_top_rx has aligned on the lanes in this round
+15     req      Initialization requested, from reset until a grant arrives
+16     grant    A request of mc_top_tx was received
+17     ready    No own request, and an exchange word without request arrived
+27:18  exp      E of mc_top_rx, zero while an initialization is owed
+55:28  reserved 0
+====== ======== ===================================================================
+
+The frame carries the message of some cycle within the last few sideband
+cycles, because the body crosses into the sideband domain through a
+handshake and the frame contents are fixed two sideband cycles before it
+starts. Every field is repeated in every frame until it changes, so a frame
+lost to a CRC error only delays the handshake.
+
+11.4 Transmitting end
+---------------------
+
+``mc_train_tx`` sends training and exchange words on every lane as in build A,
+with ``rx_lanes`` and ``exp`` zero, because it receives no lanes. The receiving
+end ignores those two fields. Its states differ from section 4 as below.
+
+- Wait PHY ends when the quiet time is over. The transmitting end has no
+  receive lanes to wait for.
+- In Discover, the first good training frame (kind 0) of the round marks the
+  sideband as found, and ``seen`` is sent set from then on. A later training
+  frame with ``seen`` set, or an exchange frame, moves the side to Exchange, and
+  an exchange frame is also applied at once. Exchange frames that arrive
+  before the first training frame of the round are discarded.
+- In Exchange, a training frame with ``seen`` clear starts a new round. That
+  frame counts as the first of the new round, so the side returns to Discover
+  with the sideband already found.
+- The handshake rules of section 6.2 apply to exchange frames. Two consecutive
+  good normal frames mark the peer ready, in place of the eight flit slots of
+  build A, provided the own request is clear and a frame without request has
+  been recorded.
+- The side goes active when its own request is clear, a frame without
+  request is recorded, the peer is ready and the recorded ``rx_lanes`` give a
+  width other than none. The lane map and width follow section 5.3.
+- While active, a training frame other than an exchange frame with ``ready``
+  set and ``req`` clear starts a retrain. The other retrain causes are
+  ``ctrl.retrain_req`` and ``retrain_req`` of mc_replay.
+
+On ``link.resume`` the side sets ``link.peer_exp`` to the ``exp`` of the last
+exchange frame without request, and mc_replay resumes with go-back-N from it.
+
+11.5 Receiving end
+------------------
+
+``mc_train_rx`` qualifies, aligns and identifies the lanes as in section 5 and
+reads the transmitter's messages from the deskewed training slots as in
+section 6.1. It sends its own message in training frames. ``sb_train_en`` is
+high in every state but Active, and stays high for 32 cycles after the side
+goes active, so that the acknowledge synchronizer of the sideband framer holds
+E, which jumps to zero at ``link.init``, before the first normal frame. During
+those 32 cycles the frames carry an exchange message with ``ready`` set and
+``req`` and ``grant`` clear, which an active peer ignores.
+
+The receiving end goes active when its own request is clear, an exchange word
+without request is recorded and the peer is ready, as in section 6.2. It
+picks its width from its own identified lanes and does not wait for a lane set
+from the peer. Eight consecutive flit slots mark the peer ready as in build A.
+Its retrain causes are those of section 7, less ``retrain_req``, which has no
+source in ``mc_top_rx``.
+
+11.6 Verification
+-----------------
+
+The testbench ``tb_trainb`` (``make unit U=trainb``) joins ``mc_link_phy_tx``
+and ``mc_link_phy_rx`` through the lane model of ``tb_train`` (20 cycles plus up
+to 16 words of skew, reversed lanes, 3% valid gaps) and a sideband model that
+samples ``sb_train_en`` and ``sb_train`` once per frame (21 or 22 cycles) and
+delivers the frame 34 cycles later, or drops it on request. A reset of the
+transmitting end clears the frames in flight. The transmitting end has a
+framer stub that sends numbered flits once a normal frame has arrived and goes
+back to ``link.peer_exp`` on resume, and the receiving end a checker that
+accepts data flits strictly in sequence. The steps below run in one
+simulation, and after each the number of ``link.init`` and ``link.resume``
+pulses at each end is checked, as are the resume point and the flow of data.
+
+============================================ ============================================
+Step                                         Expected
+============================================ ============================================
+Both ends leave reset                        One init at each end, x8, reversed lane map
+``ctrl.retrain_req`` at either end, and      One resume at each end, each time
+``retrain_req`` of replay
+Sideband frames dropped for 400 cycles       No retrain
+while active
+Reset of either end alone under traffic      One init at each end
+Reset of the transmitter, its exchange       One init at each end
+words damaged (300 columns)
+Reset of the receiver, frames dropped for    One init at each end
+3,000 cycles
+Lane 2 loses lock, then restored and         One resume at each end each time, x4 with
+retrained                                    lanes 0xDF received, then x8
+Markers damaged on one lane                  One resume at each end
+Lanes 1, 3, 4, 6 and 7 lose lock, then       One resume at each end each time, x2 on
+restored and retrained                       lanes 0 and 2, then x8
+``ctrl.link_enable`` low at either end for   The other end times out, then one resume
+9,000 cycles                                 at each end
+============================================ ============================================
+
+The test ran on seeds 1 to 8 and passed on each. The sideband model does not
+corrupt single fields of a frame, because the CRC-8 of ``mc_sbfc_rx`` drops such
+frames, and it does not model the lag of the body crossing. The two tops
+together, with the real sideband, are tested by ``tb_topb`` (chapter Build B,
+section 7).
