@@ -43,13 +43,13 @@ module mc_link_phy_tx
   // Nets between lanes and training
   // ===========================================================================
 
-  logic                               tx_active;
-  mc_width_e                          tx_width;
-  logic      [Lanes-1:0]              tx_lane_en;
+  logic                                tx_active;
+  mc_width_e                           tx_width;
+  logic      [Lanes-1:0]               tx_lane_en;
   logic      [Lanes-1:0][LaneIdxW-1:0] tx_lane_slot;
-  logic                               train_valid;
+  logic                                train_valid;
   logic      [Lanes-1:0][   LaneW-1:0] train_word;
-  logic                               train_take;
+  logic                                train_take;
 
   // ===========================================================================
   // Transmit lanes

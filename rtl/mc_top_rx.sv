@@ -71,37 +71,37 @@ module mc_top_rx
   // Shared control
   // ===========================================================================
 
-  mc_ctrl_t     ctrl;
-  mc_link_ctl_t link;
-  mc_status_t   status;
-  mc_tbl_req_t  tbl_req;
-  logic [15:0]  tbl_rdata_credgen;
-  mc_event_t    events;
+  mc_ctrl_t             ctrl;
+  mc_link_ctl_t         link;
+  mc_status_t           status;
+  mc_tbl_req_t          tbl_req;
+  logic         [ 15:0] tbl_rdata_credgen;
+  mc_event_t            events;
 
   // ===========================================================================
   // Receive path nets
   // ===========================================================================
 
-  logic               rx_flit_valid;
-  mc_flit_t           rx_flit;
-  mc_seq_t            exp_seq;
-  logic               nak_req;
-  logic               nak_sent;
-  logic               acc_valid;
-  mc_payload_t        acc_payload;
-  logic               rxbuf_room;
-  mc_rx_evt_t         rx_evt;
-  logic [N-1:0]       avail_ge1;
-  logic [N-1:0]       avail_ge2;
-  mc_cred_upd_t [1:0] hdr_cred;
-  logic               hdr_cred_take;
-  logic               sb_train_en;
-  mc_sb_train_t       sb_train;
+  logic                 rx_flit_valid;
+  mc_flit_t             rx_flit;
+  mc_seq_t              exp_seq;
+  logic                 nak_req;
+  logic                 nak_sent;
+  logic                 acc_valid;
+  mc_payload_t          acc_payload;
+  logic                 rxbuf_room;
+  mc_rx_evt_t           rx_evt;
+  logic         [N-1:0] avail_ge1;
+  logic         [N-1:0] avail_ge2;
+  mc_cred_upd_t [  1:0] hdr_cred;
+  logic                 hdr_cred_take;
+  logic                 sb_train_en;
+  mc_sb_train_t         sb_train;
 
   // Forward headers carry no acknowledge or credit in build B, so the
   // return extracted by the checker is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  mc_ret_t            ret_unused;
+  mc_ret_t              ret_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

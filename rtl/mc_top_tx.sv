@@ -69,22 +69,22 @@ module mc_top_tx
   // Shared control
   // ===========================================================================
 
-  mc_ctrl_t     ctrl;
-  mc_link_ctl_t link;
-  mc_status_t   status;
-  mc_tbl_req_t  tbl_req;
-  logic [15:0]  tbl_rdata_txbuf;
-  logic [15:0]  tbl_rdata_sched;
-  mc_event_t    events;
+  mc_ctrl_t            ctrl;
+  mc_link_ctl_t        link;
+  mc_status_t          status;
+  mc_tbl_req_t         tbl_req;
+  logic         [15:0] tbl_rdata_txbuf;
+  logic         [15:0] tbl_rdata_sched;
+  mc_event_t           events;
 
   // ===========================================================================
   // Sideband return
   // ===========================================================================
 
-  mc_ret_t     ret;
-  logic        sb_train_valid;
-  mc_sb_body_t sb_train_body;
-  logic        sb_crc_err;
+  mc_ret_t             ret;
+  logic                sb_train_valid;
+  mc_sb_body_t         sb_train_body;
+  logic                sb_crc_err;
 
   mc_sbfc_rx #(
       .CFG(CFG)
@@ -105,37 +105,37 @@ module mc_top_tx
   // Transmit path
   // ===========================================================================
 
-  logic           stage_valid;
-  mc_chan_t       stage_chan;
-  logic           stage_two;
-  logic [N-1:0]   head_lat;
-  logic [N-1:0]   head_two_ok;
-  logic           byp_valid;
-  mc_bypass_req_t byp_req;
-  logic           byp_gnt;
-  logic           grant_valid;
-  mc_grant_t      grant;
-  mc_rec_pair_t   pack_rec;
-  logic [1:0]     pack_lat_pop;
-  logic [1:0]     pack_bulk_pop;
-  logic [N-1:0]   pack_bulk_busy;
-  logic           pay_valid;
-  logic           pay_ready;
-  mc_payload_t    pay_data;
-  logic           txf_valid;
-  logic           txf_ready;
-  mc_txflit_t     txf;
-  logic           tx_flit_valid;
-  logic           tx_flit_ready;
-  mc_flit_t       tx_flit;
-  logic           retrain_req;
+  logic                   stage_valid;
+  mc_chan_t               stage_chan;
+  logic                   stage_two;
+  logic           [N-1:0] head_lat;
+  logic           [N-1:0] head_two_ok;
+  logic                   byp_valid;
+  mc_bypass_req_t         byp_req;
+  logic                   byp_gnt;
+  logic                   grant_valid;
+  mc_grant_t              grant;
+  mc_rec_pair_t           pack_rec;
+  logic           [  1:0] pack_lat_pop;
+  logic           [  1:0] pack_bulk_pop;
+  logic           [N-1:0] pack_bulk_busy;
+  logic                   pay_valid;
+  logic                   pay_ready;
+  mc_payload_t            pay_data;
+  logic                   txf_valid;
+  logic                   txf_ready;
+  mc_txflit_t             txf;
+  logic                   tx_flit_valid;
+  logic                   tx_flit_ready;
+  mc_flit_t               tx_flit;
+  logic                   retrain_req;
 
   // The framer's receive inputs are idle here, because this top receives
   // no flits and its headers carry zero in the acknowledge and credit fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           nak_sent;
-  logic           hdr_cred_take;
-  logic           nak_evt;
+  logic                   nak_sent;
+  logic                   hdr_cred_take;
+  logic                   nak_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mc_txbuf #(

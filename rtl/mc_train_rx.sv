@@ -119,40 +119,40 @@ module mc_train_rx
     return W_NONE;
   endfunction
 
-  state_e                                 state;
-  disc_step_e                             step;
-  logic                                   quiet;
-  logic       [ QuietW-1:0]               quiet_count;
-  logic       [       23:0]               attempt_timer;
-  logic       [  HoldW-1:0]               hold_count;
-  logic                                   retraining;
+  state_e                                    state;
+  disc_step_e                                step;
+  logic                                      quiet;
+  logic       [    QuietW-1:0]               quiet_count;
+  logic       [          23:0]               attempt_timer;
+  logic       [     HoldW-1:0]               hold_count;
+  logic                                      retraining;
 
   // Round state
-  logic                                   discovered;
-  logic                                   req;
-  logic                                   grant;
-  logic                                   peer_word;
-  logic                                   peer_ready;
-  logic                                   init_pending;
-  logic       [SettleAckW-1:0]            ack_settle;
+  logic                                      discovered;
+  logic                                      req;
+  logic                                      grant;
+  logic                                      peer_word;
+  logic                                      peer_ready;
+  logic                                      init_pending;
+  logic       [SettleAckW-1:0]               ack_settle;
 
   // Discovery
-  logic       [  Lanes-1:0][    RunW-1:0] good_run;
-  logic       [  Lanes-1:0]               good;
-  logic       [  Lanes-1:0]               good_prev;
-  logic       [SettleW-1:0]               settle;
-  logic       [  WaitW-1:0]               align_wait;
-  logic       [  Lanes-1:0][LaneIdxW-1:0] rx_tx_lane;
-  logic       [  Lanes-1:0]               rx_good;
-  logic       [  Lanes-1:0]               rx_peer_set;
-  logic       [ FlitsW-1:0]               flit_run;
+  logic       [     Lanes-1:0][    RunW-1:0] good_run;
+  logic       [     Lanes-1:0]               good;
+  logic       [     Lanes-1:0]               good_prev;
+  logic       [   SettleW-1:0]               settle;
+  logic       [     WaitW-1:0]               align_wait;
+  logic       [     Lanes-1:0][LaneIdxW-1:0] rx_tx_lane;
+  logic       [     Lanes-1:0]               rx_good;
+  logic       [     Lanes-1:0]               rx_peer_set;
+  logic       [    FlitsW-1:0]               flit_run;
 
   // Identification of the lanes in use
-  logic       [  Lanes-1:0]               ident_set;
-  mc_width_e                              ident_width;
-  logic       [  Lanes-1:0][LaneIdxW-1:0] ident_phys;
-  logic       [  Lanes-1:0]               ident_used;
-  logic       [  Lanes-1:0][LaneIdxW-1:0] tx_of_slot;
+  logic       [     Lanes-1:0]               ident_set;
+  mc_width_e                                 ident_width;
+  logic       [     Lanes-1:0][LaneIdxW-1:0] ident_phys;
+  logic       [     Lanes-1:0]               ident_used;
+  logic       [     Lanes-1:0][LaneIdxW-1:0] tx_of_slot;
 
   always_comb begin
     int unsigned k;
@@ -421,9 +421,9 @@ module mc_train_rx
             state       <= T_DOWN;
             lanes_used  <= '0;
           end else if (go_active) begin
-            state         <= T_START;
-            link.init     <= init_next;
-            link.resume   <= !init_next;
+            state       <= T_START;
+            link.init   <= init_next;
+            link.resume <= !init_next;
           end else if (round_restart) begin
             state      <= T_DISC;
             step       <= D_QUALIFY;

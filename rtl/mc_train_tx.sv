@@ -95,28 +95,28 @@ module mc_train_tx
     return W_NONE;
   endfunction
 
-  state_e                    state;
-  logic      [ QuietW-1:0]   quiet_count;
-  logic      [       23:0]   attempt_timer;
-  logic      [  HoldW-1:0]   hold_count;
-  logic                      retraining;
+  state_e                                state;
+  logic      [ QuietW-1:0]               quiet_count;
+  logic      [       23:0]               attempt_timer;
+  logic      [  HoldW-1:0]               hold_count;
+  logic                                  retraining;
 
   // Round state
-  logic                      discovered;
-  logic                      req;
-  logic                      grant;
-  logic                      peer_word;
-  logic                      peer_ready;
-  logic                      init_pending;
-  mc_seq_t                   peer_exp;
-  logic      [  Lanes-1:0]   peer_rx_set;
-  logic      [FramesW-1:0]   frame_run;
-  logic      [ CountW-1:0]   train_count;
+  logic                                  discovered;
+  logic                                  req;
+  logic                                  grant;
+  logic                                  peer_word;
+  logic                                  peer_ready;
+  logic                                  init_pending;
+  mc_seq_t                               peer_exp;
+  logic      [  Lanes-1:0]               peer_rx_set;
+  logic      [FramesW-1:0]               frame_run;
+  logic      [ CountW-1:0]               train_count;
 
   // Transmit map from the set the peer receives
-  mc_width_e                           tx_width_next;
-  logic      [Lanes-1:0]               tx_en_next;
-  logic      [Lanes-1:0][LaneIdxW-1:0] tx_slot_next;
+  mc_width_e                             tx_width_next;
+  logic      [  Lanes-1:0]               tx_en_next;
+  logic      [  Lanes-1:0][LaneIdxW-1:0] tx_slot_next;
 
   always_comb begin
     int unsigned k;
@@ -195,7 +195,7 @@ module mc_train_tx
   logic [Lanes-1:0] peer_set_now;
   logic             peer_width_ok;
 
-  assign peer_set_now  = (take_exchange && !sb_train.req) ? sb_train.rx_lanes : peer_rx_set;
+  assign peer_set_now = (take_exchange && !sb_train.req) ? sb_train.rx_lanes : peer_rx_set;
   assign peer_width_ok = width_of(peer_set_now) != W_NONE;
   assign go_active     = (state == T_EXCH || take_exchange) && !req_next && peer_word_next &&
       ready_next && peer_width_ok;
@@ -210,7 +210,7 @@ module mc_train_tx
   logic attempt_over;
 
   assign retrain_cause = ctrl.retrain_req || retrain_req || (msg_valid && !msg_benign);
-  assign attempt_over = (ctrl.train_timeout != '0) && (attempt_timer >= ctrl.train_timeout);
+  assign attempt_over  = (ctrl.train_timeout != '0) && (attempt_timer >= ctrl.train_timeout);
 
   // ===========================================================================
   // State machine
