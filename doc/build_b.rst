@@ -258,7 +258,8 @@ unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through w
                  clock delay and the sideband clock at an unrelated phase. Random
                  packets of 1 to 300 bytes on six channels with random
                  ``m_axis_tready``, checked against a model of the packets sent:
-                 in order, exactly once and intact. Bring-up, a reset of each
+                 in order, exactly once and intact. No acknowledge reaching
+                 ``mc_replay`` may lie ahead of the receiver's E. Bring-up, a reset of each
                  sideband domain in mid-traffic with no packet lost, three
                  corrupted flits recovered by NAK and replay, and a reset of each
                  core in mid-traffic with an APB read of ID in the first cycle after

@@ -329,6 +329,7 @@ module tb_topb;
   bit          track;
   longint      track_start;
   longint      active_since;
+  longint      epoch_since;
   longint      exp_time[1024];
   mc_seq_t     exp_prev;
   mc_seq_t     ack_seen;
@@ -381,6 +382,13 @@ module tb_topb;
       end
       void'(cred_q.pop_front());
     end
+    // Nothing is acknowledged that the receiver has not accepted, checked
+    // through sideband resets and from 200 cycles after a core epoch starts
+    if (!rst_tx_n || !rst_rx_n || !u_rx.link.active || !u_tx.link.active) epoch_since <= cycle;
+    else if (cycle - epoch_since > 200 && u_tx.ret.valid &&
+             10'(u_rx.exp_seq - u_tx.ret.ack) >= 10'd512)
+      $fatal(1, "acknowledge %0d ahead of the receiver's E %0d", u_tx.ret.ack, u_rx.exp_seq);
+
     if (track && u_tx.ret.valid) begin
       if (ack_primed) begin
         for (mc_seq_t v = ack_seen + 1'b1; v != u_tx.ret.ack + 1'b1; v++) begin
