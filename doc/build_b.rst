@@ -52,8 +52,8 @@ IDLE and DATA only, because the transmitting end never sends a NAK.
 sends training frames (type 0x8) that carry its exchange message. Otherwise it
 sends normal frames. Each normal frame carries the receiver's next expected
 sequence E as the acknowledge, the NAK flag and up to two credit updates
-taken from ``mc_credgen``. The frame contents are fixed two sideband cycles
-before the frame starts.
+taken from ``mc_credgen``. The sideband chapter gives the framer and the
+deframer in full.
 
 ``mc_sbfc_rx`` checks each frame and passes good ones to the core of
 ``mc_top_tx``. A good normal frame becomes one ``mc_ret_t`` with ``valid`` set,
@@ -75,10 +75,10 @@ The rules below hold for the return path.
 - ``mc_credgen`` hands a pair of updates to a two-entry crossing FIFO in every
   cycle that the FIFO has room. ``link.init`` of ``mc_top_rx`` empties that
   FIFO, so that no limit of the old epoch reaches the new one.
-- After a reset of its sideband domain, ``mc_top_rx`` sends no normal frame
-  until the acknowledge synchronizer has held its value for four sideband
-  cycles and the credit FIFO has supplied a pair of real updates. Training
-  frames may be sent in the meantime.
+- After a reset of either of its domains, and after training, ``mc_top_rx``
+  sends no normal frame until the acknowledge synchronizer holds a real value
+  and the credit FIFO has supplied a pair of real updates, as the sideband
+  chapter states (section 3.2). Training frames are sent in the meantime.
 - ``mc_credgen`` receives no peer NAK in build B, because a lost sideband
   frame is not reported back. Lost updates are repaired by the calendar slots
   alone.
@@ -197,36 +197,33 @@ Event  Top          Meaning in build B
 6. Bounds
 =========
 
-The bounds below are computed from the design and are measured by the smoke
-test ``tb_topb`` (``make unit U=topb``, seeds 1 and 2) where the table says so.
-They count core cycles of 3.0 ns and exclude the board's delay of the
-sideband wires beyond the 2 ns clock delay. A frame lasts 64 ns, about 21.3
-core cycles.
+The bounds below count core cycles of 3.0 ns and exclude the board's delay of
+the sideband wires. They are computed from the design, using the worst-case
+lags of the sideband chapter (section 7), and the smoke test ``tb_topb``
+(``make unit U=topb``, seeds 1 and 2) measures those marked so. A frame lasts
+64 ns, about 21.3 core cycles.
 
-================================================ ========== ==========================
+================================================ ========== ============================
 Path                                             Computed   Measured (make unit U=topb)
-================================================ ========== ==========================
-Receiver's E advances to its acknowledge at       69         63
+================================================ ========== ============================
+Receiver's E advances to its acknowledge at       70         63
 mc_replay of mc_top_tx
-NAK request of mc_rxchk to the NAK at mc_replay   69         62
+NAK request of mc_rxchk to the NAK at mc_replay   70         62
 Bad lane word at mc_top_rx to the NAK at          76         68
 mc_replay
-Credit pair taken by the framer to mc_txcred      78         77
-Freed cell to its credit at mc_txcred, 8          189        not measured
+Credit pair taken by the framer to mc_txcred      91         77
+Freed cell to its credit at mc_txcred, 8          202        not measured
 channels pending
-Same, during the calendar sweep after a retrain   210        not measured
-================================================ ========== ==========================
+Same, during the calendar sweep after a retrain   223        not measured
+================================================ ========== ============================
 
-The acknowledge path is one core register, the synchronizer (at most three
-sideband cycles), the wait for the next frame (at most one frame), the frame
-itself with its preparation and output registers (ten sideband cycles), the
-input registers and frame check (three sideband cycles) and the crossing FIFO
-and output register (four core cycles), 205 ns in all. A NAK crosses through
-its handshake in the same time as the acknowledge. A credit pair waits
-behind one older pair in the two-entry crossing FIFO, so it leaves in the
-second frame after it is taken. With 8 channels pending, ``mc_credgen`` needs
-five takes, one per frame, when one of them goes to the calendar, and six
-during the calendar sweep after a retrain.
+A NAK request is taken by the framer in the cycle it is raised, and the bad
+lane word reaches ``mc_rxchk``'s decision 6 cycles after it enters the PHY
+receive port. ``mc_credgen`` hands over one pair of updates per frame, because
+the framer's credit FIFO frees one entry per frame. With 8 channels pending,
+a changed channel is taken within five takes when one of them goes to the
+calendar (4 cycles in ``mc_credgen`` and 107 cycles of takes), and within six
+during the calendar sweep after a retrain (128 cycles of takes).
 
 A frame lost to a CRC error costs no acknowledge, because the next good
 frame carries a later E. Its credit updates are repaired by the calendar,

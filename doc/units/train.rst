@@ -372,11 +372,11 @@ Bits   Field    Meaning
 55:28  reserved 0
 ====== ======== ===================================================================
 
-The frame carries the message of some cycle within the last few sideband
-cycles, because the body crosses into the sideband domain through a
-handshake and the frame contents are fixed two sideband cycles before it
-starts. Every field is repeated in every frame until it changes, so a frame
-lost to a CRC error only delays the handshake.
+A frame carries the message of a cycle a few sideband cycles before it
+starts, because the body crosses into the sideband domain through a
+handshake (chapter Build B Sideband, section 3). Every field is repeated in
+every frame until it changes, so a frame lost to a CRC error only delays the
+handshake.
 
 11.4 Transmitting end
 ---------------------
