@@ -206,12 +206,12 @@ lags of the sideband chapter (section 7), and the smoke test ``tb_topb``
 ================================================ ========== ============================
 Path                                             Computed   Measured (make unit U=topb)
 ================================================ ========== ============================
-Receiver's E advances to its acknowledge at       70         63
+Receiver's E advances to its acknowledge at       70         65
 mc_replay of mc_top_tx
-NAK request of mc_rxchk to the NAK at mc_replay   70         62
-Bad lane word at mc_top_rx to the NAK at          76         68
+NAK request of mc_rxchk to the NAK at mc_replay   70         63
+Bad lane word at mc_top_rx to the NAK at          76         69
 mc_replay
-Credit pair taken by the framer to mc_txcred      91         77
+Credit pair taken by the framer to mc_txcred      91         79
 Freed cell to its credit at mc_txcred, 8          202        not measured
 channels pending
 Same, during the calendar sweep after a retrain   223        not measured
