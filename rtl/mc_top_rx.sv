@@ -265,4 +265,14 @@ module mc_top_rx
       .tbl_rdata_credgen(tbl_rdata_credgen)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The first edge of a reset is skipped, because a reset held low from time
+  // zero clears the flops only at that edge.
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !core_rst_n ##1 !core_rst_n |-> !m_axis_tvalid && !pready && !irq);
+
 endmodule

@@ -319,4 +319,14 @@ module mc_top_tx
       .tbl_rdata_credgen('0)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The first edge of a reset is skipped, because a reset held low from time
+  // zero clears the flops only at that edge.
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !core_rst_n ##1 !core_rst_n |-> !s_axis_tready && !phy_tx_valid && !pready && !irq);
+
 endmodule
