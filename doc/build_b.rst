@@ -208,8 +208,8 @@ Path                                             Computed   Measured (make unit 
 ================================================ ========== ============================
 Receiver's E advances to its acknowledge at       70         65
 mc_replay of mc_top_tx
-NAK request of mc_rxchk to the NAK at mc_replay   70         63
-Bad lane word at mc_top_rx to the NAK at          76         69
+NAK request of mc_rxchk to the NAK at mc_replay   70         64
+Bad lane word at mc_top_rx to the NAK at          76         70
 mc_replay
 Credit pair taken by the framer to mc_txcred      91         79
 Freed cell to its credit at mc_txcred, 8          202        not measured
@@ -258,7 +258,9 @@ unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through w
                  in order, exactly once and intact. No acknowledge reaching
                  ``mc_replay`` may lie ahead of the receiver's E. Bring-up, a reset of each
                  sideband domain in mid-traffic with no packet lost, three
-                 corrupted flits recovered by NAK and replay, and a reset of each
+                 corrupted flits recovered by NAK and replay, degrade to x4 and
+                 x2 and back to x8 through ``CTRL.RETRAIN`` with no packet lost,
+                 with the widths read from ``STATUS``, and a reset of each
                  core in mid-traffic with an APB read of ID in the first cycle after
                  it. Seeds 1 and 2
 ================ =================================================================

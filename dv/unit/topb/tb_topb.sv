@@ -128,7 +128,7 @@ module tb_topb;
       .rx_chan_ready({N{1'b1}}),
       .phy_rx_data  (phy_rx_data),
       .phy_rx_valid (phy_rx_valid),
-      .phy_rx_lock  ({Lanes{1'b1}}),
+      .phy_rx_lock  (~dead),
       .phy_rx_ready (1'b1),
       .sb_clk       (sb_clk),
       .sb_rst_n     (sb_rst_rx_n),
@@ -174,8 +174,16 @@ module tb_topb;
     valid_pipe <= {valid_pipe[LaneDelay-2:0], phy_tx_valid};
   end
 
-  assign phy_rx_data  = lane_pipe[LaneDelay-1];
-  assign phy_rx_valid = {Lanes{valid_pipe[LaneDelay-1]}};
+  // A dead lane loses lock and valid and carries noise
+  logic [Lanes-1:0] dead;
+
+  always_comb begin
+    phy_rx_data  = lane_pipe[LaneDelay-1];
+    phy_rx_valid = {Lanes{valid_pipe[LaneDelay-1]}} & ~dead;
+    for (int p = 0; p < Lanes; p++) begin
+      if (dead[p]) phy_rx_data[LaneW*p+:LaneW] = {2{32'hDEAD_BEEF ^ 32'(cycle)}};
+    end
+  end
   assign #(SbClockDelay) sb_rx_clk = sb_tx_clk;
 
   // ===========================================================================
@@ -413,6 +421,7 @@ module tb_topb;
   // ===========================================================================
 
   localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h008;
   localparam logic [11:0] RegStatus = 12'h00C;
   localparam logic [11:0] RegCount = 12'h040;
   localparam logic [31:0] IdValue = 32'h4D43_3243;
@@ -435,7 +444,33 @@ module tb_topb;
     if (pslverr[side]) $fatal(1, "APB read of %h on top %0d returned an error", addr, side);
     psel[side]    <= 1'b0;
     penable[side] <= 1'b0;
+    // One idle cycle, so that the next transfer's select never meets this
+    // clear in the same time step
+    @(posedge clk);
   endtask
+
+  task automatic apb_write(int unsigned side, logic [11:0] addr, logic [31:0] data);
+    int guard;
+    psel[side]    <= 1'b1;
+    pwrite[side]  <= 1'b1;
+    paddr         <= addr;
+    pwdata        <= data;
+    penable[side] <= 1'b0;
+    @(posedge clk);
+    penable[side] <= 1'b1;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      if (++guard > 200) $fatal(1, "APB write of %h on top %0d never completed", addr, side);
+    end while (!pready[side]);
+    if (pslverr[side]) $fatal(1, "APB write of %h on top %0d returned an error", addr, side);
+    psel[side]    <= 1'b0;
+    penable[side] <= 1'b0;
+    pwrite[side]  <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  mc_width_e width_want;
 
   task automatic wait_active(string step);
     logic [31:0] status;
@@ -447,8 +482,10 @@ module tb_topb;
       for (int side = 0; side < 2; side++) begin
         apb_read(side, RegStatus, status);
         if (status[2:0] != 3'(StateActive)) up = 0;
-        if (side == 0 && up && status[5:4] != 2'(W_X8)) $fatal(1, "%s: transmit width %0d", step, status[5:4]);
-        if (side == 1 && up && status[7:6] != 2'(W_X8)) $fatal(1, "%s: receive width %0d", step, status[7:6]);
+        if (side == 0 && up && status[5:4] != width_want)
+          $fatal(1, "%s: transmit width %0d", step, status[5:4]);
+        if (side == 1 && up && status[7:6] != width_want)
+          $fatal(1, "%s: receive width %0d", step, status[7:6]);
       end
       if (up) break;
       repeat (50) @(posedge clk);
@@ -475,6 +512,38 @@ module tb_topb;
     while (src_count < target) @(posedge clk);
     src_enable = 0;
     @(posedge clk);
+  endtask
+
+  // The transmitting end leaves the active state
+  task automatic wait_retrain(string step);
+    logic [31:0] status;
+    int          guard;
+    guard = 0;
+    do begin
+      apb_read(0, RegStatus, status);
+      if (++guard > 400) $fatal(1, "%s: no retrain", step);
+    end while (status[2:0] == 3'(StateActive));
+  endtask
+
+  // Lanes lost or restored in mid-traffic: a retrain keeps every packet
+  task automatic lane_change(logic [Lanes-1:0] new_dead, mc_width_e width, bit request,
+                             string step);
+    int unsigned target;
+    target     = src_count + 50;
+    src_enable = 1;
+    repeat (300) @(posedge clk);
+    dead <= new_dead;
+    // A restored lane only returns at a retrain
+    if (request) begin
+      repeat (100) @(posedge clk);
+      apb_write(1, RegCtrl, 32'h3);
+    end
+    width_want = width;
+    wait_retrain(step);
+    wait_active(step);
+    while (src_count < target) @(posedge clk);
+    src_enable = 0;
+    drain(step);
   endtask
 
   // Reset one core in mid-traffic, with an APB access presented in the
@@ -527,6 +596,8 @@ module tb_topb;
     void'($urandom(seed));
     cycle       = 0;
     src_enable  = 0;
+    dead        = '0;
+    width_want  = W_X8;
     inject      = 0;
     inject_cycle = 0;
     ack_max     = 0;
@@ -583,6 +654,11 @@ module tb_topb;
     $display("MEASURE cred_sideband max %0d cycles from take to mc_top_tx over %0d credit pairs",
              cred_max, cred_samples);
     if (ack_samples == 0 || cred_samples == 0) $fatal(1, "no acknowledge or credit measured");
+
+    // Degrade to x4 and x2 on the forward lanes, then back to x8
+    lane_change(8'b0010_0000, W_X4, 0, "lane 5 lost");
+    lane_change(8'b1011_1010, W_X2, 0, "lanes 1, 3, 4, 5 and 7 lost");
+    lane_change(8'b0000_0000, W_X8, 1, "lanes restored");
 
     core_reset(1, "core reset of mc_top_rx");
     core_reset(0, "core reset of mc_top_tx");
