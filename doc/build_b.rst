@@ -228,10 +228,15 @@ during the calendar sweep after a retrain (128 cycles of takes).
 A frame lost to a CRC error costs no acknowledge, because the next good
 frame carries a later E. Its credit updates are repaired by the calendar,
 which reaches every channel within 2,048 frames (131 us) under a full changed
-queue and within 128 frames (8.2 us) on an idle one. The corrupted-flit stall
-of build B is the NAK path above plus the forward lane delay and the replay
-start of ``mc_replay`` (12 cycles), measured against build B's own round trip.
-It has not been measured.
+queue and within 128 frames (8.2 us) on an idle one.
+
+Build B's round trip is the forward lane delay D plus the acknowledge path
+above (70 cycles), and the corrupted-flit stall is held to that round trip
+plus 32 cycles. The stall is the NAK path from the bad lane word (76 cycles),
+the replay start of ``mc_replay`` (12 cycles) and D, so D + 88 cycles against
+a target of D + 102. This is computed and has not been measured. The latency
+targets at the AXI4-Stream ports are met by the same transmit and receive
+units as in build A and have not been measured in build B.
 
 7. Verification
 ===============
