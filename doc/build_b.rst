@@ -200,7 +200,8 @@ Event  Top          Meaning in build B
 The bounds below count core cycles of 3.0 ns and exclude the board's delay of
 the sideband wires. They are computed from the design, using the worst-case
 lags of the sideband chapter (section 7), and the smoke test ``tb_topb``
-(``make unit U=topb``, seeds 1 and 2) measures those marked so. A frame lasts
+(``make unit U=topb``, seeds 1 and 2) measures those marked so. A measured
+figure is the largest of both seeds. A frame lasts
 64 ns, about 21.3 core cycles.
 
 ================================================ ========== ============================
@@ -208,8 +209,8 @@ Path                                             Computed   Measured (make unit 
 ================================================ ========== ============================
 Receiver's E advances to its acknowledge at       70         65
 mc_replay of mc_top_tx
-NAK request of mc_rxchk to the NAK at mc_replay   70         64
-Bad lane word at mc_top_rx to the NAK at          76         70
+NAK request of mc_rxchk to the NAK at mc_replay   70         65
+Bad lane word at mc_top_rx to the NAK at          76         71
 mc_replay
 Credit pair taken by the framer to mc_txcred      91         79
 Freed cell to its credit at mc_txcred, 8          202        not measured
@@ -262,7 +263,9 @@ unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through w
                  ``m_axis_tready``, checked against a model of the packets sent:
                  in order, exactly once and intact. No acknowledge reaching
                  ``mc_replay`` may lie ahead of the receiver's E. Bring-up, a reset of each
-                 sideband domain in mid-traffic with no packet lost, three
+                 sideband domain in mid-traffic with no packet lost, a 9,000-cycle
+                 reset of the sideband of mc_top_rx that must cause a retrain
+                 (``COUNT[9]`` at mc_top_tx) with no packet lost, three
                  corrupted flits recovered by NAK and replay, degrade to x4 and
                  x2 and back to x8 through ``CTRL.RETRAIN`` with no packet lost,
                  with the widths read from ``STATUS``, and a reset of each

@@ -571,14 +571,14 @@ module tb_topb;
   endtask
 
   // Reset one sideband domain in mid-traffic; nothing may be lost
-  task automatic sideband_reset(int unsigned side, string step);
+  task automatic sideband_reset(int unsigned side, int unsigned length, string step);
     int unsigned target;
     target     = src_count + 60;
     src_enable = 1;
     repeat (300) @(posedge clk);
     if (side == 0) sb_rst_tx_n <= 1'b0;
     else sb_rst_rx_n <= 1'b0;
-    repeat (40) @(posedge clk);
+    repeat (length) @(posedge clk);
     sb_rst_tx_n <= 1'b1;
     sb_rst_rx_n <= 1'b1;
     while (src_count < target) @(posedge clk);
@@ -592,6 +592,7 @@ module tb_topb;
 
   initial begin
     logic [31:0] value;
+    logic [31:0] retrains_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle       = 0;
@@ -634,8 +635,16 @@ module tb_topb;
     drain("bring-up");
 
     // Each sideband domain alone, then each core alone
-    sideband_reset(1, "sideband reset of mc_top_rx");
-    sideband_reset(0, "sideband reset of mc_top_tx");
+    sideband_reset(1, 40, "sideband reset of mc_top_rx");
+    sideband_reset(0, 40, "sideband reset of mc_top_tx");
+
+    // A sideband reset longer than the replay timer times the replay limit
+    // forces a retrain, which resumes without loss
+    apb_read(0, RegCount + 12'h024, value);
+    retrains_before = value;
+    sideband_reset(1, 9000, "long sideband reset of mc_top_rx");
+    apb_read(0, RegCount + 12'h024, value);
+    if (value == retrains_before) $fatal(1, "long sideband reset: no retrain at mc_top_tx");
 
     // One corrupted flit: a NAK crosses the sideband and replay recovers it
     for (int k = 0; k < 3; k++) begin
