@@ -262,7 +262,9 @@ unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through w
                  packets of 1 to 300 bytes on six channels with random
                  ``m_axis_tready``, checked against a model of the packets sent:
                  in order, exactly once and intact. No acknowledge reaching
-                 ``mc_replay`` may lie ahead of the receiver's E. Bring-up, a reset of each
+                 ``mc_replay`` may lie ahead of the receiver's E, and every credit
+                 pair reaching ``mc_txcred`` must have been taken by the framer.
+                 Bring-up, a reset of each
                  sideband domain in mid-traffic with no packet lost, a 9,000-cycle
                  reset of the sideband of mc_top_rx that must cause a retrain
                  (``COUNT[9]`` at mc_top_tx) with no packet lost, three
