@@ -256,23 +256,22 @@ unit.trainb      ``mc_link_phy_tx`` and ``mc_link_phy_rx`` joined by the build A
                  loss to x4 and x2 and back, marker errors, and link disable at each
                  end. Checks the number of init and resume pulses at each end, the
                  resume point, widths, lane sets and in-order data. Seeds 1 to 8
-unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through with 24
-                 cycles of delay, sideband wires straight through with a 2 ns
-                 clock delay and the sideband clock at an unrelated phase. Random
-                 packets of 1 to 300 bytes on six channels with random
+unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through
+                 with 24 cycles of delay, sideband wires straight through with a 2
+                 ns clock delay and the sideband clock at an unrelated phase.
+                 Random packets of 1 to 300 bytes on six channels with random
                  ``m_axis_tready``, checked against a model of the packets sent:
                  in order, exactly once and intact. No acknowledge reaching
                  ``mc_replay`` may lie ahead of the receiver's E, and every credit
                  pair reaching ``mc_txcred`` must have been taken by the framer.
-                 Bring-up, a reset of each
-                 sideband domain in mid-traffic with no packet lost, a 9,000-cycle
-                 reset of the sideband of mc_top_rx that must cause a retrain
-                 (``COUNT[9]`` at mc_top_tx) with no packet lost, three
-                 corrupted flits recovered by NAK and replay, degrade to x4 and
-                 x2 and back to x8 through ``CTRL.RETRAIN`` with no packet lost,
-                 with the widths read from ``STATUS``, and a reset of each
-                 core in mid-traffic with an APB read of ID in the first cycle after
-                 it. Seeds 1 and 2
+                 Bring-up, a reset of each sideband domain in mid-traffic with no
+                 packet lost, a 9,000-cycle reset of the sideband of mc_top_rx
+                 that must cause a retrain (``COUNT[9]`` at mc_top_tx) with no
+                 packet lost, three corrupted flits recovered by NAK and replay,
+                 degrade to x4 and x2 and back to x8 through ``CTRL.RETRAIN`` with
+                 no packet lost and the widths read from ``STATUS``, and a reset
+                 of each core in mid-traffic with an APB read of ID in the first
+                 cycle after it. Seeds 1 and 2
 ================ =================================================================
 
 The rumur link model (``make model``) covers build A. It does not model the
