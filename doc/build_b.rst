@@ -174,8 +174,8 @@ STATUS           mc_top_tx reports RX_WIDTH and RX_LANES as zero and TX_LANES as
                  the lanes that mc_top_rx reports. mc_top_rx reports TX_WIDTH and
                  TX_LANES as zero
 LANE_MAP         Zero at mc_top_tx
-CHAN_RESV,       At mc_top_tx these read zero and writes have no effect
-CHAN_CAP
+CHAN_RESV,       At mc_top_tx these read zero and writes have no effect. A write
+CHAN_CAP         to CHAN_RESV while active still completes with ``pslverr``
 CHAN_QUANTUM,    At mc_top_rx these read zero and writes have no effect
 CHAN_QUOTA
 Timers           REPLAY_TIMER, REPLAY_LIMIT, RELEASE_IDLE and RELEASE_FLOOR act at
