@@ -214,17 +214,25 @@ Bad lane word at mc_top_rx to the NAK at          76         71
 mc_replay
 Credit pair taken by the framer to mc_txcred      91         79
 Freed cell to its credit at mc_txcred, 8          202        not measured
-channels pending
-Same, during the calendar sweep after a retrain   223        not measured
+channels pending, no repeat due
+Same, a repeat due at every take                  287        not measured
+Same, during a boosted calendar sweep             223        not measured
+Same, boosted sweep and a repeat due at every     436        not measured
+take
 ================================================ ========== ============================
 
 A NAK request is taken by the framer in the cycle it is raised, and the bad
 lane word reaches ``mc_rxchk``'s decision 6 cycles after it enters the PHY
 receive port. ``mc_credgen`` hands over one pair of updates per frame, because
-the framer's credit FIFO frees one entry per frame. With 8 channels pending,
-a changed channel is taken within five takes when one of them goes to the
-calendar (4 cycles in ``mc_credgen`` and 107 cycles of takes), and within six
-during the calendar sweep after a retrain (128 cycles of takes).
+the framer's credit FIFO frees one entry per frame, and its update stage adds
+4 cycles. The slot rules of ``mc_credgen`` (its chapter, section 4) then fix
+the number of takes, each up to one frame apart, before the eighth pending
+channel leaves. With no repeat due it leaves within five takes, one of which
+may go to the calendar. A due repeat is served ahead of the changed queue, so
+with a repeat due at every take the queue gets one slot per take and the
+channel leaves within nine. The boosted sweep after ``link.init``,
+``link.resume`` or a NAK gives the calendar every second take, which makes
+six takes without repeats and sixteen with them.
 
 A frame lost to a CRC error costs no acknowledge, because the next good
 frame carries a later E. Its credit updates are repaired by the calendar,
