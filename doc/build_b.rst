@@ -230,9 +230,9 @@ the number of takes, each up to one frame apart, before the eighth pending
 channel leaves. With no repeat due it leaves within five takes, one of which
 may go to the calendar. A due repeat is served ahead of the changed queue, so
 with a repeat due at every take the queue gets one slot per take and the
-channel leaves within nine. The boosted sweep after ``link.init``,
-``link.resume`` or a NAK gives the calendar every second take, which makes
-six takes without repeats and sixteen with them.
+channel leaves within nine. The boosted sweep after ``link.init`` or
+``link.resume`` gives the calendar every second take, which makes six takes
+without repeats and sixteen with them.
 
 A frame lost to a CRC error costs no acknowledge, because the next good
 frame carries a later E. Its credit updates are repaired by the calendar,
