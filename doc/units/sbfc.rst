@@ -33,7 +33,7 @@ Port          Dir   Type                Description
 ============= ===== =================== ====================================================
 clk           in    1                   Core clock
 rst_n         in    1                   Core reset, synchronized to ``clk``
-link          in    mc_link_ctl_t       ``link.init`` flushes the credit FIFO, credits are
+link          in    mc_link_ctl_t       ``link.init`` starts a new credit epoch, credits are
                                         taken only while ``link.active``
 exp_seq       in    mc_seq_t            Receiver's next expected sequence
 nak_req       in    1                   A NAK is owed
@@ -84,8 +84,8 @@ the framer chooses the frame type and registers the body, in beat 7 it adds
 the CRC-8 and loads the frame into the output shift register, and beats 0 to
 7 of the next frame send one byte each. Bits 3:0 of the byte go out on the
 rising edge and bits 7:4 on the falling edge. ``sb_tx_sync`` is high in beat
-0. The frame that leaves therefore holds the values sampled three sideband
-cycles before its first beat.
+0. The output DDR register adds one cycle, so the first beat of a frame leaves
+two sideband cycles after its values were sampled.
 
 3.2 Frame Type
 --------------
@@ -130,13 +130,23 @@ of either domain intervenes, in which case it is lost and the NAK timer of
 3.5 Credit Updates
 ------------------
 
-``hdr_cred_take`` is asserted whenever ``link.active`` is high,
-``link.init`` is low and the credit FIFO has room. One FIFO entry holds both
-updates, and the FIFO has two entries. Because ``mc_credgen`` always offers
-two updates, the FIFO stays full in normal operation and each normal frame
-carries the oldest entry. A ``link.init`` pulse resets both sides of the FIFO
-for one core cycle plus the reset synchronizers, so no limit of the old epoch
-reaches the new one.
+One FIFO entry holds both updates, and the FIFO has two entries.
+``hdr_cred_take`` is asserted while ``link.active`` is high, ``link.init`` is
+low and the FIFO is empty as seen from the core side. The FIFO therefore
+holds one entry at most, and its second entry is there only because the depth
+of ``mc_async_fifo`` is a power of two. A pair taken never waits behind
+another. The core side sees the FIFO empty about one sideband cycle after the
+framer takes an entry, so the next pair still arrives in time for the next
+frame.
+
+Each ``link.init`` pulse starts a new epoch, and every entry carries the
+epoch bit of the cycle in which it was taken. The bit also crosses on its own
+synchronizer, and the framer drops any entry of another epoch as soon as it
+reaches the head of the FIFO, without sending it. No limit of the old epoch
+therefore reaches the new one. This relies on ``link.init`` arriving while
+``train_en`` is high, as the acknowledge jump does, because a normal frame
+follows at least six sideband cycles after ``train_en`` falls, which is more
+than the epoch bit needs.
 
 4. Deframer
 ===========
@@ -175,7 +185,8 @@ exp_seq             core to sideband    Gray register, 2 stages  Core reset for 
 NAK                 core to sideband    Toggle handshake         Either reset
 train_body          core to sideband    Held word, handshake     Either reset
 train_en            core to sideband    2 stages                 Either reset
-Credit updates      core to sideband    FIFO, 2 entries of 40    Either reset, and link.init
+Credit updates      core to sideband    FIFO, 2 entries of 41    Either reset
+Epoch               core to sideband    2 stages                 Either reset
 Frames              sideband to core    FIFO, 4 entries of 57    Either reset
 =================== =================== ======================== ===========================
 
@@ -200,7 +211,8 @@ mc_sbfc_tx         Framer cleared. Outputs are low, the forwarded clock keeps ru
 sb_rst_n           the first frame starts eight cycles after the reset leaves, so the frame
                    cut by the reset is dropped by the deframer. Crossings and credit FIFO
                    cleared.
-mc_sbfc_rx rst_n   Frame FIFO and outputs cleared. Frames arriving meanwhile are lost.
+mc_sbfc_rx rst_n   Frame FIFO, on both sides, and outputs cleared. Frames arriving meanwhile
+                   are lost.
 mc_sbfc_rx         Assembly and frame FIFO cleared. The deframer waits for the next sync.
 sb_rx_rst_n
 ================== ============================================================================
@@ -214,8 +226,10 @@ output of ``mc_sbfc_rx`` that reports it. They are given in cycles of the
 333 MHz core clock with a 125 MHz sideband clock, without the wire delay,
 which adds to every figure. The worst case allows one extra synchronizer cycle
 at every crossing. The typical figure is the mean measured by the unit
-testbench. A dropped frame adds 21.3 cycles for each frame lost, and the first
-normal frame after a reset or training adds the readiness wait of section 3.2.
+testbench. Each dropped frame adds one frame time (21.3 cycles) to the
+acknowledge, and the first normal frame after a reset or training adds the
+readiness wait of section 3.2. A NAK or credit pair in a dropped frame is not
+sent again by the sideband.
 
 ============ ============================================= ========== =========== ===========
 Lag          Worst-case budget                             Worst      Measured    Measured
@@ -223,16 +237,17 @@ Lag          Worst-case budget                             Worst      Measured  
 ============ ============================================= ========== =========== ===========
 Acknowledge  Tc + 24 Ts + Ts/4 + 4 Tc                      70         67          56
 NAK          Tc + 24 Ts + Ts/4 + 4 Tc                      70         66          56
-Credit       Tc + 32 Ts + Ts/4 + 4 Tc                      91         80          79
+Credit       Tc + 24 Ts + Ts/4 + 4 Tc                      70         58          58
 ============ ============================================= ========== =========== ===========
 
 In the budget, Tc is the core period (3.0 ns) and Ts the sideband period
-(8.0 ns). The 24 Ts of the acknowledge are the synchronizer and the wait for
-beat 6 (11 Ts) and the frame until the following sync is seen at the far side
-(13 Ts). The credit waits up to one more frame behind the FIFO entry ahead of
-it. The measured figures come from ``make unit U=sbfc``, seed 3 (sideband at
-124.9 MHz, 0.7 ns of wire), less the wire delay. The other seeds give the same
-figures within one cycle.
+(8.0 ns). The 24 Ts are 11 Ts of synchronizer and wait for beat 6, plus 13 Ts
+from beat 6 until the sync after the frame is seen at the far side. A credit
+pair takes the same path through the FIFO pointers. In
+normal operation it is taken just after the previous frame was built, so its
+lag hardly varies. The measured figures come from ``make unit U=sbfc``, seed
+3 (sideband at 124.9 MHz, 0.7 ns of wire), less the wire delay. The other
+seeds give the same figures within one cycle.
 
 8. Wrappers
 ===========
@@ -257,7 +272,9 @@ mc_crc8            CRC-8 of the frame bits 55:0
 With ``MC_SYNC_JITTER`` defined, ``mc_sync_bus`` models an unresolved first
 stage. A bit that changed less than 400 ps before the sampling edge is taken
 as its old or new value at random, so a bus whose bits move together can tear
-in simulation. The unit testbench defines it.
+in simulation. The unit testbench defines it and fails if the acknowledge
+synchronizer never took a changing bit as its old value. About 680 sampling
+edges per seed do.
 
 9. Timing Constraints
 =====================
@@ -302,10 +319,12 @@ The testbench checks that every acknowledge is a value ``exp_seq`` held, never
 behind the previous one, and within the lag budget of section 7. Every NAK
 taken is on the wire exactly once and arrives exactly once unless its frame
 was corrupted or lost to a receive-side reset. Every credit pair taken is on
-the wire once and in order, and arrives unless its frame was corrupted. In
+the wire once and in order, and arrives unless its frame was corrupted. No
+pair taken before a ``link.init`` or a transmit-side reset is sent after it. In
 phases without resets the dropped frames equal the corrupted ones. No
 transfer is accepted during a reset, and the held acknowledge never changes
-without a good frame.
+without a good frame. The concurrent assertions of both modules and of their
+wrappers run in every test.
 
 The results below were measured by ``make JOBS=2 unit U=sbfc``.
 
@@ -318,7 +337,7 @@ Seed Sideband clock  Wire       Frames     Corrupted    Result
 4    124.9 MHz       1.5 ns     2,128      138          Pass
 ==== =============== ========== ========== ============ ========
 
-Seeds 5 to 24 were also run once by hand and passed. Verilator ``-Wall``
+Seeds 5 to 124 were also run once by hand and passed. Verilator ``-Wall``
 lint, slang and the Yosys structural checks of ``make elab`` were run on both
 modules alone. The blocks are not yet part of a shipped top, so ``make lint``
 and ``make elab`` do not cover them.
@@ -332,7 +351,7 @@ the same netlist and at the slow corner. The results are listed below.
 Module      Cells  Flops  Core internal      Sideband worst slack   Core port paths
                           worst slack
 =========== ====== ====== ================== ====================== ====================
-mc_sbfc_tx  1,613  397    2,332 ps           3,865 ps (half cycle)  See below
+mc_sbfc_tx  1,550  396    2,361 ps           3,865 ps (half cycle)  See below
 mc_sbfc_rx  2,209  511    2,398 ps           3,871 ps (half cycle)  1,629 ps
 =========== ====== ====== ================== ====================== ====================
 
@@ -341,7 +360,7 @@ of ``clk``, so the paths from it through ``mc_ddr_out`` to the sideband
 outputs show up to 106 ps of negative slack. These paths belong to the
 sideband clock and need the constraints of section 9. The combinational
 paths from ``nak_req`` to ``nak_sent`` and from ``link`` to ``hdr_cred_take``
-meet their port budgets with 496 ps and 348 ps to spare.
+meet their port budgets with 496 ps and 391 ps to spare.
 
 11. Limitations
 ===============
@@ -352,5 +371,11 @@ meet their port budgets with 496 ps and 348 ps to spare.
   with the Gray register.
 - A NAK taken just before a reset of either domain is lost. The NAK timer
   covers it.
+- While normal frames are held back, training frames are sent even with
+  ``train_en`` low, and after a crossing reset they carry a zero body. The
+  training logic of ``mc_top_tx`` must ignore a training frame that it does
+  not expect.
+- The last good frame before a reset of ``sb_rst_n`` is dropped, because no
+  sync follows it.
 - The project constraints do not yet hold the sideband clocks or the
   crossing constraints of section 9.

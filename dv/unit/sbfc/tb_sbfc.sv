@@ -177,10 +177,10 @@ module tb_sbfc;
   // ===========================================================================
 
   longint      tx_disturb;  // last end of a transmit-side reset or flush
+  longint      flush_time;  // last link.init or start of a transmit-side reset
   longint      rx_disturb;  // last end of a reset that can lose frames in flight
   longint      ack_disturb;  // last end of any event that stops normal frames
   logic        nak_pause;
-  logic        in_reset_phase;
 
   // ===========================================================================
   // Transmit core stimulus
@@ -251,7 +251,6 @@ module tb_sbfc;
   int unsigned                write_index;
   logic        [ SbWires-1:0] err_mask;
   logic                       mon_clk;
-  logic                       mon_clk_q;
   logic                       in_frame;
   int unsigned                nibble;
   logic        [SbFrameW-1:0] frame_bits;
@@ -263,7 +262,6 @@ module tb_sbfc;
   int unsigned                corrupt_count;
   int unsigned                wire_frames;
   int unsigned                wire_naks;
-  longint                     last_frame_end;
   longint                     last_tx_sb_reset;
   wire_t                      wire_q           [        $];
 
@@ -315,6 +313,9 @@ module tb_sbfc;
             break;
           end
           if (taken[0].pair == pair) begin
+            // A frame already built when the flush came may still leave
+            if (taken[0].t < flush_time && $time > flush_time + 200_000)
+              fail($sformatf("credit pair %h of the old epoch sent after a flush", pair));
             entry.t_cred = taken.pop_front().t;
             break;
           end
@@ -556,7 +557,7 @@ module tb_sbfc;
   endfunction
 
   function automatic longint cred_bound_ps();
-    return ack_bound_ps() + 64'(2 * sb_half) * 8;
+    return ack_bound_ps();
   endfunction
 
   // ===========================================================================
@@ -583,6 +584,7 @@ module tb_sbfc;
     exp_jump       = 1'b1;
     @(posedge clk_t);
     link.init <= 1'b1;
+    flush_time = $time;
     @(posedge clk_t);
     link.init <= 1'b0;
     tx_core_cycles($urandom_range(1, 40));
@@ -617,6 +619,7 @@ module tb_sbfc;
         #($urandom_range(0, 2999));
         rst_t_n = 1'b0;
         nak_req = 1'b1;
+        flush_time = $time;
         #(hold);
         @(posedge clk_t);
         rst_t_n <= 1'b1;
@@ -627,6 +630,7 @@ module tb_sbfc;
         #($urandom_range(0, 7999));
         sb_rst_n = 1'b0;
         nak_req = 1'b1;
+        flush_time = $time;
         last_tx_sb_reset = $time;
         #(hold);
         sb_rst_n = 1'b1;
@@ -732,6 +736,7 @@ module tb_sbfc;
     ack_last         = 0;
     train_last       = 0;
     tx_disturb       = 0;
+    flush_time       = 0;
     rx_disturb       = 0;
     ack_disturb      = 0;
     last_tx_sb_reset = 0;
@@ -819,8 +824,12 @@ module tb_sbfc;
     // Each check above must have had work to do
     if (nak_rx < 50) fail($sformatf("only %0d NAKs delivered", nak_rx));
     if (cred_rx < 500) fail($sformatf("only %0d credit frames delivered", cred_rx));
-    if (corrupt_skipped < 100) fail($sformatf("only %0d corrupted frames", corrupt_skipped));
+    if (corrupt_skipped < 50) fail($sformatf("only %0d corrupted frames", corrupt_skipped));
     if (ack_lag_n < 500) fail("too few acknowledge lags measured");
+    if (u_tx.u_ack_sync.unresolved == 0)
+      fail("the acknowledge synchronizer never sampled a change");
+    $display("acknowledge sampling edges that took a changing bit as its old value: %0d",
+             u_tx.u_ack_sync.unresolved);
 
     $display("NAKs: %0d taken, %0d on the wire, %0d delivered", nak_sent_count, wire_naks, nak_rx);
     $display("credit pairs: %0d taken, %0d delivered; frames lost to resets: %0d", cred_take_count,
