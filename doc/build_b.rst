@@ -72,13 +72,15 @@ The rules below hold for the return path.
   handshake, which starts the NAK timer. A NAK lost with its frame is
   covered by the NAK timer and the replay timer.
 - ``mc_replay`` ignores an acknowledge outside its window, as in build A.
-- ``mc_credgen`` hands a pair of updates to a two-entry crossing FIFO in every
-  cycle that the FIFO has room. ``link.init`` of ``mc_top_rx`` empties that
-  FIFO, so that no limit of the old epoch reaches the new one.
-- After a reset of either of its domains, and after training, ``mc_top_rx``
-  sends no normal frame until the acknowledge synchronizer holds a real value
-  and the credit FIFO has supplied a pair of real updates, as the sideband
-  chapter states (section 3.2). Training frames are sent in the meantime.
+- ``mc_credgen`` hands a pair of updates to the framer's crossing FIFO
+  whenever that FIFO is empty, about once per frame, so a pair never waits
+  behind another. The framer drops pairs taken before the last ``link.init``
+  of ``mc_top_rx``, so that no limit of the old epoch reaches the new one.
+- After a reset of either of its domains, ``mc_top_rx`` sends no normal frame
+  until the acknowledge synchronizer holds a real value and the credit FIFO
+  has supplied a pair of real updates. After training it waits for the
+  synchronizer alone. The sideband chapter gives the rule (section 3.2), and
+  training frames are sent in the meantime.
 - ``mc_credgen`` receives no peer NAK in build B, because a lost sideband
   frame is not reported back. Lost updates are repaired by the calendar slots
   alone.
@@ -138,7 +140,7 @@ mc_top_tx core          Every unit returns to reset. Staged user data is    mc_t
                         lost. The deframer's crossing FIFO is cleared.      and initializes with mc_top_tx (link.init at both).
                         Training words are sent from the second cycle after It aborts packets it holds in part (TUSER bit 1),
                         reset, and received frames are ignored for the      delivers complete ones, keeps each channel's window
-                        1,024-cycle quiet time                              and empties its sideband credit FIFO
+                        1,024-cycle quiet time                              and drops credit pairs of the old epoch
 mc_top_tx sideband      The deframer's input registers, frame assembly and  No effect on mc_top_rx. Frames sent during the reset
                         crossing FIFO return to reset. The core keeps       are lost. Acknowledges resume with the next good
                         running, with no acknowledge or credit arriving     frame, credits with the calendar, and a lost NAK
@@ -209,23 +211,23 @@ Path                                             Computed   Measured (make unit 
 ================================================ ========== ============================
 Receiver's E advances to its acknowledge at       70         65
 mc_replay of mc_top_tx
-NAK request of mc_rxchk to the NAK at mc_replay   70         65
-Bad lane word at mc_top_rx to the NAK at          76         71
+NAK request of mc_rxchk to the NAK at mc_replay   70         62
+Bad lane word at mc_top_rx to the NAK at          76         68
 mc_replay
-Credit pair taken by the framer to mc_txcred      91         79
-Freed cell to its credit at mc_txcred, 8          202        not measured
+Credit pair taken by the framer to mc_txcred      70         58
+Freed cell to its credit at mc_txcred, 8          181        not measured
 channels pending, no repeat due
-Same, a repeat due at every take                  287        not measured
-Same, during a boosted calendar sweep             223        not measured
-Same, boosted sweep and a repeat due at every     436        not measured
+Same, a repeat due at every take                  266        not measured
+Same, during a boosted calendar sweep             202        not measured
+Same, boosted sweep and a repeat due at every     415        not measured
 take
 ================================================ ========== ============================
 
 A NAK request is taken by the framer in the cycle it is raised, and the bad
 lane word reaches ``mc_rxchk``'s decision 6 cycles after it enters the PHY
 receive port. ``mc_credgen`` hands over one pair of updates per frame, because
-the framer's credit FIFO frees one entry per frame, and its update stage adds
-4 cycles. The slot rules of ``mc_credgen`` (its chapter, section 4) then fix
+the framer takes a new pair only when its FIFO is empty, and its update stage
+adds 4 cycles. The slot rules of ``mc_credgen`` (its chapter, section 4) then fix
 the number of takes, each up to one frame apart, before the eighth pending
 channel leaves. With no repeat due it leaves within five takes, one of which
 may go to the calendar. A due repeat is served ahead of the changed queue, so
