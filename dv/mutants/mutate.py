@@ -37,6 +37,8 @@ OPERATORS = [
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|state|grant|req\b|ack|nak|busy|full|empty")
 
 UNIT_OF = [
+    ("mc_sbfc", "sbfc"), ("mc_crc8", "sbfc"), ("mc_async_fifo", "sbfc"),
+    ("mc_sync_handshake", "sbfc"), ("mc_train_tx", "trainb"), ("mc_train_rx", "trainb"),
     ("mc_txbuf", "txbuf"), ("mc_sched", "sched"), ("mc_txcred", "sched"),
     ("mc_pack", "pack"), ("mc_replay", "replay"), ("mc_lane", "lane"),
     ("mc_train", "train"), ("mc_rxbuf", "rxbuf"), ("mc_rxchk", "rxchk"),
