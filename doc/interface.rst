@@ -150,8 +150,10 @@ accesses complete without wait states.
 2. Registers
 ============
 
-The table below lists the registers. Access types are RW (read and write), RO
-(read only, writes ignored), W1C (write one to clear) and WC (any write clears).
+The table below lists the registers of ``mc_top_duplex``. Access types are RW
+(read and write), RO (read only, writes ignored), W1C (write one to clear), WC
+(any write clears), WO (write only, reads zero) and RS (read only, a read has
+the side effect stated in section 2.3).
 
 ======== ================= ====== ============ =============================================
 Offset   Name              Access Reset        Fields
@@ -163,10 +165,14 @@ Offset   Name              Access Reset        Fields
 0x00C    STATUS            RO     0            2:0 STATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH,
                                                15:8 TX_LANES, 23:16 RX_LANES
 0x010    LANE_MAP          RO     0            23:0, logical lane of physical lane i at 3i+2:3i
-0x014    INT_STATUS        W1C    0            Bit i set by event i (section 2.1)
-0x018    INT_ENABLE        RW     0            Bit i enables bit i of INT_STATUS onto ``irq``
-0x01C    ERR_LOG           WC     0            31: VALID, 3:0 event index of the first error
-                                               event since the last clear
+0x014    INT_STATUS        W1C    0            10:0, bit k set by interrupt source k
+                                               (section 2.2)
+0x018    INT_ENABLE        RW     0            10:0, bit k enables INT_STATUS bit k onto
+                                               ``irq``
+0x01C    ERR_LOG           WC     0            31: VALID. 26:24 KIND of the first logged
+                                               error since the last clear. 15:0 MORE,
+                                               logged errors after the first, saturating
+                                               at 0xFFFF
 0x020    REPLAY_TIMER      RW     640          15:0, cycles without progress before a replay
 0x024    NAK_TIMER         RW     512          15:0, cycles before a NAK may be repeated
 0x028    REPLAY_LIMIT      RW     8            7:0, replays without progress before a retrain
@@ -175,17 +181,31 @@ Offset   Name              Access Reset        Fields
 0x034    RELEASE_IDLE      RW     1024         15:0, idle cycles before surplus credit is released
 0x038    RELEASE_FLOOR     RW     16           11:0, credits an idle channel keeps
 0x03C    MARKER_ERR_LIMIT  RW     4            7:0, marker errors that force a retrain
-0x040+4i COUNT[i]          WC     0            Event i counter, 32 bits, wraps (i = 0 to 15)
+0x040+4i COUNT[i]          WC     0            Bits 31:0 of link counter i, i = 0 to 15
+                                               (section 2.1)
 0x080    CHAN_SEL          RW     0            7:0, channel of the table registers below
 0x084    CHAN_RESV         RW     4            11:0, receive reservation in cells
 0x088    CHAN_CAP          RW     512          11:0, receive borrow cap in cells
 0x08C    CHAN_QUANTUM      RW     256          15:0, DRR quantum in bytes
 0x090    CHAN_QUOTA        RW     512          9:0, shared staging cells at most
+0x094    ERR_INFO          RO     0            7:0 CHANNEL, 8 CHANNEL_VALID, 25:16 SEQ,
+                                               31 SEQ_VALID, of the error in ERR_LOG
+0x098    COUNT_HI          RO     0            15:0, bits 47:32 of the link counter whose
+                                               low word was read last
+0x0A0    COUNT[16]         WC     0            Bits 31:0 of link counter 16
+0x0A4    COUNT[17]         WC     0            Bits 31:0 of link counter 17
+0x0C0    STAT_SEL          RW     0            7:0 CHANNEL, 10:8 COUNTER, 16 CLEAR_ON_READ
+0x0C4    STAT_LO           RS     0            Bits 31:0 of the selected channel counter
+0x0C8    STAT_HI           RO     0            Bits 63:32 of the value last read through
+                                               STAT_LO
+0x0CC    STAT_CLEAR        WO     0            7:0 CHANNEL, 8 ALL. A write clears the five
+                                               counters of CHANNEL, or of every channel
+                                               when ALL is set
 ======== ================= ====== ============ =============================================
 
 STATE encodes reset (0), waiting for the PHY (1), discovery (2), exchange (3),
 active (4), retrain (5) and down (6). The widths encode none (0), x2 (1), x4 (2)
-and x8 (3).
+and x8 (3), and they are the current lane width of each direction.
 
 The four channel table registers read and write the entry of the channel in
 ``CHAN_SEL``. The reset values apply to every channel. ``CHAN_RESV`` may be
@@ -197,32 +217,129 @@ rules chapter states, and a raise stops where the free pool runs out, so the
 register can read back lower than written. The sum of all reservations must
 not exceed 2,048 cells.
 
-2.1 Events
-----------
+2.1 Link counters
+-----------------
 
-The events below are counted in ``COUNT[i]``, set bit i of ``INT_STATUS`` and,
-for the error events marked E, are logged in ``ERR_LOG``.
+The link counters are listed below. A traffic counter (T) is 48 bits wide and
+wraps to zero. Every other counter is 32 bits wide and saturates at
+0xFFFFFFFF. Each counter counts at most one per cycle. A read of ``COUNT[i]``
+returns bits 31:0 and loads bits 47:32 of the same counter into ``COUNT_HI``
+in the same cycle, so the two reads form one 48-bit value. ``COUNT_HI`` reads
+zero after a read of a 32-bit counter.
 
-=== ============== == ==========================================================
-i   Event          E  Meaning
-=== ============== == ==========================================================
-0   flit_tx           Flit sent
-1   data_tx           Data flit sent, new or replayed
-2   flit_rx           Flit received
-3   crc_err        E  Flit received with a bad CRC or type
-4   seq_err        E  Data flit received out of sequence
-5   nak_tx            NAK sent
-6   nak_rx            NAK received
-7   replay            Go-back-N started
-8   replay_limit   E  Replay limit reached, retrain requested
-9   retrain        E  Retrain entered
-10  rec_drop       E  Record dropped for lack of credit (protocol fault)
-11  marker_err     E  Alignment marker missing or corrupt
-12  tkeep_err      E  Malformed TKEEP on the input
-13  train_timeout  E  Training attempt timed out
-14  link_up           Link became active
-15  link_down         Link left the active state
-=== ============== == ==========================================================
+=== ============== == =============================================================
+i   Counter        T  Counts
+=== ============== == =============================================================
+0   flit_tx        T  Flits sent
+1   data_tx        T  Data flits sent, new or replayed
+2   flit_rx        T  Flits received, good or bad
+3   crc_err           Flits received with a bad CRC or type
+4   seq_err           Data flits received out of sequence
+5   nak_tx            NAKs sent
+6   nak_rx            NAKs received
+7   replay            Go-back-N replays started
+8   replay_limit      Replay limits reached, each requesting a retrain
+9   retrain           Retrains entered
+10  rec_drop          Cycles in which records were dropped for lack of credit
+11  marker_err        Alignment markers missing or corrupt
+12  tkeep_err         Input beats with a malformed TKEEP
+13  train_timeout     Training attempts timed out
+14  link_up           Entries to the active state
+15  link_down         Exits from the active state
+16  data_rx        T  Data flits accepted in sequence
+17  degrade           Entries to the active state at a narrower width than the
+                      previous active period in either direction (x8 after reset)
+=== ============== == =============================================================
+
+An event in cycle t is counted at the end of cycle t+1 and is seen by a read
+whose setup cycle is t+2 or later.
+
+2.2 Interrupt and error log
+---------------------------
+
+``irq`` is high while any bit of ``INT_STATUS`` and the same bit of
+``INT_ENABLE`` are both set. The interrupt sources are listed below. Sources 0
+to 5 are the logged errors, and their index is also the KIND of ``ERR_LOG``.
+Every other event is counted only.
+
+=== ============== ===============================================================
+k   Source         Set by
+=== ============== ===============================================================
+0   CRC_ERR        Counter 3, ERR_INFO.SEQ holds the expected sequence
+1   SEQ_ERR        Counter 4, ERR_INFO.SEQ holds the expected sequence
+2   REC_DROP       Counter 10
+3   MARKER_ERR     Counter 11
+4   TKEEP_ERR      Counter 12, ERR_INFO.CHANNEL holds the beat's TDEST
+5   TRAIN_TIMEOUT  Counter 13
+6   LINK_UP        Counter 14
+7   LINK_DOWN      Counter 15
+8   RETRAIN        Counter 9
+9   DEGRADE        Counter 17
+10  REPLAY_LIMIT   Counter 8
+=== ============== ===============================================================
+
+``ERR_LOG`` holds the first logged error after reset or after the last write to
+it. When several logged errors occur in one cycle, the lowest KIND is recorded
+and the others are counted in MORE. Every logged error after the first adds one
+to MORE. ``ERR_INFO`` describes the recorded error and is cleared with
+``ERR_LOG``. The expected sequence is the receiver's next expected sequence in
+the cycle the error was counted, which is the value a NAK for it carries. The
+lane of a marker error and the channel of a dropped record are not logged.
+
+2.3 Channel statistics
+----------------------
+
+Every channel has the five counters below, selected by ``STAT_SEL.COUNTER``.
+They count at the ports of the block, whatever happens to the packet inside it.
+
+======= ============ ====== ====================================================
+COUNTER Name         Width  Counts
+======= ============ ====== ====================================================
+0       TX_PACKETS   48     Input beats accepted with TLAST
+1       TX_BYTES     56     Bytes of accepted input beats: 64 for a non-final
+                            beat, the final-beat length of section 1.2 otherwise
+2       RX_PACKETS   48     Output beats delivered with TLAST, aborted or not
+3       RX_BYTES     56     Bytes of delivered output beats, the number of set
+                            TKEEP bits
+4       RX_ABORTS    48     Output beats delivered with TLAST and TUSER bit 1
+======= ============ ====== ====================================================
+
+Counters wrap to zero at their width. A read of ``STAT_LO`` returns bits 31:0
+of the counter that ``STAT_SEL`` selects, loads bits 63:32 into ``STAT_HI``
+and, when CLEAR_ON_READ is set, clears that one counter. Its transfer has wait
+states (three or four). If it completes in cycle P, its value counts every beat
+accepted or delivered in cycle P-6 or earlier and no later beat. A read with a
+COUNTER of 5 to 7 completes without wait states, with ``pslverr`` and read data
+zero, and changes nothing.
+
+A write to ``STAT_CLEAR`` with access cycle A clears the selected counters of
+every beat accepted or delivered in cycle A-2 or earlier. Later beats are
+counted from zero. A clear of every channel takes effect at once.
+
+2.4 Registers of the build B tops
+---------------------------------
+
+Each build B top has the register block of build A with the registers of its
+own half only. An access to a register that its top lacks is an access to an
+unmapped address. The registers and counters that differ are listed below.
+Every other register is present in both tops.
+
+=================================================== ========== ==========
+Registers and counters                              mc_top_tx  mc_top_rx
+=================================================== ========== ==========
+REPLAY_TIMER, REPLAY_LIMIT, RELEASE_IDLE,           yes        no
+RELEASE_FLOOR, CHAN_QUANTUM, CHAN_QUOTA
+NAK_TIMER, SHARE_SHIFT, MARKER_ERR_LIMIT,           no         yes
+CHAN_RESV, CHAN_CAP
+COUNT[0, 1, 6, 7, 8, 12]                            yes        no
+COUNT[2, 3, 4, 5, 10, 11, 16]                       no         yes
+Channel statistics COUNTER 0 and 1                  yes        no
+Channel statistics COUNTER 2, 3 and 4               no         yes
+=================================================== ========== ==========
+
+A ``STAT_LO`` read of a counter that the top lacks answers like a COUNTER of
+5 to 7. The interrupt sources of absent counters never set. ``STATUS`` shows
+the fields of the top's own direction and reads zero in the others.
 
 3. Outcomes of simultaneous requests
 ====================================
@@ -230,11 +347,24 @@ i   Event          E  Meaning
 3.1 Registers
 -------------
 
-A W1C write to ``INT_STATUS`` in the cycle an event sets the same bit leaves
-the bit set. A write to ``COUNT[i]`` in the cycle event i occurs leaves the
-counter at one. A write to ``ERR_LOG`` in the cycle an error event occurs
-leaves that event logged. A write to a timer register takes effect for the next
-time the timer is started, and a running timer is not restarted.
+The outcomes below are fixed. The cycle of a write is its access cycle, the
+cycle with ``pready`` high.
+
+- A W1C write to ``INT_STATUS`` in the cycle a source sets the same bit leaves
+  the bit set.
+- A write to ``COUNT[i]`` in the cycle event i is counted leaves the counter at
+  one.
+- A write to ``ERR_LOG`` in the cycle a logged error is counted leaves that
+  error recorded, with MORE counting the other logged errors of that cycle.
+- A write to a timer register takes effect for the next time the timer is
+  started, and a running timer is not restarted.
+- A ``STAT_LO`` read of a channel that the statistics engine is adding into
+  its RAM in the same cycles returns the exact count. The engine forwards the
+  pending sum, so no increment is lost or counted twice.
+- A clear (``STAT_CLEAR`` or CLEAR_ON_READ) that meets an increment or a flush
+  of the same counter keeps the increments of beats after the cycle stated in
+  section 2.3 and discards every earlier one, including those in flight to
+  the RAM.
 
 3.2 Channels
 ------------

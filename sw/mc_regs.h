@@ -31,8 +31,17 @@
 #define MC_CHAN_CAP           0x088u
 #define MC_CHAN_QUANTUM       0x08Cu
 #define MC_CHAN_QUOTA         0x090u
+#define MC_ERR_INFO           0x094u
+#define MC_COUNT_HI           0x098u
+#define MC_STAT_SEL           0x0C0u
+#define MC_STAT_LO            0x0C4u
+#define MC_STAT_HI            0x0C8u
+#define MC_STAT_CLEAR         0x0CCu
 
-#define MC_COUNTS             16u
+// Link counters 0 to 15 sit at 0x040, counters 16 and 17 at 0x0A0
+#define MC_COUNT_ANY(i)       ((unsigned)(i) < 16u ? MC_COUNT(i) : (0x0A0u + 4u * ((unsigned)(i) - 16u)))
+
+#define MC_COUNTS             18u
 
 // =============================================================================
 // Fields
@@ -73,8 +82,40 @@
 #define MC_LANE_MAP_LANE(value, i)  (((value) >> (3u * (unsigned)(i))) & 0x7u)
 
 // ERR_LOG
-#define MC_ERR_LOG_VALID      (1u << 31)
-#define MC_ERR_LOG_INDEX_MASK 0x0000000Fu
+#define MC_ERR_LOG_VALID          (1u << 31)
+#define MC_ERR_LOG_KIND_SHIFT     24u
+#define MC_ERR_LOG_KIND_MASK      0x07000000u
+#define MC_ERR_LOG_MORE_MASK      0x0000FFFFu
+
+// ERR_INFO
+#define MC_ERR_INFO_CHANNEL_MASK  0x000000FFu
+#define MC_ERR_INFO_CHANNEL_VALID (1u << 8)
+#define MC_ERR_INFO_SEQ_SHIFT     16u
+#define MC_ERR_INFO_SEQ_MASK      0x03FF0000u
+#define MC_ERR_INFO_SEQ_VALID     (1u << 31)
+
+// COUNT_HI
+#define MC_COUNT_HI_MASK          0x0000FFFFu
+
+// STAT_SEL
+#define MC_STAT_SEL_CHANNEL_MASK  0x000000FFu
+#define MC_STAT_SEL_COUNTER_SHIFT 8u
+#define MC_STAT_SEL_COUNTER_MASK  0x00000700u
+#define MC_STAT_SEL_CLEAR_ON_READ (1u << 16)
+
+// STAT_CLEAR
+#define MC_STAT_CLEAR_CHANNEL_MASK 0x000000FFu
+#define MC_STAT_CLEAR_ALL          (1u << 8)
+
+// Channel statistics counters (STAT_SEL.COUNTER) and their widths
+#define MC_STAT_TX_PACKETS    0u
+#define MC_STAT_TX_BYTES      1u
+#define MC_STAT_RX_PACKETS    2u
+#define MC_STAT_RX_BYTES      3u
+#define MC_STAT_RX_ABORTS     4u
+#define MC_STAT_COUNTERS      5u
+#define MC_STAT_PACKETS_BITS  48u
+#define MC_STAT_BYTES_BITS    56u
 
 // Field widths of the settings
 #define MC_REPLAY_TIMER_MASK      0x0000FFFFu
@@ -92,7 +133,7 @@
 #define MC_CHAN_QUOTA_MASK        0x000003FFu
 
 // =============================================================================
-// Events (bit of INT_STATUS and INT_ENABLE, index of COUNT and ERR_LOG)
+// Link counters (index of COUNT)
 // =============================================================================
 
 #define MC_EV_FLIT_TX         0u
@@ -111,8 +152,31 @@
 #define MC_EV_TRAIN_TIMEOUT   13u
 #define MC_EV_LINK_UP         14u
 #define MC_EV_LINK_DOWN       15u
+#define MC_EV_DATA_RX         16u
+#define MC_EV_DEGRADE         17u
 
-#define MC_EV_ERRORS          0x3F18u
+// Counters 48 bits wide that wrap, the others are 32 bits and saturate
+#define MC_EV_TRAFFIC         0x10007u
+
+// =============================================================================
+// Interrupt sources (bit of INT_STATUS and INT_ENABLE, KIND of ERR_LOG)
+// =============================================================================
+
+#define MC_INT_CRC_ERR        0u
+#define MC_INT_SEQ_ERR        1u
+#define MC_INT_REC_DROP       2u
+#define MC_INT_MARKER_ERR     3u
+#define MC_INT_TKEEP_ERR      4u
+#define MC_INT_TRAIN_TIMEOUT  5u
+#define MC_INT_LINK_UP        6u
+#define MC_INT_LINK_DOWN      7u
+#define MC_INT_RETRAIN        8u
+#define MC_INT_DEGRADE        9u
+#define MC_INT_REPLAY_LIMIT   10u
+
+#define MC_INT_SOURCES        11u
+#define MC_INT_MASK           0x000007FFu
+#define MC_INT_ERRORS         0x0000003Fu
 
 // =============================================================================
 // Reset values
