@@ -1,18 +1,17 @@
 // =============================================================================
-// mc_csr.sv : APB4 registers, link statistics and interrupt
+// mc_csr.sv : APB4 registers, statistics and interrupt
 // =============================================================================
 
 module mc_csr
   import mc_pkg::*;
 #(
-    // Every unit takes the configuration, this one needs none of it
-    /* verilator lint_off UNUSEDPARAM */
     parameter mc_cfg_t CFG = CFG_A,
-    /* verilator lint_on UNUSEDPARAM */
+    parameter mc_half_e HALF = HALF_BOTH,
     parameter type ctrl_t = mc_ctrl_t,
     parameter type status_t = mc_status_t,
     parameter type event_t = mc_event_t,
-    parameter type tbl_req_t = mc_tbl_req_t
+    parameter type tbl_req_t = mc_tbl_req_t,
+    parameter type beat_t = mc_stat_beat_t
 ) (
     input logic clk,
     // The assertions sample the reset in their disable condition
@@ -38,6 +37,9 @@ module mc_csr
     output ctrl_t   ctrl,
     input  status_t status,
     input  event_t  events,
+    input  mc_seq_t exp_seq,
+    input  beat_t   tx_beat,
+    input  beat_t   rx_beat,
 
     output tbl_req_t    tbl_req,
     input  logic [15:0] tbl_rdata_txbuf,
@@ -49,7 +51,8 @@ module mc_csr
   // Register map (word offsets)
   // ===========================================================================
 
-  localparam int unsigned Events = 16;
+  localparam int unsigned Counters = 18;
+  localparam int unsigned Sources = 11;
   localparam int unsigned WordW = 10;
 
   typedef logic [WordW-1:0] word_t;
@@ -76,15 +79,23 @@ module mc_csr
   localparam word_t RegChanCap = word_t'('h088 >> 2);
   localparam word_t RegChanQuantum = word_t'('h08C >> 2);
   localparam word_t RegChanQuota = word_t'('h090 >> 2);
+  localparam word_t RegErrInfo = word_t'('h094 >> 2);
+  localparam word_t RegCountHi = word_t'('h098 >> 2);
+  localparam word_t RegCountExt = word_t'('h0A0 >> 2);
+  localparam word_t RegStatSel = word_t'('h0C0 >> 2);
+  localparam word_t RegStatLo = word_t'('h0C4 >> 2);
+  localparam word_t RegStatHi = word_t'('h0C8 >> 2);
+  localparam word_t RegStatClear = word_t'('h0CC >> 2);
 
   localparam logic [31:0] IdValue = 32'h4D43_3243;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
 
-  // CRC, sequence, replay limit, retrain, record drop, marker, TKEEP, training
-  localparam logic [Events-1:0] ErrorEvents = 16'h3F18;
+  // Counters and settings of one build B half only
+  localparam logic [Counters-1:0] TxCounters = 18'h011C3;
+  localparam logic [Counters-1:0] RxCounters = 18'h10C3C;
+  localparam logic HasTx = HALF != HALF_RX;
+  localparam logic HasRx = HALF != HALF_TX;
 
-  localparam int unsigned ErrValidBit = 31;
-  localparam int unsigned ErrIndexW = 4;
   localparam int unsigned CtrlLinkEnBit = 0;
   localparam int unsigned CtrlRetrainBit = 1;
 
@@ -129,17 +140,24 @@ module mc_csr
   typedef enum logic [1:0] {
     TBL_IDLE,
     TBL_READ,
-    TBL_DATA
+    TBL_DATA,
+    TBL_STAT
   } tbl_state_e;
 
   ctrl_t                      ctrl_q;
-  logic       [   Events-1:0] int_status_q;
-  logic       [   Events-1:0] int_enable_q;
-  logic                       err_valid_q;
-  logic       [ErrIndexW-1:0] err_index_q;
-  logic       [         31:0] count_q      [Events];
+  logic       [  Sources-1:0] int_status;
+  logic       [  Sources-1:0] int_enable_q;
+  logic       [         31:0] err_log;
+  logic       [         31:0] err_info;
+  logic       [         47:0] count        [Counters];
+  logic       [         15:0] count_hi_q;
   mc_chan_t                   chan_sel_q;
-  logic       [   Events-1:0] event_q;
+  mc_stat_req_t               stat_sel_q;
+  logic                       stat_req_q;
+  logic       [         31:0] stat_hi_q;
+  mc_stat_clr_t               stat_clr_q;
+  logic                       stat_rsp_valid;
+  logic       [         63:0] stat_rsp_value;
 
   // Transfer captured in the setup phase
   word_t                      word_q;
@@ -150,44 +168,9 @@ module mc_csr
   logic       [         31:0] prdata_q;
   logic                       pready_q;
   logic                       pslverr_q;
-  logic                       irq_q;
 
   tbl_state_e                 tbl_state_q;
   tbl_req_t                   tbl_req_q;
-
-  // ===========================================================================
-  // Events by register index
-  // ===========================================================================
-
-  logic       [   Events-1:0] event_vec;
-
-  always_comb begin
-    event_vec[0]  = events.flit_tx;
-    event_vec[1]  = events.data_tx;
-    event_vec[2]  = events.flit_rx;
-    event_vec[3]  = events.crc_err;
-    event_vec[4]  = events.seq_err;
-    event_vec[5]  = events.nak_tx;
-    event_vec[6]  = events.nak_rx;
-    event_vec[7]  = events.replay;
-    event_vec[8]  = events.replay_limit;
-    event_vec[9]  = events.retrain;
-    event_vec[10] = events.rec_drop;
-    event_vec[11] = events.marker_err;
-    event_vec[12] = events.tkeep_err;
-    event_vec[13] = events.train_timeout;
-    event_vec[14] = events.link_up;
-    event_vec[15] = events.link_down;
-  end
-
-  // Events come from every unit, so they are registered before use
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_q <= '0;
-    end else begin
-      event_q <= event_vec;
-    end
-  end
 
   // ===========================================================================
   // Address decode
@@ -198,6 +181,9 @@ module mc_csr
   word_t          word;
   logic           hit;
   logic           is_table;
+  logic           is_stat;
+  logic           is_count;
+  logic    [ 4:0] count_index;
   mc_tbl_e        table_sel;
   logic    [31:0] read_value;
 
@@ -210,12 +196,22 @@ module mc_csr
 
   always_comb begin
     hit        = 1'b1;
-    is_table   = 1'b0;
-    table_sel  = TBL_RESV;
-    read_value = '0;
+    is_table    = 1'b0;
+    is_stat     = 1'b0;
+    table_sel   = TBL_RESV;
+    read_value  = '0;
+    is_count    = 1'b0;
+    count_index = {1'b0, word[3:0]};
+    if (word >= RegCountBase && word < RegCountBase + word_t'(16)) begin
+      is_count = 1'b1;
+    end else if (word == RegCountExt || word == RegCountExt + word_t'(1)) begin
+      is_count    = 1'b1;
+      count_index = {4'b1000, word[0]};
+    end
 
-    if (word >= RegCountBase && word < RegCountBase + word_t'(Events)) begin
-      read_value = count_q[word[3:0]];
+    if (is_count) begin
+      read_value = count[count_index][31:0];
+      hit        = count_present(count_index);
     end else begin
       case (word)
         RegId:             read_value = IdValue;
@@ -224,21 +220,20 @@ module mc_csr
         RegStatus: begin
           read_value = {
             8'b0,
-            status.rx_lanes,
-            status.tx_lanes,
-            status.rx_width,
-            status.tx_width,
+            HasRx ? status.rx_lanes : 8'b0,
+            HasTx ? status.tx_lanes : 8'b0,
+            HasRx ? status.rx_width : W_NONE,
+            HasTx ? status.tx_width : W_NONE,
             1'b0,
             status.state
           };
         end
-        RegLaneMap:        read_value = {8'b0, status.rx_lane_map};
-        RegIntStatus:      read_value = {16'b0, int_status_q};
-        RegIntEnable:      read_value = {16'b0, int_enable_q};
-        RegErrLog: begin
-          read_value[ErrValidBit]   = err_valid_q;
-          read_value[ErrIndexW-1:0] = err_index_q;
-        end
+        RegLaneMap:        read_value = HasRx ? {8'b0, status.rx_lane_map} : '0;
+        RegIntStatus:      read_value = 32'(int_status);
+        RegIntEnable:      read_value = 32'(int_enable_q);
+        RegErrLog:         read_value = err_log;
+        RegErrInfo:        read_value = err_info;
+        RegCountHi:        read_value = {16'b0, count_hi_q};
         RegReplayTimer:    read_value = {16'b0, ctrl_q.replay_timer};
         RegNakTimer:       read_value = {16'b0, ctrl_q.nak_timer};
         RegReplayLimit:    read_value = {24'b0, ctrl_q.replay_limit};
@@ -248,6 +243,13 @@ module mc_csr
         RegReleaseFloor:   read_value = {20'b0, ctrl_q.release_floor};
         RegMarkerErrLimit: read_value = {24'b0, ctrl_q.marker_err_limit};
         RegChanSel:        read_value = {24'b0, chan_sel_q};
+        RegStatSel:        read_value = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
+        RegStatHi:         read_value = stat_hi_q;
+        RegStatClear:      ;
+        RegStatLo: begin
+          is_stat = 1'b1;
+          hit     = stat_present(stat_sel_q.counter);
+        end
         RegChanResv: begin
           is_table  = 1'b1;
           table_sel = TBL_RESV;
@@ -266,6 +268,9 @@ module mc_csr
         end
         default:           hit = 1'b0;
       endcase
+      hit      = hit && word_present(word);
+      is_table = is_table && hit;
+      is_stat  = is_stat && hit;
     end
   end
 
@@ -307,6 +312,7 @@ module mc_csr
       pslverr_q   <= 1'b0;
       tbl_state_q <= TBL_IDLE;
       tbl_req_q   <= '0;
+      stat_req_q  <= 1'b0;
     end else begin
       pready_q     <= 1'b0;
       pslverr_q    <= 1'b0;
@@ -330,6 +336,9 @@ module mc_csr
               tbl_req_q.tbl  <= table_sel;
               tbl_req_q.chan <= chan_sel_q;
               tbl_state_q    <= TBL_READ;
+            end else if (is_stat && !pwrite) begin
+              stat_req_q  <= 1'b1;
+              tbl_state_q <= TBL_STAT;
             end else begin
               pready_q  <= 1'b1;
               pslverr_q <= !hit;
@@ -345,6 +354,8 @@ module mc_csr
           tbl_state_q <= TBL_DATA;
         end
 
+        TBL_STAT: ;
+
         default: begin
           tbl_state_q <= TBL_IDLE;
           pready_q    <= 1'b1;
@@ -358,6 +369,12 @@ module mc_csr
           end
         end
       endcase
+      if (tbl_state_q == TBL_STAT && stat_rsp_valid) begin
+        tbl_state_q <= TBL_IDLE;
+        stat_req_q  <= 1'b0;
+        pready_q    <= 1'b1;
+        prdata_q    <= stat_rsp_value[31:0];
+      end
     end
   end
 
@@ -376,12 +393,12 @@ module mc_csr
   logic              write_ctrl;
   logic              clear_int;
   logic              clear_err;
-  logic [Events-1:0] clear_count;
+  logic [Counters-1:0] clear_count;
 
   always_comb begin
     case (word_q)
       RegCtrl:           current = {31'b0, ctrl_q.link_enable};
-      RegIntEnable:      current = {16'b0, int_enable_q};
+      RegIntEnable:      current = 32'(int_enable_q);
       RegReplayTimer:    current = {16'b0, ctrl_q.replay_timer};
       RegNakTimer:       current = {16'b0, ctrl_q.nak_timer};
       RegReplayLimit:    current = {24'b0, ctrl_q.replay_limit};
@@ -391,6 +408,7 @@ module mc_csr
       RegReleaseFloor:   current = {20'b0, ctrl_q.release_floor};
       RegMarkerErrLimit: current = {24'b0, ctrl_q.marker_err_limit};
       RegChanSel:        current = {24'b0, chan_sel_q};
+      RegStatSel:        current = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
       default:           current = '0;
     endcase
   end
@@ -401,9 +419,11 @@ module mc_csr
   assign clear_err  = apply_q && (word_q == RegErrLog);
 
   always_comb begin
-    for (int i = 0; i < Events; i++) begin
+    for (int i = 0; i < 16; i++) begin
       clear_count[i] = apply_q && (word_q == RegCountBase + word_t'(i));
     end
+    clear_count[16] = apply_q && (word_q == RegCountExt);
+    clear_count[17] = apply_q && (word_q == RegCountExt + word_t'(1));
   end
 
   // Settings
@@ -421,13 +441,14 @@ module mc_csr
       ctrl_q.marker_err_limit <= DefMarkerErrLim;
       int_enable_q            <= '0;
       chan_sel_q              <= '0;
+      stat_sel_q              <= '0;
     end else begin
       ctrl_q.retrain_req <= write_ctrl && strobe_q[0] && wdata_q[CtrlRetrainBit];
 
       if (apply_q) begin
         case (word_q)
           RegCtrl:           ctrl_q.link_enable <= merged[CtrlLinkEnBit];
-          RegIntEnable:      int_enable_q <= merged[Events-1:0];
+          RegIntEnable:      int_enable_q <= merged[Sources-1:0];
           RegReplayTimer:    ctrl_q.replay_timer <= merged[15:0];
           RegNakTimer:       ctrl_q.nak_timer <= merged[15:0];
           RegReplayLimit:    ctrl_q.replay_limit <= merged[7:0];
@@ -437,6 +458,11 @@ module mc_csr
           RegReleaseFloor:   ctrl_q.release_floor <= merged[11:0];
           RegMarkerErrLimit: ctrl_q.marker_err_limit <= merged[7:0];
           RegChanSel:        chan_sel_q <= merged[7:0];
+          RegStatSel: begin
+            stat_sel_q.chan    <= merged[7:0];
+            stat_sel_q.counter <= mc_stat_e'(merged[10:8]);
+            stat_sel_q.clear   <= merged[16];
+          end
           default:           ;
         endcase
       end
@@ -446,62 +472,108 @@ module mc_csr
   assign ctrl = ctrl_q;
 
   // ===========================================================================
-  // Interrupt status, error log and counters
+  // Link counters, error log and interrupt
   // ===========================================================================
 
-  logic [   Events-1:0] int_status_d;
-  logic [   Events-1:0] error_hits;
-  logic [ErrIndexW-1:0] first_error;
+  logic [Sources-1:0] int_clear;
+  logic [Sources-1:0] int_enable_d;
 
-  logic [   Events-1:0] int_clear;
-  logic [   Events-1:0] int_enable_d;
+  assign int_clear    = clear_int ? Sources'(merge_low('0, wdata_q[15:0], strobe_q[1:0])) : '0;
+  assign int_enable_d = (apply_q && word_q == RegIntEnable) ? merged[Sources-1:0] : int_enable_q;
 
-  // A set from an event wins over a clear in the same cycle
-  assign int_clear    = clear_int ? merge_low('0, wdata_q[15:0], strobe_q[1:0]) : '0;
-  assign int_status_d = (int_status_q & ~int_clear) | event_q;
-  assign int_enable_d = (apply_q && word_q == RegIntEnable) ? merged[Events-1:0] : int_enable_q;
+  mc_csr_events #(
+      .HALF    (HALF),
+      .status_t(status_t),
+      .event_t (event_t)
+  ) u_events (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .events         (events),
+      .status         (status),
+      .exp_seq        (exp_seq),
+      .tx_beat_valid  (tx_beat.valid),
+      .tx_beat_chan   (tx_beat.chan),
+      .count_clear    (clear_count),
+      .int_clear      (int_clear),
+      .int_enable_next(int_enable_d),
+      .err_clear      (clear_err),
+      .count          (count),
+      .int_status     (int_status),
+      .err_log        (err_log),
+      .err_info       (err_info),
+      .irq            (irq)
+  );
 
-  assign error_hits = event_q & ErrorEvents;
-
-  always_comb begin
-    first_error = '0;
-    for (int i = Events - 1; i >= 0; i--) begin
-      if (error_hits[i]) begin
-        first_error = ErrIndexW'(i);
-      end
-    end
-  end
-
+  // High half of a link counter, captured with its low half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      int_status_q <= '0;
-      err_valid_q  <= 1'b0;
-      err_index_q  <= '0;
-      irq_q        <= 1'b0;
+      count_hi_q <= '0;
+    end else if (start && tbl_state_q == TBL_IDLE && !pwrite && is_count && hit) begin
+      count_hi_q <= count[count_index][47:32];
+    end
+  end
+
+  // ===========================================================================
+  // Channel statistics
+  // ===========================================================================
+
+  // A clear is passed on a cycle after its write, so that it meets the beats
+  // accepted two cycles before the access cycle in the small counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_clr_q <= '0;
+      stat_hi_q  <= '0;
     end else begin
-      int_status_q <= int_status_d;
-      irq_q        <= |(int_status_d & int_enable_d);
-
-      if (clear_err || !err_valid_q) begin
-        err_valid_q <= |error_hits;
-        err_index_q <= first_error;
+      stat_clr_q.valid <= apply_q && word_q == RegStatClear;
+      stat_clr_q.all   <= wdata_q[8];
+      stat_clr_q.chan  <= wdata_q[7:0];
+      if (tbl_state_q == TBL_STAT && stat_rsp_valid) begin
+        stat_hi_q <= stat_rsp_value[63:32];
       end
     end
   end
 
-  assign irq = irq_q;
+  mc_stats #(
+      .CFG (CFG),
+      .HALF(HALF)
+  ) u_stats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tx_beat  (tx_beat),
+      .rx_beat  (rx_beat),
+      .req_valid(stat_req_q),
+      .req      (stat_sel_q),
+      .rsp_valid(stat_rsp_valid),
+      .rsp_value(stat_rsp_value),
+      .clr      (stat_clr_q)
+  );
 
-  for (genvar i = 0; i < Events; i++) begin : g_count
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q[i] <= '0;
-      end else if (clear_count[i]) begin
-        count_q[i] <= {31'b0, event_q[i]};
-      end else if (event_q[i]) begin
-        count_q[i] <= count_q[i] + 32'd1;
-      end
-    end
-  end
+  // ===========================================================================
+  // Registers of one build B half
+  // ===========================================================================
+
+  function automatic logic count_present(logic [4:0] index);
+    return (HasTx || !TxCounters[index]) && (HasRx || !RxCounters[index]);
+  endfunction
+
+  function automatic logic stat_present(logic [2:0] counter);
+    case (counter)
+      STAT_TX_PACKETS, STAT_TX_BYTES:                return HasTx;
+      STAT_RX_PACKETS, STAT_RX_BYTES, STAT_RX_ABORTS: return HasRx;
+      default:                                       return 1'b0;
+    endcase
+  endfunction
+
+  // Settings of the other half are unmapped
+  function automatic logic word_present(word_t index);
+    case (index)
+      RegReplayTimer, RegReplayLimit, RegReleaseIdle, RegReleaseFloor, RegChanQuantum,
+          RegChanQuota:
+      return HasTx;
+      RegNakTimer, RegShareShift, RegMarkerErrLimit, RegChanResv, RegChanCap: return HasRx;
+      default: return 1'b1;
+    endcase
+  endfunction
 
   // ===========================================================================
   // Assertions
@@ -521,7 +593,10 @@ module mc_csr
       resv_blocked
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status_q & int_enable_q));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable_q));
+
+  // The channel selection is held while a counter read is open
+  assert property (@(posedge clk) disable iff (!rst_n) stat_req_q |=> $stable(stat_sel_q));
 
   assert property (@(posedge clk) disable iff (!rst_n) ctrl.retrain_req |-> $past(write_ctrl));
 

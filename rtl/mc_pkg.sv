@@ -351,6 +351,7 @@ package mc_pkg;
     logic train_timeout;
     logic link_up;
     logic link_down;
+    logic data_rx;        // data flit accepted in sequence
   } mc_event_t;
 
   // Link status reported to mc_csr
@@ -362,6 +363,50 @@ package mc_pkg;
     logic [7:0]     rx_lanes;     // physical lanes received here
     logic [23:0]    rx_lane_map;  // logical lane of physical lane i at 3i+2:3i
   } mc_status_t;
+
+  // Half of build B that a register block serves
+  typedef enum logic [1:0] {
+    HALF_BOTH = 2'd0,  // build A
+    HALF_TX   = 2'd1,  // mc_top_tx
+    HALF_RX   = 2'd2   // mc_top_rx
+  } mc_half_e;
+
+  // Beat seen at an AXI4-Stream port, counted per channel
+  typedef struct packed {
+    logic                 valid;  // transfer in this cycle
+    mc_chan_t             chan;
+    logic [BeatBytes-1:0] keep;
+    logic                 last;
+    logic                 aborted;  // TUSER bit 1 on the output
+  } mc_stat_beat_t;
+
+  // Channel statistics counters
+  typedef enum logic [2:0] {
+    STAT_TX_PACKETS = 3'd0,
+    STAT_TX_BYTES   = 3'd1,
+    STAT_RX_PACKETS = 3'd2,
+    STAT_RX_BYTES   = 3'd3,
+    STAT_RX_ABORTS  = 3'd4
+  } mc_stat_e;
+
+  localparam int unsigned StatCounters = 5;
+  localparam int unsigned StatPktW     = 48;
+  localparam int unsigned StatByteW    = 56;
+  localparam int unsigned StatRowW     = 3 * StatPktW + 2 * StatByteW;
+
+  // Software read of one channel counter, held until answered
+  typedef struct packed {
+    mc_chan_t chan;
+    mc_stat_e counter;
+    logic     clear;  // clear the counter with the read
+  } mc_stat_req_t;
+
+  // Clear command, in effect in the cycle it is valid
+  typedef struct packed {
+    logic     valid;
+    logic     all;
+    mc_chan_t chan;
+  } mc_stat_clr_t;
 
   // Reset values of the registers
   localparam logic [15:0] DefReplayTimer   = 16'd640;

@@ -343,6 +343,24 @@ module mc_top_duplex
   // Registers
   // ===========================================================================
 
+  mc_stat_beat_t tx_beat;
+  mc_stat_beat_t rx_beat;
+
+  assign events.data_rx = acc_valid;
+
+  // Statistics taps at the AXI4-Stream ports
+  assign tx_beat.valid = s_axis_tvalid && s_axis_tready;
+  assign tx_beat.chan  = s_axis_tdest;
+  assign tx_beat.keep  = s_axis_tkeep;
+  assign tx_beat.last  = s_axis_tlast;
+  assign tx_beat.aborted = 1'b0;
+
+  assign rx_beat.valid = m_axis_tvalid && m_axis_tready;
+  assign rx_beat.chan  = m_axis_tdest;
+  assign rx_beat.keep  = m_axis_tkeep;
+  assign rx_beat.last  = m_axis_tlast;
+  assign rx_beat.aborted = m_axis_tuser[1];
+
   mc_csr #(
       .CFG(CFG)
   ) u_csr (
@@ -362,6 +380,9 @@ module mc_top_duplex
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .exp_seq          (exp_seq),
+      .tx_beat          (tx_beat),
+      .rx_beat          (rx_beat),
       .tbl_req          (tbl_req),
       .tbl_rdata_txbuf  (tbl_rdata_txbuf),
       .tbl_rdata_sched  (tbl_rdata_sched),
