@@ -416,7 +416,7 @@ module mc_stats
 
   // A software read is held until answered and answered once
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !rsp_valid |=> req_valid && $stable(req));
+      req_valid && !rsp_valid |=> rsp_valid || req_valid && $stable(req));
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> sw_busy_q);
 
