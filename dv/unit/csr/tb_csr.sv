@@ -6,15 +6,20 @@ module tb_csr;
 
   import mc_pkg::*;
 
-  localparam int Events = 16;
+  localparam int Events = 18;
+  localparam int Sources = 11;
   localparam int Chans = 256;
+  localparam int StatCounters = 5;
+  localparam int StatReadLag = 6;   // a read done in cycle P counts beats up to P-6
+  localparam int StatClearLag = 2;  // a clear written in cycle A drops beats up to A-2
+  localparam int StatChans = 4;     // channels that carry beats
   localparam int Tables = 4;
   localparam int TableWaits = 2;
   localparam int RandomTransfers = 3000;
 
   localparam logic [31:0] ExpId = 32'h4D43_3243;
   localparam logic [31:0] ExpVersion = 32'h0001_0000;
-  localparam logic [15:0] ErrorEvents = 16'h3F18;
+  localparam logic [Events-1:0] Traffic = 18'h10007;
 
   // ===========================================================================
   // Device under test
@@ -37,6 +42,9 @@ module tb_csr;
   mc_status_t         status;
   mc_event_t          events;
   mc_tbl_req_t        tbl_req;
+  mc_seq_t            exp_seq;
+  mc_stat_beat_t      tx_beat;
+  mc_stat_beat_t      rx_beat;
   logic        [15:0] tbl_rdata_txbuf;
   logic        [15:0] tbl_rdata_sched;
   logic        [15:0] tbl_rdata_credgen;
@@ -60,6 +68,9 @@ module tb_csr;
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .exp_seq          (exp_seq),
+      .tx_beat          (tx_beat),
+      .rx_beat          (rx_beat),
       .tbl_req          (tbl_req),
       .tbl_rdata_txbuf  (tbl_rdata_txbuf),
       .tbl_rdata_sched  (tbl_rdata_sched),
@@ -109,11 +120,26 @@ module tb_csr;
   // ===========================================================================
 
   // Register state after the last clock edge
-  logic [31:0] m_count         [Events];
-  logic [15:0] m_int_status;
-  logic [15:0] m_int_enable;
+  logic [47:0] m_count         [Events];
+  logic [15:0] m_count_hi;
+  logic [Sources-1:0] m_int_status;
+  logic [Sources-1:0] m_int_enable;
   logic        m_err_valid;
-  logic [ 3:0] m_err_index;
+  logic [ 2:0] m_err_kind;
+  logic [15:0] m_err_more;
+  logic        m_err_chan_valid;
+  logic [ 7:0] m_err_chan;
+  logic        m_err_seq_valid;
+  logic [ 9:0] m_err_seq;
+  logic        m_was_active;
+  mc_width_e   m_last_tx_width;
+  mc_width_e   m_last_rx_width;
+  logic [ 7:0] m_tx_chan_d;
+  logic [ 7:0] m_tkeep_chan_d;
+  logic [ 7:0] m_stat_chan;
+  logic [ 2:0] m_stat_counter;
+  logic        m_stat_clear;
+  logic [31:0] m_stat_hi;
   logic        m_link_en;
   logic        m_retrain;
   logic [15:0] m_replay_timer;
@@ -126,8 +152,21 @@ module tb_csr;
   logic [ 7:0] m_marker_limit;
   logic [ 7:0] m_chan_sel;
   logic [15:0] m_table         [Tables] [Chans];
-  logic [15:0] m_events_d;
+  logic [Events-1:0] m_events_d;
 
+  // Channel statistics: beats by the edge that sampled them, applied to the
+  // counts when a read or a clear reaches their cycle
+  typedef struct {
+    int     edge_index;
+    int     chan;
+    longint add[StatCounters];
+  } beat_rec_t;
+
+  longint      m_stat[Chans][StatCounters];
+  beat_rec_t   m_beats[$];
+  bit          t_stat;
+  int          t_setup_edge;
+  int          stat_reads;
   // Transfer in flight and the response expected for it
   bit          t_busy;
   bit          t_write;
@@ -144,10 +183,28 @@ module tb_csr;
 
   function automatic void model_reset();
     for (int i = 0; i < Events; i++) m_count[i] = '0;
+    m_count_hi      = '0;
     m_int_status    = '0;
     m_int_enable    = '0;
     m_err_valid     = 1'b0;
-    m_err_index     = '0;
+    m_err_kind      = '0;
+    m_err_more      = '0;
+    m_err_chan_valid = 1'b0;
+    m_err_chan      = '0;
+    m_err_seq_valid = 1'b0;
+    m_err_seq       = '0;
+    m_was_active    = 1'b0;
+    m_last_tx_width = W_X8;
+    m_last_rx_width = W_X8;
+    m_tx_chan_d     = '0;
+    m_tkeep_chan_d  = '0;
+    m_stat_chan     = '0;
+    m_stat_counter  = '0;
+    m_stat_clear    = 1'b0;
+    m_stat_hi       = '0;
+    foreach (m_stat[c, k]) m_stat[c][k] = 0;
+    m_beats.delete();
+    t_stat          = 1'b0;
     m_link_en       = 1'b1;
     m_retrain       = 1'b0;
     m_replay_timer  = 16'd640;
@@ -169,8 +226,9 @@ module tb_csr;
     t_busy     = 1'b0;
   endfunction
 
-  function automatic logic [15:0] event_bits(mc_event_t ev);
+  function automatic logic [Events-2:0] event_bits(mc_event_t ev);
     return {
+      ev.data_rx,
       ev.link_down,
       ev.link_up,
       ev.train_timeout,
@@ -190,7 +248,7 @@ module tb_csr;
     };
   endfunction
 
-  function automatic mc_event_t event_of(logic [15:0] bits);
+  function automatic mc_event_t event_of(logic [Events-2:0] bits);
     mc_event_t ev;
     ev.flit_tx       = bits[0];
     ev.data_tx       = bits[1];
@@ -208,6 +266,7 @@ module tb_csr;
     ev.train_timeout = bits[13];
     ev.link_up       = bits[14];
     ev.link_down     = bits[15];
+    ev.data_rx       = bits[16];
     return ev;
   endfunction
 
@@ -242,7 +301,7 @@ module tb_csr;
     logic [11:0] a;
     a      = addr & 12'hFFC;
     mapped = 1'b1;
-    if (a >= 12'h040 && a < 12'h080) return m_count[(a-12'h040)>>2];
+    if (a >= 12'h040 && a < 12'h080) return m_count[(a-12'h040)>>2][31:0];
     case (a)
       12'h000: return ExpId;
       12'h004: return ExpVersion;
@@ -259,9 +318,20 @@ module tb_csr;
         };
       end
       12'h010: return {8'b0, status.rx_lane_map};
-      12'h014: return {16'b0, m_int_status};
-      12'h018: return {16'b0, m_int_enable};
-      12'h01C: return {m_err_valid, 27'b0, m_err_index};
+      12'h014: return 32'(m_int_status);
+      12'h018: return 32'(m_int_enable);
+      12'h01C: return {m_err_valid, 4'b0, m_err_kind, 8'b0, m_err_more};
+      12'h094: return {m_err_seq_valid, 5'b0, m_err_seq, 7'b0, m_err_chan_valid, m_err_chan};
+      12'h098: return {16'b0, m_count_hi};
+      12'h0A0: return m_count[16][31:0];
+      12'h0A4: return m_count[17][31:0];
+      12'h0C0: return {15'b0, m_stat_clear, 5'b0, m_stat_counter, m_stat_chan};
+      12'h0C4: begin
+        mapped = m_stat_counter < 3'(StatCounters);
+        return '0;
+      end
+      12'h0C8: return m_stat_hi;
+      12'h0CC: return '0;
       12'h020: return {16'b0, m_replay_timer};
       12'h024: return {16'b0, m_nak_timer};
       12'h028: return {24'b0, m_replay_limit};
@@ -301,21 +371,41 @@ module tb_csr;
   // The outputs are compared before the edge with the state the model holds
   // after the previous edge, then the model takes this edge.
   task automatic model_edge();
-    logic [15:0] ev;
-    logic [15:0] clear_int;
-    logic [15:0] hits;
-    bit          clear_err;
-    bit          clear_count[Events];
-    bit          mapped;
-    bit          done;
-    int          tbl;
-    logic [31:0] value;
+    logic [ Events-1:0] ev;
+    logic [Sources-1:0] clear_int;
+    logic [Sources-1:0] source;
+    logic [        5:0] errs;
+    int                 err_total;
+    bit                 clear_err;
+    bit                 clear_count[Events];
+    bit                 mapped;
+    bit                 done;
+    int                 tbl;
+    logic [       31:0] value;
+    logic [       11:0] a;
+    logic [       16:0] more;
+    bit                 entering;
+    bit                 narrower;
+    beat_rec_t          rec;
 
     // Outputs
-    done = t_busy && (t_done_edge == edge_count);
     checks++;
-    if (pready !== done)
-      fail($sformatf("pready %0b, expected %0b at edge %0d", pready, done, edge_count));
+    if (t_busy && t_stat) begin
+      done = pready === 1'b1;
+      if (edge_count - t_setup_edge > 5) fail("STAT_LO read without pready after four wait states");
+      if (done && edge_count - t_setup_edge < 4) fail("STAT_LO read with fewer than three wait states");
+      if (done) begin
+        stat_advance(edge_count - StatReadLag);
+        t_rdata   = m_stat[m_stat_chan][m_stat_counter][31:0];
+        m_stat_hi = m_stat[m_stat_chan][m_stat_counter][63:32];
+        if (m_stat_clear) m_stat[m_stat_chan][m_stat_counter] = 0;
+        stat_reads++;
+      end
+    end else begin
+      done = t_busy && (t_done_edge == edge_count);
+      if (pready !== done)
+        fail($sformatf("pready %0b, expected %0b at edge %0d", pready, done, edge_count));
+    end
     if (done) begin
       if (pslverr !== t_err)
         fail($sformatf("pslverr %0b, expected %0b, address %03h", pslverr, t_err, t_addr));
@@ -333,17 +423,22 @@ module tb_csr;
     // Setup phase: capture the read value of this edge
     if (psel && !penable) begin
       if (t_busy) fail("setup while a transfer is open");
-      tbl         = table_of(paddr);
-      value       = model_read(paddr, mapped);
-      t_busy      = 1'b1;
-      t_write     = pwrite;
-      t_addr      = paddr;
-      t_wdata     = pwdata;
-      t_strb      = pstrb;
-      t_err       = !mapped;
-      t_rdata     = (pwrite || !mapped) ? '0 : value;
-      t_done_edge = edge_count + 1 + ((tbl >= 0) ? TableWaits : 0);
+      a            = paddr & 12'hFFC;
+      tbl          = table_of(paddr);
+      value        = model_read(paddr, mapped);
+      t_busy       = 1'b1;
+      t_write      = pwrite;
+      t_addr       = paddr;
+      t_wdata      = pwdata;
+      t_strb       = pstrb;
+      t_err        = !mapped;
+      t_rdata      = (pwrite || !mapped) ? '0 : value;
+      t_done_edge  = edge_count + 1 + ((tbl >= 0) ? TableWaits : 0);
+      t_stat       = a == 12'h0C4 && !pwrite && mapped;
+      t_setup_edge = edge_count;
       if (tbl == TBL_RESV && pwrite && status.state == LS_ACTIVE) t_err = 1'b1;
+      if (!pwrite && a >= 12'h040 && a < 12'h080) m_count_hi = m_count[(a-12'h040)>>2][47:32];
+      if (!pwrite && (a == 12'h0A0 || a == 12'h0A4)) m_count_hi = m_count[16+int'(a[2])][47:32];
     end
 
     // Write completing at this edge
@@ -353,14 +448,15 @@ module tb_csr;
     m_retrain = 1'b0;
     if (done) begin
       t_busy = 1'b0;
+      t_stat = 1'b0;
       if (t_write && !t_err) begin
         case (t_addr & 12'hFFC)
           12'h008: begin
             m_link_en = merge({31'b0, m_link_en}, t_wdata, t_strb) [0];
             m_retrain = t_strb[0] && t_wdata[1];
           end
-          12'h014: clear_int = merge('0, t_wdata, t_strb) [15:0];
-          12'h018: m_int_enable = merge({16'b0, m_int_enable}, t_wdata, t_strb) [15:0];
+          12'h014: clear_int = merge('0, t_wdata, t_strb) [Sources-1:0];
+          12'h018: m_int_enable = merge(32'(m_int_enable), t_wdata, t_strb) [Sources-1:0];
           12'h01C: clear_err = 1'b1;
           12'h020: m_replay_timer = merge({16'b0, m_replay_timer}, t_wdata, t_strb) [15:0];
           12'h024: m_nak_timer = merge({16'b0, m_nak_timer}, t_wdata, t_strb) [15:0];
@@ -376,6 +472,22 @@ module tb_csr;
             m_table[tbl][m_chan_sel] =
                 merge({16'b0, m_table[tbl][m_chan_sel]}, t_wdata, t_strb) [15:0] & table_mask(tbl);
           end
+          12'h0A0: clear_count[16] = 1'b1;
+          12'h0A4: clear_count[17] = 1'b1;
+          12'h0C0: begin
+            value = merge({15'b0, m_stat_clear, 5'b0, m_stat_counter, m_stat_chan}, t_wdata, t_strb);
+            m_stat_chan    = value[7:0];
+            m_stat_counter = value[10:8];
+            m_stat_clear   = value[16];
+          end
+          12'h0CC: begin
+            stat_advance(edge_count - StatClearLag);
+            for (int c = 0; c < Chans; c++) begin
+              if (t_wdata[8] || c == int'(t_wdata[7:0])) begin
+                for (int k = 0; k < StatCounters; k++) m_stat[c][k] = 0;
+              end
+            end
+          end
           default: begin
             if ((t_addr & 12'hFFC) >= 12'h040 && (t_addr & 12'hFFC) < 12'h080)
               clear_count[(t_addr&12'h03C)>>2] = 1'b1;
@@ -387,18 +499,72 @@ module tb_csr;
     // Events registered at the previous edge
     ev = m_events_d;
     for (int i = 0; i < Events; i++) begin
-      if (clear_count[i]) m_count[i] = {31'b0, ev[i]};
-      else if (ev[i]) m_count[i] = m_count[i] + 1;
+      if (clear_count[i]) m_count[i] = 48'(ev[i]);
+      else if (ev[i] && Traffic[i]) m_count[i] = m_count[i] + 48'd1;
+      else if (ev[i] && m_count[i][31:0] != '1) m_count[i] = m_count[i] + 48'd1;
     end
-    m_int_status = (m_int_status & ~clear_int) | ev;
-    hits = ev & ErrorEvents;
+    source = {ev[8], ev[17], ev[9], ev[15], ev[14], ev[13], ev[12], ev[11], ev[10], ev[4], ev[3]};
+    m_int_status = (m_int_status & ~clear_int) | source;
+    errs = source[5:0];
+    err_total = $countones(errs);
     if (clear_err || !m_err_valid) begin
-      m_err_valid = |hits;
-      m_err_index = '0;
-      for (int i = Events - 1; i >= 0; i--) if (hits[i]) m_err_index = 4'(i);
+      m_err_valid = |errs;
+      m_err_kind  = '0;
+      for (int k = 5; k >= 0; k--) if (errs[k]) m_err_kind = 3'(k);
+      m_err_more       = (err_total > 0) ? 16'(err_total - 1) : '0;
+      m_err_chan_valid = m_err_kind == 3'd4 && errs[4];
+      m_err_chan       = (m_err_kind == 3'd4) ? m_tkeep_chan_d : '0;
+      m_err_seq_valid  = (m_err_kind == 3'd0 && errs[0]) || (m_err_kind == 3'd1 && errs[1]);
+      m_err_seq        = (m_err_kind <= 3'd1 && err_total > 0) ? exp_seq : '0;
+    end else begin
+      more = 17'(m_err_more) + 17'(err_total);
+      m_err_more = more[16] ? 16'hFFFF : more[15:0];
     end
-    m_events_d = event_bits(events);
+
+    // Events and beats sampled at this edge
+    entering = status.state == LS_ACTIVE && !m_was_active;
+    narrower = status.tx_width < m_last_tx_width || status.rx_width < m_last_rx_width;
+    m_events_d = {entering && narrower, event_bits(events)};
+    m_was_active = status.state == LS_ACTIVE;
+    if (entering) begin
+      m_last_tx_width = status.tx_width;
+      m_last_rx_width = status.rx_width;
+    end
+    m_tkeep_chan_d = m_tx_chan_d;
+    m_tx_chan_d    = tx_beat.chan;
+
+    if (tx_beat.valid) begin
+      rec.edge_index = edge_count;
+      rec.chan = int'(tx_beat.chan);
+      foreach (rec.add[k]) rec.add[k] = 0;
+      rec.add[STAT_TX_PACKETS] = longint'(tx_beat.last);
+      rec.add[STAT_TX_BYTES] = tx_length(tx_beat.keep, tx_beat.last);
+      m_beats.push_back(rec);
+    end
+    if (rx_beat.valid) begin
+      rec.edge_index = edge_count;
+      rec.chan = int'(rx_beat.chan);
+      foreach (rec.add[k]) rec.add[k] = 0;
+      rec.add[STAT_RX_PACKETS] = longint'(rx_beat.last);
+      rec.add[STAT_RX_BYTES] = $countones(rx_beat.keep);
+      rec.add[STAT_RX_ABORTS] = longint'(rx_beat.last && rx_beat.aborted);
+      m_beats.push_back(rec);
+    end
   endtask
+
+  function automatic int tx_length(logic [63:0] keep, bit last);
+    if (!last) return 64;
+    for (int b = 63; b >= 0; b--) if (keep[b]) return b + 1;
+    return 1;
+  endfunction
+
+  function automatic void stat_advance(int cutoff);
+    beat_rec_t rec;
+    while (m_beats.size() > 0 && m_beats[0].edge_index <= cutoff) begin
+      rec = m_beats.pop_front();
+      for (int k = 0; k < StatCounters; k++) m_stat[rec.chan][k] += rec.add[k];
+    end
+  endfunction
 
   // ===========================================================================
   // APB driver
@@ -450,14 +616,26 @@ module tb_csr;
   // ===========================================================================
 
   int event_rate;
+  int beat_rate;
 
-  // Events and status change only on the falling edge
+  // Events, beats and status change only on the falling edge. An input beat
+  // is sent in every cycle, so a TKEEP error always has its beat.
   always @(negedge clk) begin
-    logic [15:0] bits;
+    logic [Events-2:0] bits;
     if (event_rate > 0) begin
-      for (int i = 0; i < Events; i++) bits[i] = ($urandom % 100) < event_rate;
+      for (int i = 0; i < Events - 1; i++) bits[i] = ($urandom % 100) < event_rate;
       events <= event_of(bits);
+      exp_seq <= 10'($urandom);
     end
+    tx_beat.valid <= 1'b1;
+    tx_beat.chan  <= 8'($urandom % StatChans);
+    tx_beat.keep  <= {$urandom, $urandom} >> ($urandom % 64);
+    tx_beat.last  <= ($urandom % 2) == 0;
+    rx_beat.valid <= ($urandom % 100) < beat_rate;
+    rx_beat.chan  <= 8'($urandom % StatChans);
+    rx_beat.keep  <= 64'hFFFF_FFFF_FFFF_FFFF >> ($urandom % 65);
+    rx_beat.last  <= ($urandom % 2) == 0;
+    rx_beat.aborted <= ($urandom % 4) == 0;
   end
 
   task automatic apply_reset(int hold);
@@ -475,7 +653,7 @@ module tb_csr;
 
   // One-cycle event pulse in the cycle that ends at the next edge
   task automatic pulse_event(int index);
-    logic [15:0] bits;
+    logic [Events-2:0] bits;
     bits = '0;
     bits[index] = 1'b1;
     fork
@@ -508,7 +686,9 @@ module tb_csr;
     if (pick < 10) return 12'(($urandom % 1024) << 2);
     if (pick < 40) return 12'h084 + 12'(($urandom % 4) << 2);
     if (pick < 45) return 12'h080;
-    if (pick < 75) return 12'h040 + 12'(($urandom % 16) << 2);
+    if (pick < 65) return 12'h040 + 12'(($urandom % 16) << 2);
+    if (pick < 70) return 12'h094 + 12'(($urandom % 5) << 2);
+    if (pick < 85) return 12'h0C0 + 12'(($urandom % 4) << 2);
     return 12'(($urandom % 16) << 2);
   endfunction
 
@@ -539,6 +719,11 @@ module tb_csr;
     pprot      = '0;
     events     = '0;
     status     = '0;
+    exp_seq    = '0;
+    beat_rate  = 50;
+    tx_beat    = '0;
+    rx_beat    = '0;
+    stat_reads = 0;
     rst_n      = 1'b0;
     model_reset();
 
@@ -550,7 +735,7 @@ module tb_csr;
     if (rdata !== ExpId) fail("ID in the first cycle after reset");
 
     // Reset values
-    for (int a = 0; a < 12'h0A0; a += 4) begin
+    for (int a = 0; a < 12'h100; a += 4) begin
       read_reg(12'(a), rdata);
     end
 
@@ -563,7 +748,8 @@ module tb_csr;
     end
 
     // Unmapped addresses
-    for (int a = 12'h094; a < 12'h100; a += 4) begin
+    for (int a = 12'h09C; a < 12'h100; a += 4) begin
+      if (a == 12'h0A0 || a == 12'h0A4 || (a >= 12'h0C0 && a < 12'h0D0)) continue;
       apb(1'b1, 12'(a), $urandom, 4'hF, rdata, err);
       if (!err) fail("unmapped write without pslverr");
       read_reg(12'(a), rdata);
@@ -574,29 +760,82 @@ module tb_csr;
     write_reg(12'h008, 32'h3);
     write_reg(12'h008, 32'h1);
 
-    // Interrupt enable and W1C, with an event set in the cycle of the clear
+    // Interrupt enable and W1C, with a source set in the cycle of the clear
     write_reg(12'h018, 32'hFFFF);
     collisions = 0;
-    for (int i = 0; i < Events; i++) begin
+    for (int k = 0; k < Sources; k++) begin
+      int source_event[Sources] = '{3, 4, 10, 11, 12, 13, 14, 15, 9, 17, 8};
+      if (source_event[k] == 17) continue;
       // The setup edge registers the event, the access edge applies both
-      pulse_event(i);
-      apb(1'b1, 12'h014, 32'(1) << i, 4'hF, rdata, err);
+      pulse_event(source_event[k]);
+      apb(1'b1, 12'h014, 32'(1) << k, 4'hF, rdata, err);
       read_reg(12'h014, rdata);
-      if (!rdata[i]) fail($sformatf("INT_STATUS bit %0d cleared by a colliding W1C", i));
+      if (!rdata[k]) fail($sformatf("INT_STATUS bit %0d cleared by a colliding W1C", k));
       else collisions++;
       write_reg(12'h014, 32'hFFFF);
     end
 
     // Counter and error log writes meeting an event
-    for (int i = 0; i < Events; i++) begin
+    for (int i = 0; i < Events - 1; i++) begin
+      logic [11:0] addr;
+      addr = (i < 16) ? 12'h040 + 12'(i << 2) : 12'h0A0;
       pulse_event(i);
-      apb(1'b1, 12'h040 + 12'(i << 2), '0, 4'hF, rdata, err);
-      read_reg(12'h040 + 12'(i << 2), rdata);
+      apb(1'b1, addr, '0, 4'hF, rdata, err);
+      read_reg(addr, rdata);
       if (rdata !== 32'd1) fail($sformatf("COUNT[%0d] after a colliding clear", i));
       pulse_event(i);
       apb(1'b1, 12'h01C, '0, 4'hF, rdata, err);
       read_reg(12'h01C, rdata);
+      read_reg(12'h094, rdata);
     end
+
+    // Error log: the first error with its sequence, later ones counted
+    write_reg(12'h01C, 0);
+    exp_seq = 10'h2A5;
+    pulse_event(4);
+    idle(3);
+    pulse_event(3);
+    idle(3);
+    pulse_event(12);
+    idle(3);
+    read_reg(12'h01C, rdata);
+    if (rdata !== 32'h8100_0002) fail($sformatf("ERR_LOG %08h after three errors", rdata));
+    read_reg(12'h094, rdata);
+    if (rdata !== 32'h82A5_0000) fail($sformatf("ERR_INFO %08h for a sequence error", rdata));
+    write_reg(12'h01C, 0);
+    pulse_event(12);
+    idle(3);
+    read_reg(12'h094, rdata);
+    if (rdata[8] !== 1'b1 || rdata[31] !== 1'b0) fail("ERR_INFO of a TKEEP error");
+
+    // Degrade: active at x8, retrain, active again at x4
+    status = '0;
+    status.state = LS_ACTIVE;
+    status.tx_width = W_X8;
+    status.rx_width = W_X8;
+    idle(3);
+    status.state = LS_RETRAIN;
+    idle(3);
+    status.state = LS_ACTIVE;
+    status.rx_width = W_X4;
+    idle(3);
+    read_reg(12'h0A4, rdata);
+    if (rdata !== 32'd1) fail($sformatf("COUNT[17] %0d after a degrade", rdata));
+    read_reg(12'h014, rdata);
+    if (!rdata[9]) fail("no DEGRADE interrupt");
+    status = '0;
+
+    // Channel statistics: every counter of the channels with beats, with
+    // and without clear on read, and clears by command
+    for (int i = 0; i < 100; i++) begin
+      write_reg(12'h0C0, {15'b0, 1'($urandom % 3 == 0), 5'b0, 3'($urandom % 5), 8'($urandom % StatChans)});
+      read_reg(12'h0C4, rdata);
+      read_reg(12'h0C8, rdata);
+      if (i % 10 == 9) write_reg(12'h0CC, {23'b0, 1'($urandom % 2), 8'($urandom % StatChans)});
+    end
+    write_reg(12'h0C0, 32'h0000_0700);
+    apb(1'b0, 12'h0C4, '0, 4'h0, rdata, err);
+    if (!err) fail("STAT_LO of counter 7 without pslverr");
 
     // Tables through the owners
     for (int i = 0; i < 300; i++) begin
@@ -663,16 +902,21 @@ module tb_csr;
     if (|tbl_req.wr || |tbl_req.rd) fail("table request during reset");
     @(negedge clk);
     rst_n = 1'b1;
+
+    // A channel counter read in the first cycle after reset
+    read_reg(12'h0C4, rdata);
     write_reg(12'h080, 32'd7);
     read_reg(12'h08C, rdata);
     if (rdata !== 32'd256) fail("CHAN_QUANTUM after reset");
-    for (int a = 0; a < 12'h0A0; a += 4) read_reg(12'(a), rdata);
+    for (int a = 0; a < 12'h100; a += 4) read_reg(12'(a), rdata);
 
     idle(4);
     check_owners();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("collisions %0d, refused %0d, edges checked %0d", collisions, refused, checks);
+    if (stat_reads < 100) fail($sformatf("only %0d channel counter reads", stat_reads));
+    $display("collisions %0d, refused %0d, counter reads %0d, edges checked %0d", collisions,
+             refused, stat_reads, checks);
     $display("TEST PASSED");
     $finish;
   end
