@@ -308,9 +308,10 @@ Counters wrap to zero at their width. A read of ``STAT_LO`` returns bits 31:0
 of the counter that ``STAT_SEL`` selects, loads bits 63:32 into ``STAT_HI``
 and, when CLEAR_ON_READ is set, clears that one counter. Its transfer has wait
 states (three or four). If it completes in cycle P, its value counts every beat
-accepted or delivered in cycle P-6 or earlier and no later beat. A read with a
-COUNTER of 5 to 7 completes without wait states, with ``pslverr`` and read data
-zero, and changes nothing.
+accepted or delivered in cycle P-6 or earlier and no later beat. An access to
+``STAT_LO`` with a COUNTER of 5 to 7 completes without wait states, with
+``pslverr`` and read data zero, and changes nothing. A write to ``STAT_LO`` with
+a valid COUNTER completes without wait states and changes nothing.
 
 A write to ``STAT_CLEAR`` with access cycle A clears the selected counters of
 every beat accepted or delivered in cycle A-2 or earlier. Later beats are

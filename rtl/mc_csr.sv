@@ -145,27 +145,27 @@ module mc_csr
   } tbl_state_e;
 
   ctrl_t                      ctrl_q;
-  logic       [  Sources-1:0] int_status;
-  logic       [  Sources-1:0] int_enable_q;
-  logic       [         31:0] err_log;
-  logic       [         31:0] err_info;
-  logic       [         47:0] count        [Counters];
-  logic       [         15:0] count_hi_q;
+  logic         [Sources-1:0] int_status;
+  logic         [Sources-1:0] int_enable_q;
+  logic         [       31:0] err_log;
+  logic         [       31:0] err_info;
+  logic         [       47:0] count          [Counters];
+  logic         [       15:0] count_hi_q;
   mc_chan_t                   chan_sel_q;
   mc_stat_req_t               stat_sel_q;
   logic                       stat_req_q;
-  logic       [         31:0] stat_hi_q;
+  logic         [       31:0] stat_hi_q;
   mc_stat_clr_t               stat_clr_q;
   logic                       stat_rsp_valid;
-  logic       [         63:0] stat_rsp_value;
+  logic         [       63:0] stat_rsp_value;
 
   // Transfer captured in the setup phase
   word_t                      word_q;
   logic                       write_q;
-  logic       [         31:0] wdata_q;
-  logic       [          3:0] strobe_q;
+  logic         [       31:0] wdata_q;
+  logic         [        3:0] strobe_q;
   logic                       apply_q;
-  logic       [         31:0] prdata_q;
+  logic         [       31:0] prdata_q;
   logic                       pready_q;
   logic                       pslverr_q;
 
@@ -176,16 +176,16 @@ module mc_csr
   // Address decode
   // ===========================================================================
 
-  logic           setup;
-  logic           start;
-  word_t          word;
-  logic           hit;
-  logic           is_table;
-  logic           is_stat;
-  logic           is_count;
-  logic    [ 4:0] count_index;
-  mc_tbl_e        table_sel;
-  logic    [31:0] read_value;
+  logic                       setup;
+  logic                       start;
+  word_t                      word;
+  logic                       hit;
+  logic                       is_table;
+  logic                       is_stat;
+  logic                       is_count;
+  logic         [        4:0] count_index;
+  mc_tbl_e                    table_sel;
+  logic         [       31:0] read_value;
 
   assign setup = psel && !penable;
 
@@ -195,7 +195,7 @@ module mc_csr
   assign word  = paddr[11:2];
 
   always_comb begin
-    hit        = 1'b1;
+    hit         = 1'b1;
     is_table    = 1'b0;
     is_stat     = 1'b0;
     table_sel   = TBL_RESV;
@@ -214,9 +214,9 @@ module mc_csr
       hit        = count_present(count_index);
     end else begin
       case (word)
-        RegId:             read_value = IdValue;
-        RegVersion:        read_value = VersionValue;
-        RegCtrl:           read_value = {31'b0, ctrl_q.link_enable};
+        RegId: read_value = IdValue;
+        RegVersion: read_value = VersionValue;
+        RegCtrl: read_value = {31'b0, ctrl_q.link_enable};
         RegStatus: begin
           read_value = {
             8'b0,
@@ -228,24 +228,25 @@ module mc_csr
             status.state
           };
         end
-        RegLaneMap:        read_value = HasRx ? {8'b0, status.rx_lane_map} : '0;
-        RegIntStatus:      read_value = 32'(int_status);
-        RegIntEnable:      read_value = 32'(int_enable_q);
-        RegErrLog:         read_value = err_log;
-        RegErrInfo:        read_value = err_info;
-        RegCountHi:        read_value = {16'b0, count_hi_q};
-        RegReplayTimer:    read_value = {16'b0, ctrl_q.replay_timer};
-        RegNakTimer:       read_value = {16'b0, ctrl_q.nak_timer};
-        RegReplayLimit:    read_value = {24'b0, ctrl_q.replay_limit};
-        RegTrainTimeout:   read_value = {8'b0, ctrl_q.train_timeout};
-        RegShareShift:     read_value = {28'b0, ctrl_q.share_shift};
-        RegReleaseIdle:    read_value = {16'b0, ctrl_q.release_idle};
-        RegReleaseFloor:   read_value = {20'b0, ctrl_q.release_floor};
+        RegLaneMap: read_value = HasRx ? {8'b0, status.rx_lane_map} : '0;
+        RegIntStatus: read_value = 32'(int_status);
+        RegIntEnable: read_value = 32'(int_enable_q);
+        RegErrLog: read_value = err_log;
+        RegErrInfo: read_value = err_info;
+        RegCountHi: read_value = {16'b0, count_hi_q};
+        RegReplayTimer: read_value = {16'b0, ctrl_q.replay_timer};
+        RegNakTimer: read_value = {16'b0, ctrl_q.nak_timer};
+        RegReplayLimit: read_value = {24'b0, ctrl_q.replay_limit};
+        RegTrainTimeout: read_value = {8'b0, ctrl_q.train_timeout};
+        RegShareShift: read_value = {28'b0, ctrl_q.share_shift};
+        RegReleaseIdle: read_value = {16'b0, ctrl_q.release_idle};
+        RegReleaseFloor: read_value = {20'b0, ctrl_q.release_floor};
         RegMarkerErrLimit: read_value = {24'b0, ctrl_q.marker_err_limit};
-        RegChanSel:        read_value = {24'b0, chan_sel_q};
-        RegStatSel:        read_value = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
-        RegStatHi:         read_value = stat_hi_q;
-        RegStatClear:      ;
+        RegChanSel: read_value = {24'b0, chan_sel_q};
+        RegStatSel:
+        read_value = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
+        RegStatHi: read_value = stat_hi_q;
+        RegStatClear: ;
         RegStatLo: begin
           is_stat = 1'b1;
           hit     = stat_present(stat_sel_q.counter);
@@ -266,7 +267,7 @@ module mc_csr
           is_table  = 1'b1;
           table_sel = TBL_QUOTA;
         end
-        default:           hit = 1'b0;
+        default: hit = 1'b0;
       endcase
       hit      = hit && word_present(word);
       is_table = is_table && hit;
@@ -388,28 +389,28 @@ module mc_csr
   // ===========================================================================
 
   // A write lands at the end of the access cycle, the one with pready high
-  logic [      31:0] current;
-  logic [      31:0] merged;
-  logic              write_ctrl;
-  logic              clear_int;
-  logic              clear_err;
+  logic [        31:0] current;
+  logic [        31:0] merged;
+  logic                write_ctrl;
+  logic                clear_int;
+  logic                clear_err;
   logic [Counters-1:0] clear_count;
 
   always_comb begin
     case (word_q)
-      RegCtrl:           current = {31'b0, ctrl_q.link_enable};
-      RegIntEnable:      current = 32'(int_enable_q);
-      RegReplayTimer:    current = {16'b0, ctrl_q.replay_timer};
-      RegNakTimer:       current = {16'b0, ctrl_q.nak_timer};
-      RegReplayLimit:    current = {24'b0, ctrl_q.replay_limit};
-      RegTrainTimeout:   current = {8'b0, ctrl_q.train_timeout};
-      RegShareShift:     current = {28'b0, ctrl_q.share_shift};
-      RegReleaseIdle:    current = {16'b0, ctrl_q.release_idle};
-      RegReleaseFloor:   current = {20'b0, ctrl_q.release_floor};
+      RegCtrl: current = {31'b0, ctrl_q.link_enable};
+      RegIntEnable: current = 32'(int_enable_q);
+      RegReplayTimer: current = {16'b0, ctrl_q.replay_timer};
+      RegNakTimer: current = {16'b0, ctrl_q.nak_timer};
+      RegReplayLimit: current = {24'b0, ctrl_q.replay_limit};
+      RegTrainTimeout: current = {8'b0, ctrl_q.train_timeout};
+      RegShareShift: current = {28'b0, ctrl_q.share_shift};
+      RegReleaseIdle: current = {16'b0, ctrl_q.release_idle};
+      RegReleaseFloor: current = {20'b0, ctrl_q.release_floor};
       RegMarkerErrLimit: current = {24'b0, ctrl_q.marker_err_limit};
-      RegChanSel:        current = {24'b0, chan_sel_q};
-      RegStatSel:        current = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
-      default:           current = '0;
+      RegChanSel: current = {24'b0, chan_sel_q};
+      RegStatSel: current = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
+      default: current = '0;
     endcase
   end
 
@@ -558,17 +559,16 @@ module mc_csr
 
   function automatic logic stat_present(logic [2:0] counter);
     case (counter)
-      STAT_TX_PACKETS, STAT_TX_BYTES:                return HasTx;
+      STAT_TX_PACKETS, STAT_TX_BYTES:                 return HasTx;
       STAT_RX_PACKETS, STAT_RX_BYTES, STAT_RX_ABORTS: return HasRx;
-      default:                                       return 1'b0;
+      default:                                        return 1'b0;
     endcase
   endfunction
 
   // Settings of the other half are unmapped
   function automatic logic word_present(word_t index);
     case (index)
-      RegReplayTimer, RegReplayLimit, RegReleaseIdle, RegReleaseFloor, RegChanQuantum,
-          RegChanQuota:
+      RegReplayTimer, RegReplayLimit, RegReleaseIdle, RegReleaseFloor, RegChanQuantum, RegChanQuota:
       return HasTx;
       RegNakTimer, RegShareShift, RegMarkerErrLimit, RegChanResv, RegChanCap: return HasRx;
       default: return 1'b1;

@@ -33,11 +33,11 @@ module mc_csr_events
     input logic [ Sources-1:0] int_enable_next,
     input logic                err_clear,
 
-    output logic [CountW-1:0] count     [Counters],
-    output logic [ Sources-1:0] int_status,
-    output logic [        31:0] err_log,
-    output logic [        31:0] err_info,
-    output logic                irq
+    output logic [ CountW-1:0] count     [Counters],
+    output logic [Sources-1:0] int_status,
+    output logic [       31:0] err_log,
+    output logic [       31:0] err_info,
+    output logic               irq
 );
 
   // ===========================================================================
@@ -106,11 +106,11 @@ module mc_csr_events
   // Events by counter index, registered
   // ===========================================================================
 
-  logic [Counters-1:0] event_vec;
-  logic [Counters-1:0] event_q;
-  logic                tx_beat_valid_q;
-  mc_chan_t            tx_beat_chan_q;
-  mc_chan_t            tkeep_chan_q;
+  logic     [Counters-1:0] event_vec;
+  logic     [Counters-1:0] event_q;
+  logic                    tx_beat_valid_q;
+  mc_chan_t                tx_beat_chan_q;
+  mc_chan_t                tkeep_chan_q;
 
   always_comb begin
     event_vec[0]  = events.flit_tx;
@@ -227,18 +227,18 @@ module mc_csr_events
   // Error log
   // ===========================================================================
 
-  logic    [ErrKinds-1:0] errors;
-  kind_t                  first_kind;
-  logic    [     KindW:0] error_count;
-  logic                   err_valid_q;
-  kind_t                  err_kind_q;
-  more_t                  err_more_q;
-  logic                   err_chan_valid_q;
-  mc_chan_t               err_chan_q;
-  logic                   err_seq_valid_q;
-  mc_seq_t                err_seq_q;
-  logic                   start_log;
-  logic    [     MoreW:0] more_sum;
+  logic     [ErrKinds-1:0] errors;
+  kind_t                   first_kind;
+  logic     [     KindW:0] error_count;
+  logic                    err_valid_q;
+  kind_t                   err_kind_q;
+  more_t                   err_more_q;
+  logic                    err_chan_valid_q;
+  mc_chan_t                err_chan_q;
+  logic                    err_seq_valid_q;
+  mc_seq_t                 err_seq_q;
+  logic                    start_log;
+  logic     [     MoreW:0] more_sum;
 
   assign errors = source[ErrKinds-1:0];
 
@@ -266,11 +266,11 @@ module mc_csr_events
       err_seq_valid_q  <= 1'b0;
       err_seq_q        <= '0;
     end else if (start_log) begin
-      err_valid_q      <= |errors;
-      err_kind_q       <= first_kind;
-      err_more_q       <= (|errors) ? more_t'(error_count) - more_t'(1) : '0;
+      err_valid_q <= |errors;
+      err_kind_q <= first_kind;
+      err_more_q <= (|errors) ? more_t'(error_count) - more_t'(1) : '0;
       err_chan_valid_q <= first_kind == kind_t'(SrcTkeepErr) && errors[SrcTkeepErr];
-      err_chan_q       <= (first_kind == kind_t'(SrcTkeepErr)) ? tkeep_chan_q : '0;
+      err_chan_q <= (first_kind == kind_t'(SrcTkeepErr)) ? tkeep_chan_q : '0;
       err_seq_valid_q  <= (first_kind == kind_t'(SrcCrcErr) && errors[SrcCrcErr]) ||
           (first_kind == kind_t'(SrcSeqErr) && errors[SrcSeqErr]);
       err_seq_q        <= (first_kind == kind_t'(SrcCrcErr) || first_kind == kind_t'(SrcSeqErr)) &&
@@ -281,15 +281,15 @@ module mc_csr_events
   end
 
   always_comb begin
-    err_log             = '0;
-    err_log[31]         = err_valid_q;
-    err_log[26:24]      = err_kind_q;
-    err_log[MoreW-1:0]  = err_more_q;
-    err_info            = '0;
-    err_info[7:0]       = err_chan_q;
-    err_info[8]         = err_chan_valid_q;
-    err_info[25:16]     = err_seq_q;
-    err_info[31]        = err_seq_valid_q;
+    err_log            = '0;
+    err_log[31]        = err_valid_q;
+    err_log[26:24]     = err_kind_q;
+    err_log[MoreW-1:0] = err_more_q;
+    err_info           = '0;
+    err_info[7:0]      = err_chan_q;
+    err_info[8]        = err_chan_valid_q;
+    err_info[25:16]    = err_seq_q;
+    err_info[31]       = err_seq_valid_q;
   end
 
   // ===========================================================================

@@ -38,9 +38,9 @@ module mc_stats
 
   // A channel is flushed at least every 1,024 cycles and gains at most one
   // packet and 64 bytes per cycle, so 11 and 17 bits hold twice that.
-  localparam int unsigned SmallPktW  = 11;
+  localparam int unsigned SmallPktW = 11;
   localparam int unsigned SmallByteW = 17;
-  localparam int unsigned LenW       = $clog2(BeatBytes + 1);
+  localparam int unsigned LenW = $clog2(BeatBytes + 1);
 
   localparam logic HasTx = HALF != HALF_RX;
   localparam logic HasRx = HALF != HALF_TX;
@@ -135,16 +135,16 @@ module mc_stats
       rx_inc_q <= '0;
     end else begin
       tx_inc_q.valid <= tx_tap_q.valid;
-      tx_inc_q.chan  <= tx_tap_q.chan;
-      tx_inc_q.last  <= tx_tap_q.last;
+      tx_inc_q.chan <= tx_tap_q.chan;
+      tx_inc_q.last <= tx_tap_q.last;
       tx_inc_q.aborted <= 1'b0;
       if (!tx_tap_q.last) tx_inc_q.bytes <= len_t'(BeatBytes);
       else if (tx_length == '0) tx_inc_q.bytes <= len_t'(1);
       else tx_inc_q.bytes <= tx_length;
 
       rx_inc_q.valid <= rx_tap_q.valid;
-      rx_inc_q.chan  <= rx_tap_q.chan;
-      rx_inc_q.last  <= rx_tap_q.last;
+      rx_inc_q.chan <= rx_tap_q.chan;
+      rx_inc_q.last <= rx_tap_q.last;
       rx_inc_q.aborted <= rx_tap_q.last && rx_tap_q.aborted;
       rx_inc_q.bytes <= len_t'($countones(rx_tap_q.keep));
     end
@@ -156,16 +156,16 @@ module mc_stats
 
   // The RAM port alternates between a read slot (phase 0) and a write slot
   // (phase 1). A software read takes any read slot; the sweep gets the rest.
-  logic               phase_q;
-  chan_t              sweep_q;
-  logic               sw_busy_q;
-  logic     [N-1:0] dirty_q;
-  logic     [N-1:0] clear_pend_q;
+  logic          phase_q;
+  chan_t         sweep_q;
+  logic          sw_busy_q;
+  logic  [N-1:0] dirty_q;
+  logic  [N-1:0] clear_pend_q;
 
-  logic               sw_take;
-  logic               sweep_take;
-  logic               cap_fire;
-  chan_t              cap_chan;
+  logic          sw_take;
+  logic          sweep_take;
+  logic          cap_fire;
+  chan_t         cap_chan;
 
   assign sw_take    = !phase_q && req_valid && !sw_busy_q;
   assign sweep_take = !phase_q && !sw_take && (dirty_q[sweep_q] || clear_pend_q[sweep_q]);
@@ -189,16 +189,16 @@ module mc_stats
   // Small counters
   // ===========================================================================
 
-  tx_small_t               tx_small_q   [N];
-  rx_small_t               rx_small_q   [N];
-  logic      [    N-1:0] zero_hit;
-  tx_small_t               tx_base;
-  rx_small_t               rx_base;
-  logic      [SmallPktW:0] tx_pkts_next;
+  tx_small_t                tx_small_q     [N];
+  rx_small_t                rx_small_q     [N];
+  logic      [       N-1:0] zero_hit;
+  tx_small_t                tx_base;
+  rx_small_t                rx_base;
+  logic      [ SmallPktW:0] tx_pkts_next;
   logic      [SmallByteW:0] tx_bytes_next;
-  logic      [SmallPktW:0] rx_pkts_next;
+  logic      [ SmallPktW:0] rx_pkts_next;
   logic      [SmallByteW:0] rx_bytes_next;
-  logic      [SmallPktW:0] rx_aborts_next;
+  logic      [ SmallPktW:0] rx_aborts_next;
 
   // A capture or a clear zeroes the counter before this cycle's increment,
   // so no increment is lost to either
@@ -212,10 +212,10 @@ module mc_stats
   assign tx_base = zero_hit[tx_inc_q.chan] ? '0 : tx_small_q[tx_inc_q.chan];
   assign rx_base = zero_hit[rx_inc_q.chan] ? '0 : rx_small_q[rx_inc_q.chan];
 
-  assign tx_pkts_next   = {1'b0, tx_base.pkts} + (SmallPktW + 1)'(tx_inc_q.last);
-  assign tx_bytes_next  = {1'b0, tx_base.bytes} + (SmallByteW + 1)'(tx_inc_q.bytes);
-  assign rx_pkts_next   = {1'b0, rx_base.pkts} + (SmallPktW + 1)'(rx_inc_q.last);
-  assign rx_bytes_next  = {1'b0, rx_base.bytes} + (SmallByteW + 1)'(rx_inc_q.bytes);
+  assign tx_pkts_next = {1'b0, tx_base.pkts} + (SmallPktW + 1)'(tx_inc_q.last);
+  assign tx_bytes_next = {1'b0, tx_base.bytes} + (SmallByteW + 1)'(tx_inc_q.bytes);
+  assign rx_pkts_next = {1'b0, rx_base.pkts} + (SmallPktW + 1)'(rx_inc_q.last);
+  assign rx_bytes_next = {1'b0, rx_base.bytes} + (SmallByteW + 1)'(rx_inc_q.bytes);
   assign rx_aborts_next = {1'b0, rx_base.aborts} + (SmallPktW + 1)'(rx_inc_q.aborted);
 
   for (genvar i = 0; i < N; i++) begin : g_small
@@ -308,17 +308,17 @@ module mc_stats
   // Write slot: the previous sum is written while this one is added
   // (stage b). A row still waiting to be written is forwarded to a read of
   // the same channel, because the RAM holds the older value.
-  logic  b_valid_q;
+  logic b_valid_q;
   chan_t b_chan_q;
-  logic  b_sw_q;
+  logic b_sw_q;
   mc_stat_e b_counter_q;
-  row_t  b_sum_q;
-  row_t  b_keep_q;
-  row_t  b_wdata;
-  row_t  ram_rdata;
-  row_t  base;
-  row_t  sum;
-  logic  forward;
+  row_t b_sum_q;
+  row_t b_keep_q;
+  row_t b_wdata;
+  row_t ram_rdata;
+  row_t base;
+  row_t sum;
+  logic forward;
 
   assign b_wdata = b_sum_q & b_keep_q;
   assign forward = b_valid_q && b_chan_q == a_chan_q;
@@ -416,7 +416,9 @@ module mc_stats
 
   // A software read is held until answered and answered once
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !rsp_valid |=> rsp_valid || req_valid && $stable(req));
+      req_valid && !rsp_valid |=> rsp_valid || req_valid && $stable(
+      req
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> sw_busy_q);
 
