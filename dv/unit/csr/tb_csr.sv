@@ -77,6 +77,52 @@ module tb_csr;
       .tbl_rdata_credgen(tbl_rdata_credgen)
   );
 
+  // Register blocks of the two build B tops, on a bus of their own
+  localparam int Halves = 2;
+
+  logic        half_psel   [Halves];
+  logic        half_penable[Halves];
+  logic        half_pwrite;
+  logic [11:0] half_paddr;
+  logic [31:0] half_pwdata;
+  logic [31:0] half_prdata [Halves];
+  logic        half_pready [Halves];
+  logic        half_pslverr[Halves];
+  logic        half_irq    [Halves];
+  mc_ctrl_t    half_ctrl   [Halves];
+  mc_tbl_req_t half_tbl_req[Halves];
+
+  for (genvar h = 0; h < Halves; h++) begin : g_half
+    mc_csr #(
+        .CFG (CFG_B),
+        .HALF(h == 0 ? HALF_TX : HALF_RX)
+    ) u_half (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .psel             (half_psel[h]),
+        .penable          (half_penable[h]),
+        .pwrite           (half_pwrite),
+        .paddr            (half_paddr),
+        .pwdata           (half_pwdata),
+        .pstrb            (4'hF),
+        .pprot            (3'b0),
+        .prdata           (half_prdata[h]),
+        .pready           (half_pready[h]),
+        .pslverr          (half_pslverr[h]),
+        .irq              (half_irq[h]),
+        .ctrl             (half_ctrl[h]),
+        .status           (status),
+        .events           (events),
+        .exp_seq          (exp_seq),
+        .tx_beat          (tx_beat),
+        .rx_beat          (rx_beat),
+        .tbl_req          (half_tbl_req[h]),
+        .tbl_rdata_txbuf  (16'h0),
+        .tbl_rdata_sched  (16'h0),
+        .tbl_rdata_credgen(16'h0)
+    );
+  end
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -693,6 +739,78 @@ module tb_csr;
   endfunction
 
   // ===========================================================================
+  // Build B halves
+  // ===========================================================================
+
+  task automatic half_access(input int h, input bit write, input logic [11:0] addr,
+                             input logic [31:0] data, output logic [31:0] rdata, output bit err);
+    int waits;
+    half_psel[h]    = 1'b1;
+    half_penable[h] = 1'b0;
+    half_pwrite     = write;
+    half_paddr      = addr;
+    half_pwdata     = data;
+    @(posedge clk);
+    #1;
+    half_penable[h] = 1'b1;
+    waits           = 0;
+    @(posedge clk);
+    while (!half_pready[h]) begin
+      waits++;
+      if (waits > 8) $fatal(1, "no pready from half %0d for %03h", h, addr);
+      @(posedge clk);
+    end
+    rdata = half_prdata[h];
+    err   = half_pslverr[h];
+    #1;
+    half_psel[h]    = 1'b0;
+    half_penable[h] = 1'b0;
+  endtask
+
+  // Registers and counters of one half only, from the register map
+  function automatic bit half_absent(int h, logic [11:0] addr);
+    logic [11:0] a = addr & 12'hFFC;
+    bit tx_only;
+    bit rx_only;
+    tx_only = a inside {12'h020, 12'h028, 12'h034, 12'h038, 12'h08C, 12'h090, 12'h040, 12'h044,
+                        12'h058, 12'h05C, 12'h060, 12'h070};
+    rx_only = a inside {12'h024, 12'h030, 12'h03C, 12'h084, 12'h088, 12'h048, 12'h04C, 12'h050,
+                        12'h054, 12'h068, 12'h06C, 12'h0A0};
+    return (h == 0) ? rx_only : tx_only;
+  endfunction
+
+  task automatic check_halves();
+    logic [31:0] value;
+    logic [31:0] expect_status;
+    bit          mapped;
+    bit          half_err;
+    for (int h = 0; h < Halves; h++) begin
+      for (int a = 0; a < 12'h100; a += 4) begin
+        void'(model_read(12'(a), mapped));
+        if (a == 12'h0C4) continue;
+        half_access(h, 1'b0, 12'(a), '0, value, half_err);
+        if (half_err !== (!mapped || half_absent(h, 12'(a))))
+          fail($sformatf("half %0d address %03h pslverr %0b", h, a, half_err));
+      end
+      for (int k = 0; k < 8; k++) begin
+        half_access(h, 1'b1, 12'h0C0, 32'(k) << 8, value, half_err);
+        half_access(h, 1'b0, 12'h0C4, '0, value, half_err);
+        if (half_err !== !((h == 0) ? (k < 2) : (k >= 2 && k < StatCounters)))
+          fail($sformatf("half %0d STAT_LO of counter %0d pslverr %0b", h, k, half_err));
+      end
+      @(negedge clk);
+      status = mc_status_t'({$urandom, $urandom});
+      half_access(h, 1'b0, 12'h00C, '0, value, half_err);
+      expect_status = {8'b0, status.rx_lanes, status.tx_lanes, status.rx_width, status.tx_width,
+                       1'b0, status.state};
+      expect_status &= (h == 0) ? 32'h0000_FF37 : 32'h00FF_00C7;
+      if (value !== expect_status)
+        fail($sformatf("half %0d STATUS %08h, expected %08h", h, value, expect_status));
+      status = '0;
+    end
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -720,6 +838,11 @@ module tb_csr;
     events     = '0;
     status     = '0;
     exp_seq    = '0;
+    half_psel    = '{default: 1'b0};
+    half_penable = '{default: 1'b0};
+    half_pwrite  = 1'b0;
+    half_paddr   = '0;
+    half_pwdata  = '0;
     beat_rate  = 50;
     tx_beat    = '0;
     rx_beat    = '0;
@@ -912,6 +1035,7 @@ module tb_csr;
 
     idle(4);
     check_owners();
+    check_halves();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (stat_reads < 100) fail($sformatf("only %0d channel counter reads", stat_reads));
