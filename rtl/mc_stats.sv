@@ -192,6 +192,8 @@ module mc_stats
   tx_small_t                tx_small_q     [N];
   rx_small_t                rx_small_q     [N];
   logic      [       N-1:0] zero_hit;
+  logic                     tx_zero;
+  logic                     rx_zero;
   tx_small_t                tx_base;
   rx_small_t                rx_base;
   logic      [ SmallPktW:0] tx_pkts_next;
@@ -209,8 +211,14 @@ module mc_stats
     end
   end
 
-  assign tx_base = zero_hit[tx_inc_q.chan] ? '0 : tx_small_q[tx_inc_q.chan];
-  assign rx_base = zero_hit[rx_inc_q.chan] ? '0 : rx_small_q[rx_inc_q.chan];
+  // The zero test of the incremented channel is formed directly, not
+  // through the 256-way vector, to keep it off the adder's critical path
+  assign tx_zero = (cap_fire && cap_chan == tx_inc_q.chan) ||
+      (clr.valid && (clr.all || chan_t'(clr.chan) == tx_inc_q.chan));
+  assign rx_zero = (cap_fire && cap_chan == rx_inc_q.chan) ||
+      (clr.valid && (clr.all || chan_t'(clr.chan) == rx_inc_q.chan));
+  assign tx_base = tx_zero ? '0 : tx_small_q[tx_inc_q.chan];
+  assign rx_base = rx_zero ? '0 : rx_small_q[rx_inc_q.chan];
 
   assign tx_pkts_next = {1'b0, tx_base.pkts} + (SmallPktW + 1)'(tx_inc_q.last);
   assign tx_bytes_next = {1'b0, tx_base.bytes} + (SmallByteW + 1)'(tx_inc_q.bytes);
