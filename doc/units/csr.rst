@@ -276,6 +276,11 @@ written two or more cycles later. The test runs the steps below in order.
 #. A reset in the middle of a table write, ``pready`` and ``tbl_req`` checked
    low during reset, then a STAT_LO read in the first cycle after reset and a
    read of every address.
+#. A read of every address from the register blocks of the two build B halves
+   (``HALF_TX`` and ``HALF_RX``, instantiated beside the build A block on a
+   bus of their own), each STAT_LO counter selection, and STATUS under random
+   status, with ``pslverr`` and the masked fields checked against section 2.4
+   of the chapter Interface Specification.
 
 ``tb_stats`` drives ``mc_stats`` directly and checks every answer against an
 independent count per beat, which applies a beat to an answer five cycles
@@ -299,15 +304,24 @@ beat and a capture. The results are given below. ``make unit U=csr`` runs seeds
 ========== ===== ======================================================= ======
 Test       Seed  Figures                                                 Result
 ========== ===== ======================================================= ======
-unit.csr   1     14,533 edges compared, 140 counter reads, 10 W1C        Pass
+unit.csr   1     14,881 edges compared, 140 counter reads, 10 W1C        Pass
                  collisions, 20 refusals
-unit.csr   2     14,386 edges compared, 116 counter reads                Pass
-unit.csr   3     14,362 edges compared, 128 counter reads                Pass
+unit.csr   2     14,734 edges compared, 116 counter reads                Pass
+unit.csr   3     14,710 edges compared, 128 counter reads                Pass
 unit.stats 1     28,740 answers, 81 forwarded rows, 848 reads of cleared Pass
                  rows, longest hot-channel gap 1,024 cycles, largest
                  flushed byte count 65,536
+unit.stats 2     28,566 answers, 78 forwarded rows, 722 reads of cleared Pass
+                 rows, same gap and byte count
 ========== ===== ======================================================= ======
 
 Three faults placed by hand in ``mc_stats`` were each caught by seed 1 of
 ``tb_stats``: no forwarding, a clear-pending row read from the RAM, and a small
-byte counter one bit narrower (by the overflow assertion).
+byte counter one bit narrower (by the overflow assertion). A build B setting
+decoded for the wrong half was caught by seed 1 of ``tb_csr``. The mutants of
+the mutant table in ``mc_csr`` are killed by seed 1 of ``tb_csr``.
+
+The channel counters are not yet compared with the reference model at the top
+level. The unit tests run the top-level tests bringup, random_traffic,
+reset_mid_a and lane_kill (seed 1) with the register block in place, and all
+pass.
