@@ -144,8 +144,8 @@ irq              out   1     Level interrupt: any enabled bit of ``INT_STATUS``
 
 A transfer to an unmapped address completes with ``pslverr`` and read data of
 zero, and changes nothing. Writes take effect per byte lane as ``pstrb``
-selects. Accesses to the channel table registers insert wait states. Other
-accesses complete without wait states.
+selects. Accesses to the channel table registers and reads of ``STAT_LO``
+insert wait states. Other accesses complete without wait states.
 
 2. Registers
 ============
@@ -340,7 +340,8 @@ Channel statistics COUNTER 2, 3 and 4               no         yes
 
 A ``STAT_LO`` read of a counter that the top lacks answers like a COUNTER of
 5 to 7. The interrupt sources of absent counters never set. ``STATUS`` shows
-the fields of the top's own direction and reads zero in the others.
+the fields of the top's own direction and reads zero in the others, and
+DEGRADE compares the width of that direction only.
 
 3. Outcomes of simultaneous requests
 ====================================
