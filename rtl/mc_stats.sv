@@ -155,22 +155,22 @@ module mc_stats
   // ===========================================================================
 
   // The RAM port alternates between a read slot (phase 0) and a write slot
-  // (phase 1). A software read takes any read slot; the sweep gets the rest.
+  // (phase 1). A software read takes any read slot, and the sweep gets the rest.
   logic          phase_q;
   chan_t         sweep_q;
   logic          sw_busy_q;
   logic  [N-1:0] dirty_q;
-  logic  [N-1:0] clear_pend_q;
+  logic  [N-1:0] clear_pending_q;
 
   logic          sw_take;
   logic          sweep_take;
-  logic          cap_fire;
-  chan_t         cap_chan;
+  logic          capture;
+  chan_t         capture_chan;
 
   assign sw_take    = !phase_q && req_valid && !sw_busy_q;
-  assign sweep_take = !phase_q && !sw_take && (dirty_q[sweep_q] || clear_pend_q[sweep_q]);
-  assign cap_fire   = sw_take || sweep_take;
-  assign cap_chan   = sw_take ? chan_t'(req.chan) : sweep_q;
+  assign sweep_take = !phase_q && !sw_take && (dirty_q[sweep_q] || clear_pending_q[sweep_q]);
+  assign capture   = sw_take || sweep_take;
+  assign capture_chan   = sw_take ? chan_t'(req.chan) : sweep_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,16 +206,16 @@ module mc_stats
   // so no increment is lost to either
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      zero_hit[i] = (cap_fire && cap_chan == chan_t'(i)) ||
+      zero_hit[i] = (capture && capture_chan == chan_t'(i)) ||
           (clr.valid && (clr.all || chan_t'(clr.chan) == chan_t'(i)));
     end
   end
 
   // The zero test of the incremented channel is formed directly, not
   // through the 256-way vector, to keep it off the adder's critical path
-  assign tx_zero = (cap_fire && cap_chan == tx_inc_q.chan) ||
+  assign tx_zero = (capture && capture_chan == tx_inc_q.chan) ||
       (clr.valid && (clr.all || chan_t'(clr.chan) == tx_inc_q.chan));
-  assign rx_zero = (cap_fire && cap_chan == rx_inc_q.chan) ||
+  assign rx_zero = (capture && capture_chan == rx_inc_q.chan) ||
       (clr.valid && (clr.all || chan_t'(clr.chan) == rx_inc_q.chan));
   assign tx_base = tx_zero ? '0 : tx_small_q[tx_inc_q.chan];
   assign rx_base = rx_zero ? '0 : rx_small_q[rx_inc_q.chan];
@@ -251,12 +251,12 @@ module mc_stats
   end
 
   // Dirty marks a channel with counts not yet in the RAM. Clear pending
-  // marks a channel whose RAM row no longer counts; every row starts so,
-  // because the RAM is not reset.
+  // marks a channel whose RAM row no longer counts. Reset sets it for every
+  // row, because the RAM is not reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dirty_q      <= '0;
-      clear_pend_q <= '1;
+      dirty_q         <= '0;
+      clear_pending_q <= '1;
     end else begin
       for (int i = 0; i < N; i++) begin
         if ((tx_inc_q.valid && tx_inc_q.chan == chan_t'(i)) ||
@@ -267,9 +267,9 @@ module mc_stats
         end
 
         if (clr.valid && (clr.all || chan_t'(clr.chan) == chan_t'(i))) begin
-          clear_pend_q[i] <= 1'b1;
-        end else if (cap_fire && cap_chan == chan_t'(i)) begin
-          clear_pend_q[i] <= 1'b0;
+          clear_pending_q[i] <= 1'b1;
+        end else if (capture && capture_chan == chan_t'(i)) begin
+          clear_pending_q[i] <= 1'b0;
         end
       end
     end
@@ -300,15 +300,15 @@ module mc_stats
       a_tx_q        <= '0;
       a_rx_q        <= '0;
     end else begin
-      a_valid_q <= cap_fire;
-      if (cap_fire) begin
-        a_chan_q      <= cap_chan;
+      a_valid_q <= capture;
+      if (capture) begin
+        a_chan_q      <= capture_chan;
         a_sw_q        <= sw_take;
         a_counter_q   <= req.counter;
         a_clear_q     <= sw_take && req.clear;
-        a_base_zero_q <= clear_pend_q[cap_chan];
-        a_tx_q        <= tx_small_q[cap_chan];
-        a_rx_q        <= rx_small_q[cap_chan];
+        a_base_zero_q <= clear_pending_q[capture_chan];
+        a_tx_q        <= tx_small_q[capture_chan];
+        a_rx_q        <= rx_small_q[capture_chan];
       end
     end
   end
@@ -384,9 +384,9 @@ module mc_stats
       .WIDTH(StatRowW)
   ) u_ram (
       .clk  (clk),
-      .ce   (cap_fire || (phase_q && b_valid_q)),
+      .ce   (capture || (phase_q && b_valid_q)),
       .we   (phase_q),
-      .addr (phase_q ? b_chan_q : cap_chan),
+      .addr (phase_q ? b_chan_q : capture_chan),
       .wdata(b_wdata),
       .rdata(ram_rdata)
   );
@@ -420,7 +420,7 @@ module mc_stats
       !rx_aborts_next[SmallPktW]);
 
   // Reads only in read slots, writes only in write slots
-  assert property (@(posedge clk) disable iff (!rst_n) cap_fire |-> !phase_q);
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> !phase_q);
 
   // A software read is held until answered and answered once
   assert property (@(posedge clk) disable iff (!rst_n)
