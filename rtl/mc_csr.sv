@@ -156,6 +156,7 @@ module mc_csr
   logic                       stat_req_q;
   logic         [       31:0] stat_hi_q;
   mc_stat_clr_t               stat_clr_q;
+  logic         [       31:0] stat_sel_word;
   logic                       stat_rsp_valid;
   logic         [       63:0] stat_rsp_value;
 
@@ -214,9 +215,9 @@ module mc_csr
       hit        = count_present(count_index);
     end else begin
       case (word)
-        RegId: read_value = IdValue;
-        RegVersion: read_value = VersionValue;
-        RegCtrl: read_value = {31'b0, ctrl_q.link_enable};
+        RegId:             read_value = IdValue;
+        RegVersion:        read_value = VersionValue;
+        RegCtrl:           read_value = {31'b0, ctrl_q.link_enable};
         RegStatus: begin
           read_value = {
             8'b0,
@@ -228,25 +229,24 @@ module mc_csr
             status.state
           };
         end
-        RegLaneMap: read_value = HasRx ? {8'b0, status.rx_lane_map} : '0;
-        RegIntStatus: read_value = 32'(int_status);
-        RegIntEnable: read_value = 32'(int_enable_q);
-        RegErrLog: read_value = err_log;
-        RegErrInfo: read_value = err_info;
-        RegCountHi: read_value = {16'b0, count_hi_q};
-        RegReplayTimer: read_value = {16'b0, ctrl_q.replay_timer};
-        RegNakTimer: read_value = {16'b0, ctrl_q.nak_timer};
-        RegReplayLimit: read_value = {24'b0, ctrl_q.replay_limit};
-        RegTrainTimeout: read_value = {8'b0, ctrl_q.train_timeout};
-        RegShareShift: read_value = {28'b0, ctrl_q.share_shift};
-        RegReleaseIdle: read_value = {16'b0, ctrl_q.release_idle};
-        RegReleaseFloor: read_value = {20'b0, ctrl_q.release_floor};
+        RegLaneMap:        read_value = HasRx ? {8'b0, status.rx_lane_map} : '0;
+        RegIntStatus:      read_value = 32'(int_status);
+        RegIntEnable:      read_value = 32'(int_enable_q);
+        RegErrLog:         read_value = err_log;
+        RegErrInfo:        read_value = err_info;
+        RegCountHi:        read_value = {16'b0, count_hi_q};
+        RegReplayTimer:    read_value = {16'b0, ctrl_q.replay_timer};
+        RegNakTimer:       read_value = {16'b0, ctrl_q.nak_timer};
+        RegReplayLimit:    read_value = {24'b0, ctrl_q.replay_limit};
+        RegTrainTimeout:   read_value = {8'b0, ctrl_q.train_timeout};
+        RegShareShift:     read_value = {28'b0, ctrl_q.share_shift};
+        RegReleaseIdle:    read_value = {16'b0, ctrl_q.release_idle};
+        RegReleaseFloor:   read_value = {20'b0, ctrl_q.release_floor};
         RegMarkerErrLimit: read_value = {24'b0, ctrl_q.marker_err_limit};
-        RegChanSel: read_value = {24'b0, chan_sel_q};
-        RegStatSel:
-        read_value = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
-        RegStatHi: read_value = stat_hi_q;
-        RegStatClear: ;
+        RegChanSel:        read_value = {24'b0, chan_sel_q};
+        RegStatSel:        read_value = stat_sel_word;
+        RegStatHi:         read_value = stat_hi_q;
+        RegStatClear:      ;
         RegStatLo: begin
           is_stat = 1'b1;
           hit     = stat_present(stat_sel_q.counter);
@@ -267,7 +267,7 @@ module mc_csr
           is_table  = 1'b1;
           table_sel = TBL_QUOTA;
         end
-        default: hit = 1'b0;
+        default:           hit = 1'b0;
       endcase
       hit      = hit && word_present(word);
       is_table = is_table && hit;
@@ -398,19 +398,19 @@ module mc_csr
 
   always_comb begin
     case (word_q)
-      RegCtrl: current = {31'b0, ctrl_q.link_enable};
-      RegIntEnable: current = 32'(int_enable_q);
-      RegReplayTimer: current = {16'b0, ctrl_q.replay_timer};
-      RegNakTimer: current = {16'b0, ctrl_q.nak_timer};
-      RegReplayLimit: current = {24'b0, ctrl_q.replay_limit};
-      RegTrainTimeout: current = {8'b0, ctrl_q.train_timeout};
-      RegShareShift: current = {28'b0, ctrl_q.share_shift};
-      RegReleaseIdle: current = {16'b0, ctrl_q.release_idle};
-      RegReleaseFloor: current = {20'b0, ctrl_q.release_floor};
+      RegCtrl:           current = {31'b0, ctrl_q.link_enable};
+      RegIntEnable:      current = 32'(int_enable_q);
+      RegReplayTimer:    current = {16'b0, ctrl_q.replay_timer};
+      RegNakTimer:       current = {16'b0, ctrl_q.nak_timer};
+      RegReplayLimit:    current = {24'b0, ctrl_q.replay_limit};
+      RegTrainTimeout:   current = {8'b0, ctrl_q.train_timeout};
+      RegShareShift:     current = {28'b0, ctrl_q.share_shift};
+      RegReleaseIdle:    current = {16'b0, ctrl_q.release_idle};
+      RegReleaseFloor:   current = {20'b0, ctrl_q.release_floor};
       RegMarkerErrLimit: current = {24'b0, ctrl_q.marker_err_limit};
-      RegChanSel: current = {24'b0, chan_sel_q};
-      RegStatSel: current = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
-      default: current = '0;
+      RegChanSel:        current = {24'b0, chan_sel_q};
+      RegStatSel:        current = stat_sel_word;
+      default:           current = '0;
     endcase
   end
 
@@ -517,6 +517,8 @@ module mc_csr
   // ===========================================================================
   // Channel statistics
   // ===========================================================================
+
+  assign stat_sel_word = {15'b0, stat_sel_q.clear, 5'b0, stat_sel_q.counter, stat_sel_q.chan};
 
   // A clear is passed on a cycle after its write, so that it meets the beats
   // accepted two cycles before the access cycle in the small counters
