@@ -321,6 +321,13 @@ byte counter one bit narrower (by the overflow assertion). A build B setting
 decoded for the wrong half was caught by seed 1 of ``tb_csr``. The mutants of
 the mutant table in ``mc_csr`` are killed by seed 1 of ``tb_csr``.
 
+``make synth SYN_TOP=mc_csr SYN_UNIT=csr SYN_CORES=1`` was stopped after 35
+minutes and ``make synth SYN_TOP=mc_stats SYN_UNIT=stats SYN_CORES=1`` after 45
+minutes (its time limit), both in the technology mapping step, so no area or
+timing figure is available. The paths to watch are the shared adders behind
+their 256-way read multiplexers, the 256-way capture multiplexer and the flush
+adders behind the RAM read data.
+
 The channel counters are not yet compared with the reference model at the top
 level. The unit tests run the top-level tests bringup, random_traffic,
 reset_mid_a and lane_kill (seed 1) with the register block in place, and all
