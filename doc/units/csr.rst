@@ -329,6 +329,6 @@ their 256-way read multiplexers, the 256-way capture multiplexer and the flush
 adders behind the RAM read data.
 
 The channel counters are not yet compared with the reference model at the top
-level. The unit tests run the top-level tests bringup, random_traffic,
-reset_mid_a and lane_kill (seed 1) with the register block in place, and all
-pass.
+level. With the register block in place, the top-level tests bringup,
+random_traffic, reset_mid_a, reset_mid_b, lane_kill and crc_first (seed 1,
+``make top``) pass.
