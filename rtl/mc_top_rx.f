@@ -18,6 +18,8 @@ rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
+rtl/mc_stats.sv
+rtl/mc_csr_events.sv
 rtl/mc_csr.sv
 rtl/mc_sync_bus.sv
 rtl/mc_sync_handshake.sv

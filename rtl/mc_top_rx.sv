@@ -235,13 +235,24 @@ module mc_top_rx
   assign events.replay       = 1'b0;
   assign events.replay_limit = 1'b0;
   assign events.tkeep_err    = 1'b0;
+  assign events.data_rx      = acc_valid;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
+  // Statistics tap at the AXI4-Stream output
+  mc_stat_beat_t rx_beat;
+
+  assign rx_beat.valid   = m_axis_tvalid && m_axis_tready;
+  assign rx_beat.chan    = m_axis_tdest;
+  assign rx_beat.keep    = m_axis_tkeep;
+  assign rx_beat.last    = m_axis_tlast;
+  assign rx_beat.aborted = m_axis_tuser[1];
+
   mc_csr #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .HALF(HALF_RX)
   ) u_csr (
       .clk              (clk),
       .rst_n            (core_rst_n),
@@ -259,6 +270,9 @@ module mc_top_rx
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .exp_seq          (exp_seq),
+      .tx_beat          ('0),
+      .rx_beat          (rx_beat),
       .tbl_req          (tbl_req),
       .tbl_rdata_txbuf  ('0),
       .tbl_rdata_sched  ('0),

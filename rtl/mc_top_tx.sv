@@ -289,13 +289,24 @@ module mc_top_tx
   assign events.nak_rx     = ret.valid && ret.nak;
   assign events.rec_drop   = 1'b0;
   assign events.marker_err = 1'b0;
+  assign events.data_rx    = 1'b0;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
+  // Statistics tap at the AXI4-Stream input
+  mc_stat_beat_t tx_beat;
+
+  assign tx_beat.valid   = s_axis_tvalid && s_axis_tready;
+  assign tx_beat.chan    = s_axis_tdest;
+  assign tx_beat.keep    = s_axis_tkeep;
+  assign tx_beat.last    = s_axis_tlast;
+  assign tx_beat.aborted = 1'b0;
+
   mc_csr #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .HALF(HALF_TX)
   ) u_csr (
       .clk              (clk),
       .rst_n            (core_rst_n),
@@ -313,6 +324,9 @@ module mc_top_tx
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .exp_seq          ('0),
+      .tx_beat          (tx_beat),
+      .rx_beat          ('0),
       .tbl_req          (tbl_req),
       .tbl_rdata_txbuf  (tbl_rdata_txbuf),
       .tbl_rdata_sched  (tbl_rdata_sched),
