@@ -40,22 +40,60 @@ trip is therefore the default. Skew is drawn per lane from 0 to 16 words, and
 the lane order can be reversed. A valid gap holds a lane's word for one cycle
 and is only inserted while the lane's total delay stays within 16 words of
 skew. Block lock rises per lane some 20 cycles after start. A killed lane
-drops lock and valid and carries random data.
+drops lock and valid and carries random data, and a restored lane takes lock
+again at once.
 
-Bit errors are flipped after the transmit monitor, in a payload or CRC bit of
-logical lanes 1 to 7, so that a corrupted column is never taken for training.
-A test can corrupt the data flit with a given sequence number or the next idle
-flits.
+Bit errors are applied after the wire monitor, which tells the lane model the
+role of every column (training, marker or flit) and, for a flit, its header and
+the layout of its words on the lanes. Any bit of any flit word can be hit,
+header and CRC included, and the model finds the column and physical lane that
+carry that word at every width. The hits a test can request are listed below.
+Each hit flips one bit unless stated otherwise, and the bit and flit word are
+either given or drawn at random.
+
+========================= =====================================================
+Hit                       Flit or column
+========================= =====================================================
+Sequence                  The data flit with a given sequence number, on its
+                          first transmission
+Idle                      The next idle flits
+Training type             The next data flits, with ``FT_TRAIN`` written into
+                          the type field
+Training word             The next data flits, with flit word 0 replaced by a
+                          valid training word (pattern, lane and check field)
+Credit update             The next flit whose header carries a new limit for a
+                          given channel, and optionally the next flits that
+                          carry the same limit again
+Every data flit           Every data flit, new or replayed, while set
+Every flit                Every flit, data or idle, while set
+Marker                    The next marker columns, on a given or random logical
+                          lane
+Random                    One bit of one lane in use, in flit columns, with a
+                          mean interval in columns set by the test
+========================= =====================================================
 
 1.2 Wire monitor
 ----------------
 
-The wire monitor decodes every column on a transmit port at x8. A column whose
-bits 3:0 hold ``FT_TRAIN`` is a training word or marker. Two or more such
+The wire monitor decodes every column on a transmit port at x8, x4 and x2.
+While the link is not active, a column whose physical lane 0 holds
+``FT_TRAIN`` in bits 3:0 is a training word. The first other column opens a
+stream, and the monitor then takes the lane layout from the first flit. It
+tries the layout that the training chapter gives for the lanes the lane model
+has not killed (x8 on all lanes, x4 on the four lowest, x2 on the two lowest),
+and then the other widths, and keeps the one whose flit has a good CRC and
+type. A first flit that decodes at no width fails the test. In the active
+state a column at a flit-slot boundary whose logical lane 0 word holds
+``FT_TRAIN`` is a marker (pattern 0x3C9) or a training word. Two training
 columns take the link out of the active state, and the next flit starts a new
 epoch when an initialization is expected (bring-up or a reset of either
-instance) or resumes the old epoch otherwise. The checks on every flit are
-listed below.
+instance) or resumes the old epoch otherwise.
+
+After a resume the first flit is the one left in the replay output register
+when the link went down, and it may be ahead of flits that were lost in the
+framer and lanes. The monitor accepts that one flit up to 8 ahead of the next
+sequence, counts it, and checks its payload against the copy that the replay
+brings later. The checks on every column and flit are listed below.
 
 ===================== =========================================================
 Check                 Rule
@@ -74,6 +112,10 @@ Credit                Every record, and every release count, fits the limit the
                       transmitter can have accepted
 Records               No header straddles two flits, at most two records end in
                       one flit, every non-final record holds 32 bytes
+Markers               Exactly 4,096 flit slots after activation or the last
+                      marker, the marker word of each logical lane as the lanes
+                      chapter gives it, with its CRC-8 check field
+Unused lanes          Physical lanes outside the layout carry zero in data mode
 Packets               Records rebuild the accepted packets of each channel in
                       order, with their class and data
 ===================== =========================================================

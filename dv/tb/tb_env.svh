@@ -51,6 +51,10 @@ class tb_env;
     end
     monitor[0].peer = monitor[1];
     monitor[1].peer = monitor[0];
+    for (int i = 0; i < 2; i++) begin
+      monitor[i].lanes = lane[i];
+      lane[i].mon      = monitor[i];
+    end
   endfunction
 
   // Outputs that must be low while the instance is held in reset

@@ -15,13 +15,52 @@ package tb_pkg;
   endfunction
 
   typedef class tb_wire_monitor;
+  typedef class tb_lane_model;
+
+  // ===========================================================================
+  // Lane words
+  // ===========================================================================
+
+  localparam bit [11:0]   TrainPattern   = 12'hA5C;
+  localparam bit [11:0]   MarkerPattern  = 12'h3C9;
+  localparam int unsigned MarkerInterval = CFG_A.marker_interval;
+
+  typedef enum int {
+    ColNone,
+    ColUnknown,
+    ColTrain,
+    ColMarker,
+    ColFlit
+  } tb_col_e;
+
+  // CRC-8, polynomial 0x07, preset zero, over bits 55:0 from bit 55 down
+  function automatic bit [7:0] tb_lane_check(bit [55:0] body);
+    bit [7:0] crc = '0;
+    for (int i = 55; i >= 0; i--) begin
+      bit feedback = crc[7] ^ body[i];
+      crc = {crc[6:0], 1'b0};
+      if (feedback) crc ^= 8'h07;
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [LaneW-1:0] tb_marker_word(int unsigned lane);
+    bit [55:0] body = {37'd0, 3'(lane), MarkerPattern, 4'hF};
+    return {tb_lane_check(body), body};
+  endfunction
+
+  function automatic bit [LaneW-1:0] tb_training_word(int unsigned lane, bit [7:0] count,
+                                                      bit [27:0] message);
+    bit [55:0] body = {message, count, 1'b0, 3'(lane), TrainPattern, 4'hF};
+    return {tb_lane_check(body), body};
+  endfunction
 
 `include "tb_packet.svh"
 `include "tb_model.svh"
 `include "tb_axis.svh"
 `include "tb_apb.svh"
-`include "tb_lane.svh"
 `include "tb_wire.svh"
+`include "tb_lane.svh"
 `include "tb_env.svh"
 
 endpackage

@@ -6,12 +6,22 @@
 // Register map
 // =============================================================================
 
-localparam bit [11:0] RegId       = 12'h000;
-localparam bit [11:0] RegVersion  = 12'h004;
-localparam bit [11:0] RegStatus   = 12'h00C;
-localparam bit [11:0] RegCount    = 12'h040;
-localparam bit [11:0] RegChanResv = 12'h084;
-localparam bit [11:0] RegUnmapped = 12'hFFC;
+localparam bit [11:0] RegId          = 12'h000;
+localparam bit [11:0] RegVersion     = 12'h004;
+localparam bit [11:0] RegCtrl        = 12'h008;
+localparam bit [11:0] RegStatus      = 12'h00C;
+localparam bit [11:0] RegIntStatus   = 12'h014;
+localparam bit [11:0] RegIntEnable   = 12'h018;
+localparam bit [11:0] RegErrLog      = 12'h01C;
+localparam bit [11:0] RegReplayTimer = 12'h020;
+localparam bit [11:0] RegReplayLimit = 12'h028;
+localparam bit [11:0] RegShareShift  = 12'h030;
+localparam bit [11:0] RegMarkerLimit = 12'h03C;
+localparam bit [11:0] RegCount       = 12'h040;
+localparam bit [11:0] RegChanSel     = 12'h080;
+localparam bit [11:0] RegChanResv    = 12'h084;
+localparam bit [11:0] RegChanCap     = 12'h088;
+localparam bit [11:0] RegUnmapped    = 12'hFFC;
 
 localparam bit [31:0] IdValue      = 32'h4D43_3243;
 localparam bit [31:0] VersionValue = 32'h0001_0000;
@@ -21,10 +31,14 @@ localparam int unsigned EvNakTx   = 5;
 localparam int unsigned EvReplay  = 7;
 localparam int unsigned EvRetrain = 9;
 localparam int unsigned EvRecDrop = 10;
+localparam int unsigned EvReplayLimit = 8;
+localparam int unsigned EvMarkerErr   = 11;
 
 localparam int unsigned StateActive   = 4;
 localparam int unsigned StateExchange = 3;
 localparam int unsigned WidthX8       = 3;
+localparam int unsigned WidthX4       = 2;
+localparam int unsigned WidthX2       = 1;
 
 string       test_name;
 int unsigned seed;
@@ -435,7 +449,6 @@ task automatic test_lane_kill();
   send_random(1, 200, 0, 16, 1, 600, 20);
   cycles(1500);
   reset_instance(0, 20, first_apb, first_packet);
-  env.monitor[0].blind = 1;
   // B first notices the reset and leaves the active state
   state = StateActive;
   for (int t = 0; t < 20000 && state == StateActive; t++) read_status(1, state, tx_width, rx_width);
@@ -696,6 +709,7 @@ task automatic test_crc_stall();
   cycles(2000);
   if (env.source[0].pending_count < 200) tb_fail("offered load ran out before the corruption");
   target = SeqW'(env.monitor[0].next_seq + 16);
+  env.lane[0].word_min = 1;
   env.lane[0].corrupt_seq = int'(target);
   $display("[%0d] corrupting data flit %0d of A to B", tb_cycle, target);
 
@@ -888,6 +902,9 @@ task automatic test_throughput_stalled();
   finish_test();
 endtask
 
+`include "tb_tests_link.svh"
+`include "tb_tests_stress.svh"
+
 // =============================================================================
 // Selection
 // =============================================================================
@@ -897,6 +914,7 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   if (!$value$plusargs("reset_access_delay=%d", reset_access_delay)) reset_access_delay = 0;
   void'($urandom(seed));
+  if ($test$plusargs("wire_trace")) for (int d = 0; d < 2; d++) env.monitor[d].trace = 1;
   $display("test %s seed %0d", test_name, seed);
   case (test_name)
     "bringup":                test_bringup();
@@ -919,6 +937,25 @@ initial begin
     "crc_stall":              test_crc_stall();
     "throughput_after_burst": test_throughput_after_burst();
     "throughput_stalled":     test_throughput_stalled();
+    "header_errors":          test_header_errors();
+    "train_type":             test_train_type();
+    "marker_errors":          test_marker_errors();
+    "random_errors":          test_random_errors();
+    "degrade":                test_degrade();
+    "retrain_in_replay":      run_retrain_in_replay(0);
+    "retrain_in_replay_lane": run_retrain_in_replay(1);
+    "nak_last_credit":        test_nak_last_credit(0);
+    "nak_last_credit_repeat": test_nak_last_credit(1);
+    "replay_limit":           test_replay_limit();
+    "replay_release_stall":   test_replay_release_stall();
+    "throughput_one":         test_throughput_one();
+    "throughput_x4":          run_throughput_at(4);
+    "throughput_x2":          run_throughput_at(2);
+    "latency_x4":             run_latency_at(4);
+    "latency_x2":             run_latency_at(2);
+    "credit_return_x4":       run_credit_return_at(4);
+    "credit_return_x2":       run_credit_return_at(2);
+    "stress":                 test_stress();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end

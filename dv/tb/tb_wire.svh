@@ -13,13 +13,41 @@ class tb_wire_monitor;
   tb_link_model     model;
   tb_wire_monitor   peer;
 
+  tb_lane_model     lanes;
+
   // Link state as seen on the wire
   bit               active;
   bit               blind;
   bit               expect_init = 1;
+  bit               resume_first;
+  bit [PayW-1:0]    early[int];
+  longint unsigned  early_flits;
+  bit               trace;
   int unsigned      train_run;
   int unsigned      epoch;
   longint           activations;
+
+  // Lane layout of the current activation
+  int unsigned      used_lanes = Lanes;
+  int unsigned      slot_cols = 1;
+  int unsigned      width_code = 3;
+  int unsigned      tx_lane[Lanes];
+  bit [Lanes-1:0]   lane_used = '1;
+  bit [FlitW-1:0]   held_cols[$];
+  longint           held_cycles[$];
+
+  // Current flit slot and the role of the last column, read by the lane model
+  bit [FlitW-1:0]   slot_flit;
+  int unsigned      slot_col;
+  longint           slot_start_cycle;
+  mc_link_hdr_t     slot_hdr;
+  bit [1:0]         slot_new_cred;
+  tb_col_e          col_role;
+  int unsigned      col_index;
+
+  // Markers
+  longint unsigned  slots_since_marker;
+  longint unsigned  markers;
 
   // Sequence and replay
   int unsigned      next_seq;
@@ -58,6 +86,7 @@ class tb_wire_monitor;
   longint unsigned  flits;
   longint unsigned  data_flits;
   longint unsigned  replayed_flits;
+  bit               last_data_replayed;
   longint unsigned  idle_flits;
   longint unsigned  idle_in_replay;
   longint unsigned  nak_flits;
@@ -72,6 +101,7 @@ class tb_wire_monitor;
   function new(int unsigned dir, tb_link_model model);
     this.dir   = dir;
     this.model = model;
+    foreach (tx_lane[k]) tx_lane[k] = k;
   endfunction
 
   // ===========================================================================
@@ -86,6 +116,8 @@ class tb_wire_monitor;
     ack_seen  = 0;
     rec_open  = 0;
     rec_data.delete();
+    early.delete();
+    resume_first = 0;
     foreach (consumed[c]) begin
       consumed[c]     = 0;
       consumed_abs[c] = 0;
@@ -252,7 +284,7 @@ class tb_wire_monitor;
                           hdr.len_m1 + 1));
       consume(hdr.chan, 1);
       record_start(hdr.chan, hdr.sop);
-      if (hdr.sop) last_sop_flit_cycle = cycle;
+      if (hdr.sop) last_sop_flit_cycle = slot_start_cycle;
       rec_open = 1;
       rec_chan = hdr.chan;
       rec_sop  = hdr.sop;
@@ -274,37 +306,204 @@ class tb_wire_monitor;
   endfunction
 
   // ===========================================================================
-  // Flits
+  // Lane layout
+  // ===========================================================================
+
+  // Width and lane order that the lane set gives, as the training chapter
+  // states: x8 on all lanes, x4 on the four lowest, x2 on the two lowest
+  static function int unsigned layout_of(bit [Lanes-1:0] healthy, ref int unsigned order[$]);
+    int unsigned count = $countones(healthy);
+    int unsigned used = count == Lanes ? Lanes : count >= 4 ? 4 : count >= 2 ? 2 : 0;
+    order.delete();
+    for (int p = 0; p < Lanes && order.size() < used; p++) if (healthy[p]) order.push_back(p);
+    return used;
+  endfunction
+
+  function bit [FlitW-1:0] assemble(int unsigned used, ref int unsigned order[$]);
+    bit [FlitW-1:0] flit = '0;
+    for (int w = 0; w < Lanes; w++)
+      flit[w*LaneW+:LaneW] = held_cols[w/used][order[w%used]*LaneW+:LaneW];
+    return flit;
+  endfunction
+
+  function bit flit_good(bit [FlitW-1:0] flit);
+    return 32'(tb_flit_crc(flit[CrcLo-1:0])) == flit[FlitW-1:CrcLo] &&
+           flit[3:0] inside {FT_IDLE, FT_DATA, FT_IDLE_NAK, FT_DATA_NAK};
+  endfunction
+
+  // The first flit after training picks the layout. The lane set of the lane
+  // model is tried first, then every other width.
+  function bit choose_layout(longint cycle);
+    bit [Lanes-1:0] healthy = '1;
+    bit [Lanes-1:0] sets[$];
+    if (lanes != null) foreach (lanes.killed[n]) healthy[n] = !lanes.killed[n];
+    sets.push_back(healthy);
+    sets.push_back('1);
+    sets.push_back(8'h0F);
+    sets.push_back(8'h03);
+    foreach (sets[i]) begin
+      int unsigned order[$];
+      int unsigned used = layout_of(sets[i], order);
+      if (used == 0 || held_cols.size() < Lanes / used) continue;
+      if (!flit_good(assemble(used, order))) continue;
+      used_lanes = used;
+      slot_cols  = Lanes / used;
+      lane_used  = '0;
+      foreach (order[k]) begin
+        tx_lane[k] = order[k];
+        lane_used[order[k]] = 1;
+      end
+      width_code = used == 8 ? 3 : used == 4 ? 2 : 1;
+      return 1;
+    end
+    if (held_cols.size() >= Lanes / 2)
+      tb_fail($sformatf("dir %0d: first %0d columns after training form no flit at any width",
+                        dir, held_cols.size()));
+    return 0;
+  endfunction
+
+  function void activate(longint cycle);
+    string order = "";
+    for (int k = 0; k < used_lanes; k++) order = {order, $sformatf(" %0d", tx_lane[k])};
+    active = 1;
+    activations++;
+    slot_col = 0;
+    slots_since_marker = 0;
+    train_run = 0;
+    $display("[%0d] wire %0d: flits at x%0d on transmit lanes%s", cycle, dir, used_lanes, order);
+    if (!blind) begin
+      if (expect_init) start_epoch(cycle);
+      else begin
+        $display("[%0d] wire %0d: flits resume without initialization", cycle, dir);
+        resume_first = 1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Columns
   // ===========================================================================
 
   function void step(longint cycle, bit valid, bit [FlitW-1:0] column);
+    col_role = ColNone;
+    if (!valid) return;
+
+    // Training, and the columns that open a stream
+    if (!active) begin
+      if (column[3:0] == FT_TRAIN) begin
+        if (held_cols.size() != 0)
+          tb_fail($sformatf("dir %0d: training after %0d columns that form no flit", dir,
+                            held_cols.size()));
+        train_words++;
+        col_role = ColTrain;
+        return;
+      end
+      held_cols.push_back(column);
+      held_cycles.push_back(cycle);
+      col_role = ColUnknown;
+      if (!choose_layout(cycle)) return;
+      activate(cycle);
+      while (held_cols.size() > 0) begin
+        data_column(held_cycles.pop_front(), held_cols.pop_front());
+        if (!active) break;
+      end
+      held_cols.delete();
+      held_cycles.delete();
+      return;
+    end
+    data_column(cycle, column);
+  endfunction
+
+  function void data_column(longint cycle, bit [FlitW-1:0] column);
+    bit [LaneW-1:0] first = column[tx_lane[0]*LaneW+:LaneW];
+
+    // Markers and training start a flit slot
+    if (slot_col == 0 && first[3:0] == FT_TRAIN) begin
+      if (first[15:4] == MarkerPattern) begin
+        marker_column(cycle, column);
+        return;
+      end
+      train_words++;
+      train_run++;
+      col_role = ColTrain;
+      if (train_run >= 2) begin
+        active = 0;
+        $display("[%0d] wire %0d: training, next sequence %0d", cycle, dir, next_seq);
+      end
+      return;
+    end
+    train_run = 0;
+
+    // Lanes outside the layout carry zero in data mode
+    for (int p = 0; p < Lanes; p++)
+      if (!lane_used[p] && column[p*LaneW+:LaneW] != '0)
+        tb_fail($sformatf("dir %0d: unused transmit lane %0d carries %h in data mode", dir, p,
+                          column[p*LaneW+:LaneW]));
+
+    for (int k = 0; k < used_lanes; k++)
+      slot_flit[(slot_col*used_lanes+k)*LaneW+:LaneW] = column[tx_lane[k]*LaneW+:LaneW];
+    col_role  = ColFlit;
+    col_index = slot_col;
+    if (slot_col == 0) begin
+      slot_start_cycle = cycle;
+      slot_hdr = mc_link_hdr_t'(slot_flit[63:0]);
+      slot_new_cred[0] = !peer.sent_valid[slot_hdr.cred0.chan] ||
+                         peer.last_sent[slot_hdr.cred0.chan] != slot_hdr.cred0.limit;
+      slot_new_cred[1] = !peer.sent_valid[slot_hdr.cred1.chan] ||
+                         peer.last_sent[slot_hdr.cred1.chan] != slot_hdr.cred1.limit;
+    end
+    slot_col++;
+    if (slot_col < slot_cols) return;
+
+    // Flit slot complete
+    slot_col = 0;
+    slots_since_marker++;
+    if (slots_since_marker > MarkerInterval)
+      tb_fail($sformatf("dir %0d: no marker after %0d flit slots", dir, MarkerInterval));
+    if (!blind) decode_flit(cycle, slot_flit);
+  endfunction
+
+  function void marker_column(longint cycle, bit [FlitW-1:0] column);
+    markers++;
+    col_role = ColMarker;
+    train_run = 0;
+    for (int p = 0; p < Lanes; p++) begin
+      bit [LaneW-1:0] word = column[p*LaneW+:LaneW];
+      if (!lane_used[p] && word != '0)
+        tb_fail($sformatf("dir %0d: unused transmit lane %0d carries %h in a marker column", dir,
+                          p, word));
+    end
+    for (int k = 0; k < used_lanes; k++)
+      if (column[tx_lane[k]*LaneW+:LaneW] != tb_marker_word(k))
+        tb_fail($sformatf("dir %0d: marker of logical lane %0d is %h, expected %h", dir, k,
+                          column[tx_lane[k]*LaneW+:LaneW], tb_marker_word(k)));
+    if (slots_since_marker != MarkerInterval)
+      tb_fail($sformatf("dir %0d: marker after %0d flit slots, expected %0d", dir,
+                        slots_since_marker, MarkerInterval));
+    slots_since_marker = 0;
+  endfunction
+
+  // ===========================================================================
+  // Flits
+  // ===========================================================================
+
+  function bit [PayW-1:0] payload_of(bit [FlitW-1:0] flit);
+    return flit[CrcLo-1:HdrBytes*8];
+  endfunction
+
+  function void decode_flit(longint cycle, bit [FlitW-1:0] flit);
     mc_link_hdr_t hdr;
     bit [PayW-1:0] payload;
     bit [31:0] crc;
-    if (!valid || blind) return;
-    hdr = mc_link_hdr_t'(column[63:0]);
-
-    // Training words and markers
-    if (column[3:0] == FT_TRAIN) begin
-      train_words++;
-      train_run++;
-      if (train_run >= 2) active = 0;
-      return;
-    end
-    if (!active) begin
-      active = 1;
-      activations++;
-      if (expect_init) start_epoch(cycle);
-      else $display("[%0d] wire %0d: flits resume without initialization", cycle, dir);
-    end
-    train_run = 0;
+    hdr = mc_link_hdr_t'(flit[63:0]);
+    if (trace) $display("[%0d] wire %0d: type %h seq %0d ack %0d", cycle, dir, hdr.ftype, hdr.seq, hdr.ack);
     flits++;
     last_flit_cycle = cycle;
 
     // CRC
-    crc = 32'(tb_flit_crc(column[CrcLo-1:0]));
-    if (crc != column[FlitW-1:CrcLo])
-      tb_fail($sformatf("dir %0d: flit CRC %h, expected %h", dir, column[FlitW-1:CrcLo], crc));
+    crc = 32'(tb_flit_crc(flit[CrcLo-1:0]));
+    if (crc != flit[FlitW-1:CrcLo])
+      tb_fail($sformatf("dir %0d: flit CRC %h, expected %h", dir, flit[FlitW-1:CrcLo], crc));
     if (!(hdr.ftype inside {FT_IDLE, FT_DATA, FT_IDLE_NAK, FT_DATA_NAK}))
       tb_fail($sformatf("dir %0d: flit type %h", dir, hdr.ftype));
     if (hdr.ftype[FtNakBit]) nak_flits++;
@@ -326,7 +525,24 @@ class tb_wire_monitor;
     peer.limit_update(cycle, hdr.cred1.chan, hdr.cred1.limit);
 
     // Sequence
-    payload = column[CrcLo-1:HdrBytes*8];
+    payload = flit[CrcLo-1:HdrBytes*8];
+
+    // The flit held in the replay output register when the link went down
+    // leaves first after a resume, and may be ahead of flits that were lost
+    // in the framer and lanes. It must equal what the resend brings.
+    if (resume_first) begin
+      int unsigned ahead = (hdr.seq - next_seq) % 1024;
+      resume_first = 0;
+      if (ahead >= 1 && ahead <= 8) begin
+        early_flits++;
+        $display("[%0d] wire %0d: first flit after the resume is %s %0d, %0d ahead of the next sequence",
+                 cycle, dir, hdr.ftype[FtDataBit] ? "data" : "idle", hdr.seq, ahead);
+        if (hdr.ftype[FtDataBit]) early[int'(hdr.seq)] = payload_of(flit);
+        else idle_flits++;
+        return;
+      end
+    end
+
     if (!hdr.ftype[FtDataBit]) begin
       idle_flits++;
       // During a go-back-N an idle flit names the next flit to be resent
@@ -337,6 +553,13 @@ class tb_wire_monitor;
     end
     if (hdr.seq == SeqW'(next_seq)) begin
       data_flits++;
+      last_data_replayed = 0;
+      if (early.exists(int'(hdr.seq))) begin
+        if (early[int'(hdr.seq)] != payload)
+          tb_fail($sformatf("dir %0d: flit %0d differs from its copy sent ahead after the resume",
+                            dir, hdr.seq));
+        early.delete(int'(hdr.seq));
+      end
       stored[next_seq] = payload;
       next_seq = (next_seq + 1) % 1024;
       if (next_seq == 0) seq_wraps++;
@@ -349,6 +572,7 @@ class tb_wire_monitor;
       if (stored[hdr.seq] != payload)
         tb_fail($sformatf("dir %0d: replayed flit %0d differs from the original", dir, hdr.seq));
       replayed_flits++;
+      last_data_replayed = 1;
     end
   endfunction
 endclass

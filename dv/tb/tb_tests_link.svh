@@ -1,0 +1,514 @@
+// =============================================================================
+// tb_tests_link.svh : bit errors, degrade, retrain and replay tests
+// =============================================================================
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+task automatic apb_write(int unsigned inst, bit [11:0] addr, bit [31:0] data);
+  tb_apb_req r = env.apb[inst].post(1, addr, data);
+  apb_wait(r);
+  if (r.err) tb_fail($sformatf("inst %0d APB write of %h to %h answered PSLVERR", inst, data, addr));
+endtask
+
+function automatic void report_figure(string name, real value, string unit);
+  $display("MEASURE %s %0.1f %s target none", name, value, unit);
+endfunction
+
+// Keeps at least level packets waiting at a source
+function automatic void top_up(int unsigned inst, int unsigned level, int unsigned first_chan,
+                               int unsigned chans, int unsigned min_len, int unsigned max_len,
+                               int unsigned latency_pct);
+  while (env.source[inst].pending_count < level)
+    send_random(inst, 1, first_chan, chans, min_len, max_len, latency_pct);
+endfunction
+
+// Runs n cycles while both sources stay loaded
+task automatic run_loaded(int unsigned n, int unsigned level, int unsigned first_chan,
+                          int unsigned chans, int unsigned min_len, int unsigned max_len);
+  for (int t = 0; t < n; t += 50) begin
+    for (int i = 0; i < 2; i++) top_up(i, level, first_chan, chans, min_len, max_len, 10);
+    cycles(50);
+  end
+endtask
+
+// The direction stops and starts again after a retrain
+task automatic wait_relink(int unsigned dir, longint prior, int unsigned timeout);
+  longint start = tb_cycle;
+  while (env.monitor[dir].activations <= prior) begin
+    if (tb_cycle - start > timeout)
+      tb_fail($sformatf("dir %0d did not retrain within %0d cycles", dir, timeout));
+    cycles(8);
+  end
+  wait_link_up(timeout);
+endtask
+
+task automatic check_widths(int unsigned inst, int unsigned tx_expected, int unsigned rx_expected);
+  int unsigned state, tx_width, rx_width;
+  read_status(inst, state, tx_width, rx_width);
+  $display("inst %0d STATE %0d TX_WIDTH %0d RX_WIDTH %0d", inst, state, tx_width, rx_width);
+  if (state != StateActive || tx_width != tx_expected || rx_width != rx_expected)
+    tb_fail($sformatf("inst %0d STATE %0d TX_WIDTH %0d RX_WIDTH %0d, expected %0d, %0d and %0d",
+                      inst, state, tx_width, rx_width, StateActive, tx_expected, rx_expected));
+endtask
+
+// Lane sets of direction dir (A to B for 0) in STATUS. TX_LANES of the sender
+// holds transmit lanes and RX_LANES of the receiver holds receive lanes. Each
+// may hold the identified set or the set in use.
+task automatic check_lane_sets(int unsigned dir);
+  bit [31:0] status;
+  bit [7:0] healthy = '0, used = '0, healthy_rx = '0, used_rx = '0;
+  tb_lane_model lanes = env.lane[dir];
+  for (int n = 0; n < Lanes; n++) begin
+    if (!lanes.killed[n]) begin
+      healthy[n] = 1;
+      healthy_rx[lanes.lane_map[n]] = 1;
+    end
+    if (env.monitor[dir].lane_used[n]) begin
+      used[n] = 1;
+      used_rx[lanes.lane_map[n]] = 1;
+    end
+  end
+  apb_read(dir, RegStatus, status);
+  $display("dir %0d: TX_LANES %h (healthy %h, used %h)", dir, status[15:8], healthy, used);
+  if (status[15:8] != healthy && status[15:8] != used)
+    tb_fail($sformatf("dir %0d: TX_LANES %h, expected %h or %h", dir, status[15:8], healthy, used));
+  apb_read(1 - dir, RegStatus, status);
+  $display("dir %0d: RX_LANES %h (healthy %h, used %h)", dir, status[23:16], healthy_rx, used_rx);
+  if (status[23:16] != healthy_rx && status[23:16] != used_rx)
+    tb_fail($sformatf("dir %0d: RX_LANES %h, expected %h or %h", dir, status[23:16], healthy_rx,
+                      used_rx));
+endtask
+
+// =============================================================================
+// Bit errors
+// =============================================================================
+
+// Header bits of idle and data flits both ways; every hit is one crc_err
+task automatic test_header_errors();
+  int unsigned idle_hits = 8, data_hits = 8;
+  bring_up();
+  for (int d = 0; d < 2; d++) env.lane[d].target_word = 0;
+
+  // Idle link, type bits first
+  for (int k = 0; k < idle_hits; k++) begin
+    for (int d = 0; d < 2; d++) begin
+      env.lane[d].target_bit = k < 4 ? k : 4 + $urandom % 60;
+      env.lane[d].corrupt_idle_count = 1;
+    end
+    cycles(400);
+  end
+
+  // Loaded link, data flits on their first transmission
+  for (int k = 0; k < data_hits; k++) begin
+    for (int d = 0; d < 2; d++) begin
+      env.lane[d].target_bit = k < 4 ? k : 4 + $urandom % 60;
+      env.lane[d].corrupt_seq = int'(SeqW'(env.monitor[d].next_seq + 6));
+    end
+    run_loaded(600, 40, 0, 16, 1, 600);
+  end
+  cycles(500);
+  for (int d = 0; d < 2; d++) begin
+    foreach (env.lane[d].corrupt_hdrs[i])
+      $display("dir %0d hit %0d: type %h seq %0d", d, i, env.lane[d].corrupt_hdrs[i].ftype,
+               env.lane[d].corrupt_hdrs[i].seq);
+    if (env.lane[d].corrupt_done != idle_hits + data_hits)
+      tb_fail($sformatf("dir %0d: %0d of %0d header hits applied", d, env.lane[d].corrupt_done,
+                        idle_hits + data_hits));
+    if (env.monitor[d].activations != 1) tb_fail($sformatf("dir %0d retrained", d));
+  end
+  for (int i = 0; i < 2; i++) begin
+    check_count(i, EvCrcErr, idle_hits + data_hits, "crc_err");
+    check_count(i, EvRetrain, 0, "retrain");
+    check_count_min(i, EvReplay, data_hits, "replay");
+  end
+  finish_test();
+endtask
+
+// A data flit whose type reads FT_TRAIN, and one whose first word is a whole
+// valid training word, are bad flits and never start a retrain
+task automatic test_train_type();
+  int unsigned hits = 4;
+  bring_up();
+  for (int k = 0; k < 2 * hits; k++) begin
+    if (k < hits) env.lane[0].train_type_count = 1;
+    else env.lane[0].train_word_count = 1;
+    if (k < hits) env.lane[1].train_type_count = 1;
+    else env.lane[1].train_word_count = 1;
+    run_loaded(600, 40, 0, 16, 1, 600);
+  end
+  cycles(500);
+  for (int d = 0; d < 2; d++) begin
+    if (env.lane[d].corrupt_done != 2 * hits)
+      tb_fail($sformatf("dir %0d: %0d of %0d flits hit", d, env.lane[d].corrupt_done, 2 * hits));
+    if (env.monitor[d].activations != 1) tb_fail($sformatf("dir %0d retrained", d));
+  end
+  for (int i = 0; i < 2; i++) begin
+    check_count(i, EvCrcErr, 2 * hits, "crc_err");
+    check_count(i, EvRetrain, 0, "retrain");
+  end
+  finish_test();
+endtask
+
+// One bad marker counts once. Two in a row on one lane reach a limit of 2
+// and force a retrain, with no packet lost.
+task automatic test_marker_errors();
+  longint prior;
+  bring_up();
+  apb_write(1, RegMarkerLimit, 2);
+
+  env.lane[0].corrupt_marker_count = 1;
+  while (env.lane[0].marker_hits < 1) run_loaded(500, 20, 0, 16, 1, 600);
+  run_loaded(500, 20, 0, 16, 1, 600);
+  check_count(1, EvMarkerErr, 1, "marker_err");
+  check_count(1, EvRetrain, 0, "retrain");
+  if (env.monitor[0].activations != 1) tb_fail("one bad marker forced a retrain");
+
+  // Next two markers, same logical lane
+  prior = env.monitor[0].activations;
+  env.lane[0].marker_lane = 3;
+  env.lane[0].corrupt_marker_count = 2;
+  while (env.lane[0].marker_hits < 3) run_loaded(500, 20, 0, 16, 1, 600);
+  wait_relink(0, prior, 20000);
+  check_count(1, EvMarkerErr, 3, "marker_err");
+  check_count_min(1, EvRetrain, 1, "retrain");
+  $display("markers seen: dir 0 %0d, dir 1 %0d", env.monitor[0].markers, env.monitor[1].markers);
+  finish_test();
+endtask
+
+// Single-bit errors at a random rate on every lane and bit of every flit
+task automatic test_random_errors();
+  bit [31:0] crc_errors;
+  for (int d = 0; d < 2; d++) begin
+    env.lane[d].randomize_skew(16);
+    env.lane[d].gap_pct = 1;
+  end
+  env.lane[0].reverse_lanes();
+  bring_up();
+  for (int d = 0; d < 2; d++) env.lane[d].error_interval = 1500;
+  for (int i = 0; i < 2; i++) env.sink[i].ready_pct = 80;
+  run_loaded(30000, 40, 0, 64, 1, 1024);
+  for (int d = 0; d < 2; d++) env.lane[d].error_interval = 0;
+  cycles(2000);
+  for (int d = 0; d < 2; d++) begin
+    read_count(1 - d, EvCrcErr, crc_errors);
+    $display("dir %0d: %0d random bit errors, %0d crc_err, %0d flits replayed", d,
+             env.lane[d].random_errors, crc_errors, env.monitor[d].replayed_flits);
+    if (env.lane[d].random_errors < 10) tb_fail($sformatf("dir %0d: too few errors", d));
+    // Two errors in one flit count once
+    if (crc_errors > env.lane[d].random_errors || crc_errors + 2 < env.lane[d].random_errors)
+      tb_fail($sformatf("dir %0d: %0d crc_err for %0d bit errors", d, crc_errors,
+                        env.lane[d].random_errors));
+  end
+  for (int i = 0; i < 2; i++) check_count(i, EvRetrain, 0, "retrain");
+  finish_test();
+endtask
+
+// =============================================================================
+// Degrade
+// =============================================================================
+
+// Lane 2 of A to B is lost under saturating traffic (x4), then lanes 1, 4, 6
+// and 7 (x2). Skew up to 16 words, reversed lanes.
+task automatic test_degrade();
+  longint prior;
+  int unsigned open_packets;
+  for (int d = 0; d < 2; d++) begin
+    env.lane[d].randomize_skew(16);
+    env.lane[d].skew[d] = 16;
+    env.lane[d].gap_pct = 1;
+  end
+  env.lane[0].reverse_lanes();
+  bring_up();
+  run_loaded(3000, 64, 64, 32, 1, 1024);
+
+  // First loss, inside packets on the wire
+  open_packets = 0;
+  foreach (env.monitor[0].wire_pkt[c]) if (env.monitor[0].wire_pkt[c] != null) open_packets++;
+  $display("[%0d] lane 2 of A to B lost with %0d packets open on the wire", tb_cycle, open_packets);
+  if (open_packets == 0) tb_fail("no packet open on the wire at the lane loss");
+  prior = env.monitor[0].activations;
+  env.lane[0].kill(2);
+  wait_relink(0, prior, 100000);
+  if (env.monitor[0].used_lanes != 4)
+    tb_fail($sformatf("A to B runs at x%0d after one lane lost", env.monitor[0].used_lanes));
+  check_widths(0, WidthX4, WidthX8);
+  check_widths(1, WidthX8, WidthX4);
+  check_lane_sets(0);
+  run_loaded(4000, 64, 64, 32, 1, 1024);
+
+  // Second loss, two of the lanes in use among them
+  open_packets = 0;
+  foreach (env.monitor[0].wire_pkt[c]) if (env.monitor[0].wire_pkt[c] != null) open_packets++;
+  $display("[%0d] lanes 1, 4, 6 and 7 of A to B lost with %0d packets open", tb_cycle,
+           open_packets);
+  prior = env.monitor[0].activations;
+  foreach (env.lane[0].killed[n]) if (n inside {1, 4, 6, 7}) env.lane[0].kill(n);
+  wait_relink(0, prior, 100000);
+  if (env.monitor[0].used_lanes != 2)
+    tb_fail($sformatf("A to B runs at x%0d with three lanes left", env.monitor[0].used_lanes));
+  check_widths(0, WidthX2, WidthX8);
+  check_widths(1, WidthX8, WidthX2);
+  check_lane_sets(0);
+  run_loaded(4000, 64, 64, 32, 1, 1024);
+  finish_test();
+endtask
+
+// =============================================================================
+// Retrain during a replay
+// =============================================================================
+
+task automatic run_retrain_in_replay(bit by_lane);
+  longint prior, start;
+  bit [SeqW-1:0] target;
+  bit [31:0] ctrl;
+  tb_apb_req req;
+  bring_up();
+  run_loaded(2000, 64, 64, 32, 64, 512);
+  target = SeqW'(env.monitor[0].next_seq + 16);
+  env.lane[0].corrupt_seq = int'(target);
+  start = tb_cycle;
+  while (env.monitor[0].replayed_flits == 0) begin
+    if (tb_cycle - start > 3000) tb_fail("no replay after the corrupted flit");
+    for (int i = 0; i < 2; i++) top_up(i, 64, 64, 32, 64, 512, 10);
+    cycles(1);
+  end
+  cycles(4 + $urandom % 16);
+
+  // Retrain while the replay is on the wire
+  prior = env.monitor[0].activations;
+  $display("[%0d] retrain by %s after %0d replayed flits", tb_cycle,
+           by_lane ? "loss of lane 6" : "CTRL.RETRAIN on A", env.monitor[0].replayed_flits);
+  if (by_lane) env.lane[0].kill(6);
+  else req = env.apb[0].post(1, RegCtrl, 32'h3);
+  start = tb_cycle;
+  while (env.monitor[0].active) begin
+    if (tb_cycle - start > 2000) tb_fail("A to B did not leave the active state");
+    cycles(1);
+  end
+  $display("[%0d] A to B stopped, last data flit %s, %0d replayed flits", tb_cycle,
+           env.monitor[0].last_data_replayed ? "replayed" : "new", env.monitor[0].replayed_flits);
+  if (!env.monitor[0].last_data_replayed) tb_fail("the replay was over before the retrain");
+  wait_relink(0, prior, 100000);
+  check_count_min(0, EvRetrain, 1, "retrain");
+  if (by_lane) begin
+    check_widths(0, WidthX4, WidthX8);
+  end else begin
+    apb_read(0, RegCtrl, ctrl);
+    if (ctrl != 32'h1) tb_fail($sformatf("CTRL reads %h after a retrain request", ctrl));
+  end
+  run_loaded(3000, 64, 64, 32, 64, 512);
+  finish_test();
+endtask
+
+// =============================================================================
+// NAK of the flit that carries a channel's last credit update
+// =============================================================================
+
+// B gives channel 33 a window of one cell (reservation 1, share 0), so every
+// update of the channel is its last one while A waits at zero credit
+localparam int unsigned LastCreditChan = 33;
+
+// With follow set, the repeat of the update is hit as well, so only the
+// calendar can repair it. The bound then is the NAK path (10 cycles), both
+// wires (192), the calendar sweep after a NAK (512 headers) and the grant
+// (16), 730 cycles.
+task automatic test_nak_last_credit(bit follow);
+  longint corrupt_cycle, resume_cycle, lag, max_lag = 0, clean_max = 0;
+  longint unsigned consumed;
+  int unsigned rounds = 8;
+  for (int i = 0; i < 2; i++) begin
+    env.rst_n[i] = 0;
+    env.lane[i].restart_lock(tb_cycle);
+  end
+  cycles(20);
+  for (int i = 0; i < 2; i++) env.rst_n[i] = 1;
+  cycles(2);
+  apb_write(1, RegChanSel, LastCreditChan);
+  apb_write(1, RegChanResv, 1);
+  apb_write(1, RegShareShift, 15);
+  wait_link_up(200000);
+  cycles(600);
+  model_progress();
+
+  for (int k = 0; k < 300; k++)
+    env.source[0].push(tb_packet::make(8'(LastCreditChan), 1'b0, 1 + $urandom % 32));
+  for (int t = 0; t < 400 && env.monitor[0].consumed_abs[LastCreditChan] < 8; t++) cycles(50);
+
+  for (int round = 0; round < 2 * rounds; round++) begin
+    bit armed = round % 2 == 1;
+    longint start = tb_cycle;
+
+    // Reverse data in the first half of the rounds, so that the hit flit is a
+    // data flit and is replayed
+    if (round < rounds) top_up(1, 32, 100, 16, 64, 512, 0);
+
+    // Wait at zero credit, as far as the limits sent show
+    while (env.monitor[0].limit_abs[LastCreditChan] != env.monitor[0].consumed_abs[LastCreditChan]) begin
+      if (tb_cycle - start > 5000) tb_fail("channel never at zero credit");
+      cycles(1);
+    end
+    consumed = env.monitor[0].consumed_abs[LastCreditChan];
+    if (armed) begin
+      env.lane[1].corrupt_cred_chan = LastCreditChan;
+      env.lane[1].corrupt_cred_follow = follow;
+    end
+
+    // Its next update leaves B
+    while (env.monitor[0].limit_abs[LastCreditChan] == consumed) begin
+      if (tb_cycle - start > 5000) tb_fail("no credit update for the channel");
+      cycles(1);
+    end
+    corrupt_cycle = tb_cycle;
+    if (armed) begin
+      if (env.lane[1].corrupt_cred_chan >= 0) tb_fail("update not hit");
+      corrupt_cycle = env.lane[1].corrupt_cycles[$];
+      $display("[%0d] round %0d: update of chan %0d hit in a %s flit", corrupt_cycle, round,
+               LastCreditChan, env.lane[1].corrupt_hdrs[$].ftype[FtDataBit] ? "data" : "idle");
+    end
+
+    // A sends the channel's next record
+    while (env.monitor[0].consumed_abs[LastCreditChan] == consumed) begin
+      if (tb_cycle - start > 5000) tb_fail("channel never recovered");
+      cycles(1);
+    end
+    resume_cycle = tb_cycle;
+    lag = resume_cycle - (corrupt_cycle + env.lane[1].delay);
+    $display("round %0d %s: update at A %0d, next record %0d, lag %0d", round,
+             armed ? "hit" : "clean", corrupt_cycle + env.lane[1].delay, resume_cycle, lag);
+    if (armed && lag > max_lag) max_lag = lag;
+    if (!armed && lag > clean_max) clean_max = lag;
+  end
+  check_count_min(0, EvCrcErr, rounds * (1 + follow), "crc_err");
+  if (env.lane[1].corrupt_cred_follow != 0) tb_fail("repeat of the update never seen");
+  report_figure("credit_update_to_record_clean", real'(clean_max), "cycles");
+  if (follow) measure("credit_recovery_update_and_repeat_lost", real'(max_lag), "cycles", 730.0, 1);
+  else measure("credit_recovery_after_nak", real'(max_lag), "cycles", 224.0, 1);
+  finish_test();
+endtask
+
+// =============================================================================
+// Replay limit
+// =============================================================================
+
+// Every data flit of A to B is hit until A passes a replay limit of 3
+task automatic test_replay_limit();
+  longint prior, start;
+  bit [31:0] value;
+  bring_up();
+  apb_write(0, RegReplayLimit, 3);
+  apb_write(0, RegIntEnable, 32'h1 << EvReplayLimit);
+  for (int i = 0; i < 2; i++) begin
+    apb_write(i, RegErrLog, 0);
+    apb_write(i, RegIntStatus, 32'hFFFF);
+  end
+  run_loaded(1000, 40, 0, 16, 64, 600);
+
+  prior = env.monitor[0].activations;
+  env.lane[0].corrupt_all_data = 1;
+  start = tb_cycle;
+  while (env.monitor[0].active) begin
+    if (tb_cycle - start > 20000) tb_fail("no retrain with every data flit hit");
+    for (int i = 0; i < 2; i++) top_up(i, 40, 0, 16, 64, 600, 10);
+    cycles(10);
+  end
+  env.lane[0].corrupt_all_data = 0;
+  $display("[%0d] A to B stopped after %0d cycles and %0d hit flits", tb_cycle, tb_cycle - start,
+           env.lane[0].corrupt_done);
+  wait_relink(0, prior, 100000);
+
+  check_count(0, EvReplayLimit, 1, "replay_limit");
+  check_count_min(0, EvReplay, 4, "replay");
+  check_count_min(0, EvRetrain, 1, "retrain");
+  check_count_min(1, EvCrcErr, 4, "crc_err");
+  apb_read(0, RegErrLog, value);
+  if (value != (32'h8000_0000 | EvReplayLimit))
+    tb_fail($sformatf("A ERR_LOG %h, expected replay_limit", value));
+  apb_read(1, RegErrLog, value);
+  if (value != (32'h8000_0000 | EvCrcErr)) tb_fail($sformatf("B ERR_LOG %h, expected crc_err", value));
+  apb_read(0, RegIntStatus, value);
+  if (!value[EvReplayLimit]) tb_fail($sformatf("A INT_STATUS %h without replay_limit", value));
+  if (!irq[0]) tb_fail("A irq low with replay_limit enabled and set");
+  apb_write(0, RegIntStatus, 32'h1 << EvReplayLimit);
+  cycles(4);
+  if (irq[0]) tb_fail("A irq still high after INT_STATUS was cleared");
+  run_loaded(1000, 40, 0, 16, 64, 600);
+  finish_test();
+endtask
+
+// =============================================================================
+// Release of the flit held in the replay output during a PHY stall
+// =============================================================================
+
+// A's replay timer expires while B has accepted the flits, so A resends flits
+// that the next acknowledge releases. PHY ready is low in 40% of cycles, so
+// the resent flit often waits in the output register when that happens.
+task automatic test_replay_release_stall();
+  longint ack_cycle[$];
+  bit [SeqW-1:0] ack_value[$];
+  longint unsigned late = 0, replayed;
+  bring_up();
+  apb_write(0, RegReplayLimit, 255);
+  apb_write(0, RegReplayTimer, 300);
+  env.phy_tx_ready_pct = 60;
+  for (int burst = 0; burst < 12; burst++) begin
+    run_loaded(600, 40, 0, 16, 64, 600);
+
+    // Acknowledges lost for longer than the replay timer
+    env.lane[1].corrupt_all_flits = 1;
+    for (int t = 0; t < 450; t++) begin
+      scan_release(ack_cycle, ack_value, late);
+      cycles(1);
+    end
+    env.lane[1].corrupt_all_flits = 0;
+    for (int t = 0; t < 600; t++) begin
+      scan_release(ack_cycle, ack_value, late);
+      if (t % 50 == 0) for (int i = 0; i < 2; i++) top_up(i, 40, 0, 16, 64, 600, 10);
+      cycles(1);
+    end
+  end
+  env.phy_tx_ready_pct = 100;
+  for (int i = 0; i < 2; i++) env.phy_tx_ready[i] = 1;
+  replayed = env.monitor[0].replayed_flits;
+  report_figure("flits_sent_16_cycles_after_their_release", real'(late), "flits");
+  $display("A to B: %0d flits replayed, %0d sent at least 16 cycles after an acknowledge released them",
+           replayed, late);
+  if (replayed == 0) tb_fail("no flit replayed");
+  finish_test();
+endtask
+
+// Acknowledges at A's receive pins, and A's data flits sent after one of them
+// released the flit
+task automatic scan_release(ref longint ack_cycle[$], ref bit [SeqW-1:0] ack_value[$],
+                            ref longint unsigned late);
+  mc_link_hdr_t hdr;
+  if (&phy_rx_valid[0] && phy_rx_data[0][3:0] != FT_TRAIN &&
+      32'(tb_flit_crc(phy_rx_data[0][CrcLo-1:0])) == phy_rx_data[0][FlitW-1:CrcLo]) begin
+    hdr = mc_link_hdr_t'(phy_rx_data[0][63:0]);
+    if (ack_value.size() == 0 || ack_value[$] != hdr.ack) begin
+      ack_cycle.push_back(tb_cycle);
+      ack_value.push_back(hdr.ack);
+      if (ack_cycle.size() > 64) begin
+        void'(ack_cycle.pop_front());
+        void'(ack_value.pop_front());
+      end
+    end
+  end
+  if (phy_tx_valid[0] && phy_tx_ready[0] && phy_tx_data[0][3:0] != FT_TRAIN) begin
+    hdr = mc_link_hdr_t'(phy_tx_data[0][63:0]);
+    if (hdr.ftype inside {FT_DATA, FT_DATA_NAK}) begin
+      for (int i = ack_cycle.size() - 1; i >= 0; i--) begin
+        if (ack_cycle[i] <= tb_cycle - 16) begin
+          int unsigned ahead = (ack_value[i] - hdr.seq) % 1024;
+          if (ahead >= 1 && ahead <= 256) begin
+            late++;
+            $display("[%0d] A sends data flit %0d, released by acknowledge %0d at cycle %0d",
+                     tb_cycle, hdr.seq, ack_value[i], ack_cycle[i]);
+          end
+          break;
+        end
+      end
+    end
+  end
+endtask
