@@ -32,7 +32,9 @@ No.  Failing case                           Severity Fix                        
                                                      goes active until all are acknowledged     direction), top.lane_kill
 6    Idle and stalled channels hold pool    High     Share rule on borrowed cells and release   top.throughput_after_burst (92.3%),
      credit, and later channels miss 92%             of surplus credit by idle channels         top.throughput_stalled (90.2%, still
-                                                                                                open and listed as a known issue)
+                                                                                                open and listed as a known issue),
+                                                                                                top.throughput_one (one channel,
+                                                                                                82.1%, listed as a known issue)
 7    A latency packet overtakes bulk        High     A channel with bulk records granted but    unit.sched, unit.pack, top.mixed_class
      records of its own channel                      not packed has its latency bit and its
                                                      bypass masked
@@ -48,9 +50,10 @@ No.  Failing case                           Severity Fix                        
 12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  top.crc_stall for build A (213
      cannot fit the build A budget                   trip                                       cycles). Build B is not built
 13   The credit bound breaks during the     Medium   One calendar slot in every second header   unit.credgen (boosted sweep),
-     calendar sweep after a NAK                      during the sweep                           top.credit_return
-14   Replays after CRC errors on idle       Low      Only a replay that resends a flit counts   unit.replay, top.idle_errors
-     flits force a retrain
+     calendar sweep after a NAK                      during the sweep                           top.credit_return,
+                                                                                                top.nak_last_credit_repeat
+14   Replays after CRC errors on idle       Low      Only a replay that resends a flit counts   unit.replay, top.idle_errors,
+     flits force a retrain                                                                      top.header_errors
 15   A full build B window makes an idle    Low      Build B window of 511 flits with 512       Not built. CFG_B sets the window and
      flit's sequence look like a duplicate           entries                                    mc_replay lints with it, but no build B
                                                                                                 test exists
@@ -66,8 +69,8 @@ table below gives each case with its outcome in this release.
 No.  Failing case                           Severity Fix                                        Test or run
 ==== ====================================== ======== ========================================== ==========================================
 S1   User data that looks like a marker or  High     Markers are removed only at their counted  unit.lane (flits that carry marker and
-     training word is removed or forces a            position. Training words carry type 0xF,   training words at every lane)
-     retrain on every replay                         which no valid header has, and count only
+     training word is removed or forces a            position. Training words carry type 0xF,   training words at every lane),
+     retrain on every replay                         which no valid header has, and count only  top.train_type, top.marker_errors
                                                      when every active lane carries one
 S2   Initialization leaves old records      High     link.init flushes the packer queues, the   unit.pack, unit.rxbuf, top.reset_mid_a,
      and credits in the pipelines                    grants in flight and the partial record    top.reset_mid_b. The build B sideband
@@ -80,6 +83,6 @@ S4   A quota alone lets uncredited          High     Two reserved staging cells 
 S5   The first sideband frame after a       High     Rule in the specification: no normal       Not built. Build B is not in this
      sideband-only reset acknowledges                frame until the acknowledge synchronizer   release
      flits never received                            and the credit FIFO hold real values
-S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles)
-     longer than the corrupted-flit limit            sent again within 200 cycles
+S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles),
+     longer than the corrupted-flit limit            sent again within 200 cycles               top.nak_last_credit
 ==== ====================================== ======== ========================================== ==========================================

@@ -175,7 +175,8 @@ runs as ``Vtb +verilator+rand+reset+2 +verilator+seed+N +TEST=<name> +seed=N``.
 The tests and their seeds are listed in ``dv/tests/top_tests.txt`` and run by
 ``make test``. Each measured figure is printed as
 ``MEASURE <name> <value> <unit> target <target>``, and a missed target fails
-the test.
+the test. A figure that the specification gives no target for is printed with
+``target none``.
 
 3. Tests
 ========
@@ -229,6 +230,73 @@ throughput_after_burst The throughput run after one channel ran alone at full ra
                        and then idled past RELEASE_IDLE, so that its credit returns
 throughput_stalled     The throughput run while the consumers of two other channels
                        are stalled and hold about 345 cells each
+header_errors          One bit of the header word of 8 idle and 8 data flits each way
+                       (the four type bits first, then random bits). ``crc_err``
+                       must count exactly 16 on each side, with at least 8 replays
+                       and no retrain
+train_type             Four data flits each way with ``FT_TRAIN`` in their type
+                       field and four whose word 0 is a whole valid training word.
+                       ``crc_err`` must count exactly 8, with no retrain
+marker_errors          One bit of one marker word from A to B. ``marker_err`` must
+                       count 1 with no retrain. Then, with ``MARKER_ERR_LIMIT`` of
+                       2, the next two markers of logical lane 3 are hit, and B
+                       must retrain and count 3
+random_errors          Single-bit errors on any lane and bit of a flit, one per 1,500
+                       columns on average each way, for 30,000 cycles of traffic on
+                       64 channels, skew up to 16 words, gaps, reversed lanes.
+                       ``crc_err`` must equal the errors applied (two in one flit
+                       count once), with no retrain
+degrade                Saturating traffic, skew up to 16 words, reversed lanes. Lane
+                       2 of A to B is lost while packets are open on the wire (x4),
+                       then lanes 1, 4, 6 and 7 (x2). After each loss the wire
+                       monitor decodes the new width, STATUS shows the widths of
+                       both sides and the lane sets, and every packet arrives
+                       once, in order
+retrain_in_replay      A data flit of A to B is hit under load. Between 4 and 20
+                       cycles after the first replayed flit leaves A, CTRL.RETRAIN
+                       is written on A. The last data flit before training must be
+                       a replayed one. CTRL reads 1 afterwards
+retrain_in_replay_lane The same with lane 6 of A to B lost instead (x4 afterwards)
+nak_last_credit        B gives channel 33 a window of one cell (``CHAN_RESV`` of 1
+                       before the link comes up, ``SHARE_SHIFT`` of 15), so every
+                       update of the channel is its last while A waits at zero
+                       credit. In 8 of 16 rounds the flit that carries the update
+                       is hit (data flits in the first half, idle flits in the
+                       second). The channel's next record must leave A within the
+                       corrupted-flit stall of 224 cycles, counted from the hit
+                       flit's arrival at A
+nak_last_credit_repeat The same with the repeat of the update hit too, so that only
+                       the calendar can repair it. Bound 730 cycles (NAK path 10,
+                       both wires 192, the 512-header calendar sweep after a NAK,
+                       grant 16)
+replay_limit           ``REPLAY_LIMIT`` of 3 on A, every data flit of A to B hit
+                       until the link retrains. ``COUNT[8]`` must read 1, replays at
+                       least 4, ``ERR_LOG`` of A replay_limit and of B crc_err,
+                       ``INT_STATUS`` bit 8 set with ``irq`` high, and ``irq`` low
+                       after the bit is cleared
+replay_release_stall   PHY ready low in 40 % of cycles, ``REPLAY_TIMER`` of 300 on
+                       A, and 12 bursts of 450 cycles in which every flit of B to A
+                       is hit, so that A's timer resends flits that B holds and the
+                       next acknowledge releases them during a stall. Every packet
+                       must arrive exactly once. The flits A sends 16 or more
+                       cycles after an acknowledge at its pins released them are
+                       counted
+throughput_one         One bulk channel each way, 256-byte packets, 5,000-cycle
+                       window against the 92 % target
+throughput_x4,         The throughput run on 32 channels with lane 5 lost before
+throughput_x2          bring-up (x4 on lanes 0 to 3), or lanes 1, 3, 4, 6 and 7 (x2
+                       on lanes 0 and 2), against the payload capacity of the width
+latency_x4, latency_x2 The latency_idle probes at x4 and x2
+credit_return_x4,      The credit_return rounds at x4 and x2
+credit_return_x2
+stress                 Random packets of 1 to 1,024 bytes on all 256 channels, 25 %
+                       latency class, random source gaps, one source ignoring
+                       ``tx_chan_ready``, random ``m_axis_tready``, 8 channels with
+                       random ready per side, two stalled consumers per side that
+                       change every phase, random skew, gaps and lane order,
+                       random bit errors, one lane lost and restored with a
+                       retrain, and a reset of one instance, in 8 phases of 10,000
+                       cycles
 ====================== ===============================================================
 
 4. Measured Targets
@@ -251,6 +319,9 @@ Throughput A to B        throughput             92 %        92.3     met
 Throughput B to A        throughput             92 %        92.3     met
 Throughput after burst   throughput_after_burst 92 %        92.3     met
 Throughput, two stalled  throughput_stalled     92 %        90.2     not met
+Throughput, one channel  throughput_one         92 %        82.1     not met
+Credit after lost update nak_last_credit        224 cycles  18       met
+Update and repeat lost   nak_last_credit_repeat 730 cycles  85       met
 ======================== ====================== =========== ======== ========
 
 The transmit latency uses a 64-byte latency-class packet on an idle credited
@@ -260,15 +331,53 @@ word of that packet at the peer to TLAST on its output. In crc_stall the stall
 was made of a NAK path of 9 cycles, the 96-cycle wire in each direction, and 12
 cycles from the NAK's arrival to the first replayed flit.
 
+In nak_last_credit the figure runs from the hit flit's arrival at A to the
+channel's next record on A's lanes. Without a hit the same interval was 16
+cycles, so a lost last update cost 2 cycles, because the repeat of the update
+left B in the next header. With the repeat hit as well, the calendar repaired
+the update and the channel lost 69 cycles.
+
+The specification states its targets at x8 only. The figures below were
+measured at x4 and x2 by the tests that ``make test`` runs with seed 1 and are
+reported without a target. Throughput is given against the payload capacity
+of the width (52 bytes per two cycles at x4 and per four cycles at x2), and the
+latencies are counted as at x8.
+
+======================== ================ ========== ==========
+Figure                   Test             x4         x2
+======================== ================ ========== ==========
+Throughput, each way     throughput_x4/x2 94.1 %     94.1 %
+Transmit latency         latency_x4/x2    13 cycles  25 cycles
+Receive latency          latency_x4/x2    14 cycles  18 cycles
+Credit return            credit_return_*  8 cycles   24 cycles
+Credit return after NAK  credit_return_*  10 cycles  26 cycles
+======================== ================ ========== ==========
+
+In replay_release_stall, seed 1, A sent 3 data flits 16 or more cycles after
+an acknowledge at its receive pins had released them, and each was discarded
+at B as a duplicate, as the replay chapter allows for a flit held in the output
+register.
+
 4.1 Results
 -----------
 
 Every test and seed in ``dv/tests/top_tests.txt`` passes except
-throughput_stalled, which misses its target and is listed in
-``dv/tests/known_issues.txt``. Its cause has not been found. With the
+throughput_stalled and throughput_one, which miss their targets and are listed
+in ``dv/tests/known_issues.txt``. The cause of the throughput_stalled
+shortfall has not been found. With the
 stalled channels each holding 320 cells and nothing of theirs left staged at
 the transmitter, the same run reached 91.1 %, so the shortfall does not come
-from stalled data filling the staging buffer.
+from stalled data filling the staging buffer. The one-channel figure of
+throughput_one equals the rate that the receive buffer chapter allows one
+channel at the output, two beats of 64 bytes in three cycles, which is 82.1 %
+of the payload capacity, so meeting the target needs a change of that rule.
+
+After every retrain under traffic the first flit on the lanes is the one left
+in the replay output register, two ahead of the peer's expected sequence
+because the two flits behind it in the framer were lost. The peer reads a gap,
+sends a NAK and starts a second go-back after the resume replay. Delivery
+stays correct and the monitor accepts the flit (section 1.2), but the
+protocol chapter means a go-back to draw no needless NAK.
 
 5. Limits of the Testbench
 ==========================
@@ -277,11 +386,17 @@ Outputs are not checked in the first three cycles of simulation, where they
 still hold their random initial values. From then on every output that must be
 low in reset is checked whenever ``rst_n`` is low.
 
-The wire monitor decodes x8 only. In ``lane_kill`` the degraded direction is
-not decoded after the lane is lost, so its sequence, credit and record checks
-are off, while the scoreboard still checks every delivery. The statistics
-counters other than ``crc_err``, ``replay``, ``retrain`` and ``rec_drop`` are
-not checked.
+The wire monitor takes the lane layout from the first flit after training
+and checks it against the lane set only through the tests that read STATUS
+(degrade and the degraded-width tests). Random bit errors are applied to flit
+columns only, so training words are hit only through the marker and training
+hits of section 1.1. The statistics counters other than ``crc_err``,
+``replay``, ``replay_limit``, ``retrain``, ``rec_drop`` and ``marker_err`` are
+not checked. The release of a flit held in the replay output register is seen
+only from the pins, by the time between an acknowledge at A and a data flit
+that it released, so replay_release_stall cannot tell a flit held in the output
+register from one held in the framer. Each stress seed applies one lane loss
+and one reset, at times drawn from the seed.
 
 6. Planned Tests
 ================

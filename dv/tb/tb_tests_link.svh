@@ -53,9 +53,9 @@ task automatic check_widths(int unsigned inst, int unsigned tx_expected, int uns
                       inst, state, tx_width, rx_width, StateActive, tx_expected, rx_expected));
 endtask
 
-// Lane sets of direction dir (A to B for 0) in STATUS. TX_LANES of the sender
-// holds transmit lanes and RX_LANES of the receiver holds receive lanes. Each
-// may hold the identified set or the set in use.
+// Lane sets of direction dir (A to B for 0) in STATUS: the sender's TX_LANES
+// holds the transmit lanes the receiver identified, and the receiver's
+// RX_LANES the receive lanes it found healthy, not only those in use
 task automatic check_lane_sets(int unsigned dir);
   bit [31:0] status;
   bit [7:0] healthy = '0, used = '0, healthy_rx = '0, used_rx = '0;
@@ -72,13 +72,12 @@ task automatic check_lane_sets(int unsigned dir);
   end
   apb_read(dir, RegStatus, status);
   $display("dir %0d: TX_LANES %h (healthy %h, used %h)", dir, status[15:8], healthy, used);
-  if (status[15:8] != healthy && status[15:8] != used)
-    tb_fail($sformatf("dir %0d: TX_LANES %h, expected %h or %h", dir, status[15:8], healthy, used));
+  if (status[15:8] != healthy)
+    tb_fail($sformatf("dir %0d: TX_LANES %h, expected %h", dir, status[15:8], healthy));
   apb_read(1 - dir, RegStatus, status);
   $display("dir %0d: RX_LANES %h (healthy %h, used %h)", dir, status[23:16], healthy_rx, used_rx);
-  if (status[23:16] != healthy_rx && status[23:16] != used_rx)
-    tb_fail($sformatf("dir %0d: RX_LANES %h, expected %h or %h", dir, status[23:16], healthy_rx,
-                      used_rx));
+  if (status[23:16] != healthy_rx)
+    tb_fail($sformatf("dir %0d: RX_LANES %h, expected %h", dir, status[23:16], healthy_rx));
 endtask
 
 // =============================================================================
@@ -475,6 +474,7 @@ task automatic test_replay_release_stall();
   $display("A to B: %0d flits replayed, %0d sent at least 16 cycles after an acknowledge released them",
            replayed, late);
   if (replayed == 0) tb_fail("no flit replayed");
+  if (late == 0) tb_fail("no flit was sent after an acknowledge released it, so the case was not reached");
   finish_test();
 endtask
 

@@ -151,7 +151,7 @@ task automatic test_stress();
     if ($urandom % 2) env.lane[d].reverse_lanes();
   end
   bring_up();
-  for (int d = 0; d < 2; d++) env.lane[d].error_interval = 4000 + $urandom % 8000;
+  for (int d = 0; d < 2; d++) env.lane[d].error_interval = 1500 + $urandom % 3000;
   for (int i = 0; i < 2; i++) begin
     env.source[i].gap_pct = $urandom % 20;
     env.sink[i].ready_pct = 60 + $urandom % 41;
