@@ -251,7 +251,8 @@ degrade                Saturating traffic, skew up to 16 words, reversed lanes. 
                        then lanes 1, 4, 6 and 7 (x2). After each loss the wire
                        monitor decodes the new width, STATUS shows the widths of
                        both sides and the lane sets, and every packet arrives
-                       once, in order
+                       once, in order. The x2 phase lasts 17,000 cycles, so that
+                       at least one marker is checked at x2
 retrain_in_replay      A data flit of A to B is hit under load. Between 4 and 20
                        cycles after the first replayed flit leaves A, CTRL.RETRAIN
                        is written on A. The last data flit before training must be
@@ -296,7 +297,7 @@ stress                 Random packets of 1 to 1,024 bytes on all 256 channels, 2
                        change every phase, random skew, gaps and lane order,
                        random bit errors, one lane lost and restored with a
                        retrain, and a reset of one instance, in 8 phases of 10,000
-                       cycles
+                       cycles. ``+stress_errors=N`` sets the mean error interval
 ====================== ===============================================================
 
 4. Measured Targets
@@ -396,7 +397,9 @@ not checked. The release of a flit held in the replay output register is seen
 only from the pins, by the time between an acknowledge at A and a data flit
 that it released, so replay_release_stall cannot tell a flit held in the output
 register from one held in the framer. Each stress seed applies one lane loss
-and one reset, at times drawn from the seed.
+and one reset, at times drawn from the seed. Stress seeds 5 to 7, and seeds 11
+and 12 with an error every 300 columns (about 280 errors each way), also
+passed but are not in the list.
 
 6. Planned Tests
 ================

@@ -212,6 +212,7 @@ endtask
 // and 7 (x2). Skew up to 16 words, reversed lanes.
 task automatic test_degrade();
   longint prior;
+  longint unsigned markers;
   int unsigned open_packets;
   for (int d = 0; d < 2; d++) begin
     env.lane[d].randomize_skew(16);
@@ -250,7 +251,11 @@ task automatic test_degrade();
   check_widths(0, WidthX2, WidthX8);
   check_widths(1, WidthX8, WidthX2);
   check_lane_sets(0);
-  run_loaded(4000, 64, 64, 32, 1, 1024);
+
+  // Long enough at x2 for one marker, 4,096 slots of four columns
+  markers = env.monitor[0].markers;
+  run_loaded(17000, 64, 64, 32, 1, 1024);
+  if (env.monitor[0].markers == markers) tb_fail("no marker checked at x2");
   finish_test();
 endtask
 

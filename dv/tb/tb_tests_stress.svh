@@ -139,6 +139,7 @@ task automatic test_stress();
   int unsigned phases = 8, phase_cycles = 10000;
   int unsigned reset_phase, reset_inst, lane_phase, lane_dir, lane_num;
   int unsigned stalled[2][$];
+  int unsigned errors;
   bit did_reset = 0;
   longint prior;
   tb_apb_req first_apb;
@@ -151,7 +152,10 @@ task automatic test_stress();
     if ($urandom % 2) env.lane[d].reverse_lanes();
   end
   bring_up();
+  // +stress_errors=N sets the mean error interval of both directions
   for (int d = 0; d < 2; d++) env.lane[d].error_interval = 1500 + $urandom % 3000;
+  if ($value$plusargs("stress_errors=%d", errors))
+    for (int d = 0; d < 2; d++) env.lane[d].error_interval = errors;
   for (int i = 0; i < 2; i++) begin
     env.source[i].gap_pct = $urandom % 20;
     env.sink[i].ready_pct = 60 + $urandom % 41;
