@@ -154,8 +154,9 @@ packet that may be aborted. Packets that must be delivered are never skipped.
 
 The sink checks, for every beat: TKEEP all ones on non-final beats and
 contiguous from byte 0 on the final beat, a class bit constant within a
-packet, a beat held stable while ``m_axis_tready`` is low, and at most two
-beats of a channel after its ``rx_chan_ready`` bit falls.
+packet, a beat held stable while ``m_axis_tready`` is low, and at most three
+beats of a channel after its ``rx_chan_ready`` bit falls, the bound that the
+interface specification gives with an output queue of three beats.
 
 1.5 Watchdog and end of test
 ----------------------------

@@ -160,7 +160,7 @@ class tb_axis_sink;
   int unsigned      ready_pct = 100;
   tb_chan_ready_e   chan_mode[256];
   int unsigned      toggle_pct = 10;
-  int unsigned      late_limit = 2;
+  int unsigned      late_limit = 3;
 
   // Drive values
   bit               tready = 1;

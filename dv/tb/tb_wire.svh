@@ -50,6 +50,7 @@ class tb_wire_monitor;
   longint unsigned  markers;
 
   // Sequence and replay
+  int unsigned      window = CFG_A.replay_window;
   int unsigned      next_seq;
   longint           next_abs;
   bit [PayW-1:0]    stored[1024];
@@ -108,7 +109,7 @@ class tb_wire_monitor;
   // Epochs
   // ===========================================================================
 
-  function void start_epoch(longint cycle);
+  virtual function void start_epoch(longint cycle);
     epoch++;
     next_seq  = 0;
     next_abs  = 0;
@@ -491,7 +492,7 @@ class tb_wire_monitor;
     return flit[CrcLo-1:HdrBytes*8];
   endfunction
 
-  function void decode_flit(longint cycle, bit [FlitW-1:0] flit);
+  virtual function void decode_flit(longint cycle, bit [FlitW-1:0] flit);
     mc_link_hdr_t hdr;
     bit [PayW-1:0] payload;
     bit [31:0] crc;
@@ -512,7 +513,7 @@ class tb_wire_monitor;
     if (peer.epoch == epoch && !peer.blind) begin
       if (ack_seen && ((hdr.ack - last_ack) % 1024) >= 512)
         tb_fail($sformatf("dir %0d: acknowledge moved back from %0d to %0d", dir, last_ack, hdr.ack));
-      if (((peer.next_seq - hdr.ack) % 1024) > 256)
+      if (((peer.next_seq - hdr.ack) % 1024) > peer.window)
         tb_fail($sformatf("dir %0d: acknowledge %0d beyond next sequence %0d", dir, hdr.ack,
                           peer.next_seq));
       peer.ack_update(hdr.ack);
@@ -546,7 +547,7 @@ class tb_wire_monitor;
     if (!hdr.ftype[FtDataBit]) begin
       idle_flits++;
       // During a go-back-N an idle flit names the next flit to be resent
-      if (((next_seq - hdr.seq) % 1024) > 256)
+      if (((next_seq - hdr.seq) % 1024) > window)
         tb_fail($sformatf("dir %0d: idle flit sequence %0d, next is %0d", dir, hdr.seq, next_seq));
       if (hdr.seq != SeqW'(next_seq)) idle_in_replay++;
       return;
@@ -567,7 +568,7 @@ class tb_wire_monitor;
       parse_payload(cycle, payload);
     end else begin
       int unsigned back = (next_seq - hdr.seq) % 1024;
-      if (back > 256)
+      if (back > window)
         tb_fail($sformatf("dir %0d: data flit sequence %0d, next is %0d", dir, hdr.seq, next_seq));
       if (stored[hdr.seq] != payload)
         tb_fail($sformatf("dir %0d: replayed flit %0d differs from the original", dir, hdr.seq));
