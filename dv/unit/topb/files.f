@@ -19,6 +19,8 @@ rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
 rtl/mc_train_tx.sv
 rtl/mc_link_phy_tx.sv
+rtl/mc_stats.sv
+rtl/mc_csr_events.sv
 rtl/mc_csr.sv
 rtl/mc_sync_bus.sv
 rtl/mc_sync_handshake.sv
