@@ -98,7 +98,8 @@ module mc_sched
   count_t           count_q        [        N];
   deficit_t         deficit_q      [        N];
   logic     [ 15:0] quantum_q      [        N];
-  logic     [N-1:0] order_q        [MaskDepth];
+  logic             order_valid_q  [MaskDepth];
+  idx_t             order_chan_q   [MaskDepth];
   qcred_t           lat_cred_q;
   qcred_t           bulk_cred_q;
   logic             grant_valid_q;
@@ -136,9 +137,14 @@ module mc_sched
   assign bulk_room1 = bulk_cred_q != '0;
   assign bulk_room2 = bulk_cred_q > qcred_t'(1);
 
+  // The order masks hold channel numbers, decoded here
   always_comb begin
     order_mask = bulk_busy;
-    for (int d = 0; d < MaskDepth; d++) order_mask |= order_q[d];
+    for (int d = 0; d < MaskDepth; d++) begin
+      for (int c = 0; c < N; c++) begin
+        if (order_valid_q[d] && (order_chan_q[d] == idx_t'(c))) order_mask[c] = 1'b1;
+      end
+    end
 
     for (int c = 0; c < N; c++) begin
       has_one[c] = count_q[c] != '0;
@@ -160,11 +166,15 @@ module mc_sched
   // Pick
   // ===========================================================================
 
-  logic [N-1:0] lat_gnt;
-  logic [N-1:0] bulk_gnt;
-  logic [N-1:0] bulk_in;
+  idx_t         lat_idx;
+  logic         lat_nonempty;
+  idx_t         bulk_idx;
+  idx_t         pick_idx;
+  logic         lat_two;
+  logic         bulk_two;
   logic [N-1:0] pick;
   logic         lat_any;
+  logic         drr_any;
   logic         bulk_any;
   logic         refill;
   logic         pick_any;
@@ -174,42 +184,55 @@ module mc_sched
   logic         bulk_fire;
   logic         byp_ok;
 
-  // A new DRR round starts when no requesting bulk channel has deficit left
-  assign refill  = drr_req == '0;
-  assign bulk_in = refill ? bulk_req : drr_req;
-
   mc_sched_rr #(
       .N        (N),
-      .KEEP_LAST(1'b0)
+      .KEEP_LAST(1'b0),
+      .TWO_POOLS(1'b0)
   ) u_lat_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (link.init),
-      .req    (lat_req),
-      .advance(lat_fire),
-      .gnt    (lat_gnt),
-      .any    (lat_any)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (link.init),
+      .req_first (lat_req),
+      .req_second('0),
+      .data      (pair_ok),
+      .advance   (lat_fire),
+      .any_first (lat_any),
+      .any       (lat_nonempty),
+      .idx       (lat_idx),
+      .data_pick (lat_two)
   );
 
+  // Channels with deficit left go first. A new DRR round starts when none of
+  // them requests, and the pick is then made among every bulk request.
   mc_sched_rr #(
       .N        (N),
-      .KEEP_LAST(1'b1)
+      .KEEP_LAST(1'b1),
+      .TWO_POOLS(1'b1)
   ) u_bulk_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (link.init),
-      .req    (bulk_in),
-      .advance(bulk_fire),
-      .gnt    (bulk_gnt),
-      .any    (bulk_any)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (link.init),
+      .req_first (drr_req),
+      .req_second(bulk_req),
+      .data      (pair_ok),
+      .advance   (bulk_fire),
+      .any_first (drr_any),
+      .any       (bulk_any),
+      .idx       (bulk_idx),
+      .data_pick (bulk_two)
   );
 
-  assign pick      = lat_any ? lat_gnt : bulk_gnt;
+  assign refill    = !drr_any;
+  assign pick_idx  = lat_any ? lat_idx : bulk_idx;
   assign pick_any  = lat_any || bulk_any;
-  assign pick_two  = (pick & pair_ok) != '0;
+  assign pick_two  = lat_any ? lat_two : bulk_two;
   assign fire      = pick_any && !byp_ok;
   assign lat_fire  = fire && lat_any;
   assign bulk_fire = fire && !lat_any;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) pick[c] = pick_any && (pick_idx == idx_t'(c));
+  end
 
   // ===========================================================================
   // Bypass answer
@@ -230,14 +253,16 @@ module mc_sched
   logic byp_first;
   logic slot_free;
   logic bulk_wait;
+  logic lat_wait;
 
   assign byp_idx = idx_t'(byp_req.chan);
   assign byp_in_range = int'(byp_req.chan) < N;
   assign byp_credit = byp_req.two ? ge2[byp_idx] : ge1[byp_idx];
   assign byp_room     = byp_req.lat ? (byp_req.two ? lat_room2 : lat_room1) :
       (byp_req.two ? bulk_room2 : bulk_room1);
+  assign lat_wait = lat_req != '0;
   assign bulk_wait = bulk_req != '0;
-  assign byp_first = byp_req.lat ? !lat_any : !(lat_any || bulk_wait);
+  assign byp_first = byp_req.lat ? !lat_wait : !(lat_wait || bulk_wait);
   assign slot_free = !grant_valid_q && !grant_prev_q;
 
   assign byp_ok = byp_valid && enable && byp_in_range && byp_first && !order_mask[byp_idx] &&
@@ -255,33 +280,52 @@ module mc_sched
   // ===========================================================================
 
   logic [N-1:0] byp_onehot;
-  logic [N-1:0] bulk_taken;
+  logic         order_push;
+  idx_t         order_chan;
 
   always_comb begin
-    byp_onehot = '0;
-    if (byp_gnt) byp_onehot[byp_idx] = 1'b1;
-
     for (int c = 0; c < N; c++) begin
-      take_one[c] = (fire && pick[c] && !pair_ok[c]) || (byp_onehot[c] && !byp_req.two);
-      take_two[c] = (fire && pick[c] && pair_ok[c]) || (byp_onehot[c] && byp_req.two);
+      byp_onehot[c] = byp_gnt && (byp_idx == idx_t'(c));
+      take_one[c] = (fire && pick[c] && !pick_two) || (byp_onehot[c] && !byp_req.two);
+      take_two[c] = (fire && pick[c] && pick_two) || (byp_onehot[c] && byp_req.two);
     end
   end
 
-  assign bulk_taken = (bulk_fire ? pick : '0) | (byp_req.lat ? '0 : byp_onehot) |
-      (rel_fire ? rel_onehot : '0);
   // Records in flight do not hold off a release, or a release record would
   // restart its own channel's idle time.
   assign cred_busy = has_one | staged;
+
+  // Staged counts move by at most two either way, so each channel adds one
+  // small signed step. The sum with the quantum is formed from flops ahead of
+  // the pick, and the grant only selects it and subtracts the charge.
+  typedef logic signed [2:0] step_t;
+
+  step_t    count_step  [N];
+  count_t   count_next  [N];
+  deficit_t refilled    [N];
+  deficit_t deficit_base[N];
+  deficit_t charge      [N];
+  deficit_t deficit_next[N];
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      count_step[c] = (staged[c] ? (stage_two ? step_t'(2) : step_t'(1)) : step_t'(0)) -
+          (fire && pick[c] ? (pick_two ? step_t'(2) : step_t'(1)) : step_t'(0));
+      count_next[c] = count_q[c] + count_t'(count_step[c]);
+
+      refilled[c] = deficit_q[c] + deficit_t'(quantum_q[c]);
+      deficit_base[c] = (bulk_fire && refill && bulk_req[c]) ? refilled[c] : deficit_q[c];
+      charge[c] = !(bulk_fire && pick[c]) ? '0 :
+          (pick_two ? deficit_t'(2 * RecCharge) : deficit_t'(RecCharge));
+      deficit_next[c] = has_one[c] ? deficit_base[c] - charge[c] : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) count_q[c] <= '0;
     end else begin
-      for (int c = 0; c < N; c++) begin
-        count_q[c] <= count_q[c] - (take_two[c] && !byp_onehot[c] ? count_t'(2) :
-            (take_one[c] && !byp_onehot[c] ? count_t'(1) : '0)) +
-            (staged[c] ? (stage_two ? count_t'(2) : count_t'(1)) : '0);
-      end
+      for (int c = 0; c < N; c++) count_q[c] <= count_next[c];
     end
   end
 
@@ -293,26 +337,30 @@ module mc_sched
     end else if (link.init) begin
       for (int c = 0; c < N; c++) deficit_q[c] <= '0;
     end else begin
-      for (int c = 0; c < N; c++) begin
-        if (!has_one[c]) deficit_q[c] <= '0;
-        else
-          deficit_q[c] <= deficit_q[c] +
-              ((bulk_fire && refill && bulk_req[c]) ? deficit_t'(quantum_q[c]) : '0) -
-              ((bulk_fire && pick[c]) ?
-               (pair_ok[c] ? deficit_t'(2 * RecCharge) : deficit_t'(RecCharge)) : '0);
-      end
+      for (int c = 0; c < N; c++) deficit_q[c] <= deficit_next[c];
     end
   end
 
-  // Order masks cover the txbuf read pipeline until pack raises bulk_busy
+  // Order masks cover the txbuf read pipeline until pack raises bulk_busy.
+  // At most one channel enters per cycle.
+  assign order_push = bulk_fire || (byp_gnt && !byp_req.lat) || rel_fire;
+  assign order_chan = bulk_fire ? pick_idx : (rel_fire ? idx_t'(rel_chan) : byp_idx);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int d = 0; d < MaskDepth; d++) order_q[d] <= '0;
+      for (int d = 0; d < MaskDepth; d++) begin
+        order_valid_q[d] <= 1'b0;
+        order_chan_q[d]  <= '0;
+      end
     end else if (link.init) begin
-      for (int d = 0; d < MaskDepth; d++) order_q[d] <= '0;
+      for (int d = 0; d < MaskDepth; d++) order_valid_q[d] <= 1'b0;
     end else begin
-      order_q[0] <= bulk_taken;
-      for (int d = 1; d < MaskDepth; d++) order_q[d] <= order_q[d-1];
+      order_valid_q[0] <= order_push;
+      order_chan_q[0]  <= order_chan;
+      for (int d = 1; d < MaskDepth; d++) begin
+        order_valid_q[d] <= order_valid_q[d-1];
+        order_chan_q[d]  <= order_chan_q[d-1];
+      end
     end
   end
 
@@ -354,15 +402,6 @@ module mc_sched
   // Grant register
   // ===========================================================================
 
-  mc_chan_t pick_chan;
-
-  always_comb begin
-    pick_chan = '0;
-    for (int c = 0; c < N; c++) begin
-      if (pick[c]) pick_chan |= mc_chan_t'(c);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_valid_q  <= 1'b0;
@@ -376,7 +415,7 @@ module mc_sched
       grant_valid_q <= fire || rel_fire;
       grant_prev_q  <= grant_valid_q && !link.init;
       if (fire || rel_fire) begin
-        grant_chan_q   <= fire ? pick_chan : rel_chan;
+        grant_chan_q   <= fire ? mc_chan_t'(pick_idx) : rel_chan;
         grant_two_q    <= fire && pick_two;
         grant_lat_q    <= lat_fire;
         grant_rel_q    <= rel_fire;
@@ -411,7 +450,9 @@ module mc_sched
       for (int c = 0; c < N; c++) quantum_q[c] <= DefQuantumBytes;
       tbl_rdata <= '0;
     end else begin
-      if (tbl_mine && tbl_req.wr) quantum_q[tbl_idx] <= tbl_req.wdata;
+      for (int c = 0; c < N; c++) begin
+        if (tbl_mine && tbl_req.wr && (tbl_idx == idx_t'(c))) quantum_q[c] <= tbl_req.wdata;
+      end
       if (tbl_mine && tbl_req.rd) tbl_rdata <= quantum_q[tbl_idx];
     end
   end
@@ -434,6 +475,12 @@ module mc_sched
   assert property (@(posedge clk) disable iff (!rst_n) counts_ok);
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lat_nonempty == lat_wait) && (bulk_any == bulk_wait));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> rel_onehot == (N'(1) << idx_t'(rel_chan)));
 
   assert property (@(posedge clk) disable iff (!rst_n) byp_gnt |-> byp_valid);
 

@@ -1,44 +1,123 @@
 // =============================================================================
-// mc_sched_rr.sv : round-robin one-hot picker
+// mc_sched_rr.sv : round-robin pick over one or two request pools
 // =============================================================================
 
 module mc_sched_rr #(
-    parameter int unsigned N = 256,
-    parameter bit KEEP_LAST = 1'b0
+    parameter  int unsigned N         = 256,
+    parameter  bit          KEEP_LAST = 1'b0,
+    parameter  bit          TWO_POOLS = 1'b0,
+    localparam int unsigned IdxW      = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic         clk,
+    input  logic            clk,
     // The assertions sample the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic         rst_n,
+    input  logic            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic         clear,
-    input  logic [N-1:0] req,
-    input  logic         advance,
-    output logic [N-1:0] gnt,
-    output logic         any
+    input  logic            clear,
+    input  logic [ N-1:0]   req_first,
+    input  logic [ N-1:0]   req_second,
+    input  logic [ N-1:0]   data,
+    input  logic            advance,
+    output logic            any_first,
+    output logic            any,
+    output logic [IdxW-1:0] idx,
+    output logic            data_pick
 );
 
-  // Priority mask: channels at or above the pointer
+  // ===========================================================================
+  // Pointer
+  // ===========================================================================
+
+  // Channels at or above the pointer come first. The mask is kept decoded so
+  // that the trees start from flops.
   logic [N-1:0] mask_q;
-  logic [N-1:0] upper;
-  logic [N-1:0] pool;
-  logic [N-1:0] below;
+  logic [N-1:0] mask_next;
 
-  assign upper = req & mask_q;
-  assign pool  = (upper != '0) ? upper : req;
-  assign gnt   = pool & (~pool + N'(1));
-  assign any   = req != '0;
-  assign below = gnt - N'(1);
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      mask_next[c] = KEEP_LAST ? (IdxW'(c) >= idx) : (IdxW'(c) > idx);
+    end
+  end
 
-  // KEEP_LAST leaves the granted channel first in line, as DRR needs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mask_q <= '1;
     else if (clear) mask_q <= '1;
-    else if (advance && any) mask_q <= KEEP_LAST ? ~below : ~(below | gnt);
+    else if (advance && any) mask_q <= mask_next;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt));
-  assert property (@(posedge clk) disable iff (!rst_n) any == (gnt != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0);
+  // ===========================================================================
+  // Trees
+  // ===========================================================================
+
+  logic [IdxW-1:0] first_idx;
+  logic            first_data;
+  logic            first_hi;
+
+  mc_sched_tree #(
+      .N(N)
+  ) u_first (
+      .req      (req_first),
+      .hi       (req_first & mask_q),
+      .data     (data),
+      .any      (any_first),
+      .any_hi   (first_hi),
+      .idx      (first_idx),
+      .data_pick(first_data)
+  );
+
+  if (TWO_POOLS) begin : g_two
+
+    // The second pool is served only when the first one is empty
+    logic [IdxW-1:0] second_idx;
+    logic            second_data;
+    logic            second_any;
+    logic            second_hi;
+
+    mc_sched_tree #(
+        .N(N)
+    ) u_second (
+        .req      (req_second),
+        .hi       (req_second & mask_q),
+        .data     (data),
+        .any      (second_any),
+        .any_hi   (second_hi),
+        .idx      (second_idx),
+        .data_pick(second_data)
+    );
+
+    assign any       = any_first || second_any;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_hi == ((req_second & mask_q) != '0));
+    assign idx       = any_first ? first_idx : second_idx;
+    assign data_pick = any_first ? first_data : second_data;
+
+  end else begin : g_one
+
+    assign any       = any_first;
+    assign idx       = first_idx;
+    assign data_pick = first_data;
+
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic [N-1:0] pool;
+
+  assign pool = any_first ? req_first : req_second;
+
+  assert property (@(posedge clk) disable iff (!rst_n) any |-> pool[idx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any && ((pool & mask_q) != '0) |-> mask_q[idx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any |-> ((pool & (mask_q[idx] ? mask_q : '1) & ((N'(1) << idx) - N'(1))) == '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n) any_first == (req_first != '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n) first_hi == ((req_first & mask_q) != '0));
 
 endmodule

@@ -9,6 +9,7 @@ rtl/mc_crc32.sv
 rtl/mc_txbuf_free.sv
 rtl/mc_txbuf_quota.sv
 rtl/mc_txbuf.sv
+rtl/mc_sched_tree.sv
 rtl/mc_sched_rr.sv
 rtl/mc_txcred.sv
 rtl/mc_sched.sv

@@ -61,6 +61,10 @@ module mc_txcred
   idx_t  [Updates-1:0] incr_chan_q;
   cred_t [Updates-1:0] incr_step_q;
 
+  logic                spend_valid_q;
+  idx_t                spend_chan_q;
+  cred_t               spend_amount_q;
+
   logic  [       15:0] epoch_q;
   logic                tick;
 
@@ -75,15 +79,24 @@ module mc_txcred
   // ===========================================================================
 
   // The second update is compared with the limit the first one leaves, so a
-  // pair for one channel never counts the same credit twice.
+  // pair for one channel never counts the same credit twice. Both of its
+  // possible steps are formed at once, and the first result only selects.
 
   logic  [Updates-1:0] upd_valid;
   idx_t  [Updates-1:0] upd_chan;
   cred_t [Updates-1:0] upd_limit;
-  cred_t [Updates-1:0] upd_base;
   cred_t [Updates-1:0] upd_step;
   logic  [Updates-1:0] upd_ok;
+  cred_t               step_stored;
+  cred_t               step_chained;
+  logic                stored_ok;
+  logic                chained_ok;
   logic                same_chan;
+  logic                chain;
+
+  function automatic logic in_window(cred_t step);
+    return (step != '0) && (step <= StepMax);
+  endfunction
 
   always_comb begin
     for (int k = 0; k < Updates; k++) begin
@@ -91,15 +104,18 @@ module mc_txcred
       upd_chan[k]  = idx_t'(ret.cred[k].chan);
       upd_limit[k] = cred_t'(ret.cred[k].limit);
     end
-    same_chan   = upd_chan[1] == upd_chan[0];
+    same_chan    = upd_chan[1] == upd_chan[0];
 
-    upd_base[0] = limit_q[upd_chan[0]];
-    upd_step[0] = upd_limit[0] - upd_base[0];
-    upd_ok[0]   = upd_valid[0] && (upd_step[0] != '0) && (upd_step[0] <= StepMax);
+    upd_step[0]  = upd_limit[0] - limit_q[upd_chan[0]];
+    upd_ok[0]    = upd_valid[0] && in_window(upd_step[0]);
 
-    upd_base[1] = (same_chan && upd_ok[0]) ? upd_limit[0] : limit_q[upd_chan[1]];
-    upd_step[1] = upd_limit[1] - upd_base[1];
-    upd_ok[1]   = upd_valid[1] && (upd_step[1] != '0) && (upd_step[1] <= StepMax);
+    step_stored  = upd_limit[1] - limit_q[upd_chan[1]];
+    step_chained = upd_limit[1] - upd_limit[0];
+    stored_ok    = in_window(step_stored);
+    chained_ok   = in_window(step_chained);
+    chain        = same_chan && upd_ok[0];
+    upd_step[1]  = chain ? step_chained : step_stored;
+    upd_ok[1]    = upd_valid[1] && (chain ? chained_ok : stored_ok);
   end
 
   // Pending increases, merged when both name one channel
@@ -121,6 +137,115 @@ module mc_txcred
     end
   end
 
+  // Limits are written by channel, the second update last
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N; c++) limit_q[c] <= '0;
+    end else if (link.init) begin
+      for (int c = 0; c < N; c++) limit_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (upd_ok[1] && (upd_chan[1] == idx_t'(c))) limit_q[c] <= upd_limit[1];
+        else if (upd_ok[0] && (upd_chan[0] == idx_t'(c))) limit_q[c] <= upd_limit[0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Available credit
+  // ===========================================================================
+
+  // A gates the pick, so every channel keeps its own register and takes its
+  // grant from the one-hot inputs. A pending increase is added once, from a
+  // registered channel number, ahead of the grant.
+
+  cred_t [Updates-1:0] incr_sum;
+  cred_t [      N-1:0] avail_base;
+  cred_t [      N-1:0] avail_next;
+  cred_t               cand_base;
+  cred_t               rel_amount;
+
+  assign rel_amount = cred_t'(cand_m1_q) + cred_t'(1);
+
+  always_comb begin
+    for (int k = 0; k < Updates; k++) incr_sum[k] = avail_q[incr_chan_q[k]] + incr_step_q[k];
+
+    cand_base = '0;
+    for (int c = 0; c < N; c++) begin
+      avail_base[c] = avail_q[c];
+      for (int k = 0; k < Updates; k++) begin
+        if (incr_valid_q[k] && (incr_chan_q[k] == idx_t'(c))) avail_base[c] = incr_sum[k];
+      end
+      if (cand_onehot_q[c]) cand_base = cand_base | avail_base[c];
+    end
+
+    for (int c = 0; c < N; c++) begin
+      if (rel_issue && cand_onehot_q[c]) avail_next[c] = cand_base - rel_amount;
+      else avail_next[c] = avail_base[c] + {{(CB - 1) {take_one[c] || take_two[c]}}, take_one[c]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N; c++) avail_q[c] <= '0;
+    end else if (link.init) begin
+      for (int c = 0; c < N; c++) avail_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) avail_q[c] <= avail_next[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      ge1[c] = avail_q[c] != '0;
+      ge2[c] = avail_q[c] > cred_t'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Consumed count
+  // ===========================================================================
+
+  // At most one channel consumes in a cycle. Its amount is registered and
+  // added to S a cycle later, by channel, since nothing in the pick reads S.
+
+  logic  spend_valid;
+  idx_t  spend_chan;
+  cred_t spend_amount;
+  idx_t  take_chan;
+  cred_t used_sum;
+
+  always_comb begin
+    take_chan = '0;
+    for (int c = 0; c < N; c++) begin
+      if (take_one[c] || take_two[c]) take_chan = take_chan | idx_t'(c);
+    end
+  end
+
+  assign spend_valid = rel_issue || ((take_one | take_two) != '0);
+  assign spend_chan = rel_issue ? cand_chan_q : take_chan;
+  assign spend_amount = rel_issue ? rel_amount : ((take_two != '0) ? cred_t'(2) : cred_t'(1));
+  assign used_sum = used_q[spend_chan_q] + spend_amount_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spend_valid_q  <= 1'b0;
+      spend_chan_q   <= '0;
+      spend_amount_q <= '0;
+      for (int c = 0; c < N; c++) used_q[c] <= '0;
+    end else if (link.init) begin
+      spend_valid_q <= 1'b0;
+      for (int c = 0; c < N; c++) used_q[c] <= '0;
+    end else begin
+      spend_valid_q  <= spend_valid;
+      spend_chan_q   <= spend_chan;
+      spend_amount_q <= spend_amount;
+      for (int c = 0; c < N; c++) begin
+        if (spend_valid_q && (spend_chan_q == idx_t'(c))) used_q[c] <= used_sum;
+      end
+    end
+  end
+
   // ===========================================================================
   // Release timing
   // ===========================================================================
@@ -136,70 +261,25 @@ module mc_txcred
     else epoch_q <= epoch_q + 16'd1;
   end
 
-  logic  [N-1:0] rel_ok;
-  logic  [N-1:0] active;
-  cred_t         floor_cap;
+  logic [N-1:0] active;
+  cred_t        floor_cap;
 
   assign floor_cap = (32'(ctrl.release_floor) >= (32'd1 << CB)) ? '1 : cred_t'(ctrl.release_floor);
 
   always_comb begin
-    for (int c = 0; c < N; c++) begin
-      active[c] = busy[c] || take_one[c] || take_two[c];
-      rel_ok[c] = link.active && (age_q[c] == 2'(AgeIdle)) && !active[c] &&
-          (avail_q[c] > floor_cap);
-    end
-  end
-
-  // ===========================================================================
-  // Per-channel counters
-  // ===========================================================================
-
-  cred_t [N-1:0] incr;
-  cred_t [N-1:0] spend;
-
-  always_comb begin
-    for (int c = 0; c < N; c++) begin
-      incr[c] = '0;
-      for (int k = 0; k < Updates; k++) begin
-        if (incr_valid_q[k] && (incr_chan_q[k] == idx_t'(c))) incr[c] = incr_step_q[k];
-      end
-      spend[c] = take_two[c] ? cred_t'(2) : (take_one[c] ? cred_t'(1) : '0);
-      if (rel_issue && cand_onehot_q[c]) spend[c] = cred_t'(cand_m1_q) + cred_t'(1);
-    end
+    for (int c = 0; c < N; c++) active[c] = busy[c] || take_one[c] || take_two[c];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < N; c++) begin
-        limit_q[c] <= '0;
-        used_q[c]  <= '0;
-        avail_q[c] <= '0;
-        age_q[c]   <= '0;
-      end
+      for (int c = 0; c < N; c++) age_q[c] <= '0;
     end else if (link.init) begin
-      for (int c = 0; c < N; c++) begin
-        limit_q[c] <= '0;
-        used_q[c]  <= '0;
-        avail_q[c] <= '0;
-        age_q[c]   <= '0;
-      end
+      for (int c = 0; c < N; c++) age_q[c] <= '0;
     end else begin
       for (int c = 0; c < N; c++) begin
-        avail_q[c] <= avail_q[c] - spend[c] + incr[c];
-        used_q[c]  <= used_q[c] + spend[c];
         if (active[c]) age_q[c] <= '0;
         else if (tick && (age_q[c] != 2'(AgeIdle))) age_q[c] <= age_q[c] + 2'd1;
       end
-      for (int k = 0; k < Updates; k++) begin
-        if (upd_ok[k]) limit_q[upd_chan[k]] <= upd_limit[k];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < N; c++) begin
-      ge1[c] = avail_q[c] != '0;
-      ge2[c] = avail_q[c] > cred_t'(1);
     end
   end
 
@@ -208,32 +288,45 @@ module mc_txcred
   // ===========================================================================
 
   // A scan pointer visits one channel per cycle and latches the amount. It
-  // stays on a channel until the surplus is gone.
+  // stays on a channel until the surplus is gone. Only the scanned and the
+  // offered channel are tested, each through one selector.
 
   typedef logic [CB:0] wide_t;
 
+  cred_t scan_avail;
   cred_t scan_surplus;
+  logic  scan_ok;
   cred_t cand_avail;
+  logic  cand_idle;
+  logic  cand_busy;
   wide_t cand_need;
   logic  cand_covered;
   logic  cand_live;
 
-  assign scan_surplus = avail_q[scan_q] - floor_cap;
+  assign scan_avail = avail_q[scan_q];
+  assign scan_surplus = scan_avail - floor_cap;
+  assign scan_ok = link.active && (age_q[scan_q] == 2'(AgeIdle)) && !busy[scan_q] &&
+      (scan_avail > floor_cap);
 
-  // Offered channel credit
   always_comb begin
     cand_avail = '0;
+    cand_idle  = 1'b0;
     for (int c = 0; c < N; c++) begin
-      if (cand_onehot_q[c]) cand_avail = cand_avail | avail_q[c];
+      if (cand_onehot_q[c]) begin
+        cand_avail = cand_avail | avail_q[c];
+        cand_idle  = cand_idle | (age_q[c] == 2'(AgeIdle));
+      end
     end
   end
+
+  assign cand_busy = (cand_onehot_q & busy) != '0;
 
   // The offer is withdrawn when a raised release_floor no longer leaves room
   // for it, and the scan then latches a smaller amount. The floor sum is formed
   // beside the one-hot select to keep the sched loop shallow.
   assign cand_need    = wide_t'(floor_cap) + wide_t'(cand_m1_q) + wide_t'(1);
   assign cand_covered = wide_t'(cand_avail) >= cand_need;
-  assign cand_live    = cand_valid_q && cand_covered && |(cand_onehot_q & rel_ok);
+  assign cand_live    = cand_valid_q && cand_covered && link.active && cand_idle && !cand_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,8 +345,8 @@ module mc_txcred
         cand_onehot_q <= '0;
       end
     end else begin
-      if (!rel_ok[scan_q]) scan_q <= (32'(scan_q) == N - 1) ? '0 : scan_q + idx_t'(1);
-      if (rel_ok[scan_q]) begin
+      if (!scan_ok) scan_q <= (32'(scan_q) == N - 1) ? '0 : scan_q + idx_t'(1);
+      if (scan_ok) begin
         cand_valid_q <= 1'b1;
         cand_chan_q <= scan_q;
         cand_onehot_q <= N'(1) << scan_q;
@@ -262,14 +355,29 @@ module mc_txcred
     end
   end
 
-  assign rel_valid = cand_live;
-  assign rel_chan  = mc_chan_t'(cand_chan_q);
+  assign rel_valid  = cand_live;
+  assign rel_chan   = mc_chan_t'(cand_chan_q);
   assign rel_onehot = cand_onehot_q;
-  assign rel_m1    = cand_m1_q;
+  assign rel_m1     = cand_m1_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  // Pending increase and consumed count of each channel as the peer sees them
+  cred_t incr    [N];
+  cred_t used_now[N];
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      incr[c] = '0;
+      for (int k = 0; k < Updates; k++) begin
+        if (incr_valid_q[k] && (incr_chan_q[k] == idx_t'(c))) incr[c] = incr_step_q[k];
+      end
+      used_now[c] = used_q[c];
+      if (spend_valid_q && (spend_chan_q == idx_t'(c))) used_now[c] = used_sum;
+    end
+  end
 
   logic conserved;
   logic within_half;
@@ -280,7 +388,7 @@ module mc_txcred
     within_half = 1'b1;
     no_overdraw = 1'b1;
     for (int c = 0; c < N; c++) begin
-      if (avail_q[c] + incr[c] != limit_q[c] - used_q[c]) conserved = 1'b0;
+      if (avail_q[c] + incr[c] != limit_q[c] - used_now[c]) conserved = 1'b0;
       if (avail_q[c] + incr[c] > HalfRange) within_half = 1'b0;
       if (take_one[c] && take_two[c]) no_overdraw = 1'b0;
       if (take_one[c] && !ge1[c]) no_overdraw = 1'b0;
@@ -295,6 +403,9 @@ module mc_txcred
   assert property (@(posedge clk) disable iff (!rst_n) within_half);
 
   assert property (@(posedge clk) disable iff (!rst_n) no_overdraw);
+
+  // One consuming channel per cycle, as the pick and the bypass grant
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_one | take_two));
 
   assert property (@(posedge clk) disable iff (!rst_n) rel_issue |-> rel_valid);
 

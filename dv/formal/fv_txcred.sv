@@ -189,9 +189,10 @@ module fv_txcred
     end
   end
 
-  // Picker contract
+  // Picker contract, at most one consuming channel per cycle
   assign pick_ok = ((take_one & take_two) == '0) && ((take_one & ~ge1) == '0) &&
-      ((take_two & ~ge2) == '0) && (!rel_issue || (rel_valid && ((take_one | take_two) == '0)));
+      ((take_two & ~ge2) == '0) && $onehot0(take_one | take_two) &&
+      (!rel_issue || (rel_valid && ((take_one | take_two) == '0)));
 
   // Release offer
   assign amount = wide_t'(rel_m1) + wide_t'(1);

@@ -54,7 +54,7 @@ module fv_txcred_core
   always_comb begin
     for (int c = 0; c < N; c++) begin
       limit[c]   = u_txcred.limit_q[c];
-      used[c]    = u_txcred.used_q[c];
+      used[c]    = u_txcred.used_now[c];
       avail[c]   = u_txcred.avail_q[c];
       pending[c] = u_txcred.incr[c];
     end

@@ -136,18 +136,19 @@ module tb_txcred;
   int take_count;
   int write_release_count;
 
-  // Takes follow ge1 and ge2. The release offer falls combinationally when its
-  // channel turns busy, so it is sampled after the busy bits settle.
+  // Takes follow ge1 and ge2, on at most one channel a cycle as the scheduler
+  // grants. The release offer falls combinationally when its channel turns
+  // busy, so it is sampled after the busy bits settle.
   task automatic drive_takes(input logic [N-1:0] ge1, input logic [N-1:0] ge2, input int busy_pct,
                              output logic [N-1:0] take_one, output logic [N-1:0] take_two,
                              output logic [N-1:0] busy);
+    int chan;
     take_one = '0;
     take_two = '0;
-    for (int c = 0; c < N; c++) begin
-      busy[c] = $urandom_range(99) < busy_pct;
-      if (ge2[c] && ($urandom_range(3) == 0)) take_two[c] = 1'b1;
-      else if (ge1[c] && ($urandom_range(2) == 0)) take_one[c] = 1'b1;
-    end
+    for (int c = 0; c < N; c++) busy[c] = $urandom_range(99) < busy_pct;
+    chan = $urandom_range(N - 1);
+    if (ge2[chan] && ($urandom_range(3) == 0)) take_two[chan] = 1'b1;
+    else if (ge1[chan] && ($urandom_range(1) == 0)) take_one[chan] = 1'b1;
   endtask
 
   task automatic drive_idle();
