@@ -190,8 +190,11 @@ module fv_txcred
   end
 
   // Picker contract, at most one consuming channel per cycle
+  logic [N-1:0] takes;
+
+  assign takes = take_one | take_two;
   assign pick_ok = ((take_one & take_two) == '0) && ((take_one & ~ge1) == '0) &&
-      ((take_two & ~ge2) == '0) && $onehot0(take_one | take_two) &&
+      ((take_two & ~ge2) == '0) && ((takes & (takes - N'(1))) == '0) &&
       (!rel_issue || (rel_valid && ((take_one | take_two) == '0)));
 
   // Release offer

@@ -24,6 +24,8 @@ module tb_sched;
   localparam int ProbeGap = 23;
   localparam int HoldMax = 4;
   localparam int LatWaitMax = 2;
+  localparam int SoloChan = 60;
+  localparam int WatchdogCycles = 200_000;
 
   // ===========================================================================
   // DUT
@@ -76,6 +78,14 @@ module tb_sched;
   );
 
   always #5 clk = ~clk;
+
+  // Cycle watchdog, far above the length of a passing run
+  int watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count++;
+    if (watchdog_count > WatchdogCycles) $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
+  end
 
   function automatic int g_chan();
     return int'(grant.chan);
@@ -169,6 +179,14 @@ module tb_sched;
   int probes_sent;
   int probes_granted;
   int lat_wait_hist[LatWaitMax+1];
+
+  // Events that meet on one channel in one cycle, counted by the model
+  int cov_accept_grant;
+  int cov_pending_grant;
+  int cov_back_to_back;
+  int cov_limit_wrap;
+  bit prev_fire;
+  int prev_pick;
 
   function automatic int md(int value);
     return ((value % Modulus) + Modulus) % Modulus;
@@ -354,6 +372,19 @@ module tb_sched;
       end
     end
 
+    // Coincidences the directed phase must reach
+    if (fire) begin
+      for (int k = 0; k < 2; k++) begin
+        if (next_incr_ok[k] && next_incr_chan[k] == pick) cov_accept_grant++;
+        if (m_incr_ok[k] && m_incr_chan[k] == pick) cov_pending_grant++;
+      end
+      if (prev_fire && prev_pick == pick) cov_back_to_back++;
+    end
+    for (int k = 0; k < 2; k++)
+    if (next_incr_ok[k] && int'(ret.cred[k].limit) < next_incr_step[k]) cov_limit_wrap++;
+    prev_fire = fire && !link.init;
+    prev_pick = pick;
+
     // Per-channel updates
     for (int c = 0; c < N; c++) new_hist[c] = 0;
     for (int c = 0; c < N; c++) begin
@@ -504,6 +535,7 @@ module tb_sched;
     budget = $urandom_range(0, 2);
     if (phase == 2 || phase == 3) budget = 1;
     if (phase == 7) budget = $urandom_range(1, 2);
+    if (phase == 8) budget = 2;
     lp = 0;
     bp = 0;
     while (budget > 0 && lat_q.size() > 0) begin
@@ -752,6 +784,12 @@ module tb_sched;
     probes_sent = 0;
     probes_granted = 0;
     for (int i = 0; i <= LatWaitMax; i++) lat_wait_hist[i] = 0;
+    cov_accept_grant = 0;
+    cov_pending_grant = 0;
+    cov_back_to_back = 0;
+    cov_limit_wrap = 0;
+    prev_fire = 1'b0;
+    prev_pick = -1;
     link = '0;
     ctrl = '0;
     ctrl.release_idle = 16'(ReleaseIdle);
@@ -937,6 +975,35 @@ module tb_sched;
              probes_sent, probes_granted, lat_wait_hist[0], lat_wait_hist[1], lat_wait_hist[2]);
     if (probes_granted != probes_sent) fail("a latency probe was never bypassed");
     if (lat_wait_hist[LatWaitMax] == 0) fail("no probe waited for the rec_out slot");
+
+    // One channel alone: back-to-back grants, limit updates meeting its
+    // grants, and its counters past 4,096
+    phase = 8;
+    stage_on = 1'b1;
+    credit_on = 1'b1;
+    stale_on = 1'b1;
+    active_set = '{SoloChan};
+    cov_accept_grant = 0;
+    cov_pending_grant = 0;
+    cov_back_to_back = 0;
+    cov_limit_wrap = 0;
+    begin
+      int consumed_before;
+      consumed_before = consumed[SoloChan];
+      run_cycles(6000);
+      stage_on = 1'b0;
+      run_cycles(300);
+      $display("phase 8: channel %0d consumed %0d, back to back %0d", SoloChan,
+               consumed[SoloChan] - consumed_before, cov_back_to_back);
+      $display("phase 8: update with grant %0d, pending with grant %0d, limit wraps %0d",
+               cov_accept_grant, cov_pending_grant, cov_limit_wrap);
+      if (consumed[SoloChan] - consumed_before < Modulus)
+        fail("single channel did not pass 4,096 credits");
+      if (cov_back_to_back < 1000) fail("too few back-to-back grants of one channel");
+      if (cov_accept_grant < 100) fail("too few accepted updates in the cycle of a grant");
+      if (cov_pending_grant < 100) fail("too few pending increases in the cycle of a grant");
+      if (cov_limit_wrap == 0) fail("no accepted limit wrapped past 4,095");
+    end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("lat %0d bulk %0d bypass %0d release %0d stale %0d", lat_grants, bulk_grants,

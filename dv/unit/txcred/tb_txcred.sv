@@ -15,6 +15,8 @@ module tb_txcred;
   localparam int StepMax = (1 << (CFG.cred_bits - 1)) - 1;
   localparam int Cycles = 40000;
   localparam int InitEvery = 3000;
+  localparam int CoverMin = 100;
+  localparam int WatchdogCycles = 100_000;
 
   // ===========================================================================
   // Harnesses
@@ -57,6 +59,14 @@ module tb_txcred;
   logic         [  4:0] write_rel_m1;
 
   always #5 clk = ~clk;
+
+  // Cycle watchdog, far above the length of a passing run
+  int watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count++;
+    if (watchdog_count > WatchdogCycles) $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
+  end
 
   fv_txcred #(
       .HonestPeer(1'b1),
@@ -135,6 +145,14 @@ module tb_txcred;
   int release_count;
   int take_count;
   int write_release_count;
+
+  // Events that meet on one channel in one cycle
+  logic [N-1:0] last_take;
+  int           cover_back_to_back;
+  int           cover_accept_take;
+  int           cover_pending_take;
+  int           cover_pending_release;
+  int           cover_wrap;
 
   // Takes follow ge1 and ge2, on at most one channel a cycle as the scheduler
   // grants. The release offer falls combinationally when its channel turns
@@ -218,6 +236,7 @@ module tb_txcred;
 
   // Consumption seen by the peer, and event counts
   always @(posedge clk) begin
+    last_take <= rst_n && !link.init ? honest_take_one | honest_take_two : '0;
     if (rst_n) begin
       if (link.init) begin
         for (int side = 0; side < 2; side++) begin
@@ -243,6 +262,17 @@ module tb_txcred;
           write_release_count++;
         end
         take_count += $countones(honest_take_one | honest_take_two);
+        for (int c = 0; c < N; c++) begin
+          if (honest_take_one[c] || honest_take_two[c]) begin
+            if (last_take[c]) cover_back_to_back++;
+            if (u_honest.accepted[c]) cover_accept_take++;
+            if (u_honest.pending[c] != '0) cover_pending_take++;
+          end
+          if (u_honest.accepted[c] && (u_honest.limit_next[c] < u_honest.model_limit[c]))
+            cover_wrap++;
+        end
+        if (honest_rel_issue && (u_honest.pending[int'(honest_rel_chan)] != '0))
+          cover_pending_release++;
       end
     end
   end
@@ -265,6 +295,11 @@ module tb_txcred;
     release_count             = 0;
     take_count                = 0;
     write_release_count       = 0;
+    cover_back_to_back        = 0;
+    cover_accept_take         = 0;
+    cover_pending_take        = 0;
+    cover_pending_release     = 0;
+    cover_wrap                = 0;
 
     honest_ctrl               = '0;
     honest_ctrl.release_idle  = 16'(2 + $urandom_range(5));
@@ -292,6 +327,15 @@ module tb_txcred;
     if (take_count < 1000) $fatal(1, "too few credits taken: %0d", take_count);
     if (release_count < 20) $fatal(1, "too few releases: %0d", release_count);
     if (write_release_count < 20) $fatal(1, "too few releases with writes");
+    $display("tb_txcred: back to back %0d, update with take %0d, pending with take %0d",
+             cover_back_to_back, cover_accept_take, cover_pending_take);
+    $display("tb_txcred: pending with release %0d, limit wraps %0d", cover_pending_release,
+             cover_wrap);
+    if (cover_back_to_back < CoverMin) $fatal(1, "too few back-to-back takes of one channel");
+    if (cover_accept_take < CoverMin) $fatal(1, "too few accepted updates with a take");
+    if (cover_pending_take < CoverMin) $fatal(1, "too few pending increases with a take");
+    if (cover_pending_release < CoverMin / 10) $fatal(1, "too few pending increases with a release");
+    if (cover_wrap < CoverMin) $fatal(1, "too few limits wrapping past 15");
     $display("TEST PASSED");
     $finish;
   end
