@@ -148,7 +148,7 @@ module mc_sched
 
     for (int c = 0; c < N; c++) begin
       has_one[c] = count_q[c] != '0;
-      has_two[c] = count_q[c] > count_t'(1);
+      has_two[c] = |count_q[c][CountW-1:1];
       drr_pos[c] = !deficit_q[c][DeficitW-1] && (deficit_q[c] != '0);
       staged[c]  = stage_valid && (stage_chan == mc_chan_t'(c));
     end

@@ -29,13 +29,35 @@ module mc_sched_rr #(
   // ===========================================================================
 
   // Channels at or above the pointer come first. The mask is kept decoded so
-  // that the trees start from flops.
-  logic [N-1:0] mask_q;
-  logic [N-1:0] mask_next;
+  // that the trees start from flops. The next mask compares every channel
+  // with the granted index through two half-width thermometers instead of one
+  // comparator per channel.
+  localparam int unsigned LowW = IdxW / 2;
+  localparam int unsigned HighW = IdxW - LowW;
+  localparam int unsigned LowSpan = 1 << LowW;
+  localparam int unsigned HighSpan = 1 << HighW;
+
+  logic [     N-1:0] mask_q;
+  logic [     N-1:0] mask_next;
+  logic [HighW-1:0]  idx_high;
+  logic [ LowW-1:0]  idx_low;
+  logic [HighSpan-1:0] high_above;
+  logic [HighSpan-1:0] high_equal;
+  logic [ LowSpan-1:0] low_from;
+
+  assign idx_high = idx[IdxW-1:LowW];
+  assign idx_low  = idx[LowW-1:0];
 
   always_comb begin
+    for (int h = 0; h < HighSpan; h++) begin
+      high_above[h] = HighW'(h) > idx_high;
+      high_equal[h] = HighW'(h) == idx_high;
+    end
+    for (int l = 0; l < LowSpan; l++) begin
+      low_from[l] = KEEP_LAST ? (LowW'(l) >= idx_low) : (LowW'(l) > idx_low);
+    end
     for (int c = 0; c < N; c++) begin
-      mask_next[c] = KEEP_LAST ? (IdxW'(c) >= idx) : (IdxW'(c) > idx);
+      mask_next[c] = high_above[c/LowSpan] || (high_equal[c/LowSpan] && low_from[c%LowSpan]);
     end
   end
 

@@ -162,21 +162,35 @@ module mc_txcred
   cred_t [Updates-1:0] incr_sum;
   cred_t [      N-1:0] avail_base;
   cred_t [      N-1:0] avail_next;
+  cred_t               cand_avail;
+  cred_t               cand_incr;
   cred_t               cand_base;
   cred_t               rel_amount;
 
   assign rel_amount = cred_t'(cand_m1_q) + cred_t'(1);
 
+  // Offered channel credit
+  always_comb begin
+    cand_avail = '0;
+    for (int c = 0; c < N; c++) begin
+      if (cand_onehot_q[c]) cand_avail = cand_avail | avail_q[c];
+    end
+
+    cand_incr = '0;
+    for (int k = 0; k < Updates; k++) begin
+      if (incr_valid_q[k] && (incr_chan_q[k] == cand_chan_q)) cand_incr = incr_step_q[k];
+    end
+    cand_base = cand_avail + cand_incr;
+  end
+
   always_comb begin
     for (int k = 0; k < Updates; k++) incr_sum[k] = avail_q[incr_chan_q[k]] + incr_step_q[k];
 
-    cand_base = '0;
     for (int c = 0; c < N; c++) begin
       avail_base[c] = avail_q[c];
       for (int k = 0; k < Updates; k++) begin
         if (incr_valid_q[k] && (incr_chan_q[k] == idx_t'(c))) avail_base[c] = incr_sum[k];
       end
-      if (cand_onehot_q[c]) cand_base = cand_base | avail_base[c];
     end
 
     for (int c = 0; c < N; c++) begin
@@ -198,7 +212,7 @@ module mc_txcred
   always_comb begin
     for (int c = 0; c < N; c++) begin
       ge1[c] = avail_q[c] != '0;
-      ge2[c] = avail_q[c] > cred_t'(1);
+      ge2[c] = |avail_q[c][CB-1:1];
     end
   end
 
@@ -296,7 +310,6 @@ module mc_txcred
   cred_t scan_avail;
   cred_t scan_surplus;
   logic  scan_ok;
-  cred_t cand_avail;
   logic  cand_idle;
   logic  cand_busy;
   wide_t cand_need;
@@ -309,13 +322,9 @@ module mc_txcred
       (scan_avail > floor_cap);
 
   always_comb begin
-    cand_avail = '0;
-    cand_idle  = 1'b0;
+    cand_idle = 1'b0;
     for (int c = 0; c < N; c++) begin
-      if (cand_onehot_q[c]) begin
-        cand_avail = cand_avail | avail_q[c];
-        cand_idle  = cand_idle | (age_q[c] == 2'(AgeIdle));
-      end
+      if (cand_onehot_q[c]) cand_idle = cand_idle | (age_q[c] == 2'(AgeIdle));
     end
   end
 
