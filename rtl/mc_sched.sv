@@ -137,7 +137,6 @@ module mc_sched
   assign bulk_room1 = bulk_cred_q != '0;
   assign bulk_room2 = bulk_cred_q > qcred_t'(1);
 
-  // The order masks hold channel numbers, decoded here
   always_comb begin
     order_mask = bulk_busy;
     for (int d = 0; d < MaskDepth; d++) begin
@@ -230,10 +229,6 @@ module mc_sched
   assign lat_fire  = fire && lat_any;
   assign bulk_fire = fire && !lat_any;
 
-  always_comb begin
-    for (int c = 0; c < N; c++) pick[c] = pick_any && (pick_idx == idx_t'(c));
-  end
-
   // ===========================================================================
   // Bypass answer
   // ===========================================================================
@@ -253,16 +248,14 @@ module mc_sched
   logic byp_first;
   logic slot_free;
   logic bulk_wait;
-  logic lat_wait;
 
   assign byp_idx = idx_t'(byp_req.chan);
   assign byp_in_range = int'(byp_req.chan) < N;
   assign byp_credit = byp_req.two ? ge2[byp_idx] : ge1[byp_idx];
   assign byp_room     = byp_req.lat ? (byp_req.two ? lat_room2 : lat_room1) :
       (byp_req.two ? bulk_room2 : bulk_room1);
-  assign lat_wait = lat_req != '0;
   assign bulk_wait = bulk_req != '0;
-  assign byp_first = byp_req.lat ? !lat_wait : !(lat_wait || bulk_wait);
+  assign byp_first = byp_req.lat ? !lat_any : !(lat_any || bulk_wait);
   assign slot_free = !grant_valid_q && !grant_prev_q;
 
   assign byp_ok = byp_valid && enable && byp_in_range && byp_first && !order_mask[byp_idx] &&
@@ -285,6 +278,7 @@ module mc_sched
 
   always_comb begin
     for (int c = 0; c < N; c++) begin
+      pick[c] = pick_any && (pick_idx == idx_t'(c));
       byp_onehot[c] = byp_gnt && (byp_idx == idx_t'(c));
       take_one[c] = (fire && pick[c] && !pick_two) || (byp_onehot[c] && !byp_req.two);
       take_two[c] = (fire && pick[c] && pick_two) || (byp_onehot[c] && byp_req.two);
@@ -477,7 +471,7 @@ module mc_sched
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lat_nonempty == lat_wait) && (bulk_any == bulk_wait));
+      (lat_nonempty == (lat_req != '0)) && (bulk_any == bulk_wait));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid |-> rel_onehot == (N'(1) << idx_t'(rel_chan)));

@@ -8,19 +8,24 @@ mc_sched Transmit Record Scheduler
 ``mc_sched`` picks one channel per cycle out of ``CFG.channels`` and grants
 it a burst of one or two staged records, a release record, or nothing. It also
 answers the bypass request of ``mc_txbuf`` in the same cycle. The unit is made
-of three modules:
+of four modules:
 
 - ``mc_sched`` holds the per-channel staged counts, the DRR deficits, the
-  order masks, the pack queue credits, the quantum table and the grant
+  order history, the pack queue credits, the quantum table and the grant
   register.
-- ``mc_sched_rr`` is a one-hot round-robin picker, used once for the latency
-  class and once for the bulk class.
+- ``mc_sched_rr`` holds a round-robin pointer and picks from one or two
+  request pools. It is used once for the latency class and once for the bulk
+  class.
+- ``mc_sched_tree`` is the log-depth priority tree inside ``mc_sched_rr``.
 - ``mc_txcred`` holds the credit counters and offers release candidates. It is
   described in its own chapter.
 
-Every count that gates a pick is a register per channel, updated in parallel
-from the one-hot pick. No channel-indexed multiplexer sits in the loop from
-pick to grant to counts, so the loop closes in one cycle at 333 MHz.
+Every count that gates a pick (staged count, available credit, deficit) is a
+register per channel, updated in parallel from the one-hot pick. No
+channel-indexed multiplexer sits in the loop from pick to grant to counts, so
+the loop closes in one cycle at 333 MHz. State that the pick does not read in
+every cycle is written back by channel from one computed value, as section 7
+describes.
 
 2. Ports
 ========
@@ -200,7 +205,63 @@ still consumes its staged records.
 An update for a channel number at or above ``CFG.channels`` is ignored, and so
 is a table access or bypass request for such a channel.
 
-7. Verification
+A quantum must be at least 68 bytes, the charge of a two-record grant. With a
+smaller quantum a channel granted at every refill loses up to 68 bytes of
+deficit per round, and after several thousand rounds the 18-bit deficit wraps
+to a large positive value, which gives the channel more than its share until
+it is spent. No check enforces the minimum.
+
+7. Implementation
+=================
+
+7.1 Pick
+--------
+
+Each class is picked by a priority tree of ``mc_sched_tree`` with eight
+levels at 256 channels. A leaf carries the request and a high-priority bit,
+which is the request masked by the round-robin pointer. At every node the
+lower half wins when it has a high-priority request, or when it has any
+request and the upper half has no high-priority one. The node passes its
+winner's index and ``pair_ok`` bit upward, so the root gives the channel
+number and the burst size without an encoder. The bulk class runs two trees
+on the same pointer, one over the channels with deficit left and one over
+every bulk request, and takes the second only when the first is empty.
+The pointer is held decoded as a mask of flip-flops, and its next value is
+formed from two half-width thermometers of the granted index.
+
+7.2 State
+---------
+
+State that the pick reads in every cycle is held per channel and updated in
+parallel. Each channel adds one small step to its staged count and to its
+available credit, and its deficit takes the sum with its quantum, formed from
+flops ahead of the pick, or its old value, less the charge of the grant. Every
+other state is written back by channel from one value computed per event. The
+placement is listed below.
+
+=================== ================= ==================================================
+State               Storage           Update
+=================== ================= ==================================================
+Staged count        per channel       one step of -2 to +2 from the stage event and the
+                                      one-hot pick
+Deficit             per channel       quantum at a refill, charge from the one-hot pick
+Available credit A  per channel       pending increase selected by channel, then the
+                                      take from the one-hot inputs
+Release age         per channel       cleared by activity, raised by the epoch tick
+Limit L             per channel       accepted value written by channel
+Consumed count S    per channel       registered amount added by channel a cycle later
+Quantum table       per channel       register write by channel
+Order history       four channel      one entry per cycle, decoded into the mask
+                    numbers
+Round-robin pointer two masks         next mask from the granted index
+=================== ================= ==================================================
+
+7.3 Synthesis
+-------------
+
+SYNTHESIS_PLACEHOLDER
+
+8. Verification
 ===============
 
 The testbench ``tb_sched`` drives the unit alone at ``CFG_A`` and holds its
@@ -237,19 +298,28 @@ Phase Content and check
       a cycle, so a grant is issued nearly every cycle, and a two-record
       latency bypass on channel 40 about every 27 cycles, 6,500 cycles:
       every probe is granted and at least one waits two cycles for the slot
+8     Channel 60 alone, popped at two records a cycle, with current and
+      stale updates, 6,300 cycles: it consumes more than 4,096 credits, is
+      granted in consecutive cycles at least 1,000 times, an accepted update
+      and a pending increase each meet its grant at least 100 times, and an
+      accepted limit wraps past 4,095
 ===== ======================================================================
 
 The results of the runs are given below.
 
-====== ======= ================================= ===========================
-Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after
-               release)                          0, 1 and 2 refusals
-====== ======= ================================= ===========================
-1      pass    8,176, 35,594, 519, 198           5, 1, 219
-2      pass    8,145, 35,547, 515, 194           5, 0, 219
-3      pass    8,256, 35,542, 572, 201           5, 0, 219
-4      pass    8,215, 35,555, 530, 197           5, 0, 222
-====== ======= ================================= ===========================
+====== ======= ================================= =========================== ==============================
+Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Phase 8 consumed, back to back,
+               release)                          0, 1 and 2 refusals          update and pending with grant
+====== ======= ================================= =========================== ==============================
+1      pass    8,176, 41,571, 519, 243           5, 1, 219                   8,328, 5,949, 443, 427
+2      pass    8,145, 41,483, 515, 240           5, 0, 219                   8,548, 5,873, 422, 416
+3      pass    8,256, 41,542, 572, 247           5, 0, 219                   8,397, 5,975, 420, 405
+4      pass    8,215, 41,506, 530, 243           5, 0, 222                   8,463, 5,907, 437, 422
+====== ======= ================================= =========================== ==============================
+
+These figures come from ``make unit U=sched``. Phases 1 to 7 give the same
+grants as before the pick was rebuilt as trees, and the totals above include
+phase 8.
 
 The measured DRR shares of seed 1 were 0.0998, 0.2002, 0.4008 and 0.2993
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants

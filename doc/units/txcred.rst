@@ -15,9 +15,12 @@ instantiated inside ``mc_sched``. Each channel holds three counters of
 - A, the available credit, which equals (L - S) mod 2^cred_bits once the
   pending increase has been added.
 
-A is kept as its own register so that the eligibility bits come straight from
-flops. All sizes come from ``CFG``, so the unit builds at ``CFG_FORMAL``
-(4 channels, 4-bit counters) as well as at ``CFG_A``.
+A gates the pick in every cycle, so each channel keeps A in its own register,
+updated in parallel from the one-hot grant inputs, and the eligibility bits
+come straight from flops. L and S are read only at one channel at a time, so
+each event's new value is computed once and written back to its channel. All
+sizes come from ``CFG``, so the unit builds at ``CFG_FORMAL`` (4 channels,
+4-bit counters) as well as at ``CFG_A``.
 
 2. Ports
 ========
@@ -33,7 +36,8 @@ link        in    mc_link_ctl_t    ``active`` and ``init`` used
 ctrl        in    mc_ctrl_t        ``release_idle`` and ``release_floor`` used
 ret         in    mc_ret_t         Two credit updates per cycle
 take_one    in    logic [N-1:0]    One credit of channel c consumed this cycle
-take_two    in    logic [N-1:0]    Two credits of channel c consumed this cycle
+take_two    in    logic [N-1:0]    Two credits of channel c consumed this cycle,
+                                   at most one channel of both vectors per cycle
 busy        in    logic [N-1:0]    Channel c has staged records or a stage event
 rel_issue   in    logic            The offered release is granted this cycle
 ge1         out   logic [N-1:0]    A of channel c is at least 1
@@ -80,11 +84,12 @@ time in which L can move 2,048.
 ==============================
 
 ``take_one`` and ``take_two`` come from the one-hot grant or bypass of the
-scheduler and reduce A and raise S at the same clock edge, so the eligibility
-of the next cycle already reflects them. Increases enter a two-entry pending
-register (merged into one entry when both updates name one channel) and are
-added to A at the next edge. The table below gives the outcome when events of
-one cycle meet on a channel.
+scheduler. At most one channel consumes in a cycle, and a release is never
+granted together with a take. A take reduces A at the same clock edge, so the
+eligibility of the next cycle already reflects it. Increases enter a two-entry
+pending register (merged into one entry when both updates name one channel)
+and are added to A at the next edge. The table below gives the outcome when
+events of one cycle meet on a channel.
 
 ============================================== ====================================
 Events in cycle t on channel c                 A in cycle t+1
@@ -94,10 +99,17 @@ accepted update of step d                      A (d is added in t+2)
 grant of n, pending step d from cycle t-1      A - n + d
 two updates, steps d1 then d2                  A, and d1 + d2 is added in t+2
 release of r                                   A - r
+release of r, pending step d from cycle t-1    A - r + d
 ============================================== ====================================
 
 ``ge1`` and ``ge2`` are decoded from the A registers. A grant never exceeds
 the credit that was visible to the pick.
+
+The consumed count S is not read by the pick. The amount consumed in a cycle
+is registered with its channel number and added to that channel's S one
+cycle later. S and the limit L feed only the acceptance compare and the
+assertions, and nothing at the unit outputs depends on S, so synthesis
+removes S.
 
 5. Release of Surplus Credit
 ============================
@@ -110,27 +122,31 @@ every epoch up to 2. A channel with age 2 has therefore been idle for at least
 ``release_idle`` and at most twice that many cycles. A ``release_idle`` of zero
 turns release off.
 
-A scan pointer visits one channel per cycle. When it finds an idle channel
-with A above the floor, it latches the channel and the amount
-min(A - floor, 31) and offers it on ``rel_valid``. The pointer stays on that
-channel until its surplus is gone, so a channel holding 500 surplus credits
-empties in 17 releases. A granted release reduces A and raises S by the
-amount, as if that many records had been sent.
+A scan pointer visits one channel per cycle. When it finds a channel with
+age 2, no ``busy`` bit and A above the floor, it latches the channel and the
+amount min(A - floor, 31) and offers it on ``rel_valid``. The pointer stays on
+that channel until its surplus is gone, so a channel holding 500 surplus
+credits empties in 17 releases. A granted release reduces A and raises S by
+the amount, as if that many records had been sent. Only the scanned and the
+offered channel are tested, each through one selector, so no comparator is
+repeated per channel.
 
 While the offer waits, A can only grow, but ``ctrl.release_floor`` can be
 raised. The offer is therefore valid only while A of the offered channel,
-less the current floor, is at least ``rel_m1`` + 1. It is withdrawn when
-this fails or when the channel becomes active. The scan pointer has not moved
-on, so the channel is latched again with the smaller amount two cycles later.
-A of the offered channel is selected by an AND-OR over ``rel_onehot``, and the
-floor plus the amount is summed beside it, so the check adds one comparator
-to the ``rel_valid`` path.
+less the current floor, is at least ``rel_m1`` + 1, the channel's age is 2 and
+its ``busy`` bit is clear. It is withdrawn when this fails. A take on the
+offered channel clears its age, so the offer falls in the next cycle, and a
+release is never granted in the cycle of a take. The scan pointer has not
+moved on, so the channel is latched again with the smaller amount two cycles
+later. A of the offered channel is selected by an AND-OR over ``rel_onehot``,
+and the floor plus the amount is summed beside it, so the check adds one
+comparator to the ``rel_valid`` path.
 
 6. Initialization
 =================
 
 ``link.init`` sets L, S and A of every channel to zero, drops the pending
-increases and the release offer, and restarts the epoch counter. Updates that
+increases, the registered consumption and the release offer, and restarts the epoch counter. Updates that
 arrive in the cycle of ``link.init`` are ignored.
 
 7. Assertions
@@ -141,9 +157,12 @@ The concurrent assertions at the end of the module are listed below.
 ================================== ============================================
 Assertion                          Condition
 ================================== ============================================
-conserved                          A + pending step = (L - S) mod 2^cred_bits
+conserved                          A + pending step = (L - S) mod 2^cred_bits,
+                                   with S including the registered amount
 within half                        A + pending step at most 2^(cred_bits-1)
 no overdraw                        no take of channel c beyond ``ge1``/``ge2``
+one consumer                       at most one channel set in ``take_one`` and
+                                   ``take_two`` together
 release issue                      ``rel_issue`` only with ``rel_valid`` and no
                                    take in the same cycle
 release amount                     the offered amount never exceeds A
