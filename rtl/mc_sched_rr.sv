@@ -4,8 +4,8 @@
 
 module mc_sched_rr #(
     parameter  int unsigned N         = 256,
-    parameter  bit          KEEP_LAST = 1'b0,
-    parameter  bit          TWO_POOLS = 1'b0,
+    parameter  bit          KEEP_LAST = 1'b1,
+    parameter  bit          TWO_POOLS = 1'b1,
     localparam int unsigned IdxW      = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic            clk,
