@@ -259,7 +259,38 @@ Round-robin pointer two masks         next mask from the granted index
 7.3 Synthesis
 -------------
 
-SYNTHESIS_PLACEHOLDER
+The unit was synthesized with the OpenROAD flow on ASAP7 at the slow corner
+and 3,000 ps, as the implementation chapter describes, and timed before
+placement with ``syn/timing.tcl``. The results are listed below. Slack is the
+worst setup slack over all endpoints including ports, and internal slack is
+the worst register-to-register slack. Area is the cell area that synthesis
+reports.
+
+=========== ============================================================= ===== ===== ======== ======== ===========
+Module      Make target                                                   Cells Flops Area um2 Slack ps Internal ps
+=========== ============================================================= ===== ===== ======== ======== ===========
+mc_sched_rr ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched SYN_CORES=1`` 5,554 255   637.4    -93.3    2,081.9
+=========== ============================================================= ===== ===== ======== ======== ===========
+
+``mc_sched_rr`` was built in its bulk form (two pools, 256 channels). Its
+worst path runs from ``req_second[192]`` to ``idx[2]`` through 13 cells in
+about 640 ps, which is the depth of the tree. The negative slack comes from
+the two 1,200 ps port budgets of a path that is combinational at both ends.
+Inside ``mc_sched`` the requests come from the request bitmaps and the index
+goes to the decoder of the per-channel updates, so this path is timed only
+as part of the whole unit. Hold at the fast corner showed -12.8 ps on the
+mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
+
+The whole unit (``make synth SYN_TOP=mc_sched SYN_UNIT=sched SYN_CORES=1``)
+did not finish within the 2,400 s limit of its run. Yosys handed 312,873
+gates to ABC in the first run, which the limit stopped after 19 minutes of
+ABC time, and 289,872 gates in the second, with the simpler pointer masks and
+credit tests of this revision, which was stopped by hand when it could no
+longer finish in time. The machine was running eight or more other synthesis
+jobs at a load average between 20 and 30 during both runs. The unit therefore has no cell count or slack yet. The
+per-channel state of section 7.2 accounts for most of the gates: the deficit
+alone needs two 18-bit adders per channel, and the staged count and the
+available credit one adder each.
 
 8. Verification
 ===============

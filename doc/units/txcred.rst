@@ -140,7 +140,8 @@ release is never granted in the cycle of a take. The scan pointer has not
 moved on, so the channel is latched again with the smaller amount two cycles
 later. A of the offered channel is selected by an AND-OR over ``rel_onehot``,
 and the floor plus the amount is summed beside it, so the check adds one
-comparator to the ``rel_valid`` path.
+comparator to the ``rel_valid`` path. A granted release writes that A, plus
+a pending increase of the same channel, less the amount, computed once.
 
 6. Initialization
 =================
