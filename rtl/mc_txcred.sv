@@ -278,7 +278,13 @@ module mc_txcred
   logic [N-1:0] active;
   cred_t        floor_cap;
 
-  assign floor_cap = (32'(ctrl.release_floor) >= (32'd1 << CB)) ? '1 : cred_t'(ctrl.release_floor);
+  // The floor is registered so that the offer does not depend on the register
+  // port in its own cycle. A new floor applies from the next cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) floor_cap <= '1;
+    else if (32'(ctrl.release_floor) >= (32'd1 << CB)) floor_cap <= '1;
+    else floor_cap <= cred_t'(ctrl.release_floor);
+  end
 
   always_comb begin
     for (int c = 0; c < N; c++) active[c] = busy[c] || take_one[c] || take_two[c];

@@ -175,7 +175,20 @@ The release floor is not asserted in the unit. It is checked by the
 The within-half assertion holds for an honest peer. A proof with an
 unconstrained ``ret`` must assume the peer rule of section 3.
 
-8. Verification
+8. Synthesis
+============
+
+The unit alone at ``CFG_A`` was synthesized with
+``make synth SYN_TOP=mc_txcred SYN_UNIT=sched SYN_CORES=1`` under a limit of
+2,400 s. Yosys handed 96,596 gates to ABC, and technology mapping had not
+finished after 22 minutes of ABC time when the limit stopped the run, with
+the machine at a load average between 20 and 30. The unit therefore has no
+cell count or slack yet. The per-channel parts of section 4 (the A registers
+with their adders and pending-increase selectors) and the four 256-to-1 reads
+of L and A by channel number make up most of the gates. S is removed by
+synthesis, as section 4 explains.
+
+9. Verification
 ===============
 
 The unit is tested inside ``mc_sched`` by ``tb_sched`` (current, stale,

@@ -175,7 +175,12 @@ module fv_txcred
   wide_t         amount;
   wide_t         surplus_need;
 
-  assign floor_cap = (ctrl.release_floor > 12'(FloorMax)) ? FloorMax : cred_t'(ctrl.release_floor);
+  // The unit applies a new floor from the cycle after it is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) floor_cap <= FloorMax;
+    else if (ctrl.release_floor > 12'(FloorMax)) floor_cap <= FloorMax;
+    else floor_cap <= cred_t'(ctrl.release_floor);
+  end
 
   always_comb begin
     for (int c = 0; c < N; c++) begin
