@@ -281,7 +281,9 @@ goes to the decoder of the per-channel updates, so this path is timed only
 as part of the whole unit. Hold at the fast corner showed -12.8 ps on the
 mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
 
-The whole unit (``make synth SYN_TOP=mc_sched SYN_UNIT=sched SYN_CORES=1``)
+``mc_txcred`` alone gave 90,417 cells and 6,992 flip-flops, as its own chapter
+reports. The whole unit (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
+SYN_CORES=1``)
 did not finish within the 2,400 s limit of its run. Yosys handed 312,873
 gates to ABC in the first run, which the limit stopped after 19 minutes of
 ABC time, and 289,872 gates in the second, with the simpler pointer masks and

@@ -131,8 +131,9 @@ the amount, as if that many records had been sent. Only the scanned and the
 offered channel are tested, each through one selector, so no comparator is
 repeated per channel.
 
-While the offer waits, A can only grow, but ``ctrl.release_floor`` can be
-raised. The offer is therefore valid only while A of the offered channel,
+The floor is taken from ``ctrl.release_floor`` through a register, so a new
+floor applies from the cycle after it is written. While the offer waits, A can
+only grow, but the floor can be raised. The offer is therefore valid only while A of the offered channel,
 less the current floor, is at least ``rel_m1`` + 1, the channel's age is 2 and
 its ``busy`` bit is clear. It is withdrawn when this fails. A take on the
 offered channel clears its age, so the offer falls in the next cycle, and a
@@ -178,15 +179,31 @@ unconstrained ``ret`` must assume the peer rule of section 3.
 8. Synthesis
 ============
 
-The unit alone at ``CFG_A`` was synthesized with
-``make synth SYN_TOP=mc_txcred SYN_UNIT=sched SYN_CORES=1`` under a limit of
-2,400 s. Yosys handed 96,596 gates to ABC, and technology mapping had not
-finished after 22 minutes of ABC time when the limit stopped the run, with
-the machine at a load average between 20 and 30. The unit therefore has no
-cell count or slack yet. The per-channel parts of section 4 (the A registers
-with their adders and pending-increase selectors) and the four 256-to-1 reads
-of L and A by channel number make up most of the gates. S is removed by
-synthesis, as section 4 explains.
+The unit alone at ``CFG_A`` was synthesized with the OpenROAD flow on ASAP7 at
+the slow corner and 3,000 ps, and timed before placement with
+``syn/timing.tcl``. The result is listed below. Slack is the worst setup slack
+over all endpoints including ports, and internal slack is the worst
+register-to-register slack.
+
+========= =========================================================== ====== ===== ======== ======== ===========
+Module    Make target                                                 Cells  Flops Area um2 Slack ps Internal ps
+========= =========================================================== ====== ===== ======== ======== ===========
+mc_txcred ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched SYN_CORES=1`` 90,417 6,992 10,511.6 -291.7   1,480.6
+========= =========================================================== ====== ===== ======== ======== ===========
+
+The per-channel parts of section 4 (the A registers with their adders and
+pending-increase selectors), the L registers and the 256-to-1 reads of L and A
+by channel number make up most of the cells. S is removed by synthesis, as
+section 4 explains. ABC technology mapping took 2,110 s of the run, on a
+machine at a load average between 20 and 30.
+
+The worst path ran from ``ctrl.release_floor`` to ``rel_valid`` through 21
+cells, combinational between the two 1,200 ps port budgets. The floor was
+registered after this run, as section 5 describes, which removes the port from
+that path. The next paths, from ``ret`` to the pending increase and to the L
+registers through up to 33 cells, kept 321.8 ps. The run was not repeated
+with the registered floor. Hold at the fast corner showed -12.7 ps on an L
+register that feeds itself, before clock tree synthesis and hold repair.
 
 9. Verification
 ===============
