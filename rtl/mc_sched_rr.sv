@@ -14,9 +14,9 @@ module mc_sched_rr #(
     input  logic            rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic            clear,
-    input  logic [ N-1:0]   req_first,
-    input  logic [ N-1:0]   req_second,
-    input  logic [ N-1:0]   data,
+    input  logic [   N-1:0] req_first,
+    input  logic [   N-1:0] req_second,
+    input  logic [   N-1:0] data,
     input  logic            advance,
     output logic            any_first,
     output logic            any,
@@ -37,10 +37,10 @@ module mc_sched_rr #(
   localparam int unsigned LowSpan = 1 << LowW;
   localparam int unsigned HighSpan = 1 << HighW;
 
-  logic [     N-1:0] mask_q;
-  logic [     N-1:0] mask_next;
-  logic [HighW-1:0]  idx_high;
-  logic [ LowW-1:0]  idx_low;
+  logic [       N-1:0] mask_q;
+  logic [       N-1:0] mask_next;
+  logic [   HighW-1:0] idx_high;
+  logic [    LowW-1:0] idx_low;
   logic [HighSpan-1:0] high_above;
   logic [HighSpan-1:0] high_equal;
   logic [ LowSpan-1:0] low_from;
@@ -107,7 +107,7 @@ module mc_sched_rr #(
         .data_pick(second_data)
     );
 
-    assign any       = any_first || second_any;
+    assign any = any_first || second_any;
 
     assert property (@(posedge clk) disable iff (!rst_n)
         second_hi == ((req_second & mask_q) != '0));

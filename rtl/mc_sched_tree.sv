@@ -6,13 +6,13 @@ module mc_sched_tree #(
     parameter  int unsigned N    = 256,
     localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic [     N-1:0] req,
-    input  logic [     N-1:0] hi,
-    input  logic [     N-1:0] data,
-    output logic              any,
-    output logic              any_hi,
-    output logic [IdxW-1:0]   idx,
-    output logic              data_pick
+    input  logic [   N-1:0] req,
+    input  logic [   N-1:0] hi,
+    input  logic [   N-1:0] data,
+    output logic            any,
+    output logic            any_hi,
+    output logic [IdxW-1:0] idx,
+    output logic            data_pick
 );
 
   // A request with hi set wins over every request without it, and the lower

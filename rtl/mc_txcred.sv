@@ -52,10 +52,10 @@ module mc_txcred
   // State
   // ===========================================================================
 
-  cred_t               limit_q       [N];
-  cred_t               used_q        [N];
-  cred_t               avail_q       [N];
-  logic  [        1:0] age_q         [N];
+  cred_t               limit_q        [N];
+  cred_t               used_q         [N];
+  cred_t               avail_q        [N];
+  logic  [        1:0] age_q          [N];
 
   logic  [Updates-1:0] incr_valid_q;
   idx_t  [Updates-1:0] incr_chan_q;
@@ -275,8 +275,8 @@ module mc_txcred
     else epoch_q <= epoch_q + 16'd1;
   end
 
-  logic [N-1:0] active;
-  cred_t        floor_cap;
+  logic  [N-1:0] active;
+  cred_t         floor_cap;
 
   // The floor is registered so that the offer does not depend on the register
   // port in its own cycle. A new floor applies from the next cycle.
