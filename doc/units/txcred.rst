@@ -212,7 +212,11 @@ The unit is tested inside ``mc_sched`` by ``tb_sched`` (current, stale,
 repeated and paired updates, counters wrapping past 4,096, the half-range step
 at both edges, releases), which is described in the scheduler chapter. The
 unit was also linted at ``CFG_FORMAL``. ``tb_txcred`` (unit test ``txcred``,
-seeds 1 to 3) runs the proof harness in simulation and passes.
+seeds 1 to 3) runs the proof harness in simulation with at most one take per
+cycle and passes. It also counts, and requires at least 100 of each,
+back-to-back takes of one channel, accepted updates and pending increases
+that meet a take of their channel, and accepted limits that wrap past 15.
+Seed 1 gave 2,440, 1,123, 1,066 and 1,892 of them.
 
 The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
 chapter. Their results for this revision are listed below.
