@@ -216,7 +216,7 @@ seeds 1 to 3) runs the proof harness in simulation with at most one take per
 cycle and passes. It also counts, and requires at least 100 of each,
 back-to-back takes of one channel, accepted updates and pending increases
 that meet a take of their channel, and accepted limits that wrap past 15.
-Seed 1 gave 2,440, 1,123, 1,066 and 1,892 of them.
+Seed 1 gave 2,414, 1,100, 1,047 and 1,898 of them.
 
 The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
 chapter. Their results for this revision are listed below.
