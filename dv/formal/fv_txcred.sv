@@ -175,7 +175,12 @@ module fv_txcred
   wide_t         amount;
   wide_t         surplus_need;
 
-  assign floor_cap = (ctrl.release_floor > 12'(FloorMax)) ? FloorMax : cred_t'(ctrl.release_floor);
+  // The unit applies a new floor from the cycle after it is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) floor_cap <= FloorMax;
+    else if (ctrl.release_floor > 12'(FloorMax)) floor_cap <= FloorMax;
+    else floor_cap <= cred_t'(ctrl.release_floor);
+  end
 
   always_comb begin
     for (int c = 0; c < N; c++) begin
@@ -189,9 +194,13 @@ module fv_txcred
     end
   end
 
-  // Picker contract
+  // Picker contract, at most one consuming channel per cycle
+  logic [N-1:0] takes;
+
+  assign takes = take_one | take_two;
   assign pick_ok = ((take_one & take_two) == '0) && ((take_one & ~ge1) == '0) &&
-      ((take_two & ~ge2) == '0) && (!rel_issue || (rel_valid && ((take_one | take_two) == '0)));
+      ((take_two & ~ge2) == '0) && ((takes & (takes - N'(1))) == '0) &&
+      (!rel_issue || (rel_valid && ((take_one | take_two) == '0)));
 
   // Release offer
   assign amount = wide_t'(rel_m1) + wide_t'(1);
