@@ -95,7 +95,7 @@ Assumption       Rule
 Picker           ``take_one`` and ``take_two`` never both set for a channel,
                  ``take_one`` only with ``ge1``, ``take_two`` only with
                  ``ge2``, ``rel_issue`` only with ``rel_valid`` and no take in
-                 the same cycle
+                 the same cycle, and at most one channel takes in a cycle
 Honest peer      Every update for a channel below ``CFG.channels`` names a
                  limit at most 7 ahead of S, or at most 7 behind the limit
                  accepted so far (a late or repeated header)

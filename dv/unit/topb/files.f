@@ -11,6 +11,7 @@ rtl/mc_txbuf_quota.sv
 rtl/mc_txbuf.sv
 rtl/mc_sched_rr.sv
 rtl/mc_txcred.sv
+rtl/mc_sched_tree.sv
 rtl/mc_sched.sv
 rtl/mc_pack_queue.sv
 rtl/mc_pack.sv
