@@ -228,12 +228,14 @@ module mc_replay
 
   txflit_t txf_q;
 
+  // Reload while the link is down too. A flit held across a retrain would
+  // otherwise go out ahead of the resume go-back and draw a needless NAK.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txf_q <= '0;
     end else if (link.init) begin
       txf_q <= '0;
-    end else if (txf_ready) begin
+    end else if (txf_ready || !link.active) begin
       if (take_pending) begin
         txf_q.data    <= 1'b1;
         txf_q.seq     <= mc_seq_t'(read_seq);
@@ -309,6 +311,11 @@ module mc_replay
   a_load_unreleased :
   assert property (@(posedge clk) disable iff (!rst_n)
       txf_ready && !link.init && take_pending |-> (read_seq - oldest_new) < (next_seq - oldest_new));
+
+  // The first flit offered after a resume carries the go-back point
+  a_resume_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link.resume && !link.init |=> !txf.data && (txf.seq == mc_seq_t'($past(replay_from))));
 
   a_txf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -122,6 +122,10 @@ module tb_replay;
   longint retrains;
   longint expiries;
   longint wraps;
+  longint stale_sends;
+  longint peer_naks;
+  longint peer_dups;
+  longint data_sends;
 
   // ===========================================================================
   // Reset of both sides
@@ -202,6 +206,15 @@ module tb_replay;
           cycle
       );
 
+    // A flit released while held in txf goes out once more. It must lie
+    // behind A within the window, so the peer discards it as a duplicate.
+    if (txf.data && seq_dist(m_oldest, s) >= seq_dist(m_oldest, m_next)) begin
+      if (seq_dist(s, m_oldest) > Window)
+        $fatal(1, "released flit %0d too far behind A %0d at cycle %0d", s, m_oldest, cycle);
+      if (txf.payload != m_store[s]) $fatal(1, "released flit %0d payload wrong", s);
+      stale_sends++;
+    end
+
     if (m_grace) begin
       // Loaded before the go-back: any stored flit or an idle flit
       if (txf.data && txf.payload != m_store[s]) $fatal(1, "grace flit %0d payload wrong", s);
@@ -243,7 +256,12 @@ module tb_replay;
         p_accepted++;
         if (p_nak != 0) p_nak = 0;
       end else if (ahead != 0 && ahead < SeqHalf) begin
-        if (p_nak == 0) p_nak = 1;
+        if (p_nak == 0) begin
+          p_nak = 1;
+          peer_naks++;
+        end
+      end else if (w.data && ahead >= SeqHalf) begin
+        peer_dups++;
       end
     end
     if (p_nak == 2 && ++p_nak_age > 4 * delay + 64) p_nak = 0;
@@ -349,6 +367,7 @@ module tb_replay;
     load = txf_valid && txf_ready;
     if (load) begin
       check_flit();
+      if (txf.data) data_sends++;
       if ($urandom_range(
               0, 999
           ) >= (txf.data ? data_loss_pm : 0) && $urandom_range(
@@ -381,6 +400,9 @@ module tb_replay;
       if (take_ack(int'(link.peer_exp), ignore)) go_back(int'(link.peer_exp), 0);
       else go_back(m_oldest, 0);
       m_count = 0;
+      // The link is down in this cycle, so the flit held in txf is replaced
+      // and the first flit offered must already carry the go-back point
+      m_redirect = 0;
     end
 
     // Replay timer
@@ -439,9 +461,9 @@ module tb_replay;
     step();
     fwd_line.delete();
     back_line.delete();
-    want_active = 1;
     want_resume = 1;
     step();
+    want_active = 1;
     if (p_expect != 0 || m_oldest != 0) $fatal(1, "resume did not start from flit 0");
 
     back_line.push_back('{due: cycle + 1, ack: 1, nak: 1'b0});
@@ -450,6 +472,90 @@ module tb_replay;
 
     want_init = 1;
     step();
+  endtask
+
+  // ===========================================================================
+  // Retrain with flits in flight
+  // ===========================================================================
+
+  // The flits on the wire and the data flit held in txf are lost when the
+  // link drops. After the resume the peer must see its own E first, raise no
+  // NAK, and the resume must be the only go-back.
+  task automatic retrain_in_traffic();
+    longint naks_before;
+    longint gobacks_before;
+    longint accepted_before;
+    knobs(20, 0, 50, 0, 100, 100);
+    run(300, 0);
+    if (!(txf.data && seq_dist(p_expect, int'(txf.seq)) != 0 && fwd_line.size() != 0))
+      $fatal(1, "no flit ahead of the peer when the link drops");
+    naks_before     = peer_naks;
+    gobacks_before  = goback_count;
+    accepted_before = p_accepted;
+    retrain(10);
+    run(400, 0);
+    if (peer_naks != naks_before)
+      $fatal(1, "%0d NAKs after the resume", peer_naks - naks_before);
+    if (goback_count != gobacks_before + 1)
+      $fatal(1, "%0d go-backs after the resume", goback_count - gobacks_before - 1);
+    if (p_accepted - accepted_before < 300) $fatal(1, "traffic did not resume");
+  endtask
+
+  // ===========================================================================
+  // Acknowledge while a resent flit is held
+  // ===========================================================================
+
+  // Every flit reaches the peer but no acknowledge returns, so the timer
+  // replays from A. The lanes stall with a resent flit held in txf, and an
+  // acknowledge of everything arrives. The held flit cannot be withdrawn and
+  // goes out exactly once more. The peer sees only duplicates and no NAK.
+  task automatic ack_while_stalled();
+    int     first;
+    int     guard;
+    longint gobacks_before;
+    longint stale_before;
+    longint dups_before;
+    longint naks_before;
+    longint sends_before;
+    knobs(10, 0, 0, 0, 100, 100);
+    first = m_next;
+    guard = 0;
+    while (seq_dist(first, m_next) < 20 && guard < 100) begin
+      step();
+      guard++;
+    end
+    pay_pct = 0;
+    run(40, 0);
+    if (p_expect != m_next || m_oldest == m_next) $fatal(1, "peer did not receive every flit");
+
+    gobacks_before = goback_count;
+    dups_before    = peer_dups;
+    naks_before    = peer_naks;
+    sends_before   = data_sends;
+    guard          = 0;
+    while (goback_count == gobacks_before && guard < 2 * int'(ctrl.replay_timer)) begin
+      step();
+      guard++;
+    end
+    if (goback_count == gobacks_before) $fatal(1, "timer replay did not start");
+    repeat (4) step();
+
+    ready_pct = 0;
+    step();
+    if (!(txf.data && seq_dist(m_oldest, int'(txf.seq)) < seq_dist(m_oldest, m_next)))
+      $fatal(1, "no resent flit held in txf");
+    back_line.push_back('{due: cycle + 1, ack: p_expect, nak: 1'b0});
+    repeat (3) step();
+    if (m_oldest != m_next) $fatal(1, "acknowledge during the stall was not taken");
+
+    stale_before = stale_sends;
+    ready_pct    = 100;
+    run(60, 0);
+    if (stale_sends - stale_before != 1)
+      $fatal(1, "held flit sent %0d times after its release", stale_sends - stale_before);
+    if (peer_dups - dups_before != data_sends - sends_before)
+      $fatal(1, "a resent flit was not a duplicate at the peer");
+    if (peer_naks != naks_before) $fatal(1, "NAK raised by a released flit");
   endtask
 
   // ===========================================================================
@@ -471,9 +577,9 @@ module tb_replay;
     fwd_line.delete();
     back_line.delete();
     p_nak = 0;
-    want_active = 1;
     want_resume = 1;
     step();
+    want_active = 1;
     retrains++;
   endtask
 
@@ -533,6 +639,8 @@ module tb_replay;
     step();
 
     ack_during_read();
+    retrain_in_traffic();
+    ack_while_stalled();
 
     // Clean link, acknowledges only
     knobs(20, 0, 60, 0, 70, 90);
@@ -584,6 +692,8 @@ module tb_replay;
         new_flits, resent_flits, goback_count, expiries, bad_acks);
     $display("window full cycles %0d, retrains %0d, sequence wraps %0d", window_full_cycles,
              retrains, wraps);
+    $display("released flits sent again %0d, peer duplicates %0d, peer NAKs %0d", stale_sends,
+             peer_dups, peer_naks);
     $display("TEST PASSED");
     $finish;
   end
