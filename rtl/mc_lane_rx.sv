@@ -36,15 +36,16 @@ module mc_lane_rx
     input  logic      [ Lanes-1:0][LaneIdxW-1:0] lane_phys,
 
     // Flit stream
-    input  logic              flit_en,
-    input  logic  [      7:0] marker_err_limit,
-    output logic              stream,
-    output logic              train_col,
-    output logic  [LaneW-1:0] train_slot_word,
-    output logic              marker_err_evt,
-    output logic              marker_fail,
-    output logic              rx_flit_valid,
-    output flit_t             rx_flit
+    input  logic                 flit_en,
+    input  logic  [         7:0] marker_err_limit,
+    output logic                 stream,
+    output logic                 train_col,
+    output logic  [   LaneW-1:0] train_slot_word,
+    output logic                 marker_err_evt,
+    output logic  [LaneIdxW-1:0] marker_err_lane,
+    output logic                 marker_fail,
+    output logic                 rx_flit_valid,
+    output flit_t                rx_flit
 );
 
   localparam int unsigned Depth = 2 * CFG.deskew_words;
@@ -182,16 +183,18 @@ module mc_lane_rx
   // Lane crossbar and column classification
   // ===========================================================================
 
-  entry_t [ Lanes-1:0] column;
-  logic   [ Lanes-1:0] slot_on;
-  logic   [ Lanes-1:0] col_train;
-  logic   [ Lanes-1:0] marker_good;
-  logic   [PhaseW-1:0] phase;
-  logic   [ MarkW-1:0] flit_count;
-  logic                marker_slot;
-  logic                train_slot;
-  logic                data_col;
-  logic                lead_train;
+  entry_t [   Lanes-1:0] column;
+  logic   [   Lanes-1:0] slot_on;
+  logic   [   Lanes-1:0] col_train;
+  logic   [   Lanes-1:0] marker_good;
+  logic   [   Lanes-1:0] marker_bad;
+  logic   [LaneIdxW-1:0] marker_bad_phys;
+  logic   [  PhaseW-1:0] phase;
+  logic   [   MarkW-1:0] flit_count;
+  logic                  marker_slot;
+  logic                  train_slot;
+  logic                  data_col;
+  logic                  lead_train;
 
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
@@ -199,6 +202,15 @@ module mc_lane_rx
       slot_on[k]     = k < width_words(width);
       col_train[k]   = column[k].is_train;
       marker_good[k] = column[k].is_marker && (column[k].lane == LaneIdxW'(k));
+      marker_bad[k]  = slot_on[k] && !marker_good[k];
+    end
+  end
+
+  // Physical lane of the lowest failing logical lane
+  always_comb begin
+    marker_bad_phys = '0;
+    for (int k = Lanes - 1; k >= 0; k--) begin
+      if (marker_bad[k]) marker_bad_phys = lane_phys[k];
     end
   end
 
@@ -227,7 +239,7 @@ module mc_lane_rx
       rx_flit_valid  <= 1'b0;
     end else begin
       train_col      <= flit_en && col_go && !marker_slot && train_slot;
-      marker_err_evt <= flit_en && col_go && marker_slot && ((marker_good | ~slot_on) != '1);
+      marker_err_evt <= flit_en && col_go && marker_slot && (marker_bad != '0);
       rx_flit_valid  <= data_col && (phase == last_phase(width));
 
       if (!flit_en) begin
@@ -251,6 +263,12 @@ module mc_lane_rx
         end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marker_err_lane <= '0;
+    else if (flit_en && col_go && marker_slot && (marker_bad != '0))
+      marker_err_lane <= marker_bad_phys;
   end
 
   // Logical lane 0 of a training slot carries the peer's message
@@ -331,6 +349,10 @@ module mc_lane_rx
   ) && $stable(
       lane_phys
   ));
+
+  a_marker_lane_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_err_evt |-> lanes_used[marker_err_lane]);
 
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) flit_en |-> phase <= last_phase(width));

@@ -35,52 +35,54 @@ module mc_link_phy
     output flit_t rx_flit,
 
     // Protocol state and link control
-    input  mc_seq_t      exp_seq,
-    input  logic         retrain_req,
-    output mc_link_ctl_t link,
-    output mc_status_t   status,
-    output logic         marker_err_evt,
-    output logic         retrain_evt,
-    output logic         timeout_evt,
-    output logic         link_up_evt,
-    output logic         link_down_evt
+    input  mc_seq_t                     exp_seq,
+    input  logic                        retrain_req,
+    output mc_link_ctl_t                link,
+    output mc_status_t                  status,
+    output logic                        marker_err_evt,
+    output logic         [LaneIdxW-1:0] marker_err_lane,
+    output logic                        retrain_evt,
+    output logic                        timeout_evt,
+    output logic                        link_up_evt,
+    output logic                        link_down_evt
 );
 
   // ===========================================================================
   // Nets between lanes and training
   // ===========================================================================
 
-  logic                                 tx_active;
-  mc_width_e                            tx_width;
-  logic      [ Lanes-1:0]               tx_lane_en;
-  logic      [ Lanes-1:0][LaneIdxW-1:0] tx_lane_slot;
-  logic                                 train_valid;
-  logic      [ Lanes-1:0][   LaneW-1:0] train_word;
-  logic                                 train_take;
+  logic                                   tx_active;
+  mc_width_e                              tx_width;
+  logic      [   Lanes-1:0]               tx_lane_en;
+  logic      [   Lanes-1:0][LaneIdxW-1:0] tx_lane_slot;
+  logic                                   train_valid;
+  logic      [   Lanes-1:0][   LaneW-1:0] train_word;
+  logic                                   train_take;
 
-  logic      [ Lanes-1:0][   LaneW-1:0] lane_word;
-  logic      [ Lanes-1:0]               lane_valid;
-  logic      [ Lanes-1:0]               lane_train;
-  logic      [ Lanes-1:0]               lane_lock;
-  logic                                 align_start;
-  logic      [CountW-1:0]               align_count;
-  logic      [ Lanes-1:0]               lanes_used;
-  logic                                 aligned;
-  logic                                 align_err;
-  mc_width_e                            rx_width;
-  logic      [ Lanes-1:0][LaneIdxW-1:0] lane_phys;
-  logic                                 flit_en;
-  logic                                 rx_active;
+  logic      [   Lanes-1:0][   LaneW-1:0] lane_word;
+  logic      [   Lanes-1:0]               lane_valid;
+  logic      [   Lanes-1:0]               lane_train;
+  logic      [   Lanes-1:0]               lane_lock;
+  logic                                   align_start;
+  logic      [  CountW-1:0]               align_count;
+  logic      [   Lanes-1:0]               lanes_used;
+  logic                                   aligned;
+  logic                                   align_err;
+  mc_width_e                              rx_width;
+  logic      [   Lanes-1:0][LaneIdxW-1:0] lane_phys;
+  logic                                   flit_en;
+  logic                                   rx_active;
   // The stream flag is watched by the lane testbench only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 stream;
+  logic                                   stream;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 train_col;
-  logic      [ LaneW-1:0]               train_slot_word;
-  logic                                 lane_marker_err;
-  logic                                 marker_fail;
-  logic                                 slot_valid;
-  flit_t                                slot_flit;
+  logic                                   train_col;
+  logic      [   LaneW-1:0]               train_slot_word;
+  logic                                   lane_marker_err;
+  logic      [LaneIdxW-1:0]               lane_marker_lane;
+  logic                                   marker_fail;
+  logic                                   slot_valid;
+  flit_t                                  slot_flit;
 
   // ===========================================================================
   // Transmit lanes
@@ -137,15 +139,17 @@ module mc_link_phy
       .train_col       (train_col),
       .train_slot_word (train_slot_word),
       .marker_err_evt  (lane_marker_err),
+      .marker_err_lane (lane_marker_lane),
       .marker_fail     (marker_fail),
       .rx_flit_valid   (slot_valid),
       .rx_flit         (slot_flit)
   );
 
   // Flits reach the checker only while active
-  assign rx_flit_valid  = slot_valid && rx_active;
-  assign rx_flit        = slot_flit;
-  assign marker_err_evt = lane_marker_err && rx_active;
+  assign rx_flit_valid   = slot_valid && rx_active;
+  assign rx_flit         = slot_flit;
+  assign marker_err_evt  = lane_marker_err && rx_active;
+  assign marker_err_lane = lane_marker_lane;
 
   // ===========================================================================
   // Training

@@ -61,6 +61,7 @@ module tb_lane_dir
   logic                             train_col;
   logic      [      LaneW-1:0]      train_slot_word;
   logic                             marker_err_evt;
+  logic       [mc_lane_pkg::LaneIdxW-1:0] marker_err_lane;
   logic                             marker_fail;
   logic                             rx_flit_valid;
   mc_flit_t                         rx_flit;
@@ -110,6 +111,7 @@ module tb_lane_dir
       .train_col       (train_col),
       .train_slot_word (train_slot_word),
       .marker_err_evt  (marker_err_evt),
+      .marker_err_lane (marker_err_lane),
       .marker_fail     (marker_fail),
       .rx_flit_valid   (rx_flit_valid),
       .rx_flit         (rx_flit)
@@ -147,6 +149,8 @@ module tb_lane_dir
   int unsigned markers_seen;
   int unsigned markers_to_corrupt;
   int unsigned corrupt_lane;
+  int unsigned corrupt_low_lane;
+  int unsigned err_lane_q         [    $];  // receive lane expected per marker error
   int unsigned words_now;
   int unsigned cols_now;
   int unsigned marker_errs;
@@ -193,8 +197,16 @@ module tb_lane_dir
         end
         markers_seen++;
         mon_flits = 0;
+        // The first corrupted marker also fails on a lower logical lane, which
+        // must then be the one reported
         if (markers_to_corrupt != 0) begin
           tx_words[corrupt_lane][40] = ~tx_words[corrupt_lane][40];
+          if (markers_to_corrupt == 2) begin
+            tx_words[corrupt_low_lane][40] = ~tx_words[corrupt_low_lane][40];
+            err_lane_q.push_back(perm[corrupt_low_lane]);
+          end else begin
+            err_lane_q.push_back(perm[corrupt_lane]);
+          end
           markers_to_corrupt--;
         end
       end else begin
@@ -286,6 +298,11 @@ module tb_lane_dir
     if (rst_n && align_err) $fatal(1, "dir %0d: deskew FIFO overflow", DIR);
     if (rst_n && marker_err_evt) begin
       if (!expect_marker_err) $fatal(1, "dir %0d: unexpected marker error", DIR);
+      if (err_lane_q.size() == 0) $fatal(1, "dir %0d: marker error with no corrupted marker", DIR);
+      if (int'(marker_err_lane) != int'(err_lane_q[0]))
+        $fatal(1, "dir %0d: marker error on lane %0d, want %0d", DIR, marker_err_lane,
+               err_lane_q[0]);
+      void'(err_lane_q.pop_front());
       marker_errs++;
     end
     if (rst_n && marker_fail) fail_seen = 1;
@@ -451,7 +468,9 @@ module tb_lane_dir
     fail_seen         = 0;
     expect_marker_err = corrupt;
     if (corrupt) begin
-      corrupt_lane = tx_lane_of[1];
+      corrupt_low_lane = tx_lane_of[1];
+      corrupt_lane     = tx_lane_of[n-1];
+      if (n < 3) $fatal(1, "dir %0d: marker corruption needs three lanes", DIR);
     end
     phase_first = 1;
     tx_active <= 1'b1;
@@ -483,6 +502,7 @@ module tb_lane_dir
       $fatal(1, "dir %0d: only %0d markers", DIR, markers_seen - markers_before);
     if (corrupt) begin
       if (marker_errs != 2) $fatal(1, "dir %0d: %0d marker errors, want 2", DIR, marker_errs);
+      if (err_lane_q.size() != 0) $fatal(1, "dir %0d: corrupted marker not reported", DIR);
       if (!fail_seen) $fatal(1, "dir %0d: marker error limit not reported", DIR);
       if (marker_fail) $fatal(1, "dir %0d: marker failure not cleared", DIR);
     end else if (marker_errs != 0) begin
