@@ -10,6 +10,7 @@ module fv_replay
     parameter bit CheckOrder = 1'b1,
     parameter bit CheckBounds = 1'b1,
     parameter bit CheckResend = 1'b1,
+    parameter bit CheckResume = 1'b1,
     parameter int unsigned BackBound = 2,
     parameter int unsigned NewBound = 24,
     parameter int unsigned TimerMin = 16,
@@ -231,6 +232,34 @@ module fv_replay
   end
 
   // ===========================================================================
+  // Resume model
+  // ===========================================================================
+
+  // The first flit taken after a resume carries the resume go-back point,
+  // whatever acknowledges arrive before the framer takes it.
+
+  logic resume_wait_q;
+  seq_t resume_to_q;
+  logic resume_first_ok;
+
+  assign resume_first_ok = !(resume_wait_q && txf_valid && txf_ready) || (flit_seq == resume_to_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_wait_q <= 1'b0;
+      resume_to_q   <= '0;
+    end else if (link.init) begin
+      resume_wait_q <= 1'b0;
+      resume_to_q   <= '0;
+    end else if (link.resume) begin
+      resume_wait_q <= 1'b1;
+      resume_to_q   <= oldest_next;
+    end else if (txf_valid && txf_ready) begin
+      resume_wait_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Progress model
   // ===========================================================================
 
@@ -379,6 +408,7 @@ module fv_replay
         assert (new_wait <= wait_t'(NewBound));
       end
       if (CheckResend && load_fresh_q && txf_data) assert (window_ok);
+      if (CheckResume) assert (resume_first_ok);
     end
   end
 
@@ -444,6 +474,10 @@ module fv_replay
 
   if (CheckResend) begin : g_resend
     assert property (@(posedge clk) disable iff (!rst_n) load_fresh_q && txf_data |-> window_ok);
+  end
+
+  if (CheckResume) begin : g_resume
+    assert property (@(posedge clk) disable iff (!rst_n) resume_first_ok);
   end
 
 `endif
