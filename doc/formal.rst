@@ -60,7 +60,12 @@ Proof             Unit   Engine                    Result                    Run
 ``replay_order``  replay abc pdr                   pass, unbounded           224 s
 ``replay_bounds`` replay smtbmc yices, BMC         pass, bounded to depth 16 79 s
 ``replay_resend`` replay abc pdr                   pass, unbounded           88 s
+``replay_resume`` replay abc pdr                   pass, unbounded           12 s
 ================= ====== ========================= ========================= ========
+
+The run time of ``replay_resume`` comes from a later run of the six replay
+proofs side by side on the same machine under a heavier load, in which the
+other five took 73 s to 471 s. All six passed in that run.
 
 Every proof passes. Two of them, ``txcred_floor`` and ``replay_resend``,
 failed on the first version of the RTL. Sections 3.4 and 4.4 give those
@@ -247,6 +252,9 @@ New data bound      A payload offered while fewer than 7 flits are outstanding  
                     and no NAK or resume arrives
 No resend           A data flit that enters the output register lies in [A, N)  ``replay_resend``
                     after the acknowledges of that cycle
+Resume first flit   The first flit taken after a resume, data or idle, carries  ``replay_resume``
+                    the resume go-back point, whatever arrives on ``ret``
+                    before it is taken
 =================== =========================================================== =================
 
 Order accepts a released flit so that it can be proved apart from No resend,
@@ -267,6 +275,12 @@ time available and is not counted. An earlier PDR run with a bound of 12 found a
 cycles: a go-back held up by ``txf_ready`` low, followed at once by a timer
 replay. The worst case therefore lies above 12 cycles, and the value 24 is a
 target that has not been proved.
+
+``replay_resume`` is proved unbounded by PDR. On the revision before it was
+added, BMC found a violation at step 4: the flit held in the output register
+when the link went down was taken first after the resume, ahead of the
+go-back point. The output register is now reloaded while ``link.active`` is
+low, and the proof passes.
 
 ``replay_resend`` failed at step 5 on the first version of mc_replay. The
 trace of the recorded run is listed below. Read data that arrives in the cycle

@@ -315,7 +315,9 @@ module mc_replay
   // The first flit offered after a resume carries the go-back point
   a_resume_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link.resume && !link.init |=> !txf.data && (txf.seq == mc_seq_t'($past(replay_from))));
+      link.resume && !link.init |=> !txf.data && (txf.seq == mc_seq_t'($past(
+      replay_from
+  ))));
 
   a_txf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

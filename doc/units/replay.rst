@@ -20,9 +20,10 @@ by the low bits of the sequence number. A new payload is written in the cycle
 it is taken, and a replay reads one entry per cycle. Both never happen in one
 cycle, because new payloads are only taken outside a replay.
 
-The output is a register that is reloaded whenever the framer takes its flit.
-It is loaded with the replayed flit whose RAM read completes in this cycle,
-else with the new payload, else with an idle flit.
+The output is a register that is reloaded whenever the framer takes its flit
+and in every cycle in which ``link.active`` is low. It is loaded with the
+replayed flit whose RAM read completes in this cycle, else with the new
+payload, else with an idle flit.
 
 2. Ports
 ========
@@ -91,8 +92,31 @@ acknowledge can arrive while the RAM read of a flit is in flight and
 release that flit without any redirect, because R is already past the new A.
 The read data is then dropped and an idle flit carrying R is loaded in its
 place. The check is made against the acknowledge of the cycle in which the
-data would be loaded. A flit already held in the output register is not
-withdrawn, because ``txf`` must stay stable until the framer takes it.
+data would be loaded.
+
+A flit already held in the output register while ``txf_ready`` is low is not
+withdrawn when an acknowledge releases it. The framer may take ``txf`` in any
+cycle in which ``txf_valid`` is high, and both units assert that a stalled
+flit stays valid and unchanged until it is taken, so replacing it would break
+the handshake. The flit is sent once more, and the receiver discards it as a
+duplicate. This is harmless for the reasons below.
+
+- Only a resent flit can be released while it is held. A new data flit has
+  never reached the peer, so no valid acknowledge can pass it.
+- The flit's sequence S was in [A, N) when it was loaded and lies before the
+  acknowledge v. The peer's E is at least v when the flit arrives and at most
+  N, because the link keeps order and no payload is taken while ``txf`` is
+  stalled. (E - S) mod 1024 is therefore 1 to ``CFG.replay_window`` (256 in
+  build A, 511 in build B), which the receiver classifies as behind E. It
+  raises no NAK and delivers nothing.
+- Its header is filled by the framer at send time, so the acknowledge and
+  credit updates it carries are current and are used as those of any good
+  flit.
+
+The cost is one flit slot, as for an idle flit. At most one such flit is
+held at a time, and each needs an acknowledge with progress during a stall
+of the lanes in a replay. Stalls are the marker cycle, PHY ready low and the
+later cycles of a flit at x4 and x2.
 
 4. Timer and Replay Limit
 =========================
@@ -119,6 +143,7 @@ Path                                           Cycles
 ============================================== ========
 ``pay_valid`` to the data flit on ``txf``      1
 NAK on ``ret`` to the first replayed flit      2
+``link.resume`` to the first replayed flit     2
 ============================================== ========
 
 The testbench measures the first figure on every payload. The second follows
@@ -141,8 +166,19 @@ and the replay count, and loads an idle flit with sequence 0. No payload is
 taken in that cycle.
 
 While ``link.active`` is low, ``txf_valid`` is low, the timer holds and the
-sequence state is kept. ``link.resume`` then starts the go-back-N of
-section 3 from ``link.peer_exp``.
+sequence state is kept. The output register is reloaded in every such cycle,
+so the flit it held when the link went down is withdrawn. That flit has
+already been numbered, and sending it ahead of the replay would show the peer
+a gap and draw a NAK that starts a second, counted go-back.
+
+``link.resume`` arrives while ``link.active`` is still low and starts the
+go-back-N of section 3 from ``link.peer_exp``. In that cycle the output
+register is loaded with an idle flit carrying the go-back point, and the read
+of that flit is issued. The first flit offered after the resume is therefore
+an idle flit with the peer's E (or A when ``link.peer_exp`` is outside the
+window), and the replay follows back to back from the next cycle. Flits that
+were numbered before the retrain and lost in the framer and lanes are resent
+by this replay.
 
 7. Verification
 ===============
@@ -158,15 +194,32 @@ sequence numbers, no idle flit inside a replay and at most two before its
 first resent flit. It also checks ``pay_ready`` in every cycle with a payload
 offered, that every payload taken is on ``txf`` in the next cycle,
 ``retrain_req``, ``replay_evt`` and ``limit_evt``. The one flit
-already loaded when a go-back arrives is checked only for its payload. Every
+already loaded when a NAK, a timer expiry or an acknowledge redirects the
+replay is checked only for its payload. After a resume no such exception is
+made, and the first flit taken must carry the go-back point. Every
 data flit taken must also lie in [A, N) as they stood after the cycle that
-loaded it, so that no flit released before its load is sent.
+loaded it, so that no flit released before its load is sent. A data flit
+released after its load must lie behind A by at most the window, and the
+peer model must see it as a duplicate. The testbench drives ``link.resume``
+with ``link.active`` low and raises ``link.active`` in the next cycle, as
+``mc_train`` does.
 
 A directed case runs first. Flit 0 is lost, the link retrains and resumes
 from 0, and a valid acknowledge of 1 is injected in the cycle in which the
 read of flit 0 completes. It then requires an idle flit in place of flit 0,
 and initializes both sides because the injected acknowledge is not one the
 peer model would send. This case fails on the unit without the dropped read.
+
+Two more directed cases follow. In the first, the link retrains under full
+traffic with flits on the wire and a data flit ahead of the peer's E held in
+``txf``. After the resume the peer must receive its E first, raise no NAK in
+the next 400 cycles, and the resume must be the only go-back. In the second,
+every flit reaches the peer but no acknowledge returns, so the timer replays
+from A. The lanes stall with a resent flit held in ``txf``, and an
+acknowledge of every flit arrives. The held flit must be sent exactly once
+more, every resent flit must reach the peer as a duplicate, and no NAK may be
+raised. The first case and the one above fail on a unit that keeps the held
+flit across the link loss.
 
 The phases are a clean link, a full window behind a 150-cycle delay, random
 loss with invalid acknowledges and timer replays, total loss of returns until
@@ -175,22 +228,24 @@ flit while idle flits pass (so the peer repeats its NAK), and sparse traffic.
 A retrain with ``link.resume`` is run whenever ``retrain_req`` rises. A drain
 then requires every flit to be acknowledged, and a quiet time of three timer
 periods must resend nothing. The replay timer is 200 cycles and the limit 4.
-The results are given below.
+The results of ``make unit U=replay`` are given below.
 
 ====================================== =====================================
 Check                                  Result
 ====================================== =====================================
 Seeds 1, 2 and 3                       Pass
-Sequence wraps at 1,024 per seed       12 to 14
-Go-backs per seed                      177 to 190
-Timer expiries per seed                22 to 24
-Invalid acknowledges per seed          223 to 248
-Cycles with the window full per seed   462 to 467
-Retrains on the replay limit per seed  8 to 10
+Sequence wraps at 1,024 per seed       13 to 14
+Go-backs per seed                      179 to 189
+Timer expiries per seed                24 to 25
+Invalid acknowledges per seed          231 to 242
+Cycles with the window full per seed   464 to 470
+Retrains per seed                      6, one of them directed
+Released flits sent again per seed     1, in the directed case
 ====================================== =====================================
 
 The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
-chapter. The proofs run on this revision gave the results below.
+chapter. The replay proofs of ``make formal``, run on this revision, gave the
+results below.
 
 ================= ==============================================
 Proof             Result
@@ -200,6 +255,7 @@ Proof             Result
 ``replay_order``  pass, unbounded (PDR)
 ``replay_resend`` pass, unbounded (PDR)
 ``replay_bounds`` pass, bounded to depth 16 (BMC)
+``replay_resume`` pass, unbounded (PDR)
 ================= ==============================================
 
 Seven single-line faults were also applied to copies of the unit and run on

@@ -494,8 +494,7 @@ module tb_replay;
     accepted_before = p_accepted;
     retrain(10);
     run(400, 0);
-    if (peer_naks != naks_before)
-      $fatal(1, "%0d NAKs after the resume", peer_naks - naks_before);
+    if (peer_naks != naks_before) $fatal(1, "%0d NAKs after the resume", peer_naks - naks_before);
     if (goback_count != gobacks_before + 1)
       $fatal(1, "%0d go-backs after the resume", goback_count - gobacks_before - 1);
     if (p_accepted - accepted_before < 300) $fatal(1, "traffic did not resume");
@@ -519,10 +518,9 @@ module tb_replay;
     longint sends_before;
     knobs(10, 0, 0, 0, 100, 100);
     first = m_next;
-    guard = 0;
-    while (seq_dist(first, m_next) < 20 && guard < 100) begin
+    repeat (100) begin
+      if (seq_dist(first, m_next) >= 20) break;
       step();
-      guard++;
     end
     pay_pct = 0;
     run(40, 0);
