@@ -81,6 +81,8 @@ stream           out   1        A flit stream is open
 train_col        out   1        Pulse, a training slot was received in data mode
 train_slot_word  out   64       Logical lane 0 word of that slot, held until the next
 marker_err_evt   out   1        Pulse, a marker slot held a bad word on some lane
+marker_err_lane  out   3        Physical lane of that error, valid with
+                                ``marker_err_evt``
 marker_fail      out   1        Some lane reached ``marker_err_limit``
 rx_flit_valid    out   1        Flit valid, no backpressure
 rx_flit          out   512      Reassembled flit
@@ -253,6 +255,10 @@ while ``flit_en`` is low are dropped, and the stream stays closed.
 Each logical lane has an 8-bit count of consecutive bad markers. A good marker
 on the lane clears it, and so does leaving data mode. ``marker_err_evt``
 pulses once for every marker slot in which some active lane was bad.
+``marker_err_lane`` is registered with it and gives the physical receive lane
+(``lane_phys``) of the lowest logical lane that was bad in that slot, for the
+error log. It holds its value between events. ``mc_link_phy`` and
+``mc_link_phy_rx`` pass it on unchanged beside their ``marker_err_evt``.
 ``marker_fail`` is high while some count is at or above ``marker_err_limit``
 (``MARKER_ERR_LIMIT``, reset value 4), and ``mc_train`` answers it with a
 retrain while active.
@@ -294,11 +300,15 @@ contain training words or markers: a training word or marker on one random
 lane (lane 0 included), markers on all lanes, training words on lanes 1 to 7,
 and training words on lanes 2 to 7. Only the first flit of each phase is given
 an idle header, as the framer sends it. The word reported with each training
-slot is checked against the lane map. In the x4 phase of direction 0 two
-consecutive markers on one lane are corrupted, with a marker error limit of 2.
-The test expects exactly two marker error events, ``marker_fail`` raised and
-cleared again by the next good marker, and no flit lost. After each phase it
-expects a training slot to be reported and the stream to close. In direction
+slot is checked against the lane map. In the x4 phase of each direction two
+consecutive markers on logical lane 3 are corrupted, and the first of them
+also on logical lane 1, with a marker error limit of 2. The test expects
+exactly two marker error events, ``marker_fail`` raised and cleared again by
+the next good marker, and no flit lost. It expects ``marker_err_lane`` to give
+the receive lane of logical lane 1 with the first event and that of logical
+lane 3 with the second, both taken from the lane model's own permutation.
+After each phase it expects a training slot to be reported and the stream to
+close. In direction
 1 it checks that every flit leaves exactly three cycles after its last column
 reached the PHY pins.
 

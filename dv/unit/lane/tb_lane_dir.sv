@@ -61,7 +61,7 @@ module tb_lane_dir
   logic                             train_col;
   logic      [      LaneW-1:0]      train_slot_word;
   logic                             marker_err_evt;
-  logic       [mc_lane_pkg::LaneIdxW-1:0] marker_err_lane;
+  logic      [            2:0]      marker_err_lane;
   logic                             marker_fail;
   logic                             rx_flit_valid;
   mc_flit_t                         rx_flit;
@@ -127,7 +127,7 @@ module tb_lane_dir
     int          tag;
   } item_t;
 
-  item_t       lane_q             [Lanes]                                     [$];
+  item_t       lane_q             [Lanes]                                            [$];
   int unsigned perm               [Lanes];  // receive lane of transmit lane p
   int unsigned inv_perm           [Lanes];
   int unsigned delay              [Lanes];
@@ -300,8 +300,9 @@ module tb_lane_dir
       if (!expect_marker_err) $fatal(1, "dir %0d: unexpected marker error", DIR);
       if (err_lane_q.size() == 0) $fatal(1, "dir %0d: marker error with no corrupted marker", DIR);
       if (int'(marker_err_lane) != int'(err_lane_q[0]))
-        $fatal(1, "dir %0d: marker error on lane %0d, want %0d", DIR, marker_err_lane,
-               err_lane_q[0]);
+        $fatal(
+            1, "dir %0d: marker error on lane %0d, want %0d", DIR, marker_err_lane, err_lane_q[0]
+        );
       void'(err_lane_q.pop_front());
       marker_errs++;
     end
