@@ -276,6 +276,22 @@ cycles: a go-back held up by ``txf_ready`` low, followed at once by a timer
 replay. The worst case therefore lies above 12 cycles, and the value 24 is a
 target that has not been proved.
 
+A BMC run of ``replay_bounds`` to depth 36 was started to cover a wait of 24
+cycles. It reached step 20 after 20 minutes on the shared machine and was
+stopped, so BMC at the depth the bound needs is out of reach at this size.
+
+The bound cannot hold as written, for a reason that follows from the RTL.
+The replay timer counts every active cycle, while the wait counts only cycles
+with ``txf_ready`` high. When the lanes give a replay fewer ready cycles in
+one timer period than it needs to finish (its length plus two), and no
+acknowledge arrives, each timer expiry restarts the replay from A before it
+ends. New data then waits as long as this goes on. In the system it ends when
+the replay count passes ``ctrl.replay_limit`` and ``mc_train`` retrains, so
+the wait is bounded by about (limit + 1) timer periods, not by 24 ready
+cycles. A provable form would count the replay timer in ready cycles or
+assume a minimum share of ready cycles. Neither has been done, and this
+reasoning has not been checked by a run.
+
 ``replay_resume`` is proved unbounded by PDR. On the revision before it was
 added, BMC found a violation at step 4: the flit held in the output register
 when the link went down was taken first after the resume, ahead of the
