@@ -38,6 +38,7 @@ module mc_csr
     input  status_t status,
     input  event_t  events,
     input  mc_seq_t exp_seq,
+    input  logic [2:0] marker_lane,
     input  beat_t   tx_beat,
     input  beat_t   rx_beat,
 
@@ -492,6 +493,7 @@ module mc_csr
       .events         (events),
       .status         (status),
       .exp_seq        (exp_seq),
+      .marker_lane    (marker_lane),
       .tx_beat_valid  (tx_beat.valid),
       .tx_beat_chan   (tx_beat.chan),
       .count_clear    (clear_count),

@@ -24,6 +24,7 @@ module mc_csr_events
     input status_t  status,
     /* verilator lint_on UNUSEDSIGNAL */
     input mc_seq_t  exp_seq,
+    input logic [2:0] marker_lane,
     input logic     tx_beat_valid,
     input mc_chan_t tx_beat_chan,
 
@@ -63,6 +64,7 @@ module mc_csr_events
 
   localparam int unsigned SrcCrcErr = 0;
   localparam int unsigned SrcSeqErr = 1;
+  localparam int unsigned SrcMarkerErr = 3;
   localparam int unsigned SrcTkeepErr = 4;
 
   // Traffic counters are 48 bits and wrap, the others saturate at 32 bits
@@ -111,6 +113,7 @@ module mc_csr_events
   logic                    tx_beat_valid_q;
   mc_chan_t                tx_beat_chan_q;
   mc_chan_t                tkeep_chan_q;
+  logic     [         2:0] marker_lane_q;
 
   always_comb begin
     event_vec[0]  = events.flit_tx;
@@ -140,11 +143,13 @@ module mc_csr_events
       tx_beat_valid_q <= 1'b0;
       tx_beat_chan_q  <= '0;
       tkeep_chan_q    <= '0;
+      marker_lane_q   <= '0;
     end else begin
       event_q         <= event_vec;
       tx_beat_valid_q <= tx_beat_valid;
       tx_beat_chan_q  <= tx_beat_chan;
       tkeep_chan_q    <= tx_beat_chan_q;
+      marker_lane_q   <= marker_lane;
     end
   end
 
@@ -269,8 +274,10 @@ module mc_csr_events
       err_valid_q <= |errors;
       err_kind_q <= first_kind;
       err_more_q <= (|errors) ? more_t'(error_count) - more_t'(1) : '0;
-      err_chan_valid_q <= first_kind == kind_t'(SrcTkeepErr) && errors[SrcTkeepErr];
-      err_chan_q <= (first_kind == kind_t'(SrcTkeepErr)) ? tkeep_chan_q : '0;
+      err_chan_valid_q <= (first_kind == kind_t'(SrcTkeepErr) && errors[SrcTkeepErr]) ||
+          (first_kind == kind_t'(SrcMarkerErr) && errors[SrcMarkerErr]);
+      err_chan_q <= (first_kind == kind_t'(SrcTkeepErr)) ? tkeep_chan_q :
+          (first_kind == kind_t'(SrcMarkerErr)) ? mc_chan_t'(marker_lane_q) : '0;
       err_seq_valid_q  <= (first_kind == kind_t'(SrcCrcErr) && errors[SrcCrcErr]) ||
           (first_kind == kind_t'(SrcSeqErr) && errors[SrcSeqErr]);
       err_seq_q        <= (first_kind == kind_t'(SrcCrcErr) || first_kind == kind_t'(SrcSeqErr)) &&

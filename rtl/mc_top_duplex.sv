@@ -80,6 +80,7 @@ module mc_top_duplex
   logic [15:0]  tbl_rdata_sched;
   logic [15:0]  tbl_rdata_credgen;
   mc_event_t    events;
+  logic [2:0]   marker_lane;
 
   // ===========================================================================
   // Receive-side nets
@@ -267,6 +268,7 @@ module mc_top_duplex
       .link          (link),
       .status        (status),
       .marker_err_evt(events.marker_err),
+      .marker_err_lane(marker_lane),
       .retrain_evt   (events.retrain),
       .timeout_evt   (events.train_timeout),
       .link_up_evt   (events.link_up),
@@ -381,6 +383,7 @@ module mc_top_duplex
       .status           (status),
       .events           (events),
       .exp_seq          (exp_seq),
+      .marker_lane      (marker_lane),
       .tx_beat          (tx_beat),
       .rx_beat          (rx_beat),
       .tbl_req          (tbl_req),

@@ -77,6 +77,7 @@ module mc_top_rx
   mc_tbl_req_t          tbl_req;
   logic         [ 15:0] tbl_rdata_credgen;
   mc_event_t            events;
+  logic [2:0]           marker_lane;
 
   // ===========================================================================
   // Receive path nets
@@ -126,6 +127,7 @@ module mc_top_rx
       .link          (link),
       .status        (status),
       .marker_err_evt(events.marker_err),
+      .marker_err_lane(marker_lane),
       .retrain_evt   (events.retrain),
       .timeout_evt   (events.train_timeout),
       .link_up_evt   (events.link_up),
@@ -271,6 +273,7 @@ module mc_top_rx
       .status           (status),
       .events           (events),
       .exp_seq          (exp_seq),
+      .marker_lane      (marker_lane),
       .tx_beat          ('0),
       .rx_beat          (rx_beat),
       .tbl_req          (tbl_req),

@@ -325,6 +325,7 @@ module mc_top_tx
       .status           (status),
       .events           (events),
       .exp_seq          ('0),
+      .marker_lane      ('0),
       .tx_beat          (tx_beat),
       .rx_beat          ('0),
       .tbl_req          (tbl_req),

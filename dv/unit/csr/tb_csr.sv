@@ -43,6 +43,7 @@ module tb_csr;
   mc_event_t          events;
   mc_tbl_req_t        tbl_req;
   mc_seq_t            exp_seq;
+  logic        [ 2:0] marker_lane;
   mc_stat_beat_t      tx_beat;
   mc_stat_beat_t      rx_beat;
   logic        [15:0] tbl_rdata_txbuf;
@@ -69,6 +70,7 @@ module tb_csr;
       .status           (status),
       .events           (events),
       .exp_seq          (exp_seq),
+      .marker_lane      (marker_lane),
       .tx_beat          (tx_beat),
       .rx_beat          (rx_beat),
       .tbl_req          (tbl_req),
@@ -114,6 +116,7 @@ module tb_csr;
         .status           (status),
         .events           (events),
         .exp_seq          (exp_seq),
+        .marker_lane      (marker_lane),
         .tx_beat          (tx_beat),
         .rx_beat          (rx_beat),
         .tbl_req          (half_tbl_req[h]),
@@ -182,6 +185,7 @@ module tb_csr;
   mc_width_e   m_last_rx_width;
   logic [ 7:0] m_tx_chan_d;
   logic [ 7:0] m_tkeep_chan_d;
+  logic [ 2:0] m_marker_lane_d;
   logic [ 7:0] m_stat_chan;
   logic [ 2:0] m_stat_counter;
   logic        m_stat_clear;
@@ -244,6 +248,7 @@ module tb_csr;
     m_last_rx_width = W_X8;
     m_tx_chan_d     = '0;
     m_tkeep_chan_d  = '0;
+    m_marker_lane_d = '0;
     m_stat_chan     = '0;
     m_stat_counter  = '0;
     m_stat_clear    = 1'b0;
@@ -558,8 +563,9 @@ module tb_csr;
       m_err_kind  = '0;
       for (int k = 5; k >= 0; k--) if (errs[k]) m_err_kind = 3'(k);
       m_err_more       = (err_total > 0) ? 16'(err_total - 1) : '0;
-      m_err_chan_valid = m_err_kind == 3'd4 && errs[4];
-      m_err_chan       = (m_err_kind == 3'd4) ? m_tkeep_chan_d : '0;
+      m_err_chan_valid = (m_err_kind == 3'd4 && errs[4]) || (m_err_kind == 3'd3 && errs[3]);
+      m_err_chan       = (m_err_kind == 3'd4) ? m_tkeep_chan_d :
+                         (m_err_kind == 3'd3) ? {5'b0, m_marker_lane_d} : '0;
       m_err_seq_valid  = (m_err_kind == 3'd0 && errs[0]) || (m_err_kind == 3'd1 && errs[1]);
       m_err_seq        = (m_err_kind <= 3'd1 && err_total > 0) ? exp_seq : '0;
     end else begin
@@ -571,6 +577,7 @@ module tb_csr;
     entering = status.state == LS_ACTIVE && !m_was_active;
     narrower = status.tx_width < m_last_tx_width || status.rx_width < m_last_rx_width;
     m_events_d = {entering && narrower, event_bits(events)};
+    m_marker_lane_d = marker_lane;
     m_was_active = status.state == LS_ACTIVE;
     if (entering) begin
       m_last_tx_width = status.tx_width;
@@ -672,6 +679,7 @@ module tb_csr;
       for (int i = 0; i < Events - 1; i++) bits[i] = ($urandom % 100) < event_rate;
       events <= event_of(bits);
       exp_seq <= 10'($urandom);
+      marker_lane <= 3'($urandom);
     end
     tx_beat.valid <= 1'b1;
     tx_beat.chan  <= 8'($urandom % StatChans);
@@ -838,6 +846,7 @@ module tb_csr;
     events     = '0;
     status     = '0;
     exp_seq    = '0;
+    marker_lane = '0;
     half_psel    = '{default: 1'b0};
     half_penable = '{default: 1'b0};
     half_pwrite  = 1'b0;
