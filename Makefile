@@ -16,7 +16,7 @@ TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab mutants formal model unit top synth pnr clean
+.PHONY: all lint test elab mutants formal model unit top top_b synth pnr clean
 
 all: lint test elab
 
@@ -62,7 +62,14 @@ $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*)
 
 top: $(BUILD)/top/Vtb
 
-test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f),top)
+$(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+top_b: $(BUILD)/top_b/Vtb
+
+test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b)
 	dv/run_tests.sh $(BUILD) $(UNITS)
 
 # -----------------------------------------------------------------------------

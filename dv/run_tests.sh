@@ -26,6 +26,14 @@ if [ "${UNIT_ONLY:-0}" != 1 ] && [ -f dv/tests/top_tests.txt ]; then
     done
   done < dv/tests/top_tests.txt
 fi
+if [ "${UNIT_ONLY:-0}" != 1 ] && [ -f dv/tests/top_tests_b.txt ]; then
+  while read -r test seeds; do
+    case "$test" in ""|\#*) continue ;; esac
+    for seed in $seeds; do
+      echo "top_b.$test.s$seed $build/top_b/Vtb $build/top_b/$test.s$seed.log +verilator+seed+$seed +seed=$seed +TEST=$test" >> "$list"
+    done
+  done < dv/tests/top_tests_b.txt
+fi
 
 run_one() {
   local name=$1 exe=$2 log=$3

@@ -1,0 +1,335 @@
+// =============================================================================
+// tb_top_b.sv : build B tops joined by lanes and sideband
+// =============================================================================
+
+module tb_top_b;
+  import mc_pkg::*;
+  import tb_pkg::*;
+  import tb_b_pkg::*;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int unsigned N = CFG_B.channels;
+  localparam int unsigned SbClockDelayPs = 2000;
+  localparam longint      CycleLimit     = 2_000_000;
+
+  logic clk = 1'b0;
+  always #1500 clk = ~clk;
+
+  tb_env               env = new();
+  tb_sideband_monitor  sb_seen = new("sideband at mc_top_tx", 1);
+  tb_sideband_monitor  sb_sent = new("sideband at mc_top_rx", 0);
+  tb_sideband_errors   sb_errors = new();
+
+  // ===========================================================================
+  // Top signals, tx is index 0 and rx index 1 where both have the port
+  // ===========================================================================
+
+  logic                   rst_n         [2];
+  logic                   s_tvalid;
+  logic                   s_tready;
+  logic [BeatW-1:0]       s_tdata;
+  logic [BeatBytes-1:0]   s_tkeep;
+  logic                   s_tlast;
+  logic [ChanW-1:0]       s_tdest;
+  logic [0:0]             s_tuser;
+  logic [N-1:0]           tx_chan_ready;
+  logic                   m_tvalid;
+  logic                   m_tready;
+  logic [BeatW-1:0]       m_tdata;
+  logic [BeatBytes-1:0]   m_tkeep;
+  logic                   m_tlast;
+  logic [ChanW-1:0]       m_tdest;
+  logic [1:0]             m_tuser;
+  logic [N-1:0]           rx_chan_ready;
+  logic [Lanes*LaneW-1:0] phy_tx_data;
+  logic                   phy_tx_valid;
+  logic                   phy_tx_ready;
+  logic [Lanes*LaneW-1:0] phy_rx_data;
+  logic [Lanes-1:0]       phy_rx_valid;
+  logic [Lanes-1:0]       phy_rx_lock;
+  logic                   phy_rx_ready;
+  logic                   psel          [2];
+  logic                   penable       [2];
+  logic                   pwrite        [2];
+  logic [11:0]            paddr         [2];
+  logic [31:0]            pwdata        [2];
+  logic [3:0]             pstrb         [2];
+  logic [2:0]             pprot         [2];
+  logic [31:0]            prdata        [2];
+  logic                   pready        [2];
+  logic                   pslverr       [2];
+  logic                   irq           [2];
+
+  // Sideband
+  logic                   sb_clk;
+  logic                   sb_rst_n;
+  logic                   sb_rx_rst_n;
+  logic                   sb_tx_clk;
+  logic                   sb_tx_sync;
+  logic [SbWires-1:0]     sb_tx_data;
+  logic                   sb_rx_clk;
+  logic                   sb_rx_sync;
+  logic [SbWires-1:0]     sb_rx_data;
+  logic [SbWires-1:0]     sb_wire_data;
+  logic                   sb_error_clk;
+  logic [SbWires-1:0]     sb_flip;
+
+  // ===========================================================================
+  // Instances
+  // ===========================================================================
+
+  mc_top_tx #(
+      .CFG(CFG_B)
+  ) u_tx (
+      .clk          (clk),
+      .rst_n        (rst_n[0]),
+      .s_axis_tvalid(s_tvalid),
+      .s_axis_tready(s_tready),
+      .s_axis_tdata (s_tdata),
+      .s_axis_tkeep (s_tkeep),
+      .s_axis_tlast (s_tlast),
+      .s_axis_tdest (s_tdest),
+      .s_axis_tuser (s_tuser),
+      .tx_chan_ready(tx_chan_ready),
+      .phy_tx_data  (phy_tx_data),
+      .phy_tx_valid (phy_tx_valid),
+      .phy_tx_ready (phy_tx_ready),
+      .sb_rx_clk    (sb_rx_clk),
+      .sb_rx_rst_n  (sb_rx_rst_n),
+      .sb_rx_sync   (sb_rx_sync),
+      .sb_rx_data   (sb_rx_data),
+      .psel         (psel[0]),
+      .penable      (penable[0]),
+      .pwrite       (pwrite[0]),
+      .paddr        (paddr[0]),
+      .pwdata       (pwdata[0]),
+      .pstrb        (pstrb[0]),
+      .pprot        (pprot[0]),
+      .prdata       (prdata[0]),
+      .pready       (pready[0]),
+      .pslverr      (pslverr[0]),
+      .irq          (irq[0])
+  );
+
+  mc_top_rx #(
+      .CFG(CFG_B)
+  ) u_rx (
+      .clk          (clk),
+      .rst_n        (rst_n[1]),
+      .m_axis_tvalid(m_tvalid),
+      .m_axis_tready(m_tready),
+      .m_axis_tdata (m_tdata),
+      .m_axis_tkeep (m_tkeep),
+      .m_axis_tlast (m_tlast),
+      .m_axis_tdest (m_tdest),
+      .m_axis_tuser (m_tuser),
+      .rx_chan_ready(rx_chan_ready),
+      .phy_rx_data  (phy_rx_data),
+      .phy_rx_valid (phy_rx_valid),
+      .phy_rx_lock  (phy_rx_lock),
+      .phy_rx_ready (phy_rx_ready),
+      .sb_clk       (sb_clk),
+      .sb_rst_n     (sb_rst_n),
+      .sb_tx_clk    (sb_tx_clk),
+      .sb_tx_sync   (sb_tx_sync),
+      .sb_tx_data   (sb_tx_data),
+      .psel         (psel[1]),
+      .penable      (penable[1]),
+      .pwrite       (pwrite[1]),
+      .paddr        (paddr[1]),
+      .pwdata       (pwdata[1]),
+      .pstrb        (pstrb[1]),
+      .pprot        (pprot[1]),
+      .prdata       (prdata[1]),
+      .pready       (pready[1]),
+      .pslverr      (pslverr[1]),
+      .irq          (irq[1])
+  );
+
+  // ===========================================================================
+  // Sideband model
+  // ===========================================================================
+
+  // Source clock, set by the test at time zero
+  int unsigned sb_half_ps  = 4000;
+  int unsigned sb_phase_ps = 1234;
+  int unsigned sb_wire_ps  = 3000;
+
+  initial begin
+    sb_clk = 1'b0;
+    #1;
+    #(sb_phase_ps);
+    forever #(sb_half_ps) sb_clk = ~sb_clk;
+  end
+
+  // Wire delays are transport delays, one process per change
+  initial
+    forever begin
+      logic [SbWires:0] value;
+      @(sb_tx_sync or sb_tx_data);
+      value = {sb_tx_sync, sb_tx_data};
+      fork
+        begin
+          automatic logic [SbWires:0] held = value;
+          #(sb_wire_ps) {sb_rx_sync, sb_wire_data} = held;
+        end
+      join_none
+    end
+
+  initial
+    forever begin
+      logic value;
+      @(sb_tx_clk);
+      value = sb_tx_clk;
+      fork
+        begin
+          automatic logic held = value;
+          #(sb_wire_ps + SbClockDelayPs / 2) sb_error_clk = held;
+        end
+        begin
+          automatic logic held = value;
+          #(sb_wire_ps + SbClockDelayPs) sb_rx_clk = held;
+        end
+      join_none
+    end
+
+  // Bit errors are placed between the data change and the sampling edge
+  initial sb_flip = '0;
+  always @(sb_error_clk) sb_flip = sb_errors.flip(sb_error_clk === 1'b1, sb_rx_sync === 1'b1);
+  assign sb_rx_data = sb_wire_data ^ sb_flip;
+
+  // Frames as sent and as received, sampled where mc_top_tx samples them
+  always @(sb_rx_clk) begin
+    if (sb_rx_clk !== 1'bx) begin
+      sb_sent.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
+      if (sb_rx_rst_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data);
+      else sb_seen.edge_index = -1;
+    end
+  end
+
+  // Sync and data stay low during a sideband reset of mc_top_rx, once the
+  // reset has reached the output registers
+  int unsigned sb_reset_edges;
+  always @(posedge sb_clk) begin
+    if (!sb_rst_n) begin
+      sb_reset_edges++;
+      if (sb_reset_edges > 2 && (sb_tx_sync !== 1'b0 || sb_tx_data !== '0))
+        tb_fail($sformatf("sideband reset of mc_top_rx: sync %b data %b", sb_tx_sync, sb_tx_data));
+    end else begin
+      sb_reset_edges = 0;
+    end
+  end
+
+  // ===========================================================================
+  // Cycle step
+  // ===========================================================================
+
+  function automatic tb_dut_out_t sample_tx();
+    tb_dut_out_t o = '0;
+    o.s_tready      = s_tready;
+    o.tx_chan_ready = tx_chan_ready;
+    o.phy_tx_data   = phy_tx_data;
+    o.phy_tx_valid  = phy_tx_valid;
+    o.prdata        = prdata[0];
+    o.pready        = pready[0];
+    o.pslverr       = pslverr[0];
+    o.irq           = irq[0];
+    return o;
+  endfunction
+
+  function automatic tb_dut_out_t sample_rx();
+    tb_dut_out_t o = '0;
+    o.m_tvalid = m_tvalid;
+    o.m_tdata  = m_tdata;
+    o.m_tkeep  = m_tkeep;
+    o.m_tlast  = m_tlast;
+    o.m_tdest  = m_tdest;
+    o.m_tuser  = m_tuser;
+    o.prdata   = prdata[1];
+    o.pready   = pready[1];
+    o.pslverr  = pslverr[1];
+    o.irq      = irq[1];
+    return o;
+  endfunction
+
+  // The build A monitor of the return direction sees no flits. It stands in
+  // as the peer of the forward monitor and follows its epoch.
+  function automatic void join_sideband();
+    sb_seen.mon    = env.monitor[0];
+    sb_seen.shadow = env.monitor[1];
+    sb_sent.mon    = env.monitor[0];
+    sb_sent.shadow = env.monitor[1];
+  endfunction
+
+  // rst_n falls before the first edge so that every asynchronous reset sees
+  // an edge from its random initial state
+  initial begin
+    join_sideband();
+    for (int i = 0; i < 2; i++) begin
+      rst_n[i]   = 1'b1;
+      psel[i]    = 1'b0;
+      penable[i] = 1'b0;
+      pwrite[i]  = 1'b0;
+      paddr[i]   = '0;
+      pwdata[i]  = '0;
+      pstrb[i]   = '0;
+      pprot[i]   = '0;
+    end
+    s_tvalid      = 1'b0;
+    s_tdata       = '0;
+    s_tkeep       = '0;
+    s_tlast       = 1'b0;
+    s_tdest       = '0;
+    s_tuser       = '0;
+    m_tready      = 1'b0;
+    rx_chan_ready = '1;
+    phy_tx_ready  = 1'b0;
+    phy_rx_data   = '0;
+    phy_rx_valid  = '0;
+    phy_rx_lock   = '0;
+    phy_rx_ready  = 1'b0;
+    sb_rst_n      = 1'b1;
+    sb_rx_rst_n   = 1'b1;
+    #100;
+    for (int i = 0; i < 2; i++) rst_n[i] = 1'b0;
+    sb_rst_n    = 1'b0;
+    sb_rx_rst_n = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    tb_cycle = tb_cycle + 1;
+    if (tb_cycle > CycleLimit) tb_fail($sformatf("cycle limit of %0d reached", CycleLimit));
+    env.step(tb_cycle, sample_tx(), sample_rx(), {!rst_n[1], !rst_n[0]});
+    sb_seen.core_step(tb_cycle);
+    for (int i = 0; i < 2; i++) begin
+      rst_n[i]   <= env.rst_n[i];
+      psel[i]    <= env.apb[i].psel;
+      penable[i] <= env.apb[i].penable;
+      pwrite[i]  <= env.apb[i].pwrite;
+      paddr[i]   <= env.apb[i].paddr;
+      pwdata[i]  <= env.apb[i].pwdata;
+      pstrb[i]   <= env.apb[i].pstrb;
+    end
+    s_tvalid      <= env.source[0].tvalid;
+    s_tdata       <= env.source[0].tdata;
+    s_tkeep       <= env.source[0].tkeep;
+    s_tlast       <= env.source[0].tlast;
+    s_tdest       <= env.source[0].tdest;
+    s_tuser       <= env.source[0].tuser;
+    m_tready      <= env.sink[1].tready;
+    rx_chan_ready <= env.sink[1].chan_ready;
+    phy_tx_ready  <= env.phy_tx_ready[0];
+    phy_rx_data   <= env.lane[0].rx_data;
+    phy_rx_valid  <= env.lane[0].rx_valid;
+    phy_rx_lock   <= env.lane[0].rx_lock;
+    phy_rx_ready  <= env.lane[0].rx_ready;
+  end
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+`include "tb_tests_b.svh"
+
+endmodule
