@@ -96,6 +96,7 @@ task automatic wait_link_up(int unsigned timeout);
 endtask
 
 task automatic bring_up();
+  void'($value$plusargs("sb_wire_ps=%d", sb_wire_ps));
   env.rst_n[InstTx] = 0;
   env.rst_n[InstRx] = 0;
   sb_rst_n    = 1'b0;

@@ -106,6 +106,9 @@ task automatic test_throughput();
   if (env.source[0].pending_count < 32) tb_fail("offered load ran out in the window");
   ratio = 100.0 * real'(env.monitor[0].user_bytes - bytes_start) /
           (real'(PayBytes) * real'(tb_cycle - start));
+  sb_seen.report();
+  $display("wire: flits %0d data %0d replayed %0d idle %0d", env.monitor[0].flits,
+           env.monitor[0].data_flits, env.monitor[0].replayed_flits, env.monitor[0].idle_flits);
   measure("throughput_b", ratio, "percent", 92.0, 0);
   finish_test();
 endtask
@@ -262,7 +265,8 @@ endtask
 // =============================================================================
 
 // Credit is built up on two channels, then every frame is corrupted so that
-// no acknowledge arrives, and the 511th flit of the window is lost. The idle
+// no acknowledge arrives, every other channel sends into its reservation,
+// and the 511th flit of the window is lost. The idle
 // flit after it must draw a NAK long before any replay timer.
 task automatic test_window_full();
   longint acked_abs, lost_abs, lost_cycle, nak_cycle = -1;
@@ -282,11 +286,20 @@ task automatic test_window_full();
   lost_abs  = acked_abs + CFG_B.replay_window - 1;
   lost_seq  = SeqW'(env.monitor[0].next_seq - SeqW'(env.monitor[0].next_abs - lost_abs));
   if (lost_abs < env.monitor[0].next_abs) tb_fail("window already past the target flit");
+
+  // The reservations of the idle channels add about 1,000 cells of credit
+  for (int c = 0; c < 256; c++)
+    if (c != 30 && c != 31) env.source[0].push_urgent(tb_packet::make(8'(c), 1'b0, 120));
   env.lane[0].word_min = 1;
   env.lane[0].corrupt_seq = int'(lost_seq);
   $display("[%0d] acknowledged up to %0d, losing flit %0d (sequence %0d)", tb_cycle, acked_abs,
            lost_abs, lost_seq);
-  for (int t = 0; t < 20000 && env.lane[0].corrupt_done == 0; t++) cycles(1);
+  for (int t = 0; t < 20000 && env.lane[0].corrupt_done == 0; t++) begin
+    cycles(1);
+    if (t % 50 == 0)
+      $display("[%0d] %0d flits outstanding, frames good %0d bad %0d", tb_cycle,
+               env.monitor[0].next_abs - acked_abs, sb_seen.good, sb_seen.bad_crc);
+  end
   if (env.lane[0].corrupt_done == 0)
     tb_fail($sformatf("window stopped at %0d flits, the 511th was never sent",
                       env.monitor[0].next_abs - acked_abs));
@@ -330,9 +343,9 @@ task automatic test_ack_crossing();
   sb_wire_ps = 1000 * (seed % 5);
   bring_up();
   report_sideband_clock();
-  send_random(1200, 0, 64, 1, 600, 10);
   for (int k = 0; k < 5; k++) begin
-    cycles(2500);
+    send_random(300, 0, 64, 1, 600, 10);
+    cycles(1000);
     env.lane[0].word_min = 1;
     env.lane[0].corrupt_seq = int'(SeqW'(env.monitor[0].next_seq + 8));
     cycles(1500);
@@ -357,10 +370,14 @@ endtask
 localparam int unsigned BulkFirst = 64;
 localparam int unsigned BulkChans = 32;
 
+// A channel counts as out of credit once it has had a limit, has sent
+// records and has less than a two-record burst left
 function automatic int unsigned chans_with_credit();
   int unsigned count = 0;
   for (int c = BulkFirst; c < BulkFirst + BulkChans; c++)
-    if (CredW'(env.monitor[0].limit[c] - env.monitor[0].consumed[c]) > 1) count++;
+    if (!env.monitor[0].sent_valid[c] || env.monitor[0].consumed_abs[c] == 0 ||
+        CredW'(env.monitor[0].limit[c] - env.monitor[0].consumed[c]) > 1)
+      count++;
   return count;
 endfunction
 

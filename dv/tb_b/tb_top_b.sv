@@ -297,10 +297,24 @@ module tb_top_b;
     sb_rx_rst_n = 1'b0;
   end
 
+  // Outputs are taken at the falling edge, where they have settled for the
+  // cycle that ends at the next rising edge. Sampling at the rising edge
+  // itself raced with the sideband processes.
+  tb_dut_out_t out_tx;
+  tb_dut_out_t out_rx;
+  logic [1:0]  out_reset;
+
+  always @(negedge clk) begin
+    out_tx    = sample_tx();
+    out_rx    = sample_rx();
+    out_reset = {!rst_n[1], !rst_n[0]};
+  end
+
   always @(posedge clk) begin
     tb_cycle = tb_cycle + 1;
     if (tb_cycle > CycleLimit) tb_fail($sformatf("cycle limit of %0d reached", CycleLimit));
-    env.step(tb_cycle, sample_tx(), sample_rx(), {!rst_n[1], !rst_n[0]});
+    trace_ports();
+    env.step(tb_cycle, out_tx, out_rx, out_reset);
     sb_seen.core_step(tb_cycle);
     for (int i = 0; i < 2; i++) begin
       rst_n[i]   <= env.rst_n[i];
@@ -325,6 +339,25 @@ module tb_top_b;
     phy_rx_lock   <= env.lane[0].rx_lock;
     phy_rx_ready  <= env.lane[0].rx_ready;
   end
+
+  // ===========================================================================
+  // Port trace between +trace_from and +trace_to
+  // ===========================================================================
+
+  longint trace_from = -1;
+  longint trace_to = -1;
+  initial begin
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  function automatic void trace_ports();
+    if (tb_cycle < trace_from || tb_cycle > trace_to) return;
+    $display("[%0d] in v%b r%b d%0d l%b k%h data %h | out v%b r%b d%0d l%b u%0d k%h data %h cr %b",
+             tb_cycle, s_tvalid, s_tready, s_tdest, s_tlast, s_tkeep, s_tdata[63:0], m_tvalid,
+             m_tready, m_tdest, m_tlast, m_tuser, m_tkeep, m_tdata[63:0], rx_chan_ready[m_tdest]);
+    if (phy_tx_valid) $display("[%0d] lanes %h", tb_cycle, phy_tx_data[127:0]);
+  endfunction
 
   // ===========================================================================
   // Tests
