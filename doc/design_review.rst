@@ -22,9 +22,9 @@ No.  Failing case                           Severity Fix                        
 2    Two growth events in one cycle         High     All credit events of a cycle are combined  unit.credgen (two receives at pool_free
      overdraw the pool and pool_free wraps           in one stage and growth never exceeds      0, 1 and 2), top.pool_exhaust, model
                                                      pool_free, checked by an assertion         mc_credit
-3    Build B samples a binary acknowledge   High     Gray-coded acknowledge, NAK as a           Not built. Build B is not in this
-     through a plain synchronizer                    handshaked event, window check at the      release
-                                                     transmitter
+3    Build B samples a binary acknowledge   High     Gray-coded acknowledge, NAK as a           top_b.ack_crossing (seeds 1 to 5,
+     through a plain synchronizer                    handshaked event, window check at the      sideband clock at several phases and
+                                                     transmitter                                frequencies), top_b.random_traffic
 4    After a one-sided reset the survivor   High     The survivor keeps T, sets R to zero, F    unit.credgen (initialization phase),
      re-advertises cells it still holds              to minus the occupied cells and L to F+T   top.reset_stalled
 5    A lost exchange message leaves one     High     Initialization is a request and            model mc_link (one-way loss),
@@ -48,15 +48,15 @@ No.  Failing case                           Severity Fix                        
      consumed at the grant cannot close at           from the one-hot grant                     implementation chapter
      3.0 ns
 12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  top.crc_stall for build A (213
-     cannot fit the build A budget                   trip                                       cycles). Build B is not built
+     cannot fit the build A budget                   trip                                       cycles), top_b.crc_stall for build B
 13   The credit bound breaks during the     Medium   One calendar slot in every second header   unit.credgen (boosted sweep),
      calendar sweep after a NAK                      during the sweep                           top.credit_return,
                                                                                                 top.nak_last_credit_repeat
 14   Replays after CRC errors on idle       Low      Only a replay that resends a flit counts   unit.replay, top.idle_errors,
      flits force a retrain                                                                      top.header_errors
-15   A full build B window makes an idle    Low      Build B window of 511 flits with 512       Not built. CFG_B sets the window and
-     flit's sequence look like a duplicate           entries                                    mc_replay lints with it, but no build B
-                                                                                                test exists
+15   A full build B window makes an idle    Low      Build B window of 511 flits with 512       top_b.window_full, which fails
+     flit's sequence look like a duplicate           entries                                    because more than 511 flits are sent
+                                                                                                (a known issue)
 ==== ====================================== ======== ========================================== ==========================================
 
 2. Findings of the Second Review

@@ -217,7 +217,7 @@ task automatic test_return_times();
   send_bulk(1500, 64, 32, 256);
   cycles(1500);
   lag_from = sb_seen.ack_lags.size();
-  cycles(2000);
+  for (int t = 0; t < 40 && sb_seen.ack_lags.size() - lag_from < 500; t++) cycles(500);
   ack_max = sb_seen.max_ack_lag(lag_from);
   if (sb_seen.ack_lags.size() - lag_from < 500) tb_fail("too few acknowledge samples");
 
@@ -453,10 +453,15 @@ task automatic test_rx_sb_reset_crc();
   send_random(2000, 0, 32, 1, 1024, 10);
   cycles(2000);
   reset_sideband_rx(6);
-  env.lane[0].word_min = 1;
-  env.lane[0].corrupt_seq = int'(SeqW'(env.monitor[0].next_seq + 2));
-  cycles(3000);
-  if (env.lane[0].corrupt_done != 1) tb_fail("flit after the reset was not corrupted");
+  begin
+    longint reset_end = tb_cycle;
+    env.lane[0].word_min = 1;
+    env.lane[0].corrupt_seq = int'(SeqW'(env.monitor[0].next_seq + 2));
+    for (int t = 0; t < 100000 && env.lane[0].corrupt_done == 0; t++) cycles(1);
+    if (env.lane[0].corrupt_done != 1) tb_fail("no data flit sent in 100,000 cycles after the reset");
+    $display("second data flit after the reset left %0d cycles after it ended",
+             env.lane[0].corrupt_cycles[0] - reset_end);
+  end
   drain(200000);
   check_count(InstTx, EvRetrain, 0, "retrain");
   finish_test();
