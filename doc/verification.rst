@@ -398,28 +398,190 @@ that it released, so replay_release_stall cannot tell a flit held in the output
 register from one held in the framer. Each stress seed applies one lane loss
 and one reset, at times drawn from the seed.
 
-6. Planned Tests
-================
+6. Build B
+==========
 
-The tests below belong to parts that are not built in this release. They are
-part of the test plan and will join the list when build B lands.
+6.1 Structure
+-------------
 
-======================== ===========================================================
+The build B testbench (``tb_top_b`` in ``dv/tb_b``, ``make top_b``) joins
+``mc_top_tx`` and ``mc_top_rx``. It reuses the classes of section 1 through
+one ``tb_env``: source 0 drives ``mc_top_tx``, sink 1 takes the output of
+``mc_top_rx``, lane model 0 carries the forward lanes, wire monitor 0 decodes
+them at the transmit port, and APB driver 0 and 1 reach the two tops. The
+reference model predicts direction 0 only, so the one model of the block
+checks every delivery of build B, per channel, in order and exactly once.
+Outputs of both tops are taken at the falling clock edge, where they have
+settled for the cycle that ends at the next rising edge.
+
+The sideband model sits between the sideband pins. It is written in
+``tb_top_b`` with transport delays, so that every edge is kept, and contains
+the parts listed in the table below.
+
+===================== ============================================================
+Part                  Function
+===================== ============================================================
+Source clock          ``sb_clk`` with a period and phase set by the test (125 MHz
+                      by default, or a value drawn from the seed within 0.5 %)
+Wires                 Sync and data delayed by ``sb_wire_ps`` (3 ns by default),
+                      the forwarded clock by 2 ns more
+Error injector        One bit of one DDR edge in each hit frame, applied between
+                      the data change and the sampling edge. Hits are counted,
+                      and the CRC-8 catches every one
+Decoder as sent       Frames at the pins of ``mc_top_tx`` before the errors
+Decoder as received   Frames at the pins of ``mc_top_tx`` after the errors, held
+                      idle while ``sb_rx_rst_n`` is low
+===================== ============================================================
+
+Both decoders assemble frames from the sync wire and the edge order of the
+interface specification (section 4.3) and check the CRC-8 themselves. The
+received decoder feeds every good normal frame to the checks below.
+
+- The acknowledge must lie within 511 flits behind the next sequence sent, must
+  never move back within an epoch, and must not release more flits than had
+  left ``mc_top_tx`` at least one lane delay earlier. A sampling fault of a
+  binary acknowledge shows as a jump ahead or back.
+- The reserved bit must be zero.
+- Credit updates go to the wire monitor, which checks that a limit never moves
+  back and that no record is sent beyond the limit. Updates that arrive between
+  the receiver's training frames and the start of a new epoch are held and
+  applied at the start, and frames older than the last training frame are not
+  used.
+- NAK frames are counted with their arrival cycle.
+
+A sideband reset of ``mc_top_rx`` is also checked at its pins: sync and data
+must be low from the third ``sb_clk`` edge of the reset on. Every run has a
+cycle limit of 2,000,000 cycles besides the watchdog of section 1.5.
+
+6.2 Tests
+---------
+
+The tests below are listed in ``dv/tests/top_tests_b.txt`` and run under
+``make test`` as ``top_b.<test>.s<seed>``. The lanes have 96 cycles of delay
+in every test. Tests that draw the sideband clock from the seed print it.
+
+======================== ================================================================
 Test                     Stimulus and checks
-======================== ===========================================================
-b_sideband_reset         Reset of the sideband domain of mc_top_rx alone while the
-                         transmitter holds A = 900, N = 100 and the receiver expects
-                         950. No flit may be released before the receiver accepted
-                         it, and no credit update of channel 0 with limit 0 may be
-                         accepted from an empty credit FIFO
-b_ack_crossing           Build B traffic with the sideband and core clocks at
-                         unrelated phases. No released flit lies beyond the
-                         receiver's expected sequence, and each NAK causes exactly
-                         one go-back-N
-b_window_full            Build B with 511 flits outstanding and the last one lost.
-                         A NAK follows without the replay timer
-b_tx_reset_credit        mc_top_tx reset alone while the sideband credit FIFO of
-                         mc_top_rx holds limits of the old epoch. No old limit is
-                         accepted after initialization
-b_crc_stall              Corrupted-flit stall of build B against its own round trip
-======================== ===========================================================
+======================== ================================================================
+bringup                  Reset of all four domains, link up, STATUS of each top (its own
+                         direction at x8, the other zero), 3,000 idle cycles with 139
+                         to 142 good normal frames and no gap or bad frame, no
+                         sideband CRC error and no retrain, then one packet of each class
+random_traffic           Lanes reversed with up to 12 words of skew and 2 % valid gaps,
+                         sideband clock from the seed, 600 packets of 1 to 1,024 bytes
+                         on 24 channels with 20 % latency class, 10 % source gaps, 70 %
+                         ``m_axis_tready``, four channels with a toggling ready bit and
+                         two stalled consumers that resume after 20,000 cycles
+throughput               1,800 packets of 256 bytes on 32 bulk channels, 288 ns of
+                         sideband wire, so that the wire and PHY round trip is 192
+                         cycles. Payload share over 5,000 cycles, target 92 %
+latency_idle             Six 64-byte latency-class packets on an idle link, targets 8
+                         and 12 cycles as in build A
+crc_stall                One data flit of a steady stream corrupted. The stall runs from
+                         the bad copy at ``phy_rx_data`` of ``mc_top_rx`` to the replayed
+                         copy there, against the measured round trip (lane delay plus
+                         the largest acknowledge lag of the run) plus 32 cycles, and
+                         against the build B chapter's D + 102 cycles plus the sideband
+                         wire. Exactly one NAK and one go-back-N at ``mc_top_tx``
+return_times             Acknowledge lag under a steady stream, NAK lag of four
+                         corrupted flits, and credit return of four rounds of 8 pending
+                         channels, each at the pins (section 6.3)
+window_full              Credit built up on two channels, then every frame hit so that
+                         no acknowledge arrives, 254 other channels sending into their
+                         reservations, REPLAY_TIMER at 0xFFFF. The 511th flit of the
+                         window is corrupted. Exactly 511 flits must be outstanding, a
+                         NAK frame must leave ``mc_top_rx`` within 76 cycles plus two
+                         frames of the idle flit's arrival, and one go-back-N follows
+ack_crossing             Seeds 1 to 5 set the sideband clock to 125 MHz at two phases,
+                         125.125 MHz, 124.875 MHz and 123.8 MHz, and the wire to 0 to 4
+                         ns. 1,500 random packets on 64 channels and five corrupted
+                         flits. Every acknowledge is checked, and exactly five NAK
+                         frames, five ``nak_rx`` and five ``replay`` events must occur
+sb_errors_no_credit      All 32 bulk channels stalled at the output until every one has
+                         sent records and holds less than a two-record burst of credit,
+                         then 200 frames hit in a row, with the consumers resuming in
+                         the middle. Every packet is delivered once, COUNT[3] at
+                         ``mc_top_tx`` equals the frames hit, and no retrain occurs
+tx_reset_held            Two stalled consumers hold cells at ``mc_top_rx`` while 32 bulk
+                         channels run, then ``mc_top_tx`` alone is reset. No record may
+                         exceed a limit of the new epoch, none is dropped (COUNT[10] at
+                         ``mc_top_rx``), and the APB read and AXI4-Stream beat of the
+                         first cycle after the reset complete
+rx_sb_reset_crc          Sideband reset of ``mc_top_rx`` for six frames in mid-traffic,
+                         then the next data flit but one is corrupted. Full delivery, no
+                         retrain, and no acknowledge moving back
+reset_tx_core            Core reset of ``mc_top_tx`` alone in mid-traffic, APB read of ID
+                         and an AXI4-Stream beat in the first cycle after it
+reset_rx_core            Core reset of ``mc_top_rx`` alone in mid-traffic, APB read of ID
+                         in the first cycle after it
+reset_tx_sideband        Sideband reset of ``mc_top_tx`` for four to seven frames,
+                         released so that the first rising edge after it opens a frame
+reset_rx_sideband        Sideband reset of ``mc_top_rx`` for four to seven frames. Frames
+                         must resume, and neither top may retrain
+======================== ================================================================
+
+6.3 Results
+-----------
+
+The figures below were measured by the tests of ``dv/tests/top_tests_b.txt``
+built with ``make top_b`` and run as ``make test`` runs them. Each is the
+worst case over the samples of the named seed, at x8 with 96 cycles of lane
+delay.
+
+========================== ========================== =========== ======== ========
+Figure                     Test                       Target      Measured Result
+========================== ========================== =========== ======== ========
+Transmit latency           latency_idle, seed 1       8 cycles    8        met
+Receive latency            latency_idle, seed 1       12 cycles   12       met
+Corrupted-flit stall       crc_stall, seeds 1 and 2   180 cycles  162      met
+Payload share, 32 channels throughput, seed 1         92 %        13.6     not met
+========================== ========================== =========== ======== ========
+
+In crc_stall the round trip was the lane delay of 96 cycles plus an
+acknowledge path of 52 cycles (with 1 cycle of sideband wire), so the target
+was 148 + 32 = 180 cycles. The chapter's computed form, D + 102 cycles plus
+the wire, gives 199 cycles. The stall was made of 48 cycles from the bad lane
+word to the NAK frame at the pins of ``mc_top_tx``, 18 cycles from there to the
+first replayed lane word, and the 96-cycle lane delay.
+
+The return times were measured by return_times, seed 1, with no sideband wire,
+and are compared in the table below with the bounds of the build B chapter
+(section 6). Each figure ends at the last sideband edge of the frame at the
+pins of ``mc_top_tx``, so it lacks the crossing into that core, and the
+acknowledge figure starts at the lane word rather than at the change of E.
+
+================================================ ======== ======== =====================
+Path at the pins                                 Bound    Measured Samples
+================================================ ======== ======== =====================
+Lane word of an accepted flit to its acknowledge 76       58       8,149 flits
+Bad lane word to the NAK                         76       51       4 NAKs
+Freed cell to its credit, 8 channels pending     181      121      32 cells
+================================================ ======== ======== =====================
+
+Every test and seed passes except the four listed in
+``dv/tests/known_issues.txt``. throughput misses its target by far. In its
+window the lanes carry mostly idle flits while ``tx_chan_ready`` is low on the
+bulk channels, which are waiting for credit. window_full sees 526 flits sent
+beyond the last good acknowledge, where at most 511 are allowed, so its NAK
+check is not reached. In random_traffic seed 3 and ack_crossing seed 3 the RTL
+assertion ``a_type_known`` of ``mc_sbfc_tx`` fires in mid-traffic. ack_crossing
+passes at the other four sideband clocks, with 1,266 to 1,282 acknowledges
+checked and exactly five NAK frames, ``nak_rx`` events and go-back-Ns each. In
+rx_sb_reset_crc, seeds 1 and 2, the second data flit after a six-frame
+sideband reset of ``mc_top_rx`` left about 4,630 cycles after the reset
+ended. The build B chapter sets no bound on that gap.
+
+6.4 Limits
+----------
+
+The wire monitor of section 1.2 checks replayed and idle flits against the
+build A window of 256 flits, so every build B test with a replay keeps the
+sideband wire at a few nanoseconds and the go-back-N distance below 256 flits.
+Only throughput uses the 288 ns wire, and it has no replay. The acknowledge
+check bounds the receiver's E from the flits that left ``mc_top_tx`` at least
+one lane delay earlier, so a fault that releases fewer than about 96 flits
+early is not caught by it. The figures of section 6.3 are taken at the
+sideband pins of ``mc_top_tx`` and leave out the crossing into its core,
+which the bounds of the build B chapter include. The global credit invariant
+of the receive buffer is not checked in build B, only the per-channel limit.
+Statistics other than COUNT[3], [6], [7], [9] and [10] are not checked.
