@@ -6,6 +6,6 @@ package tb_b_pkg;
   import mc_pkg::*;
   import tb_pkg::*;
 
-`include "tb_sideband.svh"
+  `include "tb_sideband.svh"
 
 endpackage

@@ -7,18 +7,18 @@
 function automatic bit [7:0] tb_frame_crc(bit [55:0] body);
   bit [7:0] crc = '0;
   for (int byte_index = 0; byte_index < 7; byte_index++)
-    for (int b = 7; b >= 0; b--) begin
-      bit feedback = crc[7] ^ body[8*byte_index+b];
-      crc = {crc[6:0], 1'b0};
-      if (feedback) crc ^= 8'h07;
-    end
+  for (int b = 7; b >= 0; b--) begin
+    bit feedback = crc[7] ^ body[8*byte_index+b];
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc ^= 8'h07;
+  end
   return crc;
 endfunction
 
 localparam bit [3:0] SbAckOnly = 4'h1;
 localparam bit [3:0] SbOneCred = 4'h2;
 localparam bit [3:0] SbTwoCred = 4'h3;
-localparam bit [3:0] SbTrain   = 4'h8;
+localparam bit [3:0] SbTrain = 4'h8;
 
 // =============================================================================
 // Error injection on the data wires
@@ -27,17 +27,17 @@ localparam bit [3:0] SbTrain   = 4'h8;
 class tb_sideband_errors;
 
   // Knobs
-  int unsigned      frames_to_hit;
-  int unsigned      frame_pct;
-  bit               all_frames;
+  int unsigned     frames_to_hit;
+  int unsigned     frame_pct;
+  bit              all_frames;
 
   // Frame in progress at the receiving end
-  int               edge_index = -1;
-  bit               hit;
-  int unsigned      hit_edge;
-  int unsigned      hit_wire;
+  int              edge_index     = -1;
+  bit              hit;
+  int unsigned     hit_edge;
+  int unsigned     hit_wire;
 
-  longint unsigned  frames_hit;
+  longint unsigned frames_hit;
 
   // One bit of one edge per hit frame, so that the CRC-8 always sees it
   function bit [SbWires-1:0] flip(bit rising, bit sync);
@@ -66,49 +66,49 @@ endclass
 // =============================================================================
 
 class tb_sideband_monitor;
-  string            name;
-  bit               checking;
+  string                       name;
+  bit                          checking;
 
   // Forward wire monitor, which holds sequence and credit state
-  tb_wire_monitor   mon;
-  tb_wire_monitor   shadow;
-  int unsigned      lane_delay = 96;
+  tb_wire_monitor              mon;
+  tb_wire_monitor              shadow;
+  int unsigned                 lane_delay               = 96;
 
   // Frame assembly
-  int               edge_index = -1;
-  bit [63:0]        bits;
-  bit               seen_frame;
+  int                          edge_index               = -1;
+  bit              [     63:0] bits;
+  bit                          seen_frame;
 
   // Counts
-  longint unsigned  frames;
-  longint unsigned  good;
-  longint unsigned  bad_crc;
-  longint unsigned  bad_type;
-  longint unsigned  cut;
-  longint unsigned  gap_edges;
-  longint unsigned  training;
-  longint unsigned  normal;
-  longint unsigned  credit_updates;
-  longint           last_frame_cycle;
-  longint           nak_cycles[$];
-  longint           good_cycles[$];
+  longint unsigned             frames;
+  longint unsigned             good;
+  longint unsigned             bad_crc;
+  longint unsigned             bad_type;
+  longint unsigned             cut;
+  longint unsigned             gap_edges;
+  longint unsigned             training;
+  longint unsigned             normal;
+  longint unsigned             credit_updates;
+  longint                      last_frame_cycle;
+  longint                      nak_cycles       [   $];
+  longint                      good_cycles      [   $];
 
   // Sideband view of the epoch
-  bit               synced;
-  bit               prev_active;
-  int unsigned      seen_epoch;
-  bit [ChanW-1:0]   held_chan[$];
-  bit [CredW-1:0]   held_limit[$];
+  bit                          synced;
+  bit                          prev_active;
+  int unsigned                 seen_epoch;
+  bit              [ChanW-1:0] held_chan        [   $];
+  bit              [CredW-1:0] held_limit       [   $];
 
   // Acknowledge check
-  longint           hist_abs[4096];
-  int unsigned      hist_epoch[4096];
-  longint           sent_cycle[4096];
-  longint           prev_next_abs;
-  bit               ack_valid;
-  longint           last_ack_abs;
-  longint unsigned  acks_checked;
-  longint           ack_lags[$];
+  longint                      hist_abs         [4096];
+  int unsigned                 hist_epoch       [4096];
+  longint                      sent_cycle       [4096];
+  longint                      prev_next_abs;
+  bit                          ack_valid;
+  longint                      last_ack_abs;
+  longint unsigned             acks_checked;
+  longint                      ack_lags         [   $];
 
   function new(string name, bit checking);
     this.name     = name;
@@ -201,18 +201,25 @@ class tb_sideband_monitor;
     if (!synced || !mon.active || mon.expect_init) return;
     back = (mon.next_seq - ack) % 1024;
     if (back > CFG_B.replay_window)
-      tb_fail($sformatf("%s: acknowledge %0d is ahead of the next sequence %0d sent", name, ack,
-                        mon.next_seq));
+      tb_fail($sformatf(
+              "%s: acknowledge %0d is ahead of the next sequence %0d sent", name, ack, mon.next_seq
+              ));
     ack_abs = mon.next_abs - back;
     bound   = bound_at(tb_cycle - lane_delay);
     if (ack_abs > bound)
-      tb_fail($sformatf("%s: acknowledge %0d releases %0d flits, but only %0d can have reached mc_top_rx",
-                        name, ack, ack_abs, bound));
+      tb_fail($sformatf(
+              "%s: acknowledge %0d releases %0d flits, but only %0d can have reached mc_top_rx",
+              name,
+              ack,
+              ack_abs,
+              bound
+              ));
     if (ack_valid && ack_abs < last_ack_abs)
-      tb_fail($sformatf("%s: acknowledge %0d moved back by %0d", name, ack, last_ack_abs - ack_abs));
+      tb_fail($sformatf("%s: acknowledge %0d moved back by %0d", name, ack, last_ack_abs - ack_abs
+              ));
     if (ack_valid && ack_abs - last_ack_abs < 4096)
       for (longint s = last_ack_abs; s < ack_abs; s++)
-        ack_lags.push_back(tb_cycle - (sent_cycle[s%4096] + lane_delay));
+      ack_lags.push_back(tb_cycle - (sent_cycle[s%4096] + lane_delay));
     last_ack_abs = ack_abs;
     ack_valid = 1;
     acks_checked++;
@@ -248,9 +255,9 @@ class tb_sideband_monitor;
 
     // Flits sent, by absolute sequence
     for (longint s = prev_next_abs; s < mon.next_abs && s - prev_next_abs < 4096; s++)
-      sent_cycle[s%4096] = cycle;
+    sent_cycle[s%4096] = cycle;
     prev_next_abs = mon.next_abs;
-    hist_abs[cycle%4096]   = mon.next_abs;
+    hist_abs[cycle%4096] = mon.next_abs;
     hist_epoch[cycle%4096] = mon.epoch;
   endfunction
 
@@ -261,8 +268,9 @@ class tb_sideband_monitor;
   endfunction
 
   function void report();
-    $display("%s: frames %0d good %0d bad crc %0d bad type %0d cut %0d gap edges %0d training %0d normal %0d naks %0d acks checked %0d credit updates %0d",
-             name, frames, good, bad_crc, bad_type, cut, gap_edges, training, normal,
-             nak_cycles.size(), acks_checked, credit_updates);
+    $display(
+        "%s: frames %0d good %0d bad crc %0d bad type %0d cut %0d gap edges %0d training %0d normal %0d naks %0d acks checked %0d credit updates %0d",
+        name, frames, good, bad_crc, bad_type, cut, gap_edges, training, normal, nak_cycles.size(),
+        acks_checked, credit_updates);
   endfunction
 endclass

@@ -6,16 +6,16 @@
 // Register map and events
 // =============================================================================
 
-localparam bit [11:0] RegId          = 12'h000;
-localparam bit [11:0] RegStatus      = 12'h00C;
+localparam bit [11:0] RegId = 12'h000;
+localparam bit [11:0] RegStatus = 12'h00C;
 localparam bit [11:0] RegReplayTimer = 12'h020;
-localparam bit [11:0] RegCount       = 12'h040;
-localparam bit [31:0] IdValue        = 32'h4D43_3243;
+localparam bit [11:0] RegCount = 12'h040;
+localparam bit [31:0] IdValue = 32'h4D43_3243;
 
-localparam int unsigned EvCrcErr  = 3;
-localparam int unsigned EvNakTx   = 5;
-localparam int unsigned EvNakRx   = 6;
-localparam int unsigned EvReplay  = 7;
+localparam int unsigned EvCrcErr = 3;
+localparam int unsigned EvNakTx = 5;
+localparam int unsigned EvNakRx = 6;
+localparam int unsigned EvReplay = 7;
 localparam int unsigned EvRetrain = 9;
 localparam int unsigned EvRecDrop = 10;
 
@@ -23,9 +23,9 @@ localparam int unsigned InstTx = 0;
 localparam int unsigned InstRx = 1;
 
 localparam int unsigned StateActive = 4;
-localparam int unsigned WidthX8     = 3;
+localparam int unsigned WidthX8 = 3;
 
-string       test_name;
+string test_name;
 int unsigned seed;
 
 // =============================================================================
@@ -148,9 +148,9 @@ endtask
 // Traffic
 // =============================================================================
 
-function automatic void send_random(int unsigned count, int unsigned first_chan,
-                                    int unsigned chans, int unsigned min_len,
-                                    int unsigned max_len, int unsigned latency_pct);
+function automatic void send_random(int unsigned count, int unsigned first_chan, int unsigned chans,
+                                    int unsigned min_len, int unsigned max_len,
+                                    int unsigned latency_pct);
   for (int k = 0; k < count; k++) begin
     bit [7:0] chan = 8'(first_chan + ($urandom % chans));
     int unsigned len = min_len + ($urandom % (max_len - min_len + 1));
@@ -162,7 +162,7 @@ endfunction
 function automatic void send_bulk(int unsigned count, int unsigned first_chan, int unsigned chans,
                                   int unsigned len);
   for (int k = 0; k < count; k++)
-    env.source[0].push(tb_packet::make(8'(first_chan + k % chans), 1'b0, len));
+  env.source[0].push(tb_packet::make(8'(first_chan + k % chans), 1'b0, len));
 endfunction
 
 // Sideband clock from the seed: phase, and frequency within 0.5% of 125 MHz
@@ -214,7 +214,8 @@ task automatic reset_core(int unsigned inst, int unsigned length, output tb_apb_
     first_apb = env.apb[inst].post(0, RegId);
     cycles(1);
     env.source[0].honor_ready = honor;
-    if (!env.source[0].tvalid) tb_fail("AXI4-Stream beat not presented in the first cycle after reset");
+    if (!env.source[0].tvalid)
+      tb_fail("AXI4-Stream beat not presented in the first cycle after reset");
   end else begin
     first_apb = env.apb[inst].post(0, RegId);
     cycles(1);
@@ -225,9 +226,10 @@ endtask
 task automatic check_first_access(tb_apb_req first_apb, tb_packet first_packet);
   apb_wait(first_apb);
   if (first_apb.err || first_apb.rdata != IdValue)
-    tb_fail($sformatf("first APB read after reset returned %h err %0d", first_apb.rdata,
-                      first_apb.err));
-  $display("first APB read after reset took %0d cycles", first_apb.end_cycle - first_apb.start_cycle);
+    tb_fail($sformatf(
+            "first APB read after reset returned %h err %0d", first_apb.rdata, first_apb.err));
+  $display("first APB read after reset took %0d cycles",
+           first_apb.end_cycle - first_apb.start_cycle);
   if (first_packet != null && first_packet.deliver_cycle < 0)
     tb_fail("packet presented in the first cycle after reset was not delivered");
 endtask
@@ -266,25 +268,25 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
   if ($test$plusargs("wire_trace")) env.monitor[0].trace = 1;
-  env.lane[0].delay = 96;
+  env.lane[0].delay  = 96;
   sb_seen.lane_delay = 96;
   $display("test %s seed %0d", test_name, seed);
   case (test_name)
-    "bringup":           test_bringup();
-    "random_traffic":    test_random_traffic();
-    "throughput":        test_throughput();
-    "latency_idle":      test_latency_idle();
-    "crc_stall":         test_crc_stall();
-    "return_times":      test_return_times();
-    "window_full":       test_window_full();
-    "ack_crossing":      test_ack_crossing();
+    "bringup":             test_bringup();
+    "random_traffic":      test_random_traffic();
+    "throughput":          test_throughput();
+    "latency_idle":        test_latency_idle();
+    "crc_stall":           test_crc_stall();
+    "return_times":        test_return_times();
+    "window_full":         test_window_full();
+    "ack_crossing":        test_ack_crossing();
     "sb_errors_no_credit": test_sb_errors_no_credit();
-    "tx_reset_held":     test_tx_reset_held();
-    "rx_sb_reset_crc":   test_rx_sb_reset_crc();
-    "reset_tx_core":     run_reset_one(0);
-    "reset_tx_sideband": run_reset_one(1);
-    "reset_rx_core":     run_reset_one(2);
-    "reset_rx_sideband": run_reset_one(3);
-    default:             tb_fail($sformatf("unknown test %s", test_name));
+    "tx_reset_held":       test_tx_reset_held();
+    "rx_sb_reset_crc":     test_rx_sb_reset_crc();
+    "reset_tx_core":       run_reset_one(0);
+    "reset_tx_sideband":   run_reset_one(1);
+    "reset_rx_core":       run_reset_one(2);
+    "reset_rx_sideband":   run_reset_one(3);
+    default:               tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end

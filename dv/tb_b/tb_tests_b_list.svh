@@ -19,12 +19,22 @@ task automatic test_bringup();
   // Each top reports only its own direction
   apb_read(InstTx, RegStatus, value);
   if (value[2:0] != StateActive || value[5:4] != WidthX8 || value[7:6] != 0)
-    tb_fail($sformatf("mc_top_tx STATUS %h: state %0d tx width %0d rx width %0d", value,
-                      value[2:0], value[5:4], value[7:6]));
+    tb_fail($sformatf(
+            "mc_top_tx STATUS %h: state %0d tx width %0d rx width %0d",
+            value,
+            value[2:0],
+            value[5:4],
+            value[7:6]
+            ));
   apb_read(InstRx, RegStatus, value);
   if (value[2:0] != StateActive || value[5:4] != 0 || value[7:6] != WidthX8)
-    tb_fail($sformatf("mc_top_rx STATUS %h: state %0d tx width %0d rx width %0d", value,
-                      value[2:0], value[5:4], value[7:6]));
+    tb_fail($sformatf(
+            "mc_top_rx STATUS %h: state %0d tx width %0d rx width %0d",
+            value,
+            value[2:0],
+            value[5:4],
+            value[7:6]
+            ));
 
   // Idle link: idle flits forward, back-to-back good frames back
   gaps_at_start   = sb_sent.gap_edges;
@@ -32,8 +42,11 @@ task automatic test_bringup();
   normal_at_start = sb_seen.normal;
   cycles(3000);
   if (env.monitor[0].idle_flits < 3000 || env.monitor[0].data_flits != 0)
-    tb_fail($sformatf("%0d idle and %0d data flits on an idle link", env.monitor[0].idle_flits,
-                      env.monitor[0].data_flits));
+    tb_fail($sformatf(
+            "%0d idle and %0d data flits on an idle link",
+            env.monitor[0].idle_flits,
+            env.monitor[0].data_flits
+            ));
   if (env.monitor[0].activations != 1) tb_fail("forward link left the active state");
   if (sb_sent.gap_edges != gaps_at_start) tb_fail("gap between sideband frames on an idle link");
   if (sb_seen.bad_crc + sb_seen.bad_type + sb_seen.cut != bad_at_start)
@@ -120,8 +133,9 @@ task automatic latency_probe(bit [7:0] chan, output longint tx_lat, output longi
   if (p.deliver_cycle < 0) tb_fail("latency packet not delivered");
   tx_lat = p.eop_cycle - p.present_cycle;
   rx_lat = p.deliver_cycle - (p.sop_cycle + env.lane[0].delay);
-  $display("latency probe chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d",
-           chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle);
+  $display(
+      "latency probe chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d",
+      chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle);
 endtask
 
 task automatic test_latency_idle();
@@ -167,8 +181,15 @@ task automatic crc_stall_once(output longint stall, output longint nak_path,
     if (nak_seen < 0 && sb_seen.nak_cycles.size() > naks_before) nak_seen = sb_seen.nak_cycles[$];
   end
   if (rx_replay < 0 || nak_seen < 0 || tx_replay < 0)
-    tb_fail($sformatf("replay of flit %0d not seen: tx %0d/%0d, rx %0d/%0d, NAK %0d", target,
-                      tx_first, tx_replay, rx_first, rx_replay, nak_seen));
+    tb_fail($sformatf(
+            "replay of flit %0d not seen: tx %0d/%0d, rx %0d/%0d, NAK %0d",
+            target,
+            tx_first,
+            tx_replay,
+            rx_first,
+            rx_replay,
+            nak_seen
+            ));
   $display("flit %0d: tx %0d, rx %0d, NAK at mc_top_tx %0d, replay tx %0d, rx %0d", target,
            tx_first, rx_first, nak_seen, tx_replay, rx_replay);
   stall        = rx_replay - rx_first;
@@ -190,8 +211,9 @@ task automatic test_crc_stall();
   ack_path = sb_seen.max_ack_lag(lag_from);
   crc_stall_once(stall, nak_path, replay_start, rx_first);
   round_trip = env.lane[0].delay + ack_path;
-  $display("build B round trip: lane delay %0d, acknowledge path with %0d cycles of sideband wire %0d",
-           env.lane[0].delay, sb_wire_cycles(), ack_path);
+  $display(
+      "build B round trip: lane delay %0d, acknowledge path with %0d cycles of sideband wire %0d",
+      env.lane[0].delay, sb_wire_cycles(), ack_path);
   $display("stall parts: NAK path %0d, replay start %0d, lane delay %0d", nak_path, replay_start,
            env.lane[0].delay);
   measure("b_corrupted_flit_stall", real'(stall), "cycles", real'(round_trip + 32), 1);
@@ -250,7 +272,8 @@ task automatic test_return_times();
       tb_fail($sformatf("%0d freed cells never reached a frame", env.monitor[0].watches.size()));
   end
   foreach (env.monitor[0].credit_samples[i])
-    if (env.monitor[0].credit_samples[i] > credit_max) credit_max = env.monitor[0].credit_samples[i];
+    if (env.monitor[0].credit_samples[i] > credit_max)
+      credit_max = env.monitor[0].credit_samples[i];
   if (env.monitor[0].credit_samples.size() < 32) tb_fail("too few credit return samples");
   $display("%0d acknowledge, 4 NAK and %0d credit return samples",
            sb_seen.ack_lags.size() - lag_from, env.monitor[0].credit_samples.size());
@@ -297,12 +320,19 @@ task automatic test_window_full();
   for (int t = 0; t < 20000 && env.lane[0].corrupt_done == 0; t++) begin
     cycles(1);
     if (t % 50 == 0)
-      $display("[%0d] %0d flits outstanding, frames good %0d bad %0d", tb_cycle,
-               env.monitor[0].next_abs - acked_abs, sb_seen.good, sb_seen.bad_crc);
+      $display(
+          "[%0d] %0d flits outstanding, frames good %0d bad %0d",
+          tb_cycle,
+          env.monitor[0].next_abs - acked_abs,
+          sb_seen.good,
+          sb_seen.bad_crc
+      );
   end
   if (env.lane[0].corrupt_done == 0)
-    tb_fail($sformatf("window stopped at %0d flits, the 511th was never sent",
-                      env.monitor[0].next_abs - acked_abs));
+    tb_fail(
+        $sformatf(
+        "window stopped at %0d flits, the 511th was never sent", env.monitor[0].next_abs - acked_abs
+        ));
   lost_cycle = env.lane[0].corrupt_cycles[0];
 
   // The window is full and only idle flits follow
@@ -310,8 +340,11 @@ task automatic test_window_full();
   sb_errors.all_frames = 0;
   cycles(60);
   if (env.monitor[0].next_abs - acked_abs != CFG_B.replay_window)
-    tb_fail($sformatf("%0d flits outstanding, window is %0d", env.monitor[0].next_abs - acked_abs,
-                      CFG_B.replay_window));
+    tb_fail($sformatf(
+            "%0d flits outstanding, window is %0d",
+            env.monitor[0].next_abs - acked_abs,
+            CFG_B.replay_window
+            ));
   for (int t = 0; t < 2000 && nak_cycle < 0; t++) begin
     cycles(1);
     if (sb_sent.nak_cycles.size() > naks_before) nak_cycle = sb_sent.nak_cycles[naks_before];
@@ -333,11 +366,26 @@ endtask
 task automatic test_ack_crossing();
   bit [31:0] naks, replays;
   case (seed)
-    1:       begin sb_half_ps = 4000; sb_phase_ps = 1; end
-    2:       begin sb_half_ps = 4000; sb_phase_ps = 1501; end
-    3:       begin sb_half_ps = 3996; sb_phase_ps = 2777; end
-    4:       begin sb_half_ps = 4004; sb_phase_ps = 333; end
-    5:       begin sb_half_ps = 4040; sb_phase_ps = 100; end
+    1: begin
+      sb_half_ps  = 4000;
+      sb_phase_ps = 1;
+    end
+    2: begin
+      sb_half_ps  = 4000;
+      sb_phase_ps = 1501;
+    end
+    3: begin
+      sb_half_ps  = 3996;
+      sb_phase_ps = 2777;
+    end
+    4: begin
+      sb_half_ps  = 4004;
+      sb_phase_ps = 333;
+    end
+    5: begin
+      sb_half_ps  = 4040;
+      sb_phase_ps = 100;
+    end
     default: sideband_clock_from_seed();
   endcase
   sb_wire_ps = 1000 * (seed % 5);
@@ -349,12 +397,14 @@ task automatic test_ack_crossing();
     env.lane[0].word_min = 1;
     env.lane[0].corrupt_seq = int'(SeqW'(env.monitor[0].next_seq + 8));
     for (int t = 0; t < 20000 && env.lane[0].corrupt_done <= k; t++) cycles(1);
-    if (env.lane[0].corrupt_done <= k) tb_fail($sformatf("flit %0d of the test was not corrupted", k));
+    if (env.lane[0].corrupt_done <= k)
+      tb_fail($sformatf("flit %0d of the test was not corrupted", k));
     cycles(1500);
   end
   drain(200000);
   cycles(500);
-  if (env.lane[0].corrupt_done != 5) tb_fail($sformatf("%0d flits corrupted, not 5", env.lane[0].corrupt_done));
+  if (env.lane[0].corrupt_done != 5)
+    tb_fail($sformatf("%0d flits corrupted, not 5", env.lane[0].corrupt_done));
   read_count(InstTx, EvNakRx, naks);
   read_count(InstTx, EvReplay, replays);
   $display("NAK frames %0d at the pins, nak_rx %0d, replay %0d, acknowledges checked %0d",
@@ -377,9 +427,9 @@ localparam int unsigned BulkChans = 32;
 function automatic int unsigned chans_with_credit();
   int unsigned count = 0;
   for (int c = BulkFirst; c < BulkFirst + BulkChans; c++)
-    if (!env.monitor[0].sent_valid[c] || env.monitor[0].consumed_abs[c] == 0 ||
+  if (!env.monitor[0].sent_valid[c] || env.monitor[0].consumed_abs[c] == 0 ||
         CredW'(env.monitor[0].limit[c] - env.monitor[0].consumed[c]) > 1)
-      count++;
+    count++;
   return count;
 endfunction
 
@@ -407,8 +457,9 @@ task automatic test_sb_errors_no_credit();
   drain(200000);
   read_count(InstTx, EvCrcErr, crc_errs);
   if (crc_errs != sb_errors.frames_hit)
-    tb_fail($sformatf("crc_err at mc_top_tx counts %0d, %0d frames were hit", crc_errs,
-                      sb_errors.frames_hit));
+    tb_fail($sformatf(
+            "crc_err at mc_top_tx counts %0d, %0d frames were hit", crc_errs, sb_errors.frames_hit
+            ));
   check_count(InstTx, EvRetrain, 0, "retrain");
   finish_test();
 endtask
@@ -422,7 +473,7 @@ endtask
 // used, so no record may exceed a new limit and none is dropped.
 task automatic test_tx_reset_held();
   tb_apb_req first_apb;
-  tb_packet first_packet;
+  tb_packet  first_packet;
   bring_up();
   env.sink[1].set_mode(20, CR_STALLED);
   env.sink[1].set_mode(21, CR_STALLED);
@@ -458,7 +509,8 @@ task automatic test_rx_sb_reset_crc();
     env.lane[0].word_min = 1;
     env.lane[0].corrupt_seq = int'(SeqW'(env.monitor[0].next_seq + 2));
     for (int t = 0; t < 100000 && env.lane[0].corrupt_done == 0; t++) cycles(1);
-    if (env.lane[0].corrupt_done != 1) tb_fail("no data flit sent in 100,000 cycles after the reset");
+    if (env.lane[0].corrupt_done != 1)
+      tb_fail("no data flit sent in 100,000 cycles after the reset");
     $display("second data flit after the reset left %0d cycles after it ended",
              env.lane[0].corrupt_cycles[0] - reset_end);
   end

@@ -11,69 +11,69 @@ module tb_top_b;
 
   localparam int unsigned N = CFG_B.channels;
   localparam int unsigned SbClockDelayPs = 2000;
-  localparam longint      CycleLimit     = 2_000_000;
+  localparam longint CycleLimit = 2_000_000;
 
   logic clk = 1'b0;
   always #1500 clk = ~clk;
 
-  tb_env               env = new();
-  tb_sideband_monitor  sb_seen = new("sideband at mc_top_tx", 1);
-  tb_sideband_monitor  sb_sent = new("sideband at mc_top_rx", 0);
-  tb_sideband_errors   sb_errors = new();
+  tb_env                                env = new();
+  tb_sideband_monitor                   sb_seen = new("sideband at mc_top_tx", 1);
+  tb_sideband_monitor                   sb_sent = new("sideband at mc_top_rx", 0);
+  tb_sideband_errors                    sb_errors = new();
 
   // ===========================================================================
   // Top signals, tx is index 0 and rx index 1 where both have the port
   // ===========================================================================
 
-  logic                   rst_n         [2];
-  logic                   s_tvalid;
-  logic                   s_tready;
-  logic [BeatW-1:0]       s_tdata;
-  logic [BeatBytes-1:0]   s_tkeep;
-  logic                   s_tlast;
-  logic [ChanW-1:0]       s_tdest;
-  logic [0:0]             s_tuser;
-  logic [N-1:0]           tx_chan_ready;
-  logic                   m_tvalid;
-  logic                   m_tready;
-  logic [BeatW-1:0]       m_tdata;
-  logic [BeatBytes-1:0]   m_tkeep;
-  logic                   m_tlast;
-  logic [ChanW-1:0]       m_tdest;
-  logic [1:0]             m_tuser;
-  logic [N-1:0]           rx_chan_ready;
-  logic [Lanes*LaneW-1:0] phy_tx_data;
-  logic                   phy_tx_valid;
-  logic                   phy_tx_ready;
-  logic [Lanes*LaneW-1:0] phy_rx_data;
-  logic [Lanes-1:0]       phy_rx_valid;
-  logic [Lanes-1:0]       phy_rx_lock;
-  logic                   phy_rx_ready;
-  logic                   psel          [2];
-  logic                   penable       [2];
-  logic                   pwrite        [2];
-  logic [11:0]            paddr         [2];
-  logic [31:0]            pwdata        [2];
-  logic [3:0]             pstrb         [2];
-  logic [2:0]             pprot         [2];
-  logic [31:0]            prdata        [2];
-  logic                   pready        [2];
-  logic                   pslverr       [2];
-  logic                   irq           [2];
+  logic                                 rst_n                                     [2];
+  logic                                 s_tvalid;
+  logic                                 s_tready;
+  logic               [      BeatW-1:0] s_tdata;
+  logic               [  BeatBytes-1:0] s_tkeep;
+  logic                                 s_tlast;
+  logic               [      ChanW-1:0] s_tdest;
+  logic               [            0:0] s_tuser;
+  logic               [          N-1:0] tx_chan_ready;
+  logic                                 m_tvalid;
+  logic                                 m_tready;
+  logic               [      BeatW-1:0] m_tdata;
+  logic               [  BeatBytes-1:0] m_tkeep;
+  logic                                 m_tlast;
+  logic               [      ChanW-1:0] m_tdest;
+  logic               [            1:0] m_tuser;
+  logic               [          N-1:0] rx_chan_ready;
+  logic               [Lanes*LaneW-1:0] phy_tx_data;
+  logic                                 phy_tx_valid;
+  logic                                 phy_tx_ready;
+  logic               [Lanes*LaneW-1:0] phy_rx_data;
+  logic               [      Lanes-1:0] phy_rx_valid;
+  logic               [      Lanes-1:0] phy_rx_lock;
+  logic                                 phy_rx_ready;
+  logic                                 psel                                      [2];
+  logic                                 penable                                   [2];
+  logic                                 pwrite                                    [2];
+  logic               [           11:0] paddr                                     [2];
+  logic               [           31:0] pwdata                                    [2];
+  logic               [            3:0] pstrb                                     [2];
+  logic               [            2:0] pprot                                     [2];
+  logic               [           31:0] prdata                                    [2];
+  logic                                 pready                                    [2];
+  logic                                 pslverr                                   [2];
+  logic                                 irq                                       [2];
 
   // Sideband
-  logic                   sb_clk;
-  logic                   sb_rst_n;
-  logic                   sb_rx_rst_n;
-  logic                   sb_tx_clk;
-  logic                   sb_tx_sync;
-  logic [SbWires-1:0]     sb_tx_data;
-  logic                   sb_rx_clk;
-  logic                   sb_rx_sync;
-  logic [SbWires-1:0]     sb_rx_data;
-  logic [SbWires-1:0]     sb_wire_data;
-  logic                   sb_error_clk;
-  logic [SbWires-1:0]     sb_flip;
+  logic                                 sb_clk;
+  logic                                 sb_rst_n;
+  logic                                 sb_rx_rst_n;
+  logic                                 sb_tx_clk;
+  logic                                 sb_tx_sync;
+  logic               [    SbWires-1:0] sb_tx_data;
+  logic                                 sb_rx_clk;
+  logic                                 sb_rx_sync;
+  logic               [    SbWires-1:0] sb_rx_data;
+  logic               [    SbWires-1:0] sb_wire_data;
+  logic                                 sb_error_clk;
+  logic               [    SbWires-1:0] sb_flip;
 
   // ===========================================================================
   // Instances
@@ -152,9 +152,9 @@ module tb_top_b;
   // ===========================================================================
 
   // Source clock, set by the test at time zero
-  int unsigned sb_half_ps  = 4000;
+  int unsigned sb_half_ps = 4000;
   int unsigned sb_phase_ps = 1234;
-  int unsigned sb_wire_ps  = 3000;
+  int unsigned sb_wire_ps = 3000;
 
   initial begin
     sb_clk = 1'b0;
@@ -302,7 +302,7 @@ module tb_top_b;
   // itself raced with the sideband processes.
   tb_dut_out_t out_tx;
   tb_dut_out_t out_rx;
-  logic [1:0]  out_reset;
+  logic [1:0] out_reset;
 
   always @(negedge clk) begin
     out_tx    = sample_tx();
@@ -363,6 +363,6 @@ module tb_top_b;
   // Tests
   // ===========================================================================
 
-`include "tb_tests_b.svh"
+  `include "tb_tests_b.svh"
 
 endmodule
