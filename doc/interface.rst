@@ -268,7 +268,7 @@ k   Source         Set by
 0   CRC_ERR        Counter 3, ERR_INFO.SEQ holds the expected sequence
 1   SEQ_ERR        Counter 4, ERR_INFO.SEQ holds the expected sequence
 2   REC_DROP       Counter 10
-3   MARKER_ERR     Counter 11
+3   MARKER_ERR     Counter 11, ERR_INFO.CHANNEL holds the physical lane
 4   TKEEP_ERR      Counter 12, ERR_INFO.CHANNEL holds the beat's TDEST
 5   TRAIN_TIMEOUT  Counter 13
 6   LINK_UP        Counter 14
@@ -283,8 +283,9 @@ it. When several logged errors occur in one cycle, the lowest KIND is recorded
 and the others are counted in MORE. Every logged error after the first adds one
 to MORE. ``ERR_INFO`` describes the recorded error and is cleared with
 ``ERR_LOG``. The expected sequence is the receiver's next expected sequence in
-the cycle the error was counted, which is the value a NAK for it carries. The
-lane of a marker error and the channel of a dropped record are not logged.
+the cycle the error was counted, which is the value a NAK for it carries. For a
+marker error, ERR_INFO.CHANNEL holds the physical lane of the lowest logical
+lane whose marker failed. The channel of a dropped record is not logged.
 
 2.3 Channel statistics
 ----------------------
