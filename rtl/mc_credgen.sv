@@ -33,15 +33,19 @@ module mc_credgen
 );
 
   localparam int unsigned CW = CFG.cred_bits;
+  localparam int unsigned Slots = 6;
 
-  logic     [CW-1:0] limit       [N];
-  logic     [ N-1:0] changed;
-  logic     [ N-1:0] pending;
-  logic     [   1:0] queue_valid;
-  mc_chan_t [   1:0] queue_chan;
-  logic     [   1:0] queue_pop;
-  mc_chan_t [   1:0] slot_chan;
-  logic              take_ok;
+  logic     [   CW-1:0] limit       [    N];
+  logic                 init_apply;
+  logic     [Slots-1:0] upd_valid;
+  mc_chan_t             upd_chan    [Slots];
+  logic     [Slots-1:0] upd_changed;
+  logic     [    N-1:0] pending;
+  logic     [      1:0] queue_valid;
+  mc_chan_t [      1:0] queue_chan;
+  logic     [      1:0] queue_pop;
+  mc_chan_t [      1:0] slot_chan;
+  logic                 take_ok;
 
   // ===========================================================================
   // Per-channel state
@@ -60,30 +64,35 @@ module mc_credgen
       .evt        (evt),
       .tbl_req    (tbl_req),
       .limit      (limit),
-      .changed    (changed),
       .avail_ge1  (avail_ge1),
       .avail_ge2  (avail_ge2),
-      .tbl_rdata  (tbl_rdata)
+      .tbl_rdata  (tbl_rdata),
+      .init_apply (init_apply),
+      .upd_valid  (upd_valid),
+      .upd_chan   (upd_chan),
+      .upd_changed(upd_changed)
   );
 
   // ===========================================================================
   // Changed queue
   // ===========================================================================
 
+  // Queues and slots restart with the initialized limits, a cycle after the
+  // init pulse.
   mc_credgen_queue #(
-      .CFG  (CFG),
-      .evt_t(evt_t)
+      .CFG(CFG)
   ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init      (link.init),
-      .evt       (evt),
-      .changed   (changed),
-      .pop_valid (queue_pop),
-      .pop_chan  (slot_chan),
-      .pending   (pending),
-      .head_valid(queue_valid),
-      .head_chan (queue_chan)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init       (init_apply),
+      .upd_valid  (upd_valid),
+      .upd_chan   (upd_chan),
+      .upd_changed(upd_changed),
+      .pop_valid  (queue_pop),
+      .pop_chan   (slot_chan),
+      .pending    (pending),
+      .head_valid (queue_valid),
+      .head_chan  (queue_chan)
   );
 
   // ===========================================================================
@@ -96,7 +105,7 @@ module mc_credgen
       .clk        (clk),
       .rst_n      (rst_n),
       .active     (link.active),
-      .init       (link.init),
+      .init       (init_apply),
       .resume     (link.resume),
       .peer_nak   (peer_nak),
       .take       (hdr_cred_take),
@@ -107,11 +116,14 @@ module mc_credgen
       .take_ok    (take_ok)
   );
 
-  // The limit is read in the take cycle, so a header carries the newest value
+  // The limit is read in the take cycle, so a header carries the newest value.
+  // While the initialization is applied the limits are not yet valid, so the
+  // pair carries zero, which the peer's freshly zeroed counters ignore, and
+  // the take is not honoured.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       hdr_cred[k].chan  = slot_chan[k];
-      hdr_cred[k].limit = limit[slot_chan[k]];
+      hdr_cred[k].limit = init_apply ? '0 : limit[slot_chan[k]];
     end
   end
 

@@ -5,31 +5,28 @@
 module mc_credgen_queue
   import mc_pkg::*;
 #(
-    parameter  mc_cfg_t     CFG   = CFG_A,
-    parameter  type         evt_t = mc_rx_evt_t,
-    localparam int unsigned N     = CFG.channels
+    parameter  mc_cfg_t     CFG    = CFG_A,
+    localparam int unsigned N      = CFG.channels,
+    localparam int unsigned Events = 6
 ) (
-    input  logic             clk,
+    input  logic                  clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_n,
+    input  logic                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             init,
-    // Only the event channels and valid bits are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  evt_t             evt,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [N-1:0] changed,
-    input  logic     [  1:0] pop_valid,
-    input  mc_chan_t [  1:0] pop_chan,
-    output logic     [N-1:0] pending,
-    output logic     [  1:0] head_valid,
-    output mc_chan_t [  1:0] head_chan
+    input  logic                  init,
+    input  logic     [Events-1:0] upd_valid,
+    input  mc_chan_t              upd_chan   [Events],
+    input  logic     [Events-1:0] upd_changed,
+    input  logic     [       1:0] pop_valid,
+    input  mc_chan_t [       1:0] pop_chan,
+    output logic     [     N-1:0] pending,
+    output logic     [       1:0] head_valid,
+    output mc_chan_t [       1:0] head_chan
 );
 
   localparam int unsigned PtrW = $clog2(N);
   localparam int unsigned CountW = $clog2(N + 1);
-  localparam int unsigned Events = 5;
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] cnt_t;
@@ -38,37 +35,48 @@ module mc_credgen_queue
   ptr_t                  rd_ptr;
   ptr_t                  wr_ptr;
   cnt_t                  count;
-  logic     [     N-1:0] pending_q;
-  logic     [     N-1:0] append_q;
-  logic     [Events-1:0] app_valid_q;
-  mc_chan_t              app_chan_q  [Events];
 
   // ===========================================================================
   // Pending bits
   // ===========================================================================
 
+  // The update stage names each channel in at most one slot, so the appends
+  // of a cycle need no further merging.
+  logic     [     N-1:0] pending_q;
+  logic     [Events-1:0] app_valid_q;
+  mc_chan_t              app_chan_q  [Events];
   logic     [     N-1:0] taken;
-  logic     [     N-1:0] append_d;
+  logic     [     N-1:0] set;
+  logic     [Events-1:0] app_valid_d;
 
   always_comb begin
+    set = '0;
     for (int c = 0; c < N; c++) begin
       taken[c] = (pop_valid[0] && pop_chan[0] == mc_chan_t'(c)) ||
                  (pop_valid[1] && pop_chan[1] == mc_chan_t'(c));
+    end
+    for (int k = 0; k < Events; k++) begin
+      logic hit_pop;
+      hit_pop = (pop_valid[0] && pop_chan[0] == upd_chan[k]) ||
+                (pop_valid[1] && pop_chan[1] == upd_chan[k]);
       // A change in the cycle the entry leaves appends the channel again
-      append_d[c] = changed[c] && (!pending_q[c] || taken[c]);
+      app_valid_d[k] = upd_valid[k] && upd_changed[k] && (!pending_q[upd_chan[k]] || hit_pop);
+      if (upd_valid[k] && upd_changed[k]) set[upd_chan[k]] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '1;
-      append_q  <= '0;
+      pending_q   <= '1;
+      app_valid_q <= '0;
+      for (int k = 0; k < Events; k++) app_chan_q[k] <= '0;
     end else if (init) begin
-      pending_q <= '1;
-      append_q  <= '0;
+      pending_q   <= '1;
+      app_valid_q <= '0;
     end else begin
-      pending_q <= (pending_q & ~taken) | changed;
-      append_q  <= append_d;
+      pending_q   <= (pending_q & ~taken) | set;
+      app_valid_q <= app_valid_d;
+      for (int k = 0; k < Events; k++) app_chan_q[k] <= upd_chan[k];
     end
   end
 
@@ -78,35 +86,14 @@ module mc_credgen_queue
   // Append stage
   // ===========================================================================
 
-  // The channels of last cycle's events, in event order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      app_valid_q <= '0;
-      for (int k = 0; k < Events; k++) app_chan_q[k] <= '0;
-    end else if (init) begin
-      app_valid_q <= '0;
-    end else begin
-      app_valid_q   <= {evt.rel_valid, evt.free_valid, evt.recv_valid};
-      app_chan_q[0] <= evt.recv_chan[0];
-      app_chan_q[1] <= evt.recv_chan[1];
-      app_chan_q[2] <= evt.free_chan[0];
-      app_chan_q[3] <= evt.free_chan[1];
-      app_chan_q[4] <= evt.rel_chan;
-    end
-  end
-
-  logic [Events-1:0] want;
-  ptr_t              slot      [Events];
-  logic [       2:0] app_count;
+  ptr_t       slot      [Events];
+  logic [2:0] app_count;
 
   always_comb begin
     app_count = '0;
     for (int k = 0; k < Events; k++) begin
-      want[k] = app_valid_q[k] && append_q[app_chan_q[k]];
-      for (int j = 0; j < k; j++)
-      if (app_valid_q[j] && app_chan_q[j] == app_chan_q[k]) want[k] = 1'b0;
       slot[k] = wr_ptr + ptr_t'(app_count);
-      app_count += 3'(want[k]);
+      app_count += 3'(app_valid_q[k]);
     end
   end
 
@@ -146,7 +133,7 @@ module mc_credgen_queue
       wr_ptr <= '0;
       count  <= cnt_t'(N);
     end else begin
-      for (int k = 0; k < Events; k++) if (want[k]) entry[slot[k]] <= app_chan_q[k];
+      for (int k = 0; k < Events; k++) if (app_valid_q[k]) entry[slot[k]] <= app_chan_q[k];
       rd_ptr <= head_ptr;
       wr_ptr <= wr_ptr + ptr_t'(app_count);
       count  <= left + cnt_t'(app_count);

@@ -1,4 +1,5 @@
 rtl/mc_pkg.sv
+rtl/mc_credgen_rule.sv
 rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv

@@ -70,6 +70,17 @@ module tb_credgen;
   int mResv[N];
   int mCap [N];
   int mPool;
+
+  // The update stage lags the events by one cycle. The bitmaps lower the
+  // unused credit of a receive or release at once and raise it a cycle
+  // later, so their expected values need the two steps before.
+  int mU1  [N];
+  int mU2  [N];
+  int mL1  [N];
+  int dec0 [N];
+  int dec1 [N];
+  bit init0;
+  bit init1;
   bit adj_on;
   int adj_chan;
   int adj_target;
@@ -101,6 +112,15 @@ module tb_credgen;
       mF[c]    = 0;
     end
     mPool      = BufCells - N * int'(DefResvCells);
+    for (int c = 0; c < N; c++) begin
+      mU1[c]  = DefResvCells;
+      mU2[c]  = DefResvCells;
+      mL1[c]  = DefResvCells;
+      dec0[c] = 0;
+      dec1[c] = 0;
+    end
+    init0      = 1'b0;
+    init1      = 1'b0;
     adj_on     = 1'b0;
     adj_chan   = 0;
     adj_target = 0;
@@ -261,7 +281,7 @@ module tb_credgen;
         $fatal(1, "channel %0d limit moved back from %0d to %0d", chan, last_sent[chan], limit);
     end
 
-    if (wait_start[chan] >= 0 && wait_start[chan] < now) begin
+    if (wait_start[chan] >= 0 && wait_start[chan] + 1 < now) begin
       if (now - wait_start[chan] > worst_credit) worst_credit = int'(now - wait_start[chan]);
       if (wait_bound[chan]) begin
         bound_hits++;
@@ -346,7 +366,18 @@ module tb_credgen;
     int fall;
     int old_limit[N];
 
-    for (int c = 0; c < N; c++) old_limit[c] = mL[c];
+    for (int c = 0; c < N; c++) begin
+      old_limit[c] = mL[c];
+      mU2[c]       = mU1[c];
+      mU1[c]       = wrap(mL[c] - mR[c]);
+      mL1[c]       = mL[c];
+      dec1[c]      = dec0[c];
+      dec0[c]      = 0;
+    end
+    init1      = init0;
+    init0      = nx_init;
+    for (int k = 0; k < 2; k++) if (nx_evt.recv_valid[k]) dec0[nx_evt.recv_chan[k]]++;
+    if (nx_evt.rel_valid) dec0[nx_evt.rel_chan] += int'(nx_evt.rel_count);
     share      = mPool >> share_shift;
     grown      = 0;
     returned   = 0;
@@ -446,12 +477,15 @@ module tb_credgen;
 
   function automatic void check_outputs();
     int diff;
+    int expect_limit;
     for (int c = 0; c < N; c++) begin
-      diff = unused(c);
+      if (dec0[c] == 0) diff = (mU1[c] >= Half) ? 0 : mU1[c];
+      else if (init1) diff = 0;
+      else diff = ((mU2[c] >= Half) ? mU2[c] - Modulus : mU2[c]) - dec1[c] - dec0[c];
       if (avail_ge1[c] !== (diff >= 1) || avail_ge2[c] !== (diff >= 2))
         $fatal(
             1,
-            "avail of channel %0d is %b%b, unused credit %0d",
+            "avail of channel %0d is %b%b, expected credit %0d",
             c,
             avail_ge2[c],
             avail_ge1[c],
@@ -460,14 +494,15 @@ module tb_credgen;
     end
     if (active) begin
       for (int k = 0; k < 2; k++) begin
-        if ($isunknown(hdr_cred[k]) || int'(hdr_cred[k].limit) != mL[hdr_cred[k].chan])
+        expect_limit = init0 ? 0 : mL1[hdr_cred[k].chan];
+        if ($isunknown(hdr_cred[k]) || int'(hdr_cred[k].limit) != expect_limit)
           $fatal(
               1,
               "slot %0d presents channel %0d limit %0d, model %0d",
               k,
               hdr_cred[k].chan,
               hdr_cred[k].limit,
-              mL[hdr_cred[k].chan]
+              expect_limit
           );
       end
     end
@@ -484,7 +519,7 @@ module tb_credgen;
   endtask
 
   function automatic void commit();
-    if (!active) nx_take = 1'b0;
+    if (!active || init0) nx_take = 1'b0;
 
     evt              = nx_evt;
     hdr_cred_take    = nx_take;
@@ -760,27 +795,44 @@ module tb_credgen;
     bound_mode = 1'b0;
   endtask
 
-  // A free on a channel in the cycle its presented entry is taken
+  // A free whose update lands in the cycle the presented entry is taken. The
+  // update stage runs a cycle after the event, so the free comes one cycle
+  // before the take in half of the rounds and with the take in the others.
   task automatic test_requeue();
     int target;
     int other;
+    bit early;
+    bit freed;
+    int landed;
     bound_mode = 1'b1;
+    landed     = 0;
     for (int i = 0; i < 32; i++) begin
       idle(300);
       target = 40 + (i % 16);
       other  = 56 + (i % 8);
+      early  = (i / 2) % 2 == 1;
+      freed  = 1'b0;
       next_cycle();
       if (i % 2 == 1) void'(add_free(other));
       void'(add_free(target));
       nx_take = 1'b1;
       commit();
       while (1) begin
+        bit shown;
         next_cycle();
-        if (hdr_cred[0].chan == mc_chan_t'(target) || hdr_cred[1].chan == mc_chan_t'(target)) begin
+        shown = hdr_cred[0].chan == mc_chan_t'(target) || hdr_cred[1].chan == mc_chan_t'(target);
+        if (shown && (!early || freed)) begin
           nx_take = 1'b1;
-          if (!add_free(target)) $fatal(1, "re-queue test ran out of cells on %0d", target);
+          if (!early && !add_free(target)) $fatal(1, "re-queue test ran out of cells on %0d", target);
+          if (early) landed++;
           commit();
           break;
+        end
+        if (shown && early) begin
+          if (!add_free(target)) $fatal(1, "re-queue test ran out of cells on %0d", target);
+          freed = 1'b1;
+        end else begin
+          freed = 1'b0;
         end
         nx_take = 1'b0;
         commit();
@@ -790,6 +842,7 @@ module tb_credgen;
       idle(30);
       if (wait_start[target] >= 0) $fatal(1, "re-queued change on %0d never sent", target);
     end
+    if (landed != 16) $fatal(1, "%0d frees landed on the pop cycle, expected 16", landed);
     bound_mode = 1'b0;
   endtask
 
@@ -1118,6 +1171,15 @@ module tb_credgen;
     idle(40);
     bound_mode = 1'b0;
     $display("bounds done at cycle %0d, %0d bounded credits", now, bound_hits);
+
+    // Back-to-back events of one or two channels, every cycle
+    set_traffic(100, 1, 95, 90, 30, 100);
+    traffic(1500);
+    set_traffic(100, 2, 95, 95, 40, 100);
+    traffic(1500);
+    drain_cells(100, 2);
+    idle(300);
+    $display("back-to-back events done at cycle %0d", now);
 
     test_stalled_alone(250);
     test_pool();
