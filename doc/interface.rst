@@ -91,7 +91,7 @@ rx_chan_ready    in    256   Bit c high: the consumer of channel c can take beat
 Beats of different channels interleave. Within a channel, beats arrive in order
 and every packet ends with TLAST. A channel whose ``rx_chan_ready`` bit is low
 is not picked, so it never blocks another channel. The ready vector is sampled
-when a beat is picked, and at most two beats of a channel appear after the
+when a beat is picked, and at most three beats of a channel appear after the
 cycle in which its bit is sampled low.
 
 A packet cut by a reset of the peer ends with a beat that carries TUSER bit 1

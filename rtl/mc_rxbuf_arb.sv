@@ -19,42 +19,53 @@ module mc_rxbuf_arb
     input  logic             hold,
     input  logic     [  1:0] inc_valid,
     input  mc_chan_t [  1:0] inc_chan,
-    input  logic             pop_valid,
-    input  mc_chan_t         pop_chan,
     output logic             pick,
     output logic             grant_valid,
     output mc_chan_t         grant_chan,
     output logic     [N-1:0] has_beat
 );
 
-  // Beats of one channel picked and not yet accepted at the port
-  localparam int unsigned OutLimit = 2;
-  localparam int unsigned OutW = $clog2(OutLimit + 1);
+  localparam int unsigned NearW = 2;
+  localparam int unsigned NearMax = 3;
+  localparam int unsigned Slots = 3;
+
+  typedef logic [CntW-1:0] count_t;
+  typedef logic [NearW-1:0] near_t;
+
+  function automatic near_t clip(logic [CntW:0] value);
+    return (value > (CntW + 1)'(NearMax)) ? near_t'(NearMax) : near_t'(value);
+  endfunction
 
   // ===========================================================================
-  // Per-channel counts
+  // Per-channel near counts
   // ===========================================================================
 
-  logic [N-1:0][CntW-1:0] beats_q;
-  logic [N-1:0][OutW-1:0] outst_q;
-  logic [  1:0][   N-1:0] inc_oh;
-  logic [N-1:0]           pop_oh;
-  logic [N-1:0]           pick_oh;
+  // The pick reads only a two-bit count per channel, the beats not yet
+  // picked saturated at three. The full count is kept by index and updated a
+  // cycle after its events, and each update refreshes the near count of its
+  // channel. A near count is never above the true count and is zero exactly
+  // when the true count is zero.
+  near_t    [N-1:0] near_q;
+  count_t           count_q    [N];
+  logic     [  1:0] inc_q;
+  mc_chan_t [  1:0] inc_chan_q;
+
+  logic     [N-1:0] pick_oh;
+  logic     [N-1:0] inc0_oh;
+  logic     [N-1:0] inc1_oh;
 
   always_comb begin
-    inc_oh = '0;
-    pop_oh = '0;
-    inc_oh[0][inc_chan[0]] = inc_valid[0];
-    inc_oh[1][inc_chan[1]] = inc_valid[1];
-    pop_oh[pop_chan] = pop_valid;
-    for (int c = 0; c < int'(N); c++) has_beat[c] = beats_q[c] != '0;
+    for (int c = 0; c < int'(N); c++) begin
+      has_beat[c] = near_q[c] != '0;
+      inc0_oh[c]  = inc_valid[0] && inc_chan[0] == mc_chan_t'(c);
+      inc1_oh[c]  = inc_valid[1] && inc_chan[1] == mc_chan_t'(c);
+    end
   end
 
   // ===========================================================================
   // Pick
   // ===========================================================================
 
-  logic     [N-1:0] room_ok;
   logic     [N-1:0] eligible;
   logic     [N-1:0] lat_req;
   logic     [N-1:0] request;
@@ -67,10 +78,7 @@ module mc_rxbuf_arb
   mc_chan_t         pick_chan;
 
   always_comb begin
-    for (int c = 0; c < int'(N); c++) begin
-      room_ok[c] = (outst_q[c] < OutW'(OutLimit)) || pop_oh[c];
-    end
-    eligible  = chan_ready & has_beat & room_ok;
+    eligible  = chan_ready & has_beat;
     lat_req   = eligible & head_lat;
     pick_lat  = |lat_req;
     request   = pick_lat ? lat_req : eligible;
@@ -87,29 +95,86 @@ module mc_rxbuf_arb
   end
 
   // ===========================================================================
+  // Count update
+  // ===========================================================================
+
+  // Slot 0 is last cycle's grant, slots 1 and 2 last cycle's new beats. The
+  // first slot naming a channel applies all of that channel's events.
+  logic     [Slots-1:0] ev_valid;
+  mc_chan_t             ev_chan  [Slots];
+  logic     [Slots-1:0] owner;
+  count_t               new_count[Slots];
+  near_t                new_near [Slots];
+
+  always_comb begin
+    ev_valid   = {inc_q[1], inc_q[0], grant_valid};
+    ev_chan[0] = grant_chan;
+    ev_chan[1] = inc_chan_q[0];
+    ev_chan[2] = inc_chan_q[1];
+
+    for (int s = 0; s < int'(Slots); s++) begin
+      logic [CntW:0] total;
+      owner[s] = ev_valid[s];
+      for (int j = 0; j < s; j++) if (ev_valid[j] && ev_chan[j] == ev_chan[s]) owner[s] = 1'b0;
+
+      total = (CntW + 1)'(count_q[ev_chan[s]]);
+      for (int j = 0; j < int'(Slots); j++) begin
+        if (ev_valid[j] && ev_chan[j] == ev_chan[s]) begin
+          if (j == 0) total = total - 1'b1;
+          else total = total + 1'b1;
+        end
+      end
+      new_count[s] = count_t'(total);
+      new_near[s]  = clip(total);
+    end
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
+  for (genvar c = 0; c < N; c++) begin : g_chan
+    logic  [Slots-1:0] sel;
+    near_t             base;
+    logic  [  NearW:0] sum;
+
+    // New beats of this cycle count at once, so a beat written into an idle
+    // channel is eligible in the next cycle.
+    always_comb begin
+      for (int s = 0; s < int'(Slots); s++) sel[s] = owner[s] && ev_chan[s] == mc_chan_t'(c);
+      base = near_q[c];
+      for (int s = 0; s < int'(Slots); s++) if (sel[s]) base = new_near[s];
+      sum = (NearW + 1)'(base) + (NearW + 1)'(inc0_oh[c]) + (NearW + 1)'(inc1_oh[c]);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        near_q[c]  <= '0;
+        count_q[c] <= '0;
+      end else begin
+        near_q[c] <= clip((CntW + 1)'(sum)) - near_t'(pick_oh[c]);
+        for (int s = 0; s < int'(Slots); s++) if (sel[s]) count_q[c] <= new_count[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_q     <= '0;
-      outst_q     <= '0;
       lat_mask_q  <= '0;
       bulk_mask_q <= '0;
       grant_valid <= 1'b0;
       grant_chan  <= '0;
+      inc_q       <= '0;
+      inc_chan_q  <= '0;
     end else begin
-      for (int c = 0; c < int'(N); c++) begin
-        beats_q[c] <= beats_q[c] - CntW'(pick_oh[c]) + CntW'(inc_oh[0][c]) + CntW'(inc_oh[1][c]);
-        outst_q[c] <= outst_q[c] + OutW'(pick_oh[c]) - OutW'(pop_oh[c]);
-      end
-
       // Round robin restarts above the channel just served
       if (pick_any && pick_lat) lat_mask_q <= ~(pick_oh | (pick_oh - N'(1)));
       if (pick_any && !pick_lat) bulk_mask_q <= ~(pick_oh | (pick_oh - N'(1)));
 
       grant_valid <= pick_any;
       grant_chan  <= pick_chan;
+      inc_q       <= inc_valid;
+      inc_chan_q  <= inc_chan;
     end
   end
 
@@ -120,14 +185,31 @@ module mc_rxbuf_arb
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_oh));
 
-  a_pop_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> outst_q[pop_chan] != '0);
-
-  a_beats_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    inc_valid[0] |-> beats_q[inc_chan[0]] < CntW'(CFG.rx_cells - 1));
-
   a_grant_has_beat :
   assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> |(pick_oh & has_beat));
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot_check
+    a_count_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner[s] |-> new_count[s] <= count_t'(CFG.rx_cells));
+  end
+
+`ifndef SYNTHESIS
+  // The near count is never above the count of beats not yet picked, and is
+  // zero only when that count is zero
+  for (genvar c = 0; c < N; c++) begin : g_check
+    int unsigned pending;
+
+    always_comb begin
+      pending = int'(count_q[c]) + int'(inc_q[0] && inc_chan_q[0] == mc_chan_t'(c)) +
+                int'(inc_q[1] && inc_chan_q[1] == mc_chan_t'(c)) -
+                int'(grant_valid && grant_chan == mc_chan_t'(c));
+    end
+
+    a_near_within_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(near_q[c]) <= pending && ((near_q[c] == '0) == (pending == 0)));
+  end
+`endif
 
 endmodule

@@ -142,8 +142,6 @@ module mc_rxbuf_out
       .hold       (arb_hold),
       .inc_valid  (beat_done),
       .inc_chan   (beat_chan),
-      .pop_valid  (pop),
-      .pop_chan   (m_tdest),
       .pick       (pick),
       .grant_valid(grant_valid),
       .grant_chan (grant_chan),

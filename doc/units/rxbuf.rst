@@ -22,7 +22,8 @@ The unit is built from five parts:
   single-port banks of 256 x 256 bits and links each finished beat behind its
   channel's last beat. A record FIFO of ``CFG.rx_rec_fifo_depth`` (8) entries
   holds records that cannot be placed at once.
-- ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts.
+- ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts
+  saturated at three, and keeps the full counts by channel number.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
 
@@ -86,9 +87,7 @@ bypass of the RAM is used. A beat whose two cells share a bank takes one more
 cycle.
 
 The placement stage writes two cells per cycle and closes up to two beats per
-cycle, and the reader delivers one beat per cycle when at least two channels
-are eligible. One channel alone gets at most two beats in every three cycles,
-because of the per-channel limit of section 4.5.
+cycle, and the reader delivers one beat per cycle, also to a single channel.
 
 4. Rules
 ========
@@ -162,17 +161,25 @@ Bytes of TDATA outside TKEEP are zero.
 4.5 Output arbiter
 ------------------
 
-A channel is eligible when its ``rx_chan_ready`` bit is set, it holds at least
-one complete beat, and fewer than two of its beats have been picked but not
-yet accepted at the port. Channels whose head beat is of the latency class
-are served first. Within each class the channels are served round robin,
-starting above the last channel served. Beats of different channels
-interleave freely.
+A channel is eligible when its ``rx_chan_ready`` bit is set and it holds at
+least one complete beat that has not been picked. Channels whose head beat is
+of the latency class are served first. Within each class the channels are
+served round robin, starting above the last channel served. Beats of different
+channels interleave freely, and one channel can be picked in every cycle.
 
-``rx_chan_ready`` is sampled in the pick cycle. After the cycle in which a
-channel's ready bit is sampled low, at most 2 beats of that channel leave the
-port, whatever ``m_tready`` does. No more than 3 beats are picked and not yet
-accepted over all channels.
+The pick reads a two-bit count per channel, the beats not yet picked
+saturated at three. A pick lowers it and a new beat raises it in the same
+cycle. The full 12-bit count of each channel is held in a table read and
+written by channel number. In the cycle after a pick or a new beat, the table
+entry of each named channel is updated once with all of that cycle's events of
+the channel, and the two-bit count of that channel is reloaded from the new
+value together with the events of the current cycle. The two-bit count is
+never above the full count and is zero exactly when the full count is zero.
+
+``rx_chan_ready`` is sampled in the pick cycle. No more than 3 beats are picked
+and not yet accepted over all channels, because the output queue holds three
+beats, so after the cycle in which a channel's ready bit is sampled low, at
+most 3 beats of that channel leave the port, whatever ``m_tready`` does.
 
 4.6 Credit events
 -----------------
