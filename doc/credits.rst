@@ -194,8 +194,8 @@ advertised limit cannot be withdrawn.
 A channel whose L changes is appended to the changed queue, a FIFO of channel
 numbers with one pending bit per channel. A pending channel is not appended
 again, so the queue never holds more than 256 entries. Each header carries two
-updates, and an update reads the channel's limit at the time the header is
-committed. A channel whose L changes in the cycle its entry is taken is appended
+updates, and an update reads the channel's limit as it stands when the header
+is committed. A channel whose L changes in the cycle its entry is taken is appended
 again, so no change waits for the calendar. A channel whose L differs from the
 last limit sent for it is always pending.
 

@@ -8,18 +8,36 @@ mc_credgen Receive Credit Generation
 ``mc_credgen`` keeps the receive credit state of every channel, applies the
 credit rules to the events of the receive buffer, and offers two credit updates
 for every outgoing header. The rules themselves are given in the credit rules
-chapter. The unit is made of four modules:
+chapter. The unit is made of five modules:
 
-- ``mc_credgen_state`` holds the per-channel registers, the update stage, the
-  pool count and the two tables.
+- ``mc_credgen_state`` holds the per-channel registers, the event register,
+  the update stage, the early avail update, the pool count and the two tables.
+- ``mc_credgen_rule`` applies the credit rules to the events of one channel.
+  The update stage has six of them.
 - ``mc_credgen_queue`` holds the changed queue and its pending bits.
 - ``mc_credgen_slot`` holds the repeat queue, the calendar and the choice of
   the next header pair.
 - ``mc_credgen`` joins them and reads the limits of the two offered channels.
 
-All state is in flops, about 29,000 of them. Each channel has seven 12-bit
-registers (L, R, F, T, B and its two table entries), and the changed queue and
-the repeat queue have 256 entries each.
+Each channel has five 12-bit registers that the events change, listed below,
+and its two table entries. R and F are not kept, because the rules, the
+initialization and the avail bitmaps need only their differences.
+
+======== ================================================================
+Register Content
+======== ================================================================
+L        Advertised limit
+U        Unused credit, L - R
+D        Room, T less the occupied cells R - F, so L - F = U + T - D
+T        Window
+B        Borrowed cells
+======== ================================================================
+
+The registers are flops. They are read by channel number in the update stage
+and written back by channel number, so no channel has logic of its own beyond
+its write multiplexers, the two avail bits and the initialization select. All
+state is in flops, about 29,000 of them, including the changed queue and the
+repeat queue of 256 entries each.
 
 2. Ports
 ========
@@ -34,8 +52,8 @@ rst_n           in    logic                Active-low asynchronous reset
 link            in    mc_link_ctl_t        ``active``, ``init`` and ``resume`` used
 ctrl            in    mc_ctrl_t            ``share_shift`` used
 evt             in    mc_rx_evt_t          Receives, frees and release of the cycle
-avail_ge1       out   logic [255:0]        Unused credit of channel c is at least 1
-avail_ge2       out   logic [255:0]        Unused credit of channel c is at least 2
+avail_ge1       out   logic [255:0]        Channel c may take one more record
+avail_ge2       out   logic [255:0]        Channel c may take two more records
 peer_nak        in    logic                A good header with the NAK bit arrived
 hdr_cred        out   mc_cred_upd_t [1:0]  Updates offered for the next header
 hdr_cred_take   in    logic                The framer commits ``hdr_cred``
@@ -44,44 +62,68 @@ tbl_rdata       out   logic [15:0]         Read data of the last ``rd``
 =============== ===== ==================== ==========================================
 
 A pair is offered in every cycle. ``hdr_cred_take`` is honoured only while
-``link.active`` is high and ``link.init`` is low. ``hdr_cred[k].chan`` comes
-from a register, and ``hdr_cred[k].limit`` is read from that channel's L
-register in the same cycle through a 256-to-1 multiplexer, so a header always
-carries the limit current at its commit.
+``link.active`` is high and the unit is not applying an initialization.
+``hdr_cred[k].chan`` comes from a register, and ``hdr_cred[k].limit`` is read
+from that channel's L register in the same cycle through a 256-to-1
+multiplexer, so a header carries the limit as of the last update stage. In the
+cycle after ``link.init`` the limits are being initialized, so both updates
+carry limit 0, which the peer's freshly zeroed counters ignore as a repeat, and
+a take in that cycle is ignored.
 
 3. Pipeline and Latency
 =======================
 
-All events of a cycle, up to two receives, two frees, a release and one step of
-a reservation change, are combined in one update stage. Every channel computes
-its own next L, R, F, T and B in parallel from the decoded events. The only
-terms shared between channels are the one-bit grants and returns and the count
-returned by a release, which are ORed into the pool update, and the share,
-which comes from the registered pool_free.
-No channel reads another channel's counters. For the same reason the second
-receive of a cycle grows only when pool_free is at least 2, whether or not the
-first one grew. The credit pipeline model grants a cell to the second receive
-whenever one is left, so the unit grants a subset of what the model allows, and
-it never grants more than pool_free. The timing of the unit is listed below,
-counted from the cycle t in which an event is on ``evt``.
+The events on ``evt`` are registered, and in the next cycle the update stage
+applies all of them, together with one step of a reservation change, a
+registered TBL_CAP write and a registered initialization. The update stage has
+six slots, one per event in the order two receives, two frees, the release and
+the reservation step. The first slot that names a channel owns it. It reads
+the channel's registers by index, applies every event of that channel through
+its ``mc_credgen_rule`` in the order of the credit rules, and writes the
+results back at the clock edge. Because the read, the rules and the write
+happen in one cycle, events of one channel in consecutive cycles need no
+forwarding. The growth of the two receives is granted in slot order against
+the registered pool_free, and pool_free is updated once by the sum of all
+grants and returns. The second receive of a cycle grows only when pool_free is
+at least 2, whether or not the first one grew, because the rule slots do not
+see each other's results.
+
+The avail bitmaps are written twice. In the event cycle, each channel with a
+receive or a release gets bits computed from its U less all decrements of that
+cycle and of the event still in the update stage, which the update stage
+forwards. Increases reach the bitmaps a cycle later, from the update stage.
+A bit is therefore never set for a credit that a record has already used, and
+a credit raised in the last two cycles is not yet shown. No legal record can
+depend on it that early, because a raised limit first has to reach the peer in
+a header. In the cycle after an initialization is applied, channels with a
+receive or a release show no credit.
+
+The timing of the unit is listed below, counted from the cycle t in which an
+event is on ``evt``.
 
 =============================================================== ==========
 Result                                                          Cycle
 =============================================================== ==========
-L, R, F, T, B, pool_free and the pending bit updated             edge of t
-``avail_ge1``/``avail_ge2`` reflect every event of cycle t       t+1
-Changed channel written into the changed queue                   edge of t+1
-Channel offered on ``hdr_cred`` (empty queue, earliest take)     t+3
-Offered pair follows the boosted rule after a trigger in t       t+1
+``avail_ge1``/``avail_ge2`` lowered by receives and releases    t+1
+L, U, D, T, B, pool_free and the pending bit updated             edge of t+1
+``avail_ge1``/``avail_ge2`` reflect every event of cycle t       t+2
+New limit visible on ``hdr_cred``                                t+2
+Changed channel written into the changed queue                   edge of t+2
+Channel offered on ``hdr_cred`` (empty queue, earliest take)     t+4
+Pair follows the boosted rule after ``peer_nak`` or ``resume``  t+1
+Initialization of ``link.init`` in t applied                     edge of t+1
 ``tbl_rdata`` holds the value read by ``rd`` in cycle t          t+1
-TBL_CAP write in effect                                          t+1
-First step of a TBL_RESV change                                  t+1
+TBL_CAP write of cycle t applies to events of cycle              t+1
+First step of a TBL_RESV change of cycle t applied               edge of t+2
 =============================================================== ==========
 
-A freed cell therefore reaches a committed header after 3 cycles when the queue
-is empty. With 7 channels ahead of it at x8, the slot rules of section 4 place
-it in the 5th header in normal operation and in the 6th header during a boosted
-sweep, which is 8 cycles after the free and within the 12-cycle credit bound.
+A read of TBL_CAP or TBL_RESV returns every write and reservation step of the
+cycles before it, because the read takes a write or step still in the update
+stage ahead of the register. A freed cell therefore reaches a committed header
+after 4 cycles when the queue is empty. With 7 channels ahead of it at x8, the
+slot rules of section 4 place it in the 5th header in normal operation and in
+the 6th header during a boosted sweep, which is 9 cycles after the free and
+within the 12-cycle credit bound.
 
 A channel whose consumer is stalled gains window only as its cells arrive, and
 each arrival that grows B raises L by one. Its unused credit therefore stays at
@@ -110,7 +152,8 @@ Slot   Source, first that applies
 
 The calendar is due when the last 7 committed headers carried no calendar slot,
 or during a boosted sweep when the last header carried none. A boosted sweep
-starts on ``peer_nak``, ``link.init`` or ``link.resume`` and lasts for 256
+starts on ``peer_nak``, ``link.resume`` or the cycle in which an
+initialization is applied, and lasts for 256
 calendar slots. A further trigger restarts the count. The calendar pointer
 advances by one for each calendar slot taken, and two calendar slots in one
 header carry consecutive channels.
@@ -120,18 +163,20 @@ repeat of that channel is already waiting. The repeat queue is a 256-entry FIFO
 of channel numbers in flops with a 10-bit stamp of active cycles and one
 pending bit per channel, so it cannot overflow. A repeat becomes due 96 active cycles after its
 stamp. Initialization empties it and refills the changed queue with channels 0
-to 255 in order. The pair offered in the cycle after ``link.init`` comes from
-the calendar.
+to 255 in order, in the same cycle as the limits are initialized. The pair
+offered two cycles after ``link.init`` comes from the calendar.
 
 5. Changed Queue
 ================
 
 The changed queue is a 256-entry FIFO of channel numbers in flops with one
-pending bit per channel. The update stage sets the pending bit of every channel
-whose L changes and marks it for appending when it was not pending or when its
-entry is being taken in the same cycle. In the next cycle the append stage
-writes the marked channels of the registered events, in event order and once
-each, at up to five write positions. A take pops up to two entries from the
+pending bit per channel. The update stage reports, for each of its six slots,
+the owned channel and whether its L changes. It sets the pending bit of every
+such channel and marks it for appending when it was not pending or when its
+entry is being taken in the same cycle, so a change that lands on the pop cycle
+queues the channel again. In the next cycle the append stage writes the marked
+channels in slot order at up to six write positions. No merging is needed
+there, because a channel owns at most one slot. A take pops up to two entries from the
 head. The four head entries are read before the take arrives, and the take only
 selects among them.
 
@@ -148,13 +193,14 @@ TBL_RESV    4        Ignored while ``link.active`` is high. Otherwise the
                      reservation moves to min(wdata, 2047) by one cell per cycle
                      as the credit rules state, and a new write replaces a
                      change in progress.
-TBL_CAP     512      wdata[11:0] is taken at the clock edge.
+TBL_CAP     512      wdata[11:0] applies to the events of the next cycle.
 =========== ======== ===============================================================
 
 A read of any other table returns zero. A read in the same cycle as a write
-returns the value before the write.
+returns the value before the write, and a read in the next cycle returns the
+written value.
 
-After reset every channel has T = L = 4, R = F = B = 0, pool_free is 1,024,
+After reset every channel has T = L = U = D = 4, B = 0, pool_free is 1,024,
 every channel is pending in channel order, and the repeat queue is empty. This
 is also the state that the first initialization produces.
 
@@ -168,9 +214,14 @@ Assertion                                   Condition
 =========================================== =================================================
 a_windows_fit_buffer                        Sum of T over all channels is at most 2,048
 a_pool_matches_windows                      pool_free equals 2,048 less the sum of T
-a_limit_within_window                       L - F is at most T, per channel
+a_limit_within_window                       U is at most D (L - F is at most T), per channel
+a_room_within_window                        D is at most T (occupied cells are not negative)
 a_borrow_within_window                      B is at most T, per channel
 a_window_below_half                         T is at most 2,047, per channel
+a_avail_within_unused                       An avail bit never exceeds U less the receives
+                                            and releases still in the update stage
+a_one_owner_per_channel                     No two update slots own the same channel
+a_adj_one_owner                             One slot at most applies the reservation step
 a_unsent_limit_pending                      A channel whose L differs from the last limit
                                             taken into a header is pending
 a_pop_from_head, a_second_pop_in_order      Queue takes are the head entries in order
@@ -185,8 +236,8 @@ a_calendar_gap                              A header after 7 without a calendar 
 The unit testbench ``tb_credgen`` holds its own model of the credit rules, written
 from the credit rules chapter, and drives the unit through a model framer. Every
 cycle it checks ``avail_ge1`` and ``avail_ge2`` of all channels and the limit of
-both offered updates against the model, and the model checks the global and
-per-channel invariants. For every committed header it checks that each channel's
+both offered updates against the model, with the timing of section 3, and the
+model checks the global and per-channel invariants. For every committed header it checks that each channel's
 limits never move back, that a changed limit reaches a header within 12 cycles
 where the bound applies, that every new limit is sent again within 200 active
 cycles, that no channel goes more than 2,048 headers without being sent, and
@@ -202,8 +253,11 @@ Tables                        Reset values, TBL_CAP write, TBL_RESV raise, cut a
 Bring-up                      Initialization and the full queue of 256 channels
 Credit bound                  Eight channels changed from a quiet link, in pairs of frees,
                               five events in one cycle, and after a peer NAK
-Re-queue                      A free on a channel in the cycle its offered entry is taken,
-                              in either slot, 32 times
+Re-queue                      A free on a channel whose offered entry is taken, 32 times in
+                              either slot. In 16 of them the free comes one cycle before the
+                              take, so that its update lands on the pop cycle
+Back-to-back                  Two receives, two frees and a release per cycle on one channel,
+                              then on two channels, for 1,500 cycles each
 Low load                      Random events on 8 channels with the 12-cycle bound checked
 Stalled channel               Channel 250 receives two cells a cycle without frees until its
                               credit runs out. B must end where the share rule or the cap
