@@ -285,9 +285,9 @@ after an initialization until every channel has been sent once, because the
 calendar may carry a channel long before its entry in the refilled queue leaves,
 and the rules repeat only the queue entry.
 
-In the stalled-channel phase the pool free at the start was 653, 765 and 690
+In the stalled-channel phase the pool free at the start was 527, 606 and 535
 cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed, and
-channel 250 ended with 327, 383 and 346 borrowed cells.
+channel 250 ended with 264, 304 and 268 borrowed cells.
 
 The results of ``make unit U=credgen`` are listed below. The worst figures are
 those of the checked updates. The calendar gap is the longest run of headers
@@ -296,9 +296,9 @@ without a channel, over the whole test.
 ===== ======= ======= ======= ============ ============ ============ ======
 Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
-1     66,218  57,506  1,787   5 cycles     97 cycles    2,047        Pass
-2     66,450  57,792  1,864   5 cycles     97 cycles    2,047        Pass
-3     66,373  57,761  1,893   5 cycles     97 cycles    2,047        Pass
+1     69,416  60,828  1,548   6 cycles     97 cycles    2,047        Pass
+2     69,624  60,914  1,600   6 cycles     97 cycles    2,047        Pass
+3     69,534  60,880  1,633   6 cycles     91 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
 
 To confirm that the checks can fail, five one-line faults were put into copies
