@@ -301,25 +301,39 @@ Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 3     69,534  60,880  1,633   6 cycles     91 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
 
-To confirm that the checks can fail, five one-line faults were put into copies
+To confirm that the checks can fail, four one-line faults were put into copies
 of the RTL and run on seed 1. Each one stopped the test, as listed below.
 
 =================================================== ==============================
 Fault                                               Stopped by
 =================================================== ==============================
-No re-queue of a channel taken as it changes        Testbench, 12-cycle bound
+No re-queue of a channel whose change lands on the  Testbench, 12-cycle bound in
+pop cycle                                           the re-queue phase
+Bitmaps not lowered in the event cycle              Testbench, avail check
+Every event slot owns its channel (no merging)      a_one_owner_per_channel
 Second receive grows at pool_free 1                 a_windows_fit_buffer
-Free returns a cell when B equals the share         a_borrow_within_window
-No repeats                                          Testbench, 200-cycle repeat
-Calendar minimum of one slot in ten headers         Testbench, 2,048-header gap
 =================================================== ==============================
+
+The mutants of the mutant table on the unit's lines (M25, M26 and M27, all in
+``mc_credgen_slot``) were run with ``dv/mutants/run.sh``'s procedure and are
+killed by ``unit.credgen``.
 
 9. Limitations
 ==============
 
-The unit has not been synthesized, so its timing at 333 MHz is estimated only.
-The longest path expected is the pool loop: the share shift, a 12-bit compare
-per channel, a 256-input OR and the pool add. The testbench checks the
-credit bound only under the conditions above, and it does not identify which
-slot source carried an update, so the slot priorities are checked through their
-bounds rather than directly.
+The timing at 333 MHz is estimated only. ``make synth SYN_TOP=mc_credgen
+SYN_UNIT=credgen`` was run twice on the slot design, and both runs were stopped
+by their 40-minute limit during ABC technology mapping, so there is no cell,
+area or slack figure. The longest path expected is the update stage: a 256-to-1
+read of the registers by a registered channel number, the share compare, the
+fall and the 12-bit add of the rule, and the write multiplexer of the channel.
+The early avail path starts at the ``evt`` port and reads U by the incoming
+channel number. Each channel still has a 12-bit select between its room and
+the update result for the initialization, but no adder.
+
+The testbench checks the credit bound only under the conditions above, and it
+does not identify which slot source carried an update, so the slot priorities
+are checked through their bounds rather than directly. The credit pipeline
+model of the credit model chapter describes the earlier timing, in which the
+events updated the registers in their own cycle, and it has not been run on
+the registered event stage.
