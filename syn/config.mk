@@ -32,10 +32,15 @@ export SYNTH_SLANG_ARGS    = $(SLANG_ASSERTION_ARGS) --no-implicit-memories
 # Macros
 # ===========================================================================
 
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                             $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# RAMs through mc_ram_sp, register files through mc_rf_1r1w
+MC_MACROS                  = fakeram7_256x256 \
+                             fakeram7_64x256 \
+                             fakeregfile_128x64 \
+                             fakeregfile_64x64 \
+                             fakeregfile_32x46
+
+export ADDITIONAL_LEFS     = $(foreach m,$(MC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(MC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
