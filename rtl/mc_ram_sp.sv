@@ -3,8 +3,8 @@
 // =============================================================================
 
 module mc_ram_sp #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256,
+    parameter  int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH = 256,
     localparam int unsigned AddrW = $clog2(DEPTH)
 ) (
     input  logic             clk,

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module mc_rf_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 64,
     localparam int unsigned AddrW = $clog2(DEPTH)
 ) (
     input  logic             clk,

@@ -100,6 +100,26 @@ module mc_rxbuf
     return FifoPtrW'((pos >= FifoDepth) ? pos - FifoDepth : pos);
   endfunction
 
+  function automatic logic [Cells-1:0] cell_bit(ptr_t ptr);
+    return Cells'(1) << ptr;
+  endfunction
+
+  // Lowest free address of a bank, as a binary tree of 2:1 choices. Node n
+  // of a level overwrites entry n, after its children 2n and 2n+1 are read.
+  function automatic logic [AddrW-1:0] lowest_free(logic [BankDepth-1:0] mask);
+    logic [BankDepth-1:0]            any;
+    logic [BankDepth-1:0][AddrW-1:0] index;
+    any   = mask;
+    index = '0;
+    for (int l = 1; l <= int'(AddrW); l++) begin
+      for (int n = 0; n < int'(BankDepth >> l); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | AddrW'(1 << (l - 1)));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // First set bit of mask at or after start, wrapping
   function automatic logic [BankW-1:0] first_bank(bank_mask_t mask, logic [BankW-1:0] start);
     logic [BankW-1:0] found;
@@ -254,18 +274,17 @@ module mc_rxbuf
   // Free bitmaps
   // ===========================================================================
 
-  logic       [Banks-1:0][BankDepth-1:0] free_q;
-  logic       [Banks-1:0][    AddrW-1:0] free_addr;
-  bank_mask_t                            bank_free;
-  logic       [BankW-1:0]                rot_q;
+  // One bit per cell, indexed by the cell pointer, so bank b holds bits
+  // b*BankDepth up to (b+1)*BankDepth-1
+  logic       [Cells-1:0]            free_q;
+  logic       [Banks-1:0][AddrW-1:0] free_addr;
+  bank_mask_t                        bank_free;
+  logic       [BankW-1:0]            rot_q;
 
   always_comb begin
     for (int b = 0; b < int'(Banks); b++) begin
-      bank_free[b] = |free_q[b];
-      free_addr[b] = '0;
-      for (int a = int'(BankDepth) - 1; a >= 0; a--) begin
-        if (free_q[b][a]) free_addr[b] = AddrW'(a);
-      end
+      bank_free[b] = |free_q[b*BankDepth+:BankDepth];
+      free_addr[b] = lowest_free(free_q[b*BankDepth+:BankDepth]);
     end
   end
 
@@ -474,15 +493,24 @@ module mc_rxbuf
     );
   end
 
+  // The selector is looked up in the cycle after the read, off the address
+  // path. A link written in the read cycle itself is forwarded by the reader,
+  // so the selector bits it changes are never used for that read.
+  logic [Cells-1:0] link_set;
+  logic [Cells-1:0] link_clr;
+  ptr_t             link_raddr_q;
+
+  assign link_set   = link_we[1] ? cell_bit(link_waddr[1]) : '0;
+  assign link_clr   = link_we[0] ? cell_bit(link_waddr[0]) : '0;
+  assign read_sel_q = link_sel_q[link_raddr_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_sel_q <= '0;
-      read_sel_q <= 1'b0;
+      link_sel_q   <= '0;
+      link_raddr_q <= '0;
     end else begin
-      for (int i = 0; i < 2; i++) begin
-        if (link_we[i]) link_sel_q[link_waddr[i]] <= 1'(i);
-      end
-      if (link_re) read_sel_q <= link_sel_q[link_raddr];
+      link_sel_q <= (link_sel_q & ~link_clr) | link_set;
+      if (link_re) link_raddr_q <= link_raddr;
     end
   end
 
@@ -528,6 +556,34 @@ module mc_rxbuf
     end
   end
 
+  // Decoded updates of the per-channel and per-cell bits, the second slot
+  // applied after the first
+  logic [    N-1:0] open_next;
+  logic [    N-1:0] half_next;
+  logic [    N-1:0] abort_done;
+  logic [Cells-1:0] cells_taken;
+  logic [Cells-1:0] cells_freed;
+
+  always_comb begin
+    open_next   = open_q;
+    half_next   = half_q;
+    abort_done  = '0;
+    cells_taken = '0;
+    cells_freed = '0;
+    for (int i = 0; i < 2; i++) begin
+      logic [N-1:0] rec_chan;
+      logic [N-1:0] slot_chan;
+      rec_chan  = N'(1) << prs_rec[i].hdr.chan;
+      slot_chan = N'(1) << (sweep_now ? sweep_chan : cand[i].rec.hdr.chan);
+      if (open_upd[i]) open_next = open_val[i] ? (open_next | rec_chan) : (open_next & ~rec_chan);
+      if (clr_half[i]) half_next = half_next & ~slot_chan;
+      if (set_half[i]) half_next = half_next | slot_chan;
+      if (alloc[i]) cells_taken = cells_taken | cell_bit(alloc_ptr[i]);
+      if (rd_free[i]) cells_freed = cells_freed | cell_bit(rd_free_ptr[i]);
+    end
+    if (sweep_done) abort_done[sweep_chan] = 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q      <= '0;
@@ -540,35 +596,27 @@ module mc_rxbuf
 
       if (link.init) begin
         open_q      <= '0;
-        abort_req_q <= abort_req_q | open_q;
+        abort_req_q <= (abort_req_q | open_q) & ~abort_done;
       end else begin
-        for (int i = 0; i < 2; i++) begin
-          if (open_upd[i]) open_q[prs_rec[i].hdr.chan] <= open_val[i];
-        end
-      end
-      if (sweep_done) abort_req_q[sweep_chan] <= 1'b0;
-
-      for (int s = 0; s < 2; s++) begin
-        if (clr_half[s]) half_q[sweep_now?sweep_chan : cand[s].rec.hdr.chan] <= 1'b0;
-        if (set_half[s]) half_q[cand[s].rec.hdr.chan] <= 1'b1;
+        open_q      <= open_next;
+        abort_req_q <= abort_req_q & ~abort_done;
       end
 
-      for (int s = 0; s < 2; s++) begin
-        if (alloc[s]) free_q[bank_of(alloc_ptr[s])][addr_of(alloc_ptr[s])] <= 1'b0;
-        if (rd_free[s]) free_q[bank_of(rd_free_ptr[s])][addr_of(rd_free_ptr[s])] <= 1'b1;
-      end
+      half_q <= half_next;
+      free_q <= (free_q & ~cells_taken) | cells_freed;
     end
   end
 
+  // Per-channel pointers, one decoded enable per channel and slot
   always_ff @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (set_half[s]) begin
-        pend_q[cand[s].rec.hdr.chan] <= alloc_ptr[s];
-        cls_q[cand[s].rec.hdr.chan]  <= cand[s].rec.hdr.cls;
+    for (int c = 0; c < int'(N); c++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (set_half[s] && cand[s].rec.hdr.chan == mc_chan_t'(c)) begin
+          pend_q[c] <= alloc_ptr[s];
+          cls_q[c]  <= cand[s].rec.hdr.cls;
+        end
+        if (beat_done[s] && beat_chan[s] == mc_chan_t'(c)) tail_q[c] <= beat_new[s].cell_a;
       end
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (beat_done[i]) tail_q[beat_chan[i]] <= beat_new[i].cell_a;
     end
   end
 
@@ -733,25 +781,16 @@ module mc_rxbuf
   assert property (@(posedge clk) disable iff (!rst_n) (bank_we & read_banks) == '0);
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc[0] |-> free_q[bank_of(
-      alloc_ptr[0]
-  )][addr_of(
-      alloc_ptr[0]
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc[0] |-> free_q[alloc_ptr[0]]);
 
   a_alloc_free_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc[1] |-> free_q[bank_of(
-      alloc_ptr[1]
-  )][addr_of(
-      alloc_ptr[1]
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc[1] |-> free_q[alloc_ptr[1]]);
 
   a_read_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_free[0] |-> !free_q[bank_of(
-      rd_free_ptr[0]
-  )][addr_of(
-      rd_free_ptr[0]
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free[0] |-> !free_q[rd_free_ptr[0]]);
+
+  a_read_in_use_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free[1] |-> !free_q[rd_free_ptr[1]]);
 
   a_parse_two_ends :
   assert property (@(posedge clk) disable iff (!rst_n) !prs_overrun);

@@ -36,18 +36,19 @@ module tb_mem;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > int'(WatchdogCycles)) $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
+    if (cycle > int'(WatchdogCycles))
+      $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
   end
 
   logic [ RfShapes-1:0] rf_done;
-  int                   rf_errors     [ RfShapes];
-  int                   rf_collisions [ RfShapes];
-  int                   rf_follows    [ RfShapes];
-  int                   rf_checks     [ RfShapes];
+  int                   rf_errors    [ RfShapes];
+  int                   rf_collisions[ RfShapes];
+  int                   rf_follows   [ RfShapes];
+  int                   rf_checks    [ RfShapes];
   logic [RamShapes-1:0] ram_done;
-  int                   ram_errors    [RamShapes];
-  int                   ram_follows   [RamShapes];
-  int                   ram_checks    [RamShapes];
+  int                   ram_errors   [RamShapes];
+  int                   ram_follows  [RamShapes];
+  int                   ram_checks   [RamShapes];
 
   for (genvar i = 0; i < RfShapes; i++) begin : g_rf
     tb_mem_rf #(
@@ -109,8 +110,8 @@ module tb_mem;
       end
     end
     for (int i = 0; i < int'(RamShapes); i++) begin
-      $display("ram %0dx%0d: %0d reads checked, %0d reads after a write", RamDepth[i],
-               RamWidth[i], ram_checks[i], ram_follows[i]);
+      $display("ram %0dx%0d: %0d reads checked, %0d reads after a write", RamDepth[i], RamWidth[i],
+               ram_checks[i], ram_follows[i]);
       errors += ram_errors[i];
       if (ram_checks[i] < int'(Cycles) / 8 || ram_follows[i] == 0) begin
         $display("ERROR ram %0dx%0d: traffic missed a case", RamDepth[i], RamWidth[i]);

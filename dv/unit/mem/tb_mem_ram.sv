@@ -3,8 +3,8 @@
 // =============================================================================
 
 module tb_mem_ram #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256,
+    parameter int unsigned DEPTH  = 256,
+    parameter int unsigned WIDTH  = 256,
     parameter int unsigned CYCLES = 20000
 ) (
     input  logic clk,
@@ -39,8 +39,8 @@ module tb_mem_ram #(
   // Reference model
   // ===========================================================================
 
-  logic [WIDTH-1:0] model      [DEPTH];
-  bit               written    [DEPTH];
+  logic [WIDTH-1:0] model       [DEPTH];
+  bit               written     [DEPTH];
   bit               prev_known;
   logic [WIDTH-1:0] prev_expect;
   bit               prev_write;

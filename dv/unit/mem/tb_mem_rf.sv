@@ -3,8 +3,8 @@
 // =============================================================================
 
 module tb_mem_rf #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 64,
     parameter int unsigned CYCLES = 20000
 ) (
     input  logic clk,
@@ -42,8 +42,8 @@ module tb_mem_rf #(
   // Reference model
   // ===========================================================================
 
-  logic [WIDTH-1:0] model     [DEPTH];
-  bit               written   [DEPTH];
+  logic [WIDTH-1:0] model       [DEPTH];
+  bit               written     [DEPTH];
   bit               prev_re;
   bit               prev_known;
   logic [WIDTH-1:0] prev_expect;

@@ -5,4 +5,9 @@ rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_64x256.sv
 dv/unit/rxbuf/tb_rxbuf.sv

@@ -48,7 +48,8 @@ module tb_rxbuf;
 
   always @(posedge clk) begin
     watchdog_count++;
-    if (watchdog_count > WatchdogCycles) $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
+    if (watchdog_count > WatchdogCycles)
+      $fatal(1, "watchdog: no finish in %0d cycles", WatchdogCycles);
   end
 
   mc_rxbuf #(
@@ -434,16 +435,21 @@ module tb_rxbuf;
   end
 
   // Cases reached inside the buffer, reported at the end
-  int cov_shared;
-  int cov_back_to_back;
-  int cov_forward;
-  int cov_marker;
-  int cov_abort_half;
-  int cov_discard;
-  int cov_release;
-  int cov_full_cycles;
+  int               cov_shared;
+  int               cov_back_to_back;
+  int               cov_forward;
+  int               cov_marker;
+  int               cov_abort_half;
+  int               cov_discard;
+  int               cov_release;
+  int               cov_full_cycles;
+  int               cov_append_read;
+  int               cov_link_follow;
 
-  int bank_log[N][$];
+  logic [1:0]       link_we_q;
+  logic [1:0][10:0] link_waddr_q;
+
+  int               bank_log         [N][$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -459,7 +465,18 @@ module tb_rxbuf;
       cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
       cov_release += int'(evt.rel_valid);
       cov_full_cycles += int'(dut.bank_free == '0);
+      // A beat closes on the channel whose last beat is being read
+      for (int i = 0; i < 2; i++) begin
+        cov_append_read += int'(dut.beat_done[i] && dut.u_out.grant_valid &&
+                                dut.u_out.grant_chan == dut.beat_chan[i]);
+      end
+      // A link read in the cycle after it was written
+      for (int i = 0; i < 2; i++) begin
+        cov_link_follow += int'(dut.link_re && link_we_q[i] && link_waddr_q[i] == dut.link_raddr);
+      end
     end
+    link_we_q    <= rst_n ? dut.link_we : 2'b00;
+    link_waddr_q <= dut.link_waddr;
   end
 
   // TKEEP is contiguous from byte 0
@@ -796,7 +813,10 @@ module tb_rxbuf;
              cov_shared, cov_back_to_back, cov_forward, cov_marker, cov_abort_half);
     $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
              cov_release, cov_full_cycles);
-    if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0)
+    $display("cases: beats appended to a channel being read %0d, links read after their write %0d",
+             cov_append_read, cov_link_follow);
+    if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0 ||
+        cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
