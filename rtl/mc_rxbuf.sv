@@ -120,6 +120,21 @@ module mc_rxbuf
     return index[0];
   endfunction
 
+  // Lowest channel with its bit set, the same tree over the channels
+  function automatic mc_chan_t lowest_chan(logic [N-1:0] mask);
+    logic [N-1:0]            any;
+    logic [N-1:0][ChanW-1:0] index;
+    any   = mask;
+    index = '0;
+    for (int l = 1; l <= int'(ChanW); l++) begin
+      for (int n = 0; n < int'(N >> l); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | ChanW'(1 << (l - 1)));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // First set bit of mask at or after start, wrapping
   function automatic logic [BankW-1:0] first_bank(bank_mask_t mask, logic [BankW-1:0] start);
     logic [BankW-1:0] found;
@@ -356,10 +371,7 @@ module mc_rxbuf
     chain_pend = '0;
 
     sweep_now  = sweep_pend && (barrier_q == '0);
-    sweep_chan = '0;
-    for (int c = int'(N) - 1; c >= 0; c--) begin
-      if (abort_req_q[c]) sweep_chan = mc_chan_t'(c);
-    end
+    sweep_chan = lowest_chan(abort_req_q);
 
     // Close one aborted packet per cycle, with a marker beat if no cell is left
     if (sweep_now) begin

@@ -34,6 +34,7 @@ abort flag) is stored at the first cell of the beat before it, in two
 2048-entry register files with a one-bit selector per cell, because two beats
 can close in one cycle. The descriptor of each channel's head beat is held in
 a per-channel register, so the reader starts a read directly from the grant.
+Section 6 describes where this state is held.
 
 2. Ports
 ========
@@ -211,7 +212,80 @@ available, at most 256 cycles after the records ahead of them. A second
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
 
-6. Verification
+6. Storage
+==========
+
+6.1 Arrays
+----------
+
+The cell data and the beat links are held in memory macros, and the state
+that a cycle reads or writes at several places is held in flip-flops. The
+arrays are listed below. The macro column applies when ``MC_FAKERAM`` is
+defined, as in synthesis.
+
+================== ================== ============ ====================================
+Array              Entries x bits     Wrapper      Macros (ASAP7)
+================== ================== ============ ====================================
+Cell banks         8 x 256 x 256      mc_ram_sp    8 ``fakeram7_256x256``
+Link files         2 x 2,048 x 32     mc_rf_1r1w   32 ``fakeregfile_128x64``, 16 rows
+                                                   per file, 32 of 64 bits used
+Link selector      2,048 x 1          flip-flops
+Free bitmap        2,048 x 1          flip-flops
+Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
+                                                   first cell, tail cell
+Record FIFO        8 x 274            flip-flops
+================== ================== ============ ====================================
+
+A link file stores one descriptor per macro row. Two descriptors per row
+under the write mask would halve the macro count, but a read and a write of
+the two halves of one row would then meet in the macro, which the wrapper
+cannot resolve.
+
+6.2 Wrapper contracts
+---------------------
+
+Both wrappers have the behaviour below, with the behavioural model and with
+the macros alike.
+
+============= =================================================================
+Wrapper       Contract
+============= =================================================================
+mc_rf_1r1w    Read data is registered and valid in the cycle after ``re``, and
+              holds until the next read. A read of the address written in the
+              same cycle returns the old word. A read one cycle after the
+              write returns the new word.
+mc_ram_sp     Read data is valid in the cycle after a read (``ce`` high,
+              ``we`` low) and is undefined in any other cycle.
+============= =================================================================
+
+Arrays of more than 4,096 bits are mapped to macros. ``mc_rf_1r1w`` tiles
+``fakeregfile_128x64`` from a depth of 128, ``fakeregfile_64x64`` from a
+depth of 64 and ``fakeregfile_32x46`` below, in rows selected by the upper
+address bits and columns across the width. The macro views give no order
+between a read and a write of one entry at the same edge. The wrapper
+therefore holds each write in a register for one cycle and applies it to the
+macro in the next, and a read of the held entry returns the held word. Each
+write costs one register of the word and its address, and the write pins of
+the macros are driven from flip-flops. ``mc_ram_sp`` tiles
+``fakeram7_256x256`` when the depth is a multiple of 256 and
+``fakeram7_64x256`` otherwise.
+
+6.3 Update logic
+----------------
+
+The lowest free address of a bank is found by a binary tree of 2:1 choices
+over its 256 bitmap bits, and the lowest channel with an abort pending by the
+same tree over 256 bits. Allocations, frees and the per-channel bits are
+applied as decoded masks, the second slot after the first, and each
+per-channel pointer register has its own decoded enable.
+
+The link selector is looked up in the cycle after the link read, from the
+registered read address, so its 2,048-way multiplexer is not on the read
+address path. A link written in the read cycle itself is forwarded by the
+reader, so the selector bit that this write changes is never used for that
+read.
+
+7. Verification
 ===============
 
 The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
