@@ -293,8 +293,12 @@ does, with interleaving at record boundaries, at most two record ends per
 flit, headers that never straddle, random padding and release records. A
 reference model written from these rules predicts every beat per channel, the
 release events and the drops. A model of the avail bitmaps of ``mc_credgen``
-tracks receive and free events per channel. The phases run on seeds 1, 2
-and 3 are listed below, and all passed.
+tracks receive and free events per channel. The test is built with
+``MC_FAKERAM`` defined, so the cell banks and link files run on the
+simulation models of the ASAP7 macros in ``dv/macros``, as in synthesis. The
+top-level tests run the behavioural models of the same wrappers. The phases
+run on seeds 1, 2 and 3 (``make unit U=rxbuf``) are listed below, and all
+passed.
 
 ====================== ========================================================
 Phase                  Checks
@@ -324,5 +328,21 @@ Reset                  Reset in mid-traffic with no output or event while it
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
 and exactly once, the ready bound of section 4.5, that no channel receives
 beyond its window, and that every received cell is freed by the end. The
-testbench also requires that shared-bank reads, marker beats, aborted half
-beats and discards were reached.
+testbench also requires that the cases below were reached:
+
+- a beat whose two cells share a bank, read in two cycles;
+- a beat closed on a channel whose last beat is read in the same cycle, with
+  the link forwarded to the reader;
+- back-to-back reads of one channel;
+- a link read in the cycle after it was written, served by the held write of
+  the register file wrapper;
+- marker beats, aborted half beats and discards.
+
+The macro models return a scrambled word for a read of a register file entry
+written at the same edge, and after a write to a RAM, so a design that relied
+on either would fail these tests. The wrapper test ``tb_mem``
+(``make unit U=mem``, seeds 1 and 2) runs every wrapper shape used in the
+design, and uneven tilings in depth and width, with 20,000 cycles of random
+reads and writes against a reference model of the contracts in section 6.2.
+It requires reads of an entry written in the same cycle and in the cycle
+before, and checks that read data of ``mc_rf_1r1w`` holds between reads.
