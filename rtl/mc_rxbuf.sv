@@ -100,8 +100,30 @@ module mc_rxbuf
     return FifoPtrW'((pos >= FifoDepth) ? pos - FifoDepth : pos);
   endfunction
 
-  function automatic logic [Cells-1:0] cell_bit(ptr_t ptr);
-    return Cells'(1) << ptr;
+  // One-hot decoders built from two predecoded halves of the index. A
+  // shift of a constant one is mapped as a barrel shifter instead.
+  function automatic logic [Cells-1:0] cell_bit(logic valid, ptr_t ptr);
+    localparam int unsigned LowW = PtrW / 2;
+    localparam int unsigned HighW = PtrW - LowW;
+    logic [(1<<LowW)-1:0]  low;
+    logic [(1<<HighW)-1:0] high;
+    logic [   Cells-1:0] hit;
+    for (int k = 0; k < (1 << LowW); k++) low[k] = ptr[LowW-1:0] == LowW'(k);
+    for (int k = 0; k < (1 << HighW); k++) high[k] = valid && (ptr[PtrW-1:LowW] == HighW'(k));
+    for (int k = 0; k < int'(Cells); k++) hit[k] = high[k>>LowW] && low[k%(1<<LowW)];
+    return hit;
+  endfunction
+
+  function automatic logic [N-1:0] chan_bit(logic valid, mc_chan_t chan);
+    localparam int unsigned LowW = ChanW / 2;
+    localparam int unsigned HighW = ChanW - LowW;
+    logic [ (1<<LowW)-1:0] low;
+    logic [(1<<HighW)-1:0] high;
+    logic [         N-1:0] hit;
+    for (int k = 0; k < (1 << LowW); k++) low[k] = chan[LowW-1:0] == LowW'(k);
+    for (int k = 0; k < (1 << HighW); k++) high[k] = valid && (chan[ChanW-1:LowW] == HighW'(k));
+    for (int k = 0; k < int'(N); k++) hit[k] = high[k>>LowW] && low[k%(1<<LowW)];
+    return hit;
   endfunction
 
   // Lowest free address of a bank, as a binary tree of 2:1 choices. Node n
@@ -512,8 +534,8 @@ module mc_rxbuf
   logic [Cells-1:0] link_clr;
   ptr_t             link_raddr_q;
 
-  assign link_set   = link_we[1] ? cell_bit(link_waddr[1]) : '0;
-  assign link_clr   = link_we[0] ? cell_bit(link_waddr[0]) : '0;
+  assign link_set   = cell_bit(link_we[1], link_waddr[1]);
+  assign link_clr   = cell_bit(link_we[0], link_waddr[0]);
   assign read_sel_q = link_sel_q[link_raddr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -579,21 +601,20 @@ module mc_rxbuf
   always_comb begin
     open_next   = open_q;
     half_next   = half_q;
-    abort_done  = '0;
     cells_taken = '0;
     cells_freed = '0;
     for (int i = 0; i < 2; i++) begin
       logic [N-1:0] rec_chan;
       logic [N-1:0] slot_chan;
-      rec_chan  = N'(1) << prs_rec[i].hdr.chan;
-      slot_chan = N'(1) << (sweep_now ? sweep_chan : cand[i].rec.hdr.chan);
+      rec_chan  = chan_bit(1'b1, prs_rec[i].hdr.chan);
+      slot_chan = chan_bit(1'b1, sweep_now ? sweep_chan : cand[i].rec.hdr.chan);
       if (open_upd[i]) open_next = open_val[i] ? (open_next | rec_chan) : (open_next & ~rec_chan);
       if (clr_half[i]) half_next = half_next & ~slot_chan;
       if (set_half[i]) half_next = half_next | slot_chan;
-      if (alloc[i]) cells_taken = cells_taken | cell_bit(alloc_ptr[i]);
-      if (rd_free[i]) cells_freed = cells_freed | cell_bit(rd_free_ptr[i]);
+      cells_taken = cells_taken | cell_bit(alloc[i], alloc_ptr[i]);
+      cells_freed = cells_freed | cell_bit(rd_free[i], rd_free_ptr[i]);
     end
-    if (sweep_done) abort_done[sweep_chan] = 1'b1;
+    abort_done = chan_bit(sweep_done, sweep_chan);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -620,14 +641,24 @@ module mc_rxbuf
   end
 
   // Per-channel pointers, one decoded enable per channel and slot
+  logic [1:0][N-1:0] pend_en;
+  logic [1:0][N-1:0] tail_en;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      pend_en[s] = chan_bit(set_half[s], cand[s].rec.hdr.chan);
+      tail_en[s] = chan_bit(beat_done[s], beat_chan[s]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(N); c++) begin
       for (int s = 0; s < 2; s++) begin
-        if (set_half[s] && cand[s].rec.hdr.chan == mc_chan_t'(c)) begin
+        if (pend_en[s][c]) begin
           pend_q[c] <= alloc_ptr[s];
           cls_q[c]  <= cand[s].rec.hdr.cls;
         end
-        if (beat_done[s] && beat_chan[s] == mc_chan_t'(c)) tail_q[c] <= beat_new[s].cell_a;
+        if (tail_en[s][c]) tail_q[c] <= beat_new[s].cell_a;
       end
     end
   end
