@@ -100,32 +100,6 @@ module mc_rxbuf
     return FifoPtrW'((pos >= FifoDepth) ? pos - FifoDepth : pos);
   endfunction
 
-  // One-hot decoders built from two predecoded halves of the index. A
-  // shift of a constant one is mapped as a barrel shifter instead.
-  function automatic logic [Cells-1:0] cell_bit(logic valid, ptr_t ptr);
-    localparam int unsigned LowW = PtrW / 2;
-    localparam int unsigned HighW = PtrW - LowW;
-    logic [(1<<LowW)-1:0]  low;
-    logic [(1<<HighW)-1:0] high;
-    logic [   Cells-1:0] hit;
-    for (int k = 0; k < (1 << LowW); k++) low[k] = ptr[LowW-1:0] == LowW'(k);
-    for (int k = 0; k < (1 << HighW); k++) high[k] = valid && (ptr[PtrW-1:LowW] == HighW'(k));
-    for (int k = 0; k < int'(Cells); k++) hit[k] = high[k>>LowW] && low[k%(1<<LowW)];
-    return hit;
-  endfunction
-
-  function automatic logic [N-1:0] chan_bit(logic valid, mc_chan_t chan);
-    localparam int unsigned LowW = ChanW / 2;
-    localparam int unsigned HighW = ChanW - LowW;
-    logic [ (1<<LowW)-1:0] low;
-    logic [(1<<HighW)-1:0] high;
-    logic [         N-1:0] hit;
-    for (int k = 0; k < (1 << LowW); k++) low[k] = chan[LowW-1:0] == LowW'(k);
-    for (int k = 0; k < (1 << HighW); k++) high[k] = valid && (chan[ChanW-1:LowW] == HighW'(k));
-    for (int k = 0; k < int'(N); k++) hit[k] = high[k>>LowW] && low[k%(1<<LowW)];
-    return hit;
-  endfunction
-
   // Lowest free address of a bank, as a binary tree of 2:1 choices. Node n
   // of a level overwrites entry n, after its children 2n and 2n+1 are read.
   function automatic logic [AddrW-1:0] lowest_free(logic [BankDepth-1:0] mask);
@@ -503,7 +477,7 @@ module mc_rxbuf
   beat_t [      1:0] link_word;
   beat_t             link_rdata;
   logic  [Cells-1:0] link_sel_q;
-  logic              read_sel_q;
+  logic              read_sel;
 
   always_comb begin
     for (int i = 0; i < 2; i++) link_we[i] = beat_done[i] && !head_direct[i];
@@ -534,9 +508,7 @@ module mc_rxbuf
   logic [Cells-1:0] link_clr;
   ptr_t             link_raddr_q;
 
-  assign link_set   = cell_bit(link_we[1], link_waddr[1]);
-  assign link_clr   = cell_bit(link_we[0], link_waddr[0]);
-  assign read_sel_q = link_sel_q[link_raddr_q];
+  assign read_sel = link_sel_q[link_raddr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,7 +520,7 @@ module mc_rxbuf
     end
   end
 
-  assign link_rdata = link_word[read_sel_q];
+  assign link_rdata = link_word[read_sel];
 
   // ===========================================================================
   // Record FIFO, write state and bitmap registers
@@ -590,32 +562,133 @@ module mc_rxbuf
     end
   end
 
-  // Decoded updates of the per-channel and per-cell bits, the second slot
-  // applied after the first
+  // ===========================================================================
+  // Index decoders
+  // ===========================================================================
+
+  // Each one-hot vector is the AND of two predecoded halves of its index.
+  // A shift of a constant one would be mapped as a barrel shifter instead,
+  // and a procedural loop over every cell exceeds the frontend's unroll limit.
+  localparam int unsigned ChanLowW = ChanW / 2;
+  localparam int unsigned ChanLowN = 1 << ChanLowW;
+  localparam int unsigned ChanHighN = 1 << (ChanW - ChanLowW);
+  localparam int unsigned CellLowW = PtrW / 2;
+  localparam int unsigned CellLowN = 1 << CellLowW;
+  localparam int unsigned CellHighN = 1 << (PtrW - CellLowW);
+
+  // Channel sources
+  localparam int unsigned ChanOpen0 = 0;
+  localparam int unsigned ChanOpen1 = 1;
+  localparam int unsigned ChanClr0 = 2;
+  localparam int unsigned ChanSet0 = 3;
+  localparam int unsigned ChanClr1 = 4;
+  localparam int unsigned ChanSet1 = 5;
+  localparam int unsigned ChanTail0 = 6;
+  localparam int unsigned ChanTail1 = 7;
+  localparam int unsigned ChanAbort = 8;
+  localparam int unsigned ChanSrcs = 9;
+
+  // Cell sources
+  localparam int unsigned CellLink0 = 0;
+  localparam int unsigned CellLink1 = 1;
+  localparam int unsigned CellAlloc0 = 2;
+  localparam int unsigned CellAlloc1 = 3;
+  localparam int unsigned CellFree0 = 4;
+  localparam int unsigned CellFree1 = 5;
+  localparam int unsigned CellSrcs = 6;
+
+  logic     [ChanSrcs-1:0]                chan_valid;
+  mc_chan_t [ChanSrcs-1:0]                chan_index;
+  logic     [ChanSrcs-1:0][ ChanLowN-1:0] chan_low;
+  logic     [ChanSrcs-1:0][ChanHighN-1:0] chan_high;
+  logic     [ChanSrcs-1:0][        N-1:0] chan_hit;
+  logic     [CellSrcs-1:0]                cell_valid;
+  ptr_t     [CellSrcs-1:0]                cell_index;
+  logic     [CellSrcs-1:0][ CellLowN-1:0] cell_low;
+  logic     [CellSrcs-1:0][CellHighN-1:0] cell_high;
+  logic     [CellSrcs-1:0][    Cells-1:0] cell_hit;
+
+  always_comb begin
+    chan_valid = {
+      sweep_done,
+      beat_done[1],
+      beat_done[0],
+      set_half[1],
+      clr_half[1],
+      set_half[0],
+      clr_half[0],
+      open_upd[1],
+      open_upd[0]
+    };
+    chan_index = {
+      sweep_chan,
+      beat_chan[1],
+      beat_chan[0],
+      cand[1].rec.hdr.chan,
+      cand[1].rec.hdr.chan,
+      cand[0].rec.hdr.chan,
+      sweep_now ? sweep_chan : cand[0].rec.hdr.chan,
+      prs_rec[1].hdr.chan,
+      prs_rec[0].hdr.chan
+    };
+    cell_valid = {rd_free[1], rd_free[0], alloc[1], alloc[0], link_we[1], link_we[0]};
+    cell_index = {
+      rd_free_ptr[1], rd_free_ptr[0], alloc_ptr[1], alloc_ptr[0], link_waddr[1], link_waddr[0]
+    };
+
+    for (int i = 0; i < int'(ChanSrcs); i++) begin
+      for (int k = 0; k < int'(ChanLowN); k++) begin
+        chan_low[i][k] = chan_index[i][ChanLowW-1:0] == ChanLowW'(k);
+      end
+      for (int k = 0; k < int'(ChanHighN); k++) begin
+        chan_high[i][k] = chan_valid[i] && (chan_index[i][ChanW-1:ChanLowW] == (ChanW - ChanLowW)'(k));
+      end
+    end
+    for (int i = 0; i < int'(CellSrcs); i++) begin
+      for (int k = 0; k < int'(CellLowN); k++) begin
+        cell_low[i][k] = cell_index[i][CellLowW-1:0] == CellLowW'(k);
+      end
+      for (int k = 0; k < int'(CellHighN); k++) begin
+        cell_high[i][k] = cell_valid[i] && (cell_index[i][PtrW-1:CellLowW] == (PtrW - CellLowW)'(k));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < int'(ChanSrcs); i++) begin : g_chan_src
+    for (genvar c = 0; c < int'(N); c++) begin : g_chan
+      assign chan_hit[i][c] = chan_high[i][c/ChanLowN] && chan_low[i][c%ChanLowN];
+    end
+  end
+
+  for (genvar i = 0; i < int'(CellSrcs); i++) begin : g_cell_src
+    for (genvar k = 0; k < int'(Cells); k++) begin : g_cell
+      assign cell_hit[i][k] = cell_high[i][k/CellLowN] && cell_low[i][k%CellLowN];
+    end
+  end
+
+  // ===========================================================================
+  // Bit updates
+  // ===========================================================================
+
+  // The second record or slot is applied after the first
   logic [    N-1:0] open_next;
   logic [    N-1:0] half_next;
   logic [    N-1:0] abort_done;
   logic [Cells-1:0] cells_taken;
   logic [Cells-1:0] cells_freed;
 
-  always_comb begin
-    open_next   = open_q;
-    half_next   = half_q;
-    cells_taken = '0;
-    cells_freed = '0;
-    for (int i = 0; i < 2; i++) begin
-      logic [N-1:0] rec_chan;
-      logic [N-1:0] slot_chan;
-      rec_chan  = chan_bit(1'b1, prs_rec[i].hdr.chan);
-      slot_chan = chan_bit(1'b1, sweep_now ? sweep_chan : cand[i].rec.hdr.chan);
-      if (open_upd[i]) open_next = open_val[i] ? (open_next | rec_chan) : (open_next & ~rec_chan);
-      if (clr_half[i]) half_next = half_next & ~slot_chan;
-      if (set_half[i]) half_next = half_next | slot_chan;
-      cells_taken = cells_taken | cell_bit(alloc[i], alloc_ptr[i]);
-      cells_freed = cells_freed | cell_bit(rd_free[i], rd_free_ptr[i]);
-    end
-    abort_done = chan_bit(sweep_done, sweep_chan);
+  for (genvar c = 0; c < int'(N); c++) begin : g_chan_next
+    assign open_next[c] = chan_hit[ChanOpen1][c] ? open_val[1] :
+                          chan_hit[ChanOpen0][c] ? open_val[0] : open_q[c];
+    assign half_next[c] = chan_hit[ChanSet1][c] || (!chan_hit[ChanClr1][c] &&
+                          (chan_hit[ChanSet0][c] || (!chan_hit[ChanClr0][c] && half_q[c])));
   end
+
+  assign link_set    = cell_hit[CellLink1];
+  assign link_clr    = cell_hit[CellLink0];
+  assign abort_done  = chan_hit[ChanAbort];
+  assign cells_taken = cell_hit[CellAlloc0] | cell_hit[CellAlloc1];
+  assign cells_freed = cell_hit[CellFree0] | cell_hit[CellFree1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -644,12 +717,8 @@ module mc_rxbuf
   logic [1:0][N-1:0] pend_en;
   logic [1:0][N-1:0] tail_en;
 
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      pend_en[s] = chan_bit(set_half[s], cand[s].rec.hdr.chan);
-      tail_en[s] = chan_bit(beat_done[s], beat_chan[s]);
-    end
-  end
+  assign pend_en = {chan_hit[ChanSet1], chan_hit[ChanSet0]};
+  assign tail_en = {chan_hit[ChanTail1], chan_hit[ChanTail0]};
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(N); c++) begin
