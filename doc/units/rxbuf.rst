@@ -285,6 +285,19 @@ address path. A link written in the read cycle itself is forwarded by the
 reader, so the selector bit that this write changes is never used for that
 read.
 
+6.4 Synthesis
+-------------
+
+``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf SYN_CORES=1`` elaborates the
+unit with 40 macros (8 ``fakeram7_256x256`` and 32 ``fakeregfile_128x64``)
+and 28,424 register bits, counted with the Yosys ``stat -width`` command on
+the flow's canonicalized netlist. With the link files in flip-flops the unit
+held about 160,000 register bits. The run did not reach timing. ABC mapping
+of the flattened netlist (268,036 gates) and, with ``SYNTH_HIERARCHICAL=1``,
+of ``mc_rxbuf`` alone (104,228 gates) were still running after 30 minutes on
+a shared machine and were stopped, so no cell count, area or slack is
+reported for this unit yet.
+
 7. Verification
 ===============
 
