@@ -266,7 +266,10 @@ between a read and a write of one entry at the same edge. The wrapper
 therefore holds each write in a register for one cycle and applies it to the
 macro in the next, and a read of the held entry returns the held word. Each
 write costs one register of the word and its address, and the write pins of
-the macros are driven from flip-flops. ``mc_ram_sp`` tiles
+the macros are driven from flip-flops. The held write has no reset because it
+is a one-cycle copy of the write port. An unknown held write at the first
+clock edge can only reach an entry that no write has reached yet.
+``mc_ram_sp`` tiles
 ``fakeram7_256x256`` when the depth is a multiple of 256 and
 ``fakeram7_64x256`` otherwise.
 
