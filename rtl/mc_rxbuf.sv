@@ -571,10 +571,12 @@ module mc_rxbuf
   // and a procedural loop over every cell exceeds the frontend's unroll limit.
   localparam int unsigned ChanLowW = ChanW / 2;
   localparam int unsigned ChanLowN = 1 << ChanLowW;
-  localparam int unsigned ChanHighN = 1 << (ChanW - ChanLowW);
+  localparam int unsigned ChanHighW = ChanW - ChanLowW;
+  localparam int unsigned ChanHighN = 1 << ChanHighW;
   localparam int unsigned CellLowW = PtrW / 2;
   localparam int unsigned CellLowN = 1 << CellLowW;
-  localparam int unsigned CellHighN = 1 << (PtrW - CellLowW);
+  localparam int unsigned CellHighW = PtrW - CellLowW;
+  localparam int unsigned CellHighN = 1 << CellHighW;
 
   // Channel sources
   localparam int unsigned ChanOpen0 = 0;
@@ -641,7 +643,7 @@ module mc_rxbuf
         chan_low[i][k] = chan_index[i][ChanLowW-1:0] == ChanLowW'(k);
       end
       for (int k = 0; k < int'(ChanHighN); k++) begin
-        chan_high[i][k] = chan_valid[i] && (chan_index[i][ChanW-1:ChanLowW] == (ChanW - ChanLowW)'(k));
+        chan_high[i][k] = chan_valid[i] && (chan_index[i][ChanW-1:ChanLowW] == ChanHighW'(k));
       end
     end
     for (int i = 0; i < int'(CellSrcs); i++) begin
@@ -649,7 +651,7 @@ module mc_rxbuf
         cell_low[i][k] = cell_index[i][CellLowW-1:0] == CellLowW'(k);
       end
       for (int k = 0; k < int'(CellHighN); k++) begin
-        cell_high[i][k] = cell_valid[i] && (cell_index[i][PtrW-1:CellLowW] == (PtrW - CellLowW)'(k));
+        cell_high[i][k] = cell_valid[i] && (cell_index[i][PtrW-1:CellLowW] == CellHighW'(k));
       end
     end
   end
