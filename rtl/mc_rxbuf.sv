@@ -100,6 +100,37 @@ module mc_rxbuf
     return FifoPtrW'((pos >= FifoDepth) ? pos - FifoDepth : pos);
   endfunction
 
+  // Lowest free address of a bank, as a binary tree of 2:1 choices. Node n
+  // of a level overwrites entry n, after its children 2n and 2n+1 are read.
+  function automatic logic [AddrW-1:0] lowest_free(logic [BankDepth-1:0] mask);
+    logic [BankDepth-1:0]            any;
+    logic [BankDepth-1:0][AddrW-1:0] index;
+    any   = mask;
+    index = '0;
+    for (int l = 1; l <= int'(AddrW); l++) begin
+      for (int n = 0; n < int'(BankDepth >> l); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | AddrW'(1 << (l - 1)));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // Lowest channel with its bit set, the same tree over the channels
+  function automatic mc_chan_t lowest_chan(logic [N-1:0] mask);
+    logic [N-1:0]            any;
+    logic [N-1:0][ChanW-1:0] index;
+    any   = mask;
+    index = '0;
+    for (int l = 1; l <= int'(ChanW); l++) begin
+      for (int n = 0; n < int'(N >> l); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | ChanW'(1 << (l - 1)));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // First set bit of mask at or after start, wrapping
   function automatic logic [BankW-1:0] first_bank(bank_mask_t mask, logic [BankW-1:0] start);
     logic [BankW-1:0] found;
@@ -254,18 +285,17 @@ module mc_rxbuf
   // Free bitmaps
   // ===========================================================================
 
-  logic       [Banks-1:0][BankDepth-1:0] free_q;
-  logic       [Banks-1:0][    AddrW-1:0] free_addr;
-  bank_mask_t                            bank_free;
-  logic       [BankW-1:0]                rot_q;
+  // One bit per cell, indexed by the cell pointer, so bank b holds bits
+  // b*BankDepth up to (b+1)*BankDepth-1
+  logic       [Cells-1:0]            free_q;
+  logic       [Banks-1:0][AddrW-1:0] free_addr;
+  bank_mask_t                        bank_free;
+  logic       [BankW-1:0]            rot_q;
 
   always_comb begin
     for (int b = 0; b < int'(Banks); b++) begin
-      bank_free[b] = |free_q[b];
-      free_addr[b] = '0;
-      for (int a = int'(BankDepth) - 1; a >= 0; a--) begin
-        if (free_q[b][a]) free_addr[b] = AddrW'(a);
-      end
+      bank_free[b] = |free_q[b*BankDepth+:BankDepth];
+      free_addr[b] = lowest_free(free_q[b*BankDepth+:BankDepth]);
     end
   end
 
@@ -337,10 +367,7 @@ module mc_rxbuf
     chain_pend = '0;
 
     sweep_now  = sweep_pend && (barrier_q == '0);
-    sweep_chan = '0;
-    for (int c = int'(N) - 1; c >= 0; c--) begin
-      if (abort_req_q[c]) sweep_chan = mc_chan_t'(c);
-    end
+    sweep_chan = lowest_chan(abort_req_q);
 
     // Close one aborted packet per cycle, with a marker beat if no cell is left
     if (sweep_now) begin
@@ -450,7 +477,7 @@ module mc_rxbuf
   beat_t [      1:0] link_word;
   beat_t             link_rdata;
   logic  [Cells-1:0] link_sel_q;
-  logic              read_sel_q;
+  logic              read_sel;
 
   always_comb begin
     for (int i = 0; i < 2; i++) link_we[i] = beat_done[i] && !head_direct[i];
@@ -474,19 +501,26 @@ module mc_rxbuf
     );
   end
 
+  // The selector is looked up in the cycle after the read, off the address
+  // path. A link written in the read cycle itself is forwarded by the reader,
+  // so the selector bits it changes are never used for that read.
+  logic [Cells-1:0] link_set;
+  logic [Cells-1:0] link_clr;
+  ptr_t             link_raddr_q;
+
+  assign read_sel = link_sel_q[link_raddr_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_sel_q <= '0;
-      read_sel_q <= 1'b0;
+      link_sel_q   <= '0;
+      link_raddr_q <= '0;
     end else begin
-      for (int i = 0; i < 2; i++) begin
-        if (link_we[i]) link_sel_q[link_waddr[i]] <= 1'(i);
-      end
-      if (link_re) read_sel_q <= link_sel_q[link_raddr];
+      link_sel_q <= (link_sel_q & ~link_clr) | link_set;
+      if (link_re) link_raddr_q <= link_raddr;
     end
   end
 
-  assign link_rdata = link_word[read_sel_q];
+  assign link_rdata = link_word[read_sel];
 
   // ===========================================================================
   // Record FIFO, write state and bitmap registers
@@ -528,6 +562,136 @@ module mc_rxbuf
     end
   end
 
+  // ===========================================================================
+  // Index decoders
+  // ===========================================================================
+
+  // Each one-hot vector is the AND of two predecoded halves of its index.
+  // A shift of a constant one would be mapped as a barrel shifter instead,
+  // and a procedural loop over every cell exceeds the frontend's unroll limit.
+  localparam int unsigned ChanLowW = ChanW / 2;
+  localparam int unsigned ChanLowN = 1 << ChanLowW;
+  localparam int unsigned ChanHighW = ChanW - ChanLowW;
+  localparam int unsigned ChanHighN = 1 << ChanHighW;
+  localparam int unsigned CellLowW = PtrW / 2;
+  localparam int unsigned CellLowN = 1 << CellLowW;
+  localparam int unsigned CellHighW = PtrW - CellLowW;
+  localparam int unsigned CellHighN = 1 << CellHighW;
+
+  // Channel sources
+  localparam int unsigned ChanOpen0 = 0;
+  localparam int unsigned ChanOpen1 = 1;
+  localparam int unsigned ChanClr0 = 2;
+  localparam int unsigned ChanSet0 = 3;
+  localparam int unsigned ChanClr1 = 4;
+  localparam int unsigned ChanSet1 = 5;
+  localparam int unsigned ChanTail0 = 6;
+  localparam int unsigned ChanTail1 = 7;
+  localparam int unsigned ChanAbort = 8;
+  localparam int unsigned ChanSrcs = 9;
+
+  // Cell sources
+  localparam int unsigned CellLink0 = 0;
+  localparam int unsigned CellLink1 = 1;
+  localparam int unsigned CellAlloc0 = 2;
+  localparam int unsigned CellAlloc1 = 3;
+  localparam int unsigned CellFree0 = 4;
+  localparam int unsigned CellFree1 = 5;
+  localparam int unsigned CellSrcs = 6;
+
+  logic     [ChanSrcs-1:0]                chan_valid;
+  mc_chan_t [ChanSrcs-1:0]                chan_index;
+  logic     [ChanSrcs-1:0][ ChanLowN-1:0] chan_low;
+  logic     [ChanSrcs-1:0][ChanHighN-1:0] chan_high;
+  logic     [ChanSrcs-1:0][        N-1:0] chan_hit;
+  logic     [CellSrcs-1:0]                cell_valid;
+  ptr_t     [CellSrcs-1:0]                cell_index;
+  logic     [CellSrcs-1:0][ CellLowN-1:0] cell_low;
+  logic     [CellSrcs-1:0][CellHighN-1:0] cell_high;
+  logic     [CellSrcs-1:0][    Cells-1:0] cell_hit;
+
+  always_comb begin
+    chan_valid = {
+      sweep_done,
+      beat_done[1],
+      beat_done[0],
+      set_half[1],
+      clr_half[1],
+      set_half[0],
+      clr_half[0],
+      open_upd[1],
+      open_upd[0]
+    };
+    chan_index = {
+      sweep_chan,
+      beat_chan[1],
+      beat_chan[0],
+      cand[1].rec.hdr.chan,
+      cand[1].rec.hdr.chan,
+      cand[0].rec.hdr.chan,
+      sweep_now ? sweep_chan : cand[0].rec.hdr.chan,
+      prs_rec[1].hdr.chan,
+      prs_rec[0].hdr.chan
+    };
+    cell_valid = {rd_free[1], rd_free[0], alloc[1], alloc[0], link_we[1], link_we[0]};
+    cell_index = {
+      rd_free_ptr[1], rd_free_ptr[0], alloc_ptr[1], alloc_ptr[0], link_waddr[1], link_waddr[0]
+    };
+
+    for (int i = 0; i < int'(ChanSrcs); i++) begin
+      for (int k = 0; k < int'(ChanLowN); k++) begin
+        chan_low[i][k] = chan_index[i][ChanLowW-1:0] == ChanLowW'(k);
+      end
+      for (int k = 0; k < int'(ChanHighN); k++) begin
+        chan_high[i][k] = chan_valid[i] && (chan_index[i][ChanW-1:ChanLowW] == ChanHighW'(k));
+      end
+    end
+    for (int i = 0; i < int'(CellSrcs); i++) begin
+      for (int k = 0; k < int'(CellLowN); k++) begin
+        cell_low[i][k] = cell_index[i][CellLowW-1:0] == CellLowW'(k);
+      end
+      for (int k = 0; k < int'(CellHighN); k++) begin
+        cell_high[i][k] = cell_valid[i] && (cell_index[i][PtrW-1:CellLowW] == CellHighW'(k));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < int'(ChanSrcs); i++) begin : g_chan_src
+    for (genvar c = 0; c < int'(N); c++) begin : g_chan
+      assign chan_hit[i][c] = chan_high[i][c/ChanLowN] && chan_low[i][c%ChanLowN];
+    end
+  end
+
+  for (genvar i = 0; i < int'(CellSrcs); i++) begin : g_cell_src
+    for (genvar k = 0; k < int'(Cells); k++) begin : g_cell
+      assign cell_hit[i][k] = cell_high[i][k/CellLowN] && cell_low[i][k%CellLowN];
+    end
+  end
+
+  // ===========================================================================
+  // Bit updates
+  // ===========================================================================
+
+  // The second record or slot is applied after the first
+  logic [    N-1:0] open_next;
+  logic [    N-1:0] half_next;
+  logic [    N-1:0] abort_done;
+  logic [Cells-1:0] cells_taken;
+  logic [Cells-1:0] cells_freed;
+
+  for (genvar c = 0; c < int'(N); c++) begin : g_chan_next
+    assign open_next[c] = chan_hit[ChanOpen1][c] ? open_val[1] :
+                          chan_hit[ChanOpen0][c] ? open_val[0] : open_q[c];
+    assign half_next[c] = chan_hit[ChanSet1][c] || (!chan_hit[ChanClr1][c] &&
+                          (chan_hit[ChanSet0][c] || (!chan_hit[ChanClr0][c] && half_q[c])));
+  end
+
+  assign link_set    = cell_hit[CellLink1];
+  assign link_clr    = cell_hit[CellLink0];
+  assign abort_done  = chan_hit[ChanAbort];
+  assign cells_taken = cell_hit[CellAlloc0] | cell_hit[CellAlloc1];
+  assign cells_freed = cell_hit[CellFree0] | cell_hit[CellFree1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q      <= '0;
@@ -540,35 +704,33 @@ module mc_rxbuf
 
       if (link.init) begin
         open_q      <= '0;
-        abort_req_q <= abort_req_q | open_q;
+        abort_req_q <= (abort_req_q | open_q) & ~abort_done;
       end else begin
-        for (int i = 0; i < 2; i++) begin
-          if (open_upd[i]) open_q[prs_rec[i].hdr.chan] <= open_val[i];
-        end
-      end
-      if (sweep_done) abort_req_q[sweep_chan] <= 1'b0;
-
-      for (int s = 0; s < 2; s++) begin
-        if (clr_half[s]) half_q[sweep_now?sweep_chan : cand[s].rec.hdr.chan] <= 1'b0;
-        if (set_half[s]) half_q[cand[s].rec.hdr.chan] <= 1'b1;
+        open_q      <= open_next;
+        abort_req_q <= abort_req_q & ~abort_done;
       end
 
-      for (int s = 0; s < 2; s++) begin
-        if (alloc[s]) free_q[bank_of(alloc_ptr[s])][addr_of(alloc_ptr[s])] <= 1'b0;
-        if (rd_free[s]) free_q[bank_of(rd_free_ptr[s])][addr_of(rd_free_ptr[s])] <= 1'b1;
-      end
+      half_q <= half_next;
+      free_q <= (free_q & ~cells_taken) | cells_freed;
     end
   end
 
+  // Per-channel pointers, one decoded enable per channel and slot
+  logic [1:0][N-1:0] pend_en;
+  logic [1:0][N-1:0] tail_en;
+
+  assign pend_en = {chan_hit[ChanSet1], chan_hit[ChanSet0]};
+  assign tail_en = {chan_hit[ChanTail1], chan_hit[ChanTail0]};
+
   always_ff @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (set_half[s]) begin
-        pend_q[cand[s].rec.hdr.chan] <= alloc_ptr[s];
-        cls_q[cand[s].rec.hdr.chan]  <= cand[s].rec.hdr.cls;
+    for (int c = 0; c < int'(N); c++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (pend_en[s][c]) begin
+          pend_q[c] <= alloc_ptr[s];
+          cls_q[c]  <= cand[s].rec.hdr.cls;
+        end
+        if (tail_en[s][c]) tail_q[c] <= beat_new[s].cell_a;
       end
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (beat_done[i]) tail_q[beat_chan[i]] <= beat_new[i].cell_a;
     end
   end
 
@@ -733,25 +895,16 @@ module mc_rxbuf
   assert property (@(posedge clk) disable iff (!rst_n) (bank_we & read_banks) == '0);
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc[0] |-> free_q[bank_of(
-      alloc_ptr[0]
-  )][addr_of(
-      alloc_ptr[0]
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc[0] |-> free_q[alloc_ptr[0]]);
 
   a_alloc_free_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc[1] |-> free_q[bank_of(
-      alloc_ptr[1]
-  )][addr_of(
-      alloc_ptr[1]
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc[1] |-> free_q[alloc_ptr[1]]);
 
   a_read_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_free[0] |-> !free_q[bank_of(
-      rd_free_ptr[0]
-  )][addr_of(
-      rd_free_ptr[0]
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free[0] |-> !free_q[rd_free_ptr[0]]);
+
+  a_read_in_use_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free[1] |-> !free_q[rd_free_ptr[1]]);
 
   a_parse_two_ends :
   assert property (@(posedge clk) disable iff (!rst_n) !prs_overrun);
