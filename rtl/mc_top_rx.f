@@ -14,6 +14,7 @@ rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf.sv
+rtl/mc_credgen_rule.sv
 rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv

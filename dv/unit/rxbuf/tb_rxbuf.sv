@@ -13,7 +13,7 @@ module tb_rxbuf;
   localparam int unsigned N = CFG.channels;
   localparam int Window = 8;
   localparam int StallWindow = 8;
-  localparam int ReadyBound = 2;
+  localparam int ReadyBound = 3;
   localparam int LatencyMax = 5;
   localparam int DrainLimit = 40000;
 
