@@ -43,7 +43,7 @@ elab:
 # Unit tests: dv/unit/<u>/files.f names the sources, top module tb_<u>
 # -----------------------------------------------------------------------------
 
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -55,14 +55,14 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-$(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*)
+$(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
 	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 top: $(BUILD)/top/Vtb
 
-$(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
+$(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
 	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)

@@ -1,0 +1,49 @@
+rtl/mc_pkg.sv
+rtl/mc_lane_pkg.sv
+rtl/mc_ram_sp.sv
+rtl/mc_rf_1r1w.sv
+rtl/mc_sync_bit.sv
+rtl/mc_sync_reset.sv
+rtl/mc_crc32_table_pkg.sv
+rtl/mc_crc32.sv
+rtl/mc_txbuf_free.sv
+rtl/mc_txbuf_quota.sv
+rtl/mc_txbuf.sv
+rtl/mc_sched_rr.sv
+rtl/mc_txcred.sv
+rtl/mc_sched_tree.sv
+rtl/mc_sched.sv
+rtl/mc_pack_queue.sv
+rtl/mc_pack.sv
+rtl/mc_pack_framer.sv
+rtl/mc_replay.sv
+rtl/mc_lane_tx.sv
+rtl/mc_train_tx.sv
+rtl/mc_link_phy_tx.sv
+rtl/mc_stats.sv
+rtl/mc_csr_events.sv
+rtl/mc_csr.sv
+rtl/mc_sync_bus.sv
+rtl/mc_sync_handshake.sv
+rtl/mc_rf_dual_clock.sv
+rtl/mc_async_fifo.sv
+rtl/mc_crc8.sv
+rtl/mc_ddr_out.sv
+rtl/mc_ddr_in.sv
+rtl/mc_sbfc_rx.sv
+rtl/mc_lane_rx.sv
+rtl/mc_train_rx.sv
+rtl/mc_link_phy_rx.sv
+rtl/mc_rxchk.sv
+rtl/mc_rxbuf_parse.sv
+rtl/mc_rxbuf_arb.sv
+rtl/mc_rxbuf_out.sv
+rtl/mc_rxbuf.sv
+rtl/mc_credgen_rule.sv
+rtl/mc_credgen_state.sv
+rtl/mc_credgen_queue.sv
+rtl/mc_credgen_slot.sv
+rtl/mc_credgen.sv
+rtl/mc_sbfc_tx.sv
+rtl/mc_top_tx.sv
+rtl/mc_top_rx.sv
