@@ -306,6 +306,10 @@ is itself a codeword is never injected, because no CRC can detect it.
 
 Each seed runs the phases below in order.
 
+- Power-up with the framer's reset synchronizers and frame register at ones
+  while both resets are held low. Each synchronized reset must read low at
+  its first clock edge, so no assertion of the framer sees the random
+  power-up state.
 - Bring-up with training frames, then initialization with a jump of
   ``exp_seq``.
 - Random errors in 3% of frames.
@@ -341,11 +345,14 @@ Seed Sideband clock  Wire       Frames     Corrupted    Generated    Result
 2    125.0 MHz       4.8 ns     2,418      117          88           Pass
 3    124.9 MHz       0.7 ns     2,402      143          84           Pass
 4    124.9 MHz       1.5 ns     2,392      139          78           Pass
+5    125.1 MHz       3.0 ns     2,393      113          65           Pass
 ==== =============== ========== ========== ============ ============ ========
 
-Frames counts the frames sent by the framer.
+Frames counts the frames sent by the framer. Seed 5 starts the sideband
+clock 2,777 ps after the clocks are enabled, with a half period of
+3,996 ps, as the build B acknowledge crossing test does with seed 3.
 
-Seeds 5 to 124 were also run once by hand and passed. Verilator ``-Wall``
+Seeds 6 to 124 were also run once by hand and passed. Verilator ``-Wall``
 lint, slang and the Yosys structural checks of ``make elab`` were run on both
 modules alone. The blocks are not yet part of a shipped top, so ``make lint``
 and ``make elab`` do not cover them.

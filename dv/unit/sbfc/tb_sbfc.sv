@@ -41,6 +41,8 @@ module tb_sbfc;
   int unsigned tx_core_half;
   int unsigned rx_core_half;
   int unsigned sb_half;
+  int unsigned sb_phase;
+  logic        sb_phase_set;
   int unsigned wire_ps;
   int unsigned errors;
 
@@ -75,7 +77,8 @@ module tb_sbfc;
   initial begin
     sb_clk = 1'b0;
     wait (clocks_go);
-    #($urandom_range(0, 7999));
+    if (sb_phase_set) #(sb_phase);
+    else #($urandom_range(0, 7999));
     forever #(sb_half) sb_clk = ~sb_clk;
   end
 
@@ -140,6 +143,35 @@ module tb_sbfc;
       .train_body (train_out),
       .crc_err_evt(crc_err_evt)
   );
+
+  // ===========================================================================
+  // Power-up state
+  // ===========================================================================
+
+  // The framer's reset synchronizers and frame register are loaded with ones
+  // after the resets have fallen, as a random power-up state leaves them when
+  // the reset input is low from time zero. The type 0xF is then rejected by
+  // a_type_known unless the framer is still held in reset.
+  initial begin
+    #2;
+    force u_tx.u_core_cross_rst.chain = '1;
+    force u_tx.u_sb_cross_rst.chain = '1;
+    force u_tx.u_sb_local_rst.chain = '1;
+    force u_tx.started = 1'b1;
+    force u_tx.type_q = mc_sb_type_e'(4'hF);
+    #1;
+    release u_tx.u_core_cross_rst.chain;
+    release u_tx.u_sb_cross_rst.chain;
+    release u_tx.u_sb_local_rst.chain;
+    release u_tx.started;
+    release u_tx.type_q;
+
+    @(posedge sb_clk);
+    if (u_tx.sb_local_rst_n || u_tx.sb_cross_rst_n)
+      fail("framer sideband reset released at power-up while sb_rst_n is low");
+    @(posedge clk_t);
+    if (u_tx.core_cross_rst_n) fail("framer core reset released at power-up while rst_n is low");
+  end
 
   // ===========================================================================
   // Reference CRC-8
@@ -823,6 +855,8 @@ module tb_sbfc;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    sb_phase_set = 1'b0;
+    sb_phase     = 0;
     case (seed % 4)
       0: begin
         sb_half      = 4003;
@@ -849,6 +883,14 @@ module tb_sbfc;
         wire_ps      = 700;
       end
     endcase
+
+    // Sideband clock of the build B acknowledge crossing test, seed 3
+    if (seed == 5) begin
+      sb_half      = 3996;
+      sb_phase     = 2777;
+      sb_phase_set = 1'b1;
+      wire_ps      = 3000;
+    end
     $display("seed %0d: sideband %0d ps, cores %0d and %0d ps, wire %0d ps", seed, 2 * sb_half,
              2 * tx_core_half, 2 * rx_core_half, wire_ps);
 
