@@ -167,23 +167,11 @@ bad frame.
 5. Registers
 ============
 
-Both tops have the register map of build A. The differences are listed below.
-
-================ ==================================================================
-Register         Difference
-================ ==================================================================
-STATUS           mc_top_tx reports RX_WIDTH and RX_LANES as zero and TX_LANES as
-                 the lanes that mc_top_rx reports. mc_top_rx reports TX_WIDTH and
-                 TX_LANES as zero
-LANE_MAP         Zero at mc_top_tx
-CHAN_RESV,       At mc_top_tx these read zero and writes have no effect. A write
-CHAN_CAP         to CHAN_RESV while active still completes with ``pslverr``
-CHAN_QUANTUM,    At mc_top_rx these read zero and writes have no effect
-CHAN_QUOTA
-Timers           REPLAY_TIMER, REPLAY_LIMIT, RELEASE_IDLE and RELEASE_FLOOR act at
-                 mc_top_tx only. NAK_TIMER, SHARE_SHIFT and MARKER_ERR_LIMIT act
-                 at mc_top_rx only. TRAIN_TIMEOUT and CTRL act at both
-================ ==================================================================
+Each top has the register block of build A with the registers of its own half
+only, as the Interface Specification gives in section 2.4. An access to a
+register that its top lacks completes with ``pslverr``. ``STATUS`` shows the
+fields of the top's own direction and reads zero in the others, and
+``LANE_MAP`` reads zero at ``mc_top_tx``.
 
 The events of the missing half never occur, and neither does nak_rx at
 ``mc_top_rx``. Three events change meaning, as the table below gives.

@@ -334,12 +334,14 @@ RELEASE_FLOOR, CHAN_QUANTUM, CHAN_QUOTA
 NAK_TIMER, SHARE_SHIFT, MARKER_ERR_LIMIT,           no         yes
 CHAN_RESV, CHAN_CAP
 COUNT[0, 1, 6, 7, 8, 12]                            yes        no
-COUNT[2, 3, 4, 5, 10, 11, 16]                       no         yes
+COUNT[2, 4, 5, 10, 11, 16]                          no         yes
 Channel statistics COUNTER 0 and 1                  yes        no
 Channel statistics COUNTER 2, 3 and 4               no         yes
 =================================================== ========== ==========
 
-A ``STAT_LO`` read of a counter that the top lacks answers like a COUNTER of
+COUNT[3] is present in both tops. At ``mc_top_tx`` it counts sideband frames
+dropped for a bad CRC-8 or type, as the build B chapter states. A ``STAT_LO``
+read of a counter that the top lacks answers like a COUNTER of
 5 to 7. The interrupt sources of absent counters never set. ``STATUS`` shows
 the fields of the top's own direction and reads zero in the others, and
 DEGRADE compares the width of that direction only.

@@ -91,8 +91,9 @@ module mc_csr
   localparam logic [31:0] IdValue = 32'h4D43_3243;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
 
-  // Counters and settings of one build B half only
-  localparam logic [Counters-1:0] TxCounters = 18'h011C3;
+  // Counters of one build B half. COUNT[3] is in both, because mc_top_tx
+  // counts its dropped sideband frames there.
+  localparam logic [Counters-1:0] TxCounters = 18'h011CB;
   localparam logic [Counters-1:0] RxCounters = 18'h10C3C;
   localparam logic HasTx = HALF != HALF_RX;
   localparam logic HasRx = HALF != HALF_TX;
@@ -558,7 +559,8 @@ module mc_csr
   // ===========================================================================
 
   function automatic logic count_present(logic [4:0] index);
-    return (HasTx || !TxCounters[index]) && (HasRx || !RxCounters[index]);
+    return (!TxCounters[index] && !RxCounters[index]) || (HasTx && TxCounters[index]) ||
+        (HasRx && RxCounters[index]);
   endfunction
 
   function automatic logic stat_present(logic [2:0] counter);

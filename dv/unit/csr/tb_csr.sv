@@ -782,7 +782,7 @@ module tb_csr;
     bit rx_only;
     tx_only = a inside {12'h020, 12'h028, 12'h034, 12'h038, 12'h08C, 12'h090, 12'h040, 12'h044,
                         12'h058, 12'h05C, 12'h060, 12'h070};
-    rx_only = a inside {12'h024, 12'h030, 12'h03C, 12'h084, 12'h088, 12'h048, 12'h04C, 12'h050,
+    rx_only = a inside {12'h024, 12'h030, 12'h03C, 12'h084, 12'h088, 12'h048, 12'h050,
                         12'h054, 12'h068, 12'h06C, 12'h0A0};
     return (h == 0) ? rx_only : tx_only;
   endfunction
