@@ -221,6 +221,14 @@ more, every resent flit must reach the peer as a duplicate, and no NAK may be
 raised. The first case and the one above fail on a unit that keeps the held
 flit across the link loss.
 
+A second instance at ``CFG_B`` runs on its own before the peer model
+starts. No acknowledge returns, as when every sideband frame is corrupted,
+and the replay timer is 0xFFFF. Exactly 511 data flits with sequences 0 to
+510 must go out, followed for the rest of 1,533 cycles by idle flits naming
+511, with ``pay_ready`` low and no go-back. An acknowledge beyond N must
+release nothing, and an acknowledge of 511 must bring flit 511 within ten
+cycles. This case fails on a unit that lets the window reach 512 flits.
+
 The phases are a clean link, a full window behind a 150-cycle delay, random
 loss with invalid acknowledges and timer replays, total loss of returns until
 the limit requests a retrain, ``link.init`` in mid-traffic, loss of every data
@@ -234,6 +242,7 @@ The results of ``make unit U=replay`` are given below.
 Check                                  Result
 ====================================== =====================================
 Seeds 1, 2 and 3                       Pass
+Build B flits sent with no acknowledge 511
 Sequence wraps at 1,024 per seed       13 to 14
 Go-backs per seed                      179 to 189
 Timer expiries per seed                24 to 25

@@ -557,6 +557,109 @@ module tb_replay;
   endtask
 
   // ===========================================================================
+  // Build B window
+  // ===========================================================================
+
+  localparam int WindowB = CFG_B.replay_window;
+
+  mc_link_ctl_t link_b;
+  mc_ctrl_t     ctrl_b;
+  mc_ret_t      ret_b;
+  logic         pay_valid_b;
+  logic         pay_ready_b;
+  mc_payload_t  pay_data_b;
+  logic         txf_valid_b;
+  logic         txf_ready_b;
+  mc_txflit_t   txf_b;
+  logic         retrain_req_b;
+  logic         replay_evt_b;
+  logic         limit_evt_b;
+
+  mc_replay #(
+      .CFG(CFG_B)
+  ) u_replay_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link       (link_b),
+      .ctrl       (ctrl_b),
+      .pay_valid  (pay_valid_b),
+      .pay_ready  (pay_ready_b),
+      .pay_data   (pay_data_b),
+      .ret        (ret_b),
+      .txf_valid  (txf_valid_b),
+      .txf_ready  (txf_ready_b),
+      .txf        (txf_b),
+      .retrain_req(retrain_req_b),
+      .replay_evt (replay_evt_b),
+      .limit_evt  (limit_evt_b)
+  );
+
+  // No acknowledge returns, as when every sideband frame is corrupted, and
+  // the timer is too long to expire. Exactly 511 flits go out, then idle
+  // flits that name the next sequence. An acknowledge beyond N is ignored,
+  // and one of every flit opens the window again.
+  task automatic window_build_b();
+    int sent = 0;
+    int guard;
+
+    ret_b               = '0;
+    ctrl_b              = '0;
+    ctrl_b.replay_timer = 16'hFFFF;
+    ctrl_b.replay_limit = 8'd4;
+    pay_valid_b         = 1'b1;
+    pay_data_b          = '0;
+    txf_ready_b         = 1'b1;
+    link_b              = '0;
+    link_b.active       = 1'b1;
+    link_b.init         = 1'b1;
+    @(negedge clk);
+    link_b.init = 1'b0;
+
+    // Window fills and stays full
+    repeat (3 * WindowB) begin
+      @(negedge clk);
+      if (!txf_valid_b) $fatal(1, "build B: txf_valid low on an active link");
+      if (replay_evt_b) $fatal(1, "build B: go-back-N without a NAK or timer");
+      if (txf_b.data) begin
+        if (int'(txf_b.seq) != sent)
+          $fatal(1, "build B: data flit %0d sent as flit %0d", txf_b.seq, sent);
+        sent++;
+        if (sent > WindowB) $fatal(1, "build B: flit %0d sent beyond the window", sent);
+      end else if (sent == WindowB && int'(txf_b.seq) != WindowB) begin
+        $fatal(1, "build B: idle flit names %0d with the window full", txf_b.seq);
+      end
+    end
+    if (sent != WindowB) $fatal(1, "build B: %0d flits sent, window is %0d", sent, WindowB);
+    if (pay_ready_b) $fatal(1, "build B: payload accepted with the window full");
+
+    // Acknowledge beyond N
+    ret_b.valid = 1'b1;
+    ret_b.ack   = mc_seq_t'(WindowB + 100);
+    @(negedge clk);
+    ret_b.valid = 1'b0;
+    repeat (40) begin
+      @(negedge clk);
+      if (txf_b.data) $fatal(1, "build B: acknowledge beyond N released flits");
+    end
+
+    // Acknowledge of every flit
+    ret_b.valid = 1'b1;
+    ret_b.ack   = mc_seq_t'(WindowB);
+    @(negedge clk);
+    ret_b.valid = 1'b0;
+    guard       = 0;
+    while (!txf_b.data && guard < 10) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!txf_b.data || int'(txf_b.seq) != WindowB)
+      $fatal(1, "build B: no new flit after the window was released");
+    link_b.active = 1'b0;
+    pay_valid_b   = 1'b0;
+    $display("build B window: %0d flits sent with no acknowledge", sent);
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
 
@@ -631,6 +734,7 @@ module tb_replay;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    window_build_b();
     repeat (2) step();
     want_active = 1;
     want_init   = 1;
