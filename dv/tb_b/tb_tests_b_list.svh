@@ -335,16 +335,18 @@ task automatic test_window_full();
         ));
   lost_cycle = env.lane[0].corrupt_cycles[0];
 
-  // The window is full and only idle flits follow
+  // The window is full and only idle flits follow. Frames stay corrupted
+  // until the lost flit has reached mc_top_rx, because a good frame before
+  // that would release flits and open the window again.
   naks_before = sb_sent.nak_cycles.size();
-  sb_errors.all_frames = 0;
-  cycles(60);
+  while (tb_cycle < lost_cycle + env.lane[0].delay + 2) cycles(1);
   if (env.monitor[0].next_abs - acked_abs != CFG_B.replay_window)
     tb_fail($sformatf(
             "%0d flits outstanding, window is %0d",
             env.monitor[0].next_abs - acked_abs,
             CFG_B.replay_window
             ));
+  sb_errors.all_frames = 0;
   for (int t = 0; t < 2000 && nak_cycle < 0; t++) begin
     cycles(1);
     if (sb_sent.nak_cycles.size() > naks_before) nak_cycle = sb_sent.nak_cycles[naks_before];
