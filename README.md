@@ -3,12 +3,16 @@
 Maratea-C2C is an eight-lane chip-to-chip link controller in SystemVerilog. It
 carries the packets of 256 credit-controlled channels over 64-bit lanes at a
 333 MHz word clock (170 Gb/s of flits per direction at x8), in 64-byte flits
-protected by CRC-32, with go-back-N replay. This release is build A
-(`mc_top_duplex`), the full-duplex controller. The specification is in `doc/`
-(start at `doc/overview.rst`; ports and registers are in `doc/interface.rst`)
-and the register header is `sw/mc_regs.h`.
+protected by CRC-32, with go-back-N replay and lane degrade. Two builds ship:
+build A (`mc_top_duplex`) is full duplex, and build B is a transmit-only top
+(`mc_top_tx`) and a receive-only top (`mc_top_rx`) with a 125 MHz DDR sideband
+for acknowledges, NAKs and credits. The specification is in `doc/` (start at
+`doc/overview.rst`; ports and registers are in `doc/interface.rst`) and the
+register header is `sw/mc_regs.h`.
 
 ## Block diagram
+
+Build A:
 
 ```
   AXI-S in --> mc_txbuf --> mc_pack --> mc_replay --> mc_pack_framer --> mc_lane_tx --> PHY tx
@@ -20,7 +24,18 @@ and the register header is `sw/mc_regs.h`.
   rx_chan_ready    |                                          |
                    v                                          |
               mc_credgen -------------------------------------+
-  mc_csr (APB4, link statistics, error log, interrupt) reaches every unit.
+  mc_csr + mc_stats (APB4, link and channel statistics, error log, interrupt)
+```
+
+Build B:
+
+```
+  mc_top_tx                                                mc_top_rx
+  AXI-S in --> txbuf, sched, pack, replay --> lane_tx ====> lane_rx --> rxchk --> rxbuf --> AXI-S out
+                  ^ txcred      ^ ack, NAK    train_tx      train_rx    |  E, NAK    |
+                  |             |                ^             |        v            v
+                  +---- ret ----+-- mc_sbfc_rx <-+-- sideband --+-- mc_sbfc_tx <-- mc_credgen
+                                (forwarded clock, sync, 4 DDR data wires, 125 MHz)
 ```
 
 ## Features
@@ -29,37 +44,47 @@ and the register header is `sw/mc_regs.h`.
   a per-channel `tx_chan_ready` vector on the input and a per-channel
   `rx_chan_ready` vector on the output, so a stalled consumer blocks only its
   own channel.
-- Staging buffer of 1,024 cells in 8 banks with per-channel linked lists, two
-  reserved cells per channel plus a shared pool under a per-channel quota, and
-  a RAM bypass for an empty, credited channel.
-- One-cycle scheduler over 256 channels: latency class with strict priority and
-  round robin, deficit round robin among credited bulk channels.
+- Staging buffer of 1,024 cells in 8 banks with per-channel linked lists held
+  in per-bank register files, two reserved cells per channel plus a shared
+  pool under a per-channel quota, and a RAM bypass for an empty, credited
+  channel.
+- One-cycle scheduler over 256 channels built from log-depth pick trees:
+  latency class with strict priority and round robin, deficit round robin
+  among credited bulk channels.
 - Credits sent as cumulative 12-bit limits compared modulo 4,096. Receive
   buffer of 2,048 cells with per-channel reservations, a shared pool under a
   dynamic share rule, a changed-channel queue with repeats, a calendar sweep,
-  and release of idle credit.
-- Record packing into 52-byte payloads, CRC-32 in two stages, 256-flit replay
-  buffer, acknowledge and NAK carrying the next expected sequence, replay and
-  NAK timers, replay limit escalating to retrain.
+  and release of idle credit. Credit state is updated by event slots read and
+  written by channel.
+- Record packing into 52-byte payloads, CRC-32 in two stages, 256-flit (A) or
+  512-entry, 511-flit (B) replay buffer, acknowledge and NAK carrying the next
+  expected sequence, replay and NAK timers, replay limit escalating to retrain,
+  and a resume that sends the peer's expected flit first.
 - Lanes: striping at x8, x4 and x2, alignment markers every 4,096 flits,
   lane identification including reversal, deskew of 16 words, training with an
   initialization handshake, and retrain that keeps protocol state.
-- APB4 registers with 16 link event counters, an error log and an interrupt.
+- Build B sideband: 64-bit frames with CRC-8, Gray-coded acknowledge, NAK by
+  handshake, credit updates through an asynchronous FIFO, training frames, and
+  independent resets of the core and sideband domains of each top.
+- APB4 registers with 18 link counters, per-channel packet and byte
+  statistics for all 256 channels in two-level counters, an error log and an
+  interrupt. Large register files map to ASAP7 fakeregfile macros and RAMs to
+  fakeram macros.
 
 ## Build and test
 
 The test command, also run by CI (`.ci/run`), is
 
 ```
-make lint && make -j4 test && make elab mutants formal
+make lint && make -j4 JOBS=2 test && make elab mutants formal
 ```
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `mc_top_duplex` |
-| `make test` | Every unit testbench in `dv/unit/` and every top-level test in `dv/tests/top_tests.txt`, on fixed seeds, assertions on |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
+| `make lint` | Verilator `-Wall` and slang on `mc_top_duplex`, `mc_top_tx` and `mc_top_rx` |
+| `make test` | Every unit testbench in `dv/unit/`, every build A test in `dv/tests/top_tests.txt` and every build B test in `dv/tests/top_tests_b.txt`, on fixed seeds, assertions on |
+| `make elab` | Yosys reads each of the three tops and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
 | `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
 | `make model` | The two rumur protocol models in `dv/model/` (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
@@ -70,60 +95,71 @@ package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, and zlib
 
 ## Measured results
 
-The figures below were measured on build A at x8 with 96 cycles of delay each
-way (a 192-cycle round trip), seed 1, by the top-level tests that `make test`
-runs.
+The figures below were measured at x8 with 96 cycles of lane delay each way
+(a 192-cycle round trip in build A), seed 1 unless stated, by the tests that
+`make test` runs. Build B's stall target is its own round trip plus 32 cycles,
+as `doc/build_b.rst` defines it.
 
-| Figure | Target | Measured | Test |
-|---|---|---|---|
-| TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 cycles | top.latency_idle |
-| First lane word to TLAST, same packet, zero skew | 12 cycles | 12 cycles | top.latency_idle |
-| Extra wait behind saturating bulk | 2 cycles | 2 cycles | top.latency_bulk |
-| Freed cell to credit in a header, 8 channels pending | 12 cycles | 4 cycles | top.credit_return |
-| Same, right after a NAK | 12 cycles | 4 cycles | top.credit_return |
-| Corrupted-flit stall | 224 cycles | 213 cycles | top.crc_stall |
-| Payload capacity, 256-byte packets, 32 bulk channels, each way | 92% | 92.3% | top.throughput |
-| Same, after one channel ran alone and went idle, each way | 92% | 92.3% | top.throughput_after_burst |
-| Same, with two stalled consumers holding about 345 cells each | 92% | 90.2% (missed) | top.throughput_stalled |
+| Figure | Target | Build A | Test | Build B | Test |
+|---|---|---|---|---|---|
+| TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 | top.latency_idle | 8 | top_b.latency_idle |
+| First lane word to TLAST, same packet, zero skew | 12 cycles | 12 | top.latency_idle | 12 | top_b.latency_idle |
+| Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | not measured | |
+| Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
+| Same, right after a NAK | 12 cycles | 5 | top.credit_return | not measured | |
+| Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 162 (target 180) | top_b.crc_stall |
+| Payload, 256-byte packets, 32 bulk channels, each way | 92% | 92.3% | top.throughput | 13.6% (missed) | top_b.throughput |
+| Same, after one channel ran alone and went idle | 92% | 92.3% | top.throughput_after_burst | | |
+| Same, one channel alone | 92% | see known issues | top.throughput_one | | |
+| Same, two stalled consumers holding about 345 cells each | 92% | 90.2% (missed) | top.throughput_stalled | | |
 
-Unit-level synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
-SYN_UNIT=<unit>`) gave positive slack at 333 MHz for mc_crc32, mc_pack_framer,
-mc_pack, mc_lane_tx and mc_lane_rx. `doc/implementation.rst` has the figures.
+Degraded widths are measured without a target (the requirements state x8
+targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
+of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
+`top.latency_x4`, `top.latency_x2`). `doc/verification.rst` has the rest.
+
+Synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
+SYN_UNIT=<unit>`) gave positive slack at 333 MHz for mc_crc32,
+mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx and mc_sbfc_tx.
+`doc/implementation.rst` has the figures and the units that did not finish.
 
 ## Known issues
 
-- With two stalled consumers holding about 345 cells each, 32 bulk channels
-  reach 90.2% of payload against the 92% target (top.throughput_stalled, listed
-  in `dv/tests/known_issues.txt`). The cause has not been found.
-- One channel running alone reached 86.5% of payload, with credit to spare, in
-  the prelude of top.throughput_after_burst, which has no target of its own.
-  The receive output arbiter delivers at most two beats of one channel in three
-  cycles (the price of its two-beat bound after `rx_chan_ready` falls), which is
-  a likely limit. The cause has not been confirmed.
-- Build B (`mc_top_tx`, `mc_top_rx`, `mc_sbfc`) is not built. Its rules are in
-  `doc/build_b.rst`.
-- Per-channel statistics are not built. The registers hold link statistics only.
-- Coverage (90% of lines and branches with the test plan's cover points) is not
-  measured and not part of CI.
-- Synthesis of mc_txbuf and mc_sched did not finish (technology mapping ran for
-  over 20 and 60 minutes and was stopped), mc_credgen and mc_rxbuf were not
-  synthesized, and the whole top has not been synthesized. Layout (`make pnr`)
-  and the gate-level check from X have not been run.
-- The wire monitor of the top-level testbench decodes x8 only, so after a lane
-  loss the degraded direction is checked by the scoreboard alone. Degrade to x4
-  and x2 is exercised by the lane and training unit tests.
-- While active, the lanes are not realigned on markers. They are aligned once in
-  discovery, markers check that alignment, and repeated marker errors force a
-  retrain that realigns.
-- A flit already held in mc_replay's output register while the lanes stall is
-  not withdrawn if an acknowledge releases it in that time, so it can be sent
-  once more. The receiver discards it as a duplicate.
-- The 24-cycle bound on new data after a go-back in mc_replay is a target, not a
-  proved figure. The go-back bound is proved to depth 16.
+- Two stalled consumers holding about 345 cells each leave 32 bulk channels at
+  90.2% of payload against 92% (`top.throughput_stalled`). About half of the
+  loss comes from single-record grants to channels with one credit left, and
+  the rest from the 14-cell windows that the share rule leaves.
+- Build B reaches 13.6% of payload against 92% (`top_b.throughput`). The
+  start-up rules of mc_credgen (queue refill at initialization, boosted
+  calendar sweep, repeats ahead of the changed queue) are sized for a credit
+  take every cycle and get one take per sideband frame. In a longer run build
+  B settles at 91.7%.
+- Synthesis of mc_txbuf, mc_sched, mc_rxbuf, mc_credgen, mc_csr and mc_stats
+  did not finish technology mapping within 40 minutes on the shared machine,
+  and the whole top has no figure, so timing closure of those units at
+  333 MHz is not shown. Layout (`make pnr`) and the gate-level check from X
+  have not been run.
+- Coverage (90% of lines and branches with the test plan's cover points) is
+  not measured and not part of CI.
+- The error log records no channel for a dropped record.
+- A DRR quantum below 68 bytes eventually wraps a channel's deficit, and no
+  register check enforces the minimum.
+- While active, the lanes are not realigned on markers. They are aligned once
+  in discovery, markers check that alignment, and repeated marker errors force
+  a retrain that realigns.
+- A flit held in mc_replay's output register while the lanes stall is not
+  withdrawn if an acknowledge releases it in that time, so it is sent once
+  more and the receiver discards it as a duplicate (`doc/units/replay.rst`).
+- The 24-cycle bound on new data after a go-back in mc_replay is a target, not
+  a proved figure, and does not hold when the lanes stall for long without an
+  acknowledge (`doc/formal.rst`). The go-back bound is proved to depth 16.
 - Mutant M14 is waived as equivalent by reading the RTL, not by an equivalence
   proof (`dv/mutants/waivers.tsv`).
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
   up to 256 cycles, and a second initialization within that time is not
   supported.
-- The testbench starts with reset asserted but without a falling edge, so
-  outputs are not checked in the first three cycles of simulation.
+- The rumur link model covers build A's in-band return path only, not build
+  B's sideband.
+
+`dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
+reports without failing.
