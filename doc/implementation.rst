@@ -5,8 +5,9 @@ Maratea-C2C Implementation Notes
 1. Flow
 =======
 
-Build A is synthesized with the stock OpenROAD flow on the ASAP7 PDK at the
-core clock of 333 MHz (3,000 ps). Units are synthesized on their own as their
+Both builds are synthesized with the stock OpenROAD flow on the ASAP7 PDK at
+the core clock of 333 MHz (3,000 ps), with the sideband clocks of build B at
+125 MHz (8,000 ps). Units are synthesized on their own as their
 RTL lands, so that long paths are found before the whole top is assembled.
 The configuration (``syn/config.mk``) and the constraints
 (``syn/constraints.sdc``) are the same for every unit and for the top. Only
@@ -22,7 +23,9 @@ Frontend              slang, assertions ignored, ``SYNTHESIS`` and
 Coarse synthesis      ``-noabc``, final mapping by the flow's timing-driven ABC
                       script at 3,000 ps
 Standard cells        ASAP7 RVT, NLDM models
-Macros                ``fakeram7_256x256``, ``fakeram7_64x256``
+Macros                ``fakeram7_256x256``, ``fakeram7_64x256``,
+                      ``fakeregfile_128x64``, ``fakeregfile_64x64``,
+                      ``fakeregfile_32x46``
 Macro halo            2 um each side
 Core utilization      40%
 ===================== ==========================================================
@@ -49,13 +52,21 @@ The single-port RAM wrapper ``mc_ram_sp`` maps to ASAP7 fakeram macros when
 columns. The macros are black boxes in synthesis and are timed from their
 liberty views.
 
+The register file wrapper ``mc_rf_1r1w`` maps every file over 4,096 bits to
+the fakeregfile macros under the same define, tiled from
+``fakeregfile_128x64`` (depth of 128 or more), ``fakeregfile_64x64`` or
+``fakeregfile_32x46``. The macro views give no order between a read and a
+write of one entry at the same edge, so the wrapper holds each write for one
+cycle and forwards it to a read of the same entry. The descriptor links of
+``mc_rxbuf`` take 32 ``fakeregfile_128x64`` macros and its cells 8
+``fakeram7_256x256`` macros.
+
 Every other array is built from flip-flops. The slang frontend runs with
-``--no-implicit-memories`` because per-channel and per-cell tables are written
-from unrolled loops, and Yosys turns each such array into a memory with one
-write port per loop iteration. Its write priority pass then did not finish
-within ten minutes on ``mc_txbuf``. The register file wrapper ``mc_rf_1r1w``
-is not mapped to the fakeregfile macros, so its arrays are flip-flops and are
-counted in the cell figures below.
+``--no-implicit-memories`` because per-channel and per-cell tables written
+from unrolled loops become Yosys memories with one write port per loop
+iteration, whose write priority pass does not finish. Indexed updates are
+therefore written as an AND of two predecoded halves of the index, in
+generate loops.
 
 2. Constraints
 ==============
@@ -84,8 +95,19 @@ False path               from    ``rst_n``
 ======================== ======= ==========================================
 
 The reset port is a false path because reset is asserted asynchronously and
-released through ``mc_sync_reset``. No other timing exception is used, and the
-clock is never relaxed to make a unit pass.
+released through ``mc_sync_reset``. The clock is never relaxed to make a unit
+pass.
+
+The sideband ports of build B are timed against their own clocks. The
+transmit side launches data and the forwarded clock edge aligned, so its
+outputs must settle within 1 ns of each edge of ``sb_clk``. The receive side
+sees the clock 2 ns after the data edge with 0.5 ns of skew either way, which
+gives input delays of 1,500 to 2,500 ps against both edges of ``sb_rx_clk``.
+Every path between the core clock and a sideband clock is a Gray-coded
+pointer, a handshake or a two-flop synchronizer. It is held to one core period
+by a maximum delay, so that the bits of a Gray code or a held word never skew
+by more than the destination samples, and hold is not checked across the
+domains.
 
 3. Running
 ==========
@@ -126,14 +148,29 @@ mc_pack_framer   ``make synth SYN_TOP=mc_pack_framer SYN_UNIT=pack``       7,616
 mc_pack          ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``              55,521   4,893  134.9    1,644.9
 mc_lane_tx       ``make synth SYN_TOP=mc_lane_tx SYN_UNIT=lane``           14,024   1,041  266.0    2,343.4
 mc_lane_rx       ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``           108,198  18,188 107.1    1,753.8
+mc_sbfc_tx       ``make synth SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``           1,550    396    243.6    2,361.4
+mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228    511    1,361.8  2,394.3
+mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
+mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           90,417   6,992  -291.7   1,480.6
 ================ ========================================================= ======== ====== ======== ===========
 
-Every unit in the table meets 3,000 ps at the slow corner. Synthesis of
-``mc_txbuf`` and ``mc_sched`` was started with the same target, but ABC
-technology mapping had not finished after about an hour and after more than
-20 minutes, and both runs were stopped, so these units have no figure yet.
-A run of ``mc_credgen`` was stopped during coarse synthesis, and ``mc_rxbuf``
-has not been synthesized.
+Every register-to-register path in the table meets 3,000 ps at the slow
+corner. The two negative figures are port-to-port paths of units measured on
+their own. In ``mc_sched_rr`` the path from ``req_second`` to ``idx`` has 13
+cells, about 640 ps of logic, between the two 1,200 ps port budgets, and inside
+``mc_sched`` it is not a port path. In ``mc_txcred`` the path from
+``ctrl.release_floor`` to ``rel_valid`` was removed afterwards by registering
+the floor, and that version was not synthesized again. Its next path had
+321.8 ps of slack.
+
+The larger units did not finish technology mapping on the shared machine,
+which ran many other jobs at the same time. ``mc_sched`` handed about 290,000
+gates to ABC and ``mc_rxbuf`` about 268,000, and each was stopped after 30 to
+40 minutes of mapping. The runs of ``mc_txbuf``, ``mc_credgen``,
+``mc_rxbuf_arb``, ``mc_csr`` and ``mc_stats`` also stopped in mapping, at
+limits of 35 to 45 minutes. These units have no figure, and their timing at
+333 MHz is not shown. Before mapping, ``mc_rxbuf`` holds 40 macros and 28,424
+register bits, against about 160,000 with its link files in flip-flops.
 
 4.1 Worst paths
 ---------------
@@ -162,10 +199,10 @@ its flip-flops.
 
 The following steps were not run:
 
+- The whole top. A run of ``make synth SYN_TOP=mc_top_duplex`` on the
+  unreworked RTL was stopped after 14 minutes to free memory for the unit
+  runs, and a second run on the reworked RTL had not finished mapping when
+  these figures were recorded. The build B tops were not synthesized.
 - Layout (``make pnr``), and with it setup after routing, hold at the fast
-  corner after clock tree synthesis and routing, and the router checks. At
-  about 30,000 cells routed per hour, the larger units alone take hours, and
-  no layout was started.
-- The whole top (``mc_top_duplex``), because the integrated top was not yet
-  complete when the units were synthesized.
+  corner after clock tree synthesis and routing, and the router checks.
 - Gate-level simulation of the synthesized netlist.
