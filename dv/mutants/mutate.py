@@ -39,6 +39,7 @@ CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|state|grant|req\b|ack|nak|
 UNIT_OF = [
     ("mc_sbfc", "sbfc"), ("mc_crc8", "sbfc"), ("mc_async_fifo", "sbfc"),
     ("mc_sync_handshake", "sbfc"), ("mc_train_tx", "trainb"), ("mc_train_rx", "trainb"),
+    ("mc_stats", "stats"),
     ("mc_txbuf", "txbuf"), ("mc_sched", "sched"), ("mc_txcred", "sched"),
     ("mc_pack", "pack"), ("mc_replay", "replay"), ("mc_lane", "lane"),
     ("mc_train", "train"), ("mc_rxbuf", "rxbuf"), ("mc_rxchk", "rxchk"),
