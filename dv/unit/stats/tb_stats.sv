@@ -118,7 +118,7 @@ module tb_stats;
   // Stimulus state
   // ===========================================================================
 
-  int  mode;  // 0 idle, 1 random, 2 hot channel
+  int  mode;  // 0 idle, 1 random, 2 hot channel, 3 hot channel receive only
   int  hot_chan;
   int  beat_pct;
   int  clear_permille;
@@ -147,6 +147,8 @@ module tb_stats;
     if (mode == 2) begin
       tx_beat = '{valid: 1'b1, chan: mc_chan_t'(hot_chan), keep: '1, last: 1'b1, aborted: 1'b0};
       rx_beat = '{valid: 1'b1, chan: mc_chan_t'(hot_chan), keep: '1, last: 1'b1, aborted: 1'b1};
+    end else if (mode == 3) begin
+      rx_beat = '{valid: 1'b1, chan: mc_chan_t'(hot_chan), keep: '1, last: 1'b1, aborted: 1'b0};
     end else if (mode == 1) begin
       if ($urandom_range(0, 99) < beat_pct) begin
         tx_beat.valid = 1'b1;
@@ -372,6 +374,16 @@ module tb_stats;
     read_after_sweep = 1'b0;
     clear_permille = 20;
     wait_cycles(HotCycles / 4);
+    read_all();
+
+    // One channel receiving alone at the worst rate, with no other beat to
+    // mark it for the sweep, for longer than its small counter can hold
+    mode = 3;
+    read_hot = 1'b0;
+    read_pct = 0;
+    clear_permille = 0;
+    wait_cycles(3 * 2048);
+    mode = 0;
     read_all();
 
     $display("replies %0d, forwarded rows %0d, reads of cleared rows %0d", replies, forwards,
