@@ -42,11 +42,12 @@ No.  Failing case                           Severity Fix                        
      queue entry is taken is lost                                                               model mc_credit
 9    Write priority in the banked buffers   High     Reads first, grant registered a cycle      unit.rxbuf (sustained rate),
      starves the readers                             ahead, writes to banks not being read      unit.txbuf, top.throughput
-10   Per-channel statistics need more RAM   Medium   Two-level counters                         Not built. Per-channel statistics are
-     port cycles than a single-port RAM has                                                     not in this release
-11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched, see the
-     consumed at the grant cannot close at           from the one-hot grant                     implementation chapter
-     3.0 ns
+10   Per-channel statistics need more RAM   Medium   Two-level counters                         unit.stats (worst-rate channel, reads
+     port cycles than a single-port RAM has                                                     meeting flushes, clears meeting
+                                                                                                increments), unit.csr
+11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched did not
+     consumed at the grant cannot close at           from the one-hot grant                     finish mapping (implementation chapter),
+     3.0 ns                                                                                     so closure is not shown
 12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  top.crc_stall for build A (213
      cannot fit the build A budget                   trip                                       cycles), top_b.crc_stall for build B
 13   The credit bound breaks during the     Medium   One calendar slot in every second header   unit.credgen (boosted sweep),
@@ -54,9 +55,8 @@ No.  Failing case                           Severity Fix                        
                                                                                                 top.nak_last_credit_repeat
 14   Replays after CRC errors on idle       Low      Only a replay that resends a flit counts   unit.replay, top.idle_errors,
      flits force a retrain                                                                      top.header_errors
-15   A full build B window makes an idle    Low      Build B window of 511 flits with 512       top_b.window_full, which fails
-     flit's sequence look like a duplicate           entries                                    because more than 511 flits are sent
-                                                                                                (a known issue)
+15   A full build B window makes an idle    Low      Build B window of 511 flits with 512       top_b.window_full, unit.replay (CFG_B
+     flit's sequence look like a duplicate           entries                                    window with no acknowledge)
 ==== ====================================== ======== ========================================== ==========================================
 
 2. Findings of the Second Review
@@ -73,15 +73,15 @@ S1   User data that looks like a marker or  High     Markers are removed only at
      retrain on every replay                         which no valid header has, and count only  top.train_type, top.marker_errors
                                                      when every active lane carries one
 S2   Initialization leaves old records      High     link.init flushes the packer queues, the   unit.pack, unit.rxbuf, top.reset_mid_a,
-     and credits in the pipelines                    grants in flight and the partial record    top.reset_mid_b. The build B sideband
-                                                     of the receive buffer                      part is not built
+     and credits in the pipelines                    grants in flight and the partial record    top.reset_mid_b, top_b.tx_reset_held
+                                                     of the receive buffer                      (sideband credit FIFO flush)
 S3   The different-bank rule deadlocks the  High     Consecutive cells may share a bank when    unit.rxbuf (255 stalled channels and one
      receive buffer when consumers stall             no other bank has a free cell, and the     ready channel), unit.txbuf (small
                                                      reader then takes two cycles               configurations)
 S4   A quota alone lets uncredited          High     Two reserved staging cells per channel     unit.txbuf
      channels fill the staging buffer                plus a per-channel cap on the shared cells
-S5   The first sideband frame after a       High     Rule in the specification: no normal       Not built. Build B is not in this
-     sideband-only reset acknowledges                frame until the acknowledge synchronizer   release
+S5   The first sideband frame after a       High     Rule in the specification: no normal       unit.sbfc (assertion a_normal_ready),
+     sideband-only reset acknowledges                frame until the acknowledge synchronizer   top_b.rx_sb_reset_crc
      flits never received                            and the credit FIFO hold real values
 S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles),
      longer than the corrupted-flit limit            sent again within 200 cycles               top.nak_last_credit
