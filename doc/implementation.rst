@@ -201,8 +201,10 @@ The following steps were not run:
 
 - The whole top. A run of ``make synth SYN_TOP=mc_top_duplex`` on the
   unreworked RTL was stopped after 14 minutes to free memory for the unit
-  runs, and a second run on the reworked RTL had not finished mapping when
-  these figures were recorded. The build B tops were not synthesized.
+  runs. A second run, on the RTL with the reworked scheduler, credit and
+  receive units but the earlier staging buffer, was still in coarse
+  optimization after about an hour and was stopped. The build B tops were not
+  synthesized.
 - Layout (``make pnr``), and with it setup after routing, hold at the fast
   corner after clock tree synthesis and routing, and the router checks.
 - Gate-level simulation of the synthesized netlist.
