@@ -88,7 +88,7 @@ module fv_replay_core
 
   // Replay RAM contents
   always_comb begin
-    for (int e = 0; e < Entries; e++) ram[e] = u_replay.u_ram.mem[e];
+    for (int e = 0; e < Entries; e++) ram[e] = u_replay.u_ram.g_flops.mem[e];
   end
 
 endmodule
