@@ -44,8 +44,8 @@ Build B:
   a per-channel `tx_chan_ready` vector on the input and a per-channel
   `rx_chan_ready` vector on the output, so a stalled consumer blocks only its
   own channel.
-- Staging buffer of 1,024 cells in 8 banks with per-channel linked lists held
-  in per-bank register files, two reserved cells per channel plus a shared
+- Staging buffer of 1,024 cells in 8 banks with per-channel linked lists, two
+  reserved cells per channel plus a shared
   pool under a per-channel quota, and a RAM bypass for an empty, credited
   channel.
 - One-cycle scheduler over 256 channels built from log-depth pick trees:
@@ -110,7 +110,7 @@ as `doc/build_b.rst` defines it.
 | Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 162 (target 180) | top_b.crc_stall |
 | Payload, 256-byte packets, 32 bulk channels, each way | 92% | 92.3% | top.throughput | 13.6% (missed) | top_b.throughput |
 | Same, after one channel ran alone and went idle | 92% | 92.3% | top.throughput_after_burst | | |
-| Same, one channel alone | 92% | see known issues | top.throughput_one | | |
+| Same, one channel alone | 92% | 92.2% | top.throughput_one | | |
 | Same, two stalled consumers holding about 345 cells each | 92% | 90.2% (missed) | top.throughput_stalled | | |
 
 Degraded widths are measured without a target (the requirements state x8
@@ -139,6 +139,12 @@ mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx and mc_sbfc_tx.
   and the whole top has no figure, so timing closure of those units at
   333 MHz is not shown. Layout (`make pnr`) and the gate-level check from X
   have not been run.
+- Two new build A tests fail on the integrated design and are listed:
+  `top.replay_limit` (the first error in ERR_LOG is a sequence error where the
+  test expects the replay limit, because the test predates the new error log)
+  and `top.replay_release_stall` (its case is no longer reached).
+- The staging buffer rework that moves the cell links into per-bank register
+  files is not in this release. mc_txbuf still holds its links in flip-flops.
 - Coverage (90% of lines and branches with the test plan's cover points) is
   not measured and not part of CI.
 - The error log records no channel for a dropped record.
