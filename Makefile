@@ -30,6 +30,7 @@ lint:
 	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t; \
 	  slang -q -f rtl/$$t.f --top $$t; \
 	done
+	python3 dv/mutants/mutate.py check
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys finds no latch, loop, undriven or multiply driven net

@@ -3,7 +3,8 @@
 # mutate.py : draw, apply and run one-line RTL mutants
 # =============================================================================
 """draw:  pick lines of the unit RTL with shuf and write the mutant table.
-apply: copy rtl/ to a folder and apply one row of the table to the copy."""
+apply: copy rtl/ to a folder and apply one row of the table to the copy.
+check: fail when a row's line no longer holds its text."""
 
 import csv
 import random
@@ -150,6 +151,20 @@ def draw(units, total, seed):
             writer.writerow({"id": f"M{start + offset + 1:02d}", **row})
 
 
+def check():
+    # Every row must name its line exactly, so a moved line is found at lint
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(table_lines(handle), delimiter="\t"))
+    moved = 0
+    for row in rows:
+        lines = Path(row["file"]).read_text().splitlines()
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"{row['id']}: {row['file']} line {row['line']} no longer holds its text")
+            moved += 1
+    return 1 if moved else 0
+
+
 def apply(mutant_id, folder):
     with TABLE.open() as handle:
         rows = {row["id"]: row for row in csv.DictReader(table_lines(handle), delimiter="\t")}
@@ -162,14 +177,8 @@ def apply(mutant_id, folder):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # A line that moved keeps its text; take the nearest copy within a
-        # short distance, and only when no other copy is as near
-        moved = sorted((abs(i - index), i) for i, text in enumerate(lines)
-                       if text.strip() == row["old"])
-        if not moved or moved[0][0] > 20 or (len(moved) > 1 and moved[1][0] == moved[0][0]):
-            print(f"{mutant_id}: line gone")
-            return 3
-        index = moved[0][1]
+        print(f"{mutant_id}: line gone")
+        return 3
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -179,6 +188,8 @@ def apply(mutant_id, folder):
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
         draw(sys.argv[4].split(","), int(sys.argv[2]), sys.argv[3])
+    elif sys.argv[1] == "check":
+        sys.exit(check())
     elif sys.argv[1] == "apply":
         sys.exit(apply(sys.argv[2], sys.argv[3]))
     else:
