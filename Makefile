@@ -12,11 +12,14 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
 
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+SIM_FLAGS  += $(COV_FLAGS)
+
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab mutants formal model unit top top_b synth pnr clean
+.PHONY: all lint test elab coverage mutants formal model unit top top_b synth pnr clean
 
 all: lint test elab
 
@@ -72,6 +75,15 @@ top_b: $(BUILD)/top_b/Vtb
 
 test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b)
 	dv/run_tests.sh $(BUILD) $(UNITS)
+
+# -----------------------------------------------------------------------------
+# Coverage: the test suite built with line and user coverage, rtl/ summed
+# -----------------------------------------------------------------------------
+
+coverage:
+	$(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test
+	verilator_coverage --write $(BUILD)/cov/coverage.dat $$(find $(BUILD)/cov -name '*.log.dat')
+	python3 dv/coverage.py $(BUILD)/cov/coverage.dat $(BUILD)/cov/coverage.txt
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line RTL faults of dv/mutants/mutants.tsv against unit tests

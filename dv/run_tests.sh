@@ -43,7 +43,9 @@ run_one() {
     echo 0 > "$log.ok"
     return
   fi
-  timeout 1200 "$exe" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  local coverage=()
+  [ "${COVERAGE:-0}" = 1 ] && coverage=(+verilator+coverage+file+"$log.dat")
+  timeout 1200 "$exe" +verilator+rand+reset+2 "${coverage[@]}" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then echo 1 > "$log.ok"; else echo 0 > "$log.ok"; fi
 }
