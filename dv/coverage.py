@@ -5,7 +5,7 @@
 """coverage.py <merged coverage.dat> <report file>
 
 Sums the line and branch points of rtl/ and the cover points of the
-testbenches, writes a table per file, and exits 1 when line or branch
+testbenches (cover properties and covergroup bins), writes a table per file, and exits 1 when line or branch
 coverage is under 90%, no cover point was found or one was never hit."""
 
 import re
@@ -39,7 +39,10 @@ def main():
             total = hit[(name, kind)]
             total[0] += 1
             total[1] += 1 if count else 0
-        elif kind == "user" or fields.get("page", "").startswith("v_user"):
+        elif kind == "covergroup":
+            key = f"{name}:{fields.get('l', '?')} {fields.get('h', '')}"
+            covers[key] = covers.get(key, 0) + count
+        elif kind == "user":
             key = f"{name}:{fields.get('l', '?')} {fields.get('o', '')}".strip()
             covers[key] = covers.get(key, 0) + count
 
