@@ -267,7 +267,7 @@ rule "transmit cycle"
 ==>
 var incr: array [chan_t] of credit_t;
 var c: chan_t;
-var n: 0..REL_MAX;
+var n: 0..WIN_MAX;
 begin
   -- consumption at the grant, earlier increases land now
   for i: chan_t do
@@ -340,6 +340,7 @@ var raise   : 0..WIN_MAX + REL_MAX + FREE_MAX;
 var unused  : array [chan_t] of credit_t;
 var changed : array [chan_t] of boolean;
 var popped  : array [chan_t] of boolean;
+var queued  : array [chan_t] of boolean;
 var owned   : boolean;
 var spare   : 0..BUF_CELLS;
 var share   : 0..BUF_CELLS;
@@ -351,6 +352,7 @@ begin
   -- header take reads the limit registers before this cycle's write
   for i: chan_t do
     popped[i] := false;
+    queued[i] := rx[i].pending;
   end;
   if take then
     for k: 0..1 do
@@ -481,7 +483,7 @@ begin
   -- taken in this cycle
   for i: chan_t do
     if changed[i] then
-      if !rx[i].pending | popped[i] then
+      if !queued[i] | popped[i] then
         append[acount] := i;
         acount := acount + 1;
       end;
