@@ -24,7 +24,8 @@ No.  Failing case                           Severity Fix                        
                                                      pool_free, checked by an assertion         mc_credit
 3    Build B samples a binary acknowledge   High     Gray-coded acknowledge, NAK as a           top_b.ack_crossing (seeds 1 to 5,
      through a plain synchronizer                    handshaked event, window check at the      sideband clock at several phases and
-                                                     transmitter                                frequencies), top_b.random_traffic
+                                                     transmitter                                frequencies), top_b.random_traffic,
+                                                                                                model mc_sideband
 4    After a one-sided reset the survivor   High     The survivor keeps T, sets R to zero, F    unit.credgen (initialization phase),
      re-advertises cells it still holds              to minus the occupied cells and L to F+T   top.reset_stalled
 5    A lost exchange message leaves one     High     Initialization is a request and            model mc_link (one-way loss),
@@ -74,15 +75,17 @@ S1   User data that looks like a marker or  High     Markers are removed only at
                                                      when every active lane carries one
 S2   Initialization leaves old records      High     link.init flushes the packer queues, the   unit.pack, unit.rxbuf, top.reset_mid_a,
      and credits in the pipelines                    grants in flight and the partial record    top.reset_mid_b, top_b.tx_reset_held
-                                                     of the receive buffer                      (sideband credit FIFO flush)
+                                                     of the receive buffer                      (sideband credit FIFO flush), model
+                                                                                                mc_sideband (epoch of the credit FIFO)
 S3   The different-bank rule deadlocks the  High     Consecutive cells may share a bank when    unit.rxbuf (255 stalled channels and one
      receive buffer when consumers stall             no other bank has a free cell, and the     ready channel), unit.txbuf (small
                                                      reader then takes two cycles               configurations)
 S4   A quota alone lets uncredited          High     Two reserved staging cells per channel     unit.txbuf
      channels fill the staging buffer                plus a per-channel cap on the shared cells
 S5   The first sideband frame after a       High     Rule in the specification: no normal       unit.sbfc (assertion a_normal_ready),
-     sideband-only reset acknowledges                frame until the acknowledge synchronizer   top_b.rx_sb_reset_crc
-     flits never received                            and the credit FIFO hold real values
+     sideband-only reset acknowledges                frame until the acknowledge synchronizer   top_b.rx_sb_reset_crc,
+     flits never received                            and the credit FIFO hold real values       model mc_sideband (acknowledge part
+                                                                                                only)
 S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles),
      longer than the corrupted-flit limit            sent again within 200 cycles               top.nak_last_credit
 ==== ====================================== ======== ========================================== ==========================================

@@ -26,6 +26,7 @@ Maratea-C2C Specification
    formal
    model_link
    model_credit
+   model_sideband
    verification
    build_b
    design_review

@@ -7,11 +7,13 @@ Credit Pipeline Model
 
 ``dv/model/mc_credit.m`` is a rumur model of the credit loop of one link
 direction, cycle by cycle on each side. The transmit side is the pick of
-``mc_sched`` and the counters of ``mc_txcred``. The receive side is the
-combined update stage and the changed queue of ``mc_credgen``. Between them
-run the data stream, which carries records and release records, and the
-header wire, which carries credit updates and may lose, repeat or reorder
-them.
+``mc_sched`` and the counters of ``mc_txcred``. The receive side is
+``mc_credgen`` with its registered event stage, its update stage, the avail
+bitmaps read by ``mc_rxbuf``, the changed queue with its append stage and the
+register of the offered pair, as the chapter on ``mc_credgen`` (sections 3 to
+5) describes them. Between the two sides run the data stream, which carries
+records and release records, and the header wire, which carries credit
+updates and may lose or reorder them.
 
 A transmit cycle does the following in one rule:
 
@@ -20,27 +22,40 @@ A transmit cycle does the following in one rule:
 - the grant reduces A at once, and the increase accepted in the previous
   cycle is added;
 - up to two updates are taken from the wire in either order, each compared
-  with the limit left by the one before it, and each may stay on the wire to
-  be delivered again.
+  with the limit left by the one before it.
 
-A receive cycle does the following in one rule:
+A receive cycle does the following in one rule, with every result written at
+the clock edge:
 
-- a header takes up to two entries of the changed queue and sends their
-  current limits, and the calendar fills the slots the queue leaves free;
-- up to two records arrive, up to two cells are freed and one release record
-  may arrive, all combined in one update with growth in channel order, never
-  beyond ``pool_free``;
-- a channel whose L changed joins the changed queue, also when its entry was
-  taken in the same cycle.
+- if the framer takes the offered pair, each slot reads the L register of its
+  channel before this cycle's write, and the source of the slot (changed queue
+  or calendar) gives up its entry;
+- the update stage applies the events registered in the previous cycle. The
+  n-th receive grows only while the registered pool_free is at least n, frees
+  shrink T while B is above the share, and a release lowers T down to the
+  reservation;
+- new records arrive and are checked against the avail bitmaps, and the
+  bitmaps of every channel with a new receive or release are written from U
+  less all staged and new decrements. A channel that had events in the update
+  stage and no new ones gets its bitmaps from the updated U;
+- the append stage writes the channels marked in the previous cycle into the
+  changed queue, after the next pair has been chosen from the queue as left by
+  the take;
+- a channel whose L changed is marked for appending when it was not pending at
+  the start of the cycle, or when its entry was taken in this cycle;
+- the new events (up to two receives in slot order, up to two frees and one
+  release) are registered.
 
 The two sides are separate rules that interleave freely, because the wire
-between them has no fixed delay.
+between them has no fixed delay. A record that reaches ``mc_rxbuf`` in the
+receive cycle after its grant therefore meets the tightest timing that the
+header path allows.
 
 2. Sizes and Run
 ================
 
-The model runs at the sizes below, the smallest at which two requests meet on
-the pool and on one channel in the same cycle.
+The model runs at the sizes below, the smallest at which two receives meet on
+the pool in one cycle and two updates meet on the wire.
 
 ================== ======= ================================================
 Constant           Value   Meaning
@@ -48,43 +63,58 @@ Constant           Value   Meaning
 CHANNELS           2       channels
 MODULUS            8       2^cred_bits (3-bit counters)
 HALF               4       accepted steps are 1 to 3
-BUF_CELLS          4       receive buffer cells
+BUF_CELLS          3       receive buffer cells
 RESV               1       reservation per channel
-CAP                2       borrow cap per channel
-WIN_MAX            3       largest window T, one below HALF
+CAP                1       borrow cap per channel
+WIN_MAX            2       largest window T
 SHARE_DIV          1       share shift of zero
 FLOOR              1       credit kept by an idle channel
-REL_MAX            2       largest release record
+REL_MAX            1       largest release record
 SLOTS              2       updates on the wire at once
+FREE_MAX           2       frees per cycle
+REPEATS            false   repeat queue and due calendar slots left out
 ================== ======= ================================================
 
-With these sizes the model explores 54,467 states and fires 1,200,035 rules,
-and prints "No error found" in about one minute on 8 threads (43 s and 61 s
-in two runs, 63 s and 74 s of CPU time). It is run by ``make model``.
+The result of ``make model`` is given below.
+
+=============== ========== ============= ========== ================
+Model           States     Rules fired   Run time   Result
+=============== ========== ============= ========== ================
+mc_credit       97,873     949,099       see below  No error found
+=============== ========== ============= ========== ================
+
+The run time is spent mostly in the liveness pass, which rumur runs on one
+thread after the search. It was 170 s on a machine shared with other jobs and
+284 s when eight other rumur runs shared it.
 
 3. Properties
 =============
 
-The properties checked are listed below. A receive record or release that
-finds no advertised credit left is an error in the receive rule, and so is
-any counter leaving its range.
+The properties checked are listed below. A record that finds too little
+credit in the bitmaps, or too little unused credit, is an error in the
+receive rule, and so is any counter leaving its range.
 
 ==================================== =========================================
 Property                             Statement
 ==================================== =========================================
+legal record refused                 every record the transmitter granted
+                                     finds its credit in the avail bitmaps
 receive overflow                     records and release credits arriving on a
-                                     channel in one cycle never exceed L - R
+                                     channel in one cycle never exceed the
+                                     unused credit after the update stage
 credit conserved per channel         (L_rx - L_tx) + A + pending + in flight
-                                     = L_rx - R
-window covers held and advertised    (L - R) + held cells = T
+                                     + staged events = U
+window covers held and advertised    U + held cells = T
 buffer never overcommitted           sum of T at most BUF_CELLS
 limits only move forward             an accepted limit lies between the old
                                      one and the advertised one
-changed limit is queued              a channel whose L changed since its last
-                                     header is in the changed queue
+avail bitmap within unused credit    bitmap level + staged decrements <= U
+unsent limit is pending              a channel whose L changed since it last
+                                     went into a header is pending
+pending bits match the queue         pending exactly for channels in the
+                                     changed queue or its append stage
+no channel queued twice              across the queue and the append stage
 available credit within half range   A + pending below HALF
-queue matches pending bits           pending bit set exactly for queued
-                                     channels
 every credit returns and every       from every state a state is reachable in
 channel can send (liveness)          which each L_tx equals L_rx and each A is
                                      at least 1
@@ -93,25 +123,27 @@ channel can send (liveness)          which each L_tx equals L_rx and each A is
 4. Decisions
 ============
 
-The following choices were made in writing the model. They also bind the RTL.
+The following choices were made in writing the model, where the chapter on
+``mc_credgen`` leaves them open. They also bind the RTL.
 
+- The mark for appending uses the pending bit as it was at the start of the
+  cycle. Read after the take has cleared it, the bit would re-queue every
+  popped channel by itself, which hides the rule.
+- The next pair is chosen from the changed queue after the take and before
+  the append stage writes, which gives the offer at t+4 of the timing table.
+- The early bitmap subtracts the whole count of a release, not only the
+  cells that it returns to the pool.
+- When a channel has a new receive and events in the update stage in the same
+  cycle, the early bitmap is written and the update-stage value is dropped.
+- A cell can be freed at the earliest in the second cycle after its receive
+  event, as in the ``mc_rxbuf`` pipeline, so frees never take a cell whose
+  receive is still in the event register.
 - Every limit of a channel is rotated after each receive cycle so that the
   advertised limit reads zero. All compares are modular, so this merges only
-  states that behave alike, and it cut the state count by about 30.
+  states that behave alike.
 - An update on the wire whose value lags the advertised limit by half the
   range or more is dropped. In the design this is the wire lifetime: a header
   lives about 200 cycles, and L cannot move 2,048 in that time.
-- The window T of a channel (reservation plus borrow cap) must stay below
-  half the counter range. The transmit limit then never lags the advertised
-  one by a step that the acceptance rule would refuse.
-- The second update of a pair is compared with the limit the first one
-  leaves.
-- Growth uses the share computed once per cycle from ``pool_free`` at the
-  start of the cycle, and is granted per received cell in channel order while
-  cells are left. Frees shrink T first while B is above the share. A release
-  lowers T after growth and shrink, down to the reservation.
-- The header reads L at the start of the cycle. A change of L in the same
-  cycle queues the channel again.
 
 5. What the Model Leaves Out
 ============================
@@ -126,36 +158,50 @@ The model leaves out the following, each for the reason given.
   like a RAM grant and is not modelled apart.
 - The release idle timer is abstracted: any channel with A above the floor
   may release. At most one release record per channel is in flight.
-- The guaranteed calendar slot, the repeat of queued updates and the sweep
-  after a NAK are left out. The calendar only fills slots the queue leaves.
-- Three channels were tried and did not finish within 10 minutes, so the
-  model stays at two channels. A share shift above zero is not modelled.
+- The repeat queue and the due rules of the calendar are written in the model
+  but switched off (``REPEATS``). With them the search passed 350,000 states
+  in 220 s and was stopped. They only decide which channel a slot
+  carries, and every slot reads the current L, so no checked property depends
+  on them. The calendar fills the slots the queue leaves.
+- The reservation step and the TBL_CAP write of the update stage are not
+  modelled.
+- At these sizes no channel ever holds more than one unused credit, because
+  growing a window empties the pool. The avail bit for two records, two
+  records of one channel in one cycle, and the staged decrements of the early
+  bitmap path are therefore never exercised, and the fault that drops the
+  staged decrements (section 6) is not found. Larger sizes were run and did
+  not finish within five minutes: buffer 4 with cap 2 and releases of 2
+  passed 610,000 states, and buffer 5 with reservation 2 passed 620,000
+  states, each in about 320 s with the search still running.
 
 6. Counterexamples
 ==================
 
-Each fault below was put into a copy of the model and run. The table gives
-the property that failed and the test that covers the fault in the RTL.
+Each fault below was put into a copy of the committed model and run. The
+table gives the property that failed and the test that covers the fault in
+the RTL.
 
 ======================================== ============================ =====================================
 Fault                                    Result                       Test
 ======================================== ============================ =====================================
-Change of L in the cycle its entry is    "changed limit is queued"    ``mc_credgen`` unit test with a free
-taken does not queue the channel again   fails after 92 states        landing on the pop cycle
-Both updates of a pair compared with     "credit conserved per        ``tb_sched`` phase 6 pairs (5, 9)
-the limit held before the pair           channel" fails after 57      and (14, 12), and random pairs in
-                                         states                       phases 1 and 5
+Change of L in the cycle its entry is    "pending bits match the      ``unit.credgen`` re-queue phase
+taken does not queue the channel again   queue" fails after 2,281
+                                         states
+Take clears the pending bit that the     "unsent limit is pending"    ``unit.credgen`` re-queue phase,
+update stage sets in the same cycle      fails after 2,451 states     assertion a_unsent_limit_pending
+Bitmaps not lowered in the event cycle   "avail bitmap within unused  ``unit.credgen`` avail check
+                                         credit" fails after 44
+                                         states
+Second receive grows at pool_free 1      sum of windows exceeds the   ``unit.credgen`` pool phase,
+                                         buffer after 294 states      assertion a_windows_fit_buffer
 Stale updates kept on the wire however   "limits only move forward"   ``tb_sched`` phase 6 half-range step
-far L has moved                          fails after 49,137 states    ignored at both ends
-Growth not limited by ``pool_free``,     ``pool_free`` goes below     ``mc_credgen`` unit test with two
-three channels and five cells            zero after 11,161 states     receives at ``pool_free`` 0, 1, 2
+far L has moved                          fails after 94,780 states    ignored at both ends
+Early bitmap ignores the staged          no error in the search       ``unit.credgen`` avail check
+decrements                               (97,873 states)              (back-to-back phase)
 ======================================== ============================ =====================================
 
-Two further variants found no error, and they explain what the model cannot
-show at its size. With two channels, growth without the ``pool_free`` limit
-stays safe, because the share rule alone keeps each B below ``pool_free``.
-With the window allowed to reach half the range (CAP 3, five cells), the
-share rule still holds T at 3, so the edge is never reached (150,395 states).
-The first model runs stopped on errors of the model itself (a read of an
-undefined queue entry and a negative intermediate value), not of the
-protocol.
+The earlier model, in which the events updated the registers in their own
+cycle, also found the fault of comparing both updates of a pair with the
+limit held before the pair. The acceptance rule of ``mc_txcred`` is
+unchanged, and the transmit rule still compares the second update with the
+limit the first one leaves.

@@ -1,0 +1,264 @@
+======================
+Build B Sideband Model
+======================
+
+1. Design
+=========
+
+``dv/model/mc_sideband.m`` is a rumur message model of the build B return
+path, from the receiver state of ``mc_top_rx`` through ``mc_sbfc_tx``, the
+sideband wire and ``mc_sbfc_rx`` to ``mc_replay`` and ``mc_txcred`` of
+``mc_top_tx``. It follows the chapters Build B and Build B Sideband. The model
+holds the parts below.
+
+================== ==============================================================
+Part               State
+================== ==============================================================
+mc_top_tx          active, exchange frame with ready seen, initialization owed,
+                   A, N and R
+mc_top_rx core     active, train_en, initialization owed, epoch bit, E, NAK state
+                   (None, Requested, Sent)
+mc_sbfc_tx         synchronizers loaded since the last reset, train_en and epoch
+                   bit as seen in the sideband domain, sampled acknowledge, its
+                   readiness, NAK toggle handshake, training body crossed, credit
+                   FIFO of one entry with its epoch, credit FIFO delivered since
+                   the last reset
+Lanes              one data flit in flight, lost or corrupted at any time
+Sideband           one frame on the wire and in the frame FIFO, in order, dropped
+                   at any time for a bad CRC-8
+================== ==============================================================
+
+Every action is a rule that may fire in any order. The rules are listed
+below.
+
+================================= =================================================
+Rule                              Effect
+================================= =================================================
+send new data, resend data        Flit N, or flit R of a replay, onto the lanes
+replay timer expires              Go-back-N from A
+flit arrives, flit corrupted      Accepted, duplicate or gap at the receiver. A gap
+                                  or a bad CRC requests a NAK unless one is held
+NAK taken by the framer           ``nak_sent``: the NAK state moves to Sent and the
+                                  request toggle starts to cross
+NAK timer expires                 Sent returns to None
+credit update taken               A take while active and the FIFO is empty, with
+                                  the epoch of the take cycle
+retrain starts                    Both sides leave active, with or without an
+                                  initialization owed, and flits in flight are lost
+receiver follows a retrain        An active ``mc_top_rx`` that sees training words
+receiver goes active              ``link.init`` (E jumps, epoch bit toggles) or
+                                  ``link.resume`` of ``mc_top_rx``
+train_en falls                    The end of the 32 cycles after active
+synchronizers load after reset    Every sideband-domain copy reloads
+train_en crosses, epoch bit       One crossing each
+crosses, NAK toggle crosses, NAK
+toggle returns, training body
+crosses
+acknowledge sampled               The Gray-coded E reaches the sideband domain
+entry of another epoch dropped    The framer discards the head of the credit FIFO
+frame sent                        Normal frame when the first-frame rule allows it,
+                                  training frame otherwise
+frame arrives                     Acknowledge, NAK and credit update applied, or
+                                  a training frame handled
+frame dropped for its CRC         The frame is lost
+reset of either sideband domain   ``sb_rst_n`` of ``mc_top_rx`` clears the framer
+                                  and its crossings, ``sb_rx_rst_n`` of
+                                  ``mc_top_tx`` loses the frames in flight
+================================= =================================================
+
+A frame is normal when the sampled acknowledge is ready, train_en is low in
+the sideband domain, and the credit FIFO has delivered an entry since the last
+reset or holds one now. It carries the sampled acknowledge, the NAK flag when
+a NAK has crossed, and the entry at the head of the credit FIFO. A training
+frame carries a zero body until the training body has crossed after a reset,
+then a ready exchange message while ``mc_top_rx`` is active and a training
+message otherwise.
+
+2. Checks
+=========
+
+The checks are listed below. A counter leaving its range is also an error.
+
+======================================== ==================================================
+Check                                    Meaning
+======================================== ==================================================
+acknowledge ahead of delivery            Every acknowledge that ``mc_replay`` accepts lies
+                                         between A and the receiver's E
+acknowledge outside the window           While both sides are in one epoch no acknowledge
+                                         falls outside A to N
+acknowledge from before the              An acknowledge that ``mc_replay`` accepts was
+initialization                           sampled in its own epoch
+NAK acted on twice                       ``mc_replay`` starts go-back-N at most once per NAK
+                                         taken by the framer
+NAK sent in more than one frame          A NAK that is lost (dropped frame, reset,
+                                         transmitter in training) was in exactly one frame
+stale limit accepted after               No credit update taken before an initialization
+initialization                           reaches ``mc_txcred`` after it
+accepted limit moves backward            No update reaches ``mc_txcred`` after a later
+                                         update of its channel
+only delivered flits are released        (E - A) <= (N - A) while both are active in one
+                                         epoch
+link makes progress (liveness)           From every state a state is reachable in which
+                                         both sides are active in one epoch, train_en is
+                                         low and every flit is delivered and acknowledged
+======================================== ==================================================
+
+The liveness property is the deadlock check. A state from which the link
+cannot return to full progress fails it, even while rules remain enabled.
+
+Limit values are not modelled. Within an epoch L only rises, so an update that
+carries a limit lower than one already accepted must have been taken earlier.
+Each update carries a ghost flag that is cleared when a later update of its
+channel is accepted, and an update of an earlier epoch is counted as accepted
+whatever its value, because at the full size most old limits pass the
+acceptance compare.
+
+3. Sizes and Results
+====================
+
+The model runs at the sizes below.
+
+=================================== ===============
+Parameter                           Value
+=================================== ===============
+Sequence modulus                    4
+Duplicate boundary                  2
+Window                              1 flit
+Channels of the credit updates      1
+Data flits in flight                1
+Frames in flight                    1
+Initializations                     1
+Sideband resets, either side        1
+=================================== ===============
+
+The result of ``make model`` is given below, with the cover points that show
+the cases of interest are reached.
+
+============================================= ================================
+Run                                           Result
+============================================= ================================
+``make model``                                No error found, 303,826 states,
+                                              2,063,301 rules fired
+Cover: training frame with a zero body        16,324 states
+reaches an active transmitter
+Cover: update of the previous epoch waits at  12,816 states
+the framer
+Cover: NAK frame on the wire while the        40,967 states
+transmitter trains
+============================================= ================================
+
+The run takes 8 s to 38 s on a machine shared with other jobs.
+
+4. Decisions
+============
+
+The following choices were made in writing the model. The first five are
+assumptions about timing that the chapters give as cycle counts, and the model
+fixes only their order.
+
+#. A sample of the Gray-coded acknowledge is a value E held. The sample that
+   follows the jump at ``link.init`` may be any value.
+#. ``link.init`` of ``mc_top_rx`` happens while train_en is high in the
+   sideband domain, because training lasts far longer than a synchronizer.
+#. train_en falls only after the epoch bit has crossed and the acknowledge
+   has been sampled after the jump, because the 32 cycles after active exceed
+   both crossings.
+#. After a reset of its own domain the framer sends no frame before its
+   synchronizers have reloaded, because its first frame starts eight cycles
+   after the reset.
+#. ``mc_sbfc_rx`` passes frames in order, and a tx sideband reset loses every
+   frame in flight.
+#. The training handshake is reduced to its result. ``mc_top_tx`` goes active
+   on a normal frame once it has seen a ready exchange frame in this round and
+   ``mc_top_rx`` is active with its own initialization done. It initializes
+   when a request was made in this round and resumes from A otherwise. The
+   link protocol model checks the handshake itself.
+#. ``mc_top_tx`` ignores normal frames while it trains, and the frame that
+   completes its handshake is not applied. A NAK in such a frame is lost and
+   the NAK timer covers it.
+#. An active ``mc_top_tx`` that receives a training frame other than a ready
+   exchange frame retrains, as the training chapter states (section 11.4).
+#. Every sequence number is rotated so that A reads zero. Both sides
+   initialize to one common value in place of zero, which is the same up to
+   rotation.
+
+5. What the Model Leaves Out
+============================
+
+The model leaves out the following.
+
+- Credit limit values, the pair of updates in one frame, and a second
+  channel. Two channels at the committed sizes gave 550,000 states, and the
+  liveness pass did not finish in five minutes. The pair order is checked by
+  the credit pipeline model.
+- A sequence modulus of 8 with a window of 2. This size was run with one
+  channel and found no error in 1.57 million states, but its liveness pass did
+  not finish in 400 s.
+- Resets of either core, which retrain and initialize the link and are
+  covered by the link protocol model, and more than one sideband reset.
+- The frame cadence, the lags of the crossings and the depth of the frame
+  FIFO, of which only the order is modelled.
+- The requirement of two consecutive normal frames before ``mc_top_tx`` goes
+  active. The model needs one, which only allows more behaviours.
+- Idle flits that reveal a lost tail, the replay count and its limit, and the
+  timing of the NAK and replay timers, which expire at any time.
+
+6. Findings
+===========
+
+6.1 Seeded faults
+-----------------
+
+Each fault below was put into a copy of the committed model and run. The
+table gives the outcome and the test that covers the fault in the RTL.
+
+========================================== ==================================== ==================================
+Fault                                      Outcome                              Test
+========================================== ==================================== ==================================
+Binary acknowledge crossing: any sample    "acknowledge outside the window"     ``top_b.ack_crossing``, and
+taken while E moves may tear               after 1,692 states                   ``unit.sbfc`` with
+                                                                                ``MC_SYNC_JITTER``
+NAK sent as a level in every normal frame  "NAK sent in more than one frame"    ``unit.sbfc`` (every NAK on the
+while the NAK state is Sent                after 3,669 states                   wire exactly once)
+Normal frame without a ready acknowledge   "acknowledge outside the window"     ``unit.sbfc`` (assertion
+                                           after 51,204 states                  a_normal_ready)
+Normal frame without the credit condition  No error (340,633 states)            none needed
+of the first-frame rule
+No drop of entries of another epoch        No error (301,462 states)            ``top_b.tx_reset_held``
+train_en falls before the epoch bit has    No error (391,607 states)            ``top_b.tx_reset_held``
+crossed
+========================================== ==================================== ==================================
+
+The torn sample after the jump at ``link.init`` is what the first-frame rule
+protects against. Without the readiness of the acknowledge, a normal frame
+carries it to a transmitter that has already initialized.
+
+6.2 Rules that no property needs
+--------------------------------
+
+Three safeguards of the design are never needed at this level: the credit
+condition of the first-frame rule, the framer's drop of credit entries of
+another epoch, and the order of train_en and the epoch bit. An entry taken
+before ``link.init`` leaves in the first normal frame after train_en falls, and
+that frame is consumed by ``mc_top_tx`` while it completes its handshake, so
+the old limit never reaches an active ``mc_txcred``. The safeguards are kept,
+because they protect the case that the model does not cover: a transmitter
+that applies the credit updates of the frames that complete its handshake.
+
+6.3 Retrain after a sideband reset
+----------------------------------
+
+A reset of the sideband domain of ``mc_top_rx`` clears the crossing of the
+training body, and the framer sends training frames until a normal frame is
+allowed again. If such a frame leaves before the body has crossed again, it
+carries a zero body, and an active ``mc_top_tx`` retrains on it. The model
+reaches this state (cover above). The chapter Build B Sideband (sections 3.2
+and 6) does not say whether the body crosses again before the first frame
+after a reset, so ``mc_sbfc_tx`` was read for it. The body handshake restarts
+when the crossing leaves reset and normally completes a few sideband cycles
+before the framer chooses the body of its first frame, so the RTL avoids the
+retrain by a margin of a few cycles rather than by a rule. The retrain itself
+loses no data, because a retrain keeps every counter. The test to write is a
+reset of ``sb_rst_n`` at ``mc_top_rx`` in mid-traffic at several phases of the
+sideband clock, checking that the retrain count of ``mc_top_tx`` does not
+change.
