@@ -80,12 +80,12 @@ The result of ``make model`` is given below.
 =============== ========== ============= ========== ================
 Model           States     Rules fired   Run time   Result
 =============== ========== ============= ========== ================
-mc_credit       97,873     949,099       see below  No error found
+mc_credit       97,873     949,099       106 s      No error found
 =============== ========== ============= ========== ================
 
-The run time is spent mostly in the liveness pass, which rumur runs on one
-thread after the search. It was 170 s on a machine shared with other jobs and
-284 s when eight other rumur runs shared it.
+Most of the run time is spent in the liveness pass, which rumur runs on one
+thread after the search. On a machine shared with other jobs the same model
+took 170 s, and 284 s while eight other rumur runs shared it.
 
 3. Properties
 =============

@@ -138,7 +138,7 @@ the cases of interest are reached.
 Run                                           Result
 ============================================= ================================
 ``make model``                                No error found, 303,826 states,
-                                              2,063,301 rules fired
+                                              2,063,301 rules fired, 6 s
 Cover: training frame with a zero body        16,324 states
 reaches an active transmitter
 Cover: update of the previous epoch waits at  12,816 states
@@ -147,7 +147,7 @@ Cover: NAK frame on the wire while the        40,967 states
 transmitter trains
 ============================================= ================================
 
-The run takes 8 s to 38 s on a machine shared with other jobs.
+On a machine busy with other jobs the same run took up to 38 s.
 
 4. Decisions
 ============

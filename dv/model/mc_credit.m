@@ -17,7 +17,7 @@ const
   SHARE_DIV : 1;   -- 2^share_shift
   FLOOR     : 1;   -- credit kept by an idle channel
   REL_MAX   : 1;   -- largest release record
-  SLOTS     : 2;   -- updates on the wire at once
+  SLOTS     : 2;   -- updates on the wire, two as the transmit rule expects
   FREE_MAX  : 2;   -- frees per cycle
   COMBOS    : 9;   -- (FREE_MAX+1)^CHANNELS
   NONE      : CHANNELS;
