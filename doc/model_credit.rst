@@ -169,10 +169,12 @@ The model leaves out the following, each for the reason given.
   growing a window empties the pool. The avail bit for two records, two
   records of one channel in one cycle, and the staged decrements of the early
   bitmap path are therefore never exercised, and the fault that drops the
-  staged decrements (section 6) is not found. Larger sizes were run and did
-  not finish within five minutes: buffer 4 with cap 2 and releases of 2
-  passed 610,000 states, and buffer 5 with reservation 2 passed 620,000
-  states, each in about 320 s with the search still running.
+  staged decrements (section 6) is not found. With a buffer of 4 cells a
+  channel can hold two credits. At that size the search finished without a
+  safety error in about 660,000 states and 450 s, and the liveness pass was
+  stopped at the time limit. Buffer 4 with cap 2 and releases of 2 passed
+  610,000 states, and buffer 5 with reservation 2 passed 620,000 states, each
+  in about 320 s with the search still running.
 
 6. Counterexamples
 ==================
@@ -196,8 +198,11 @@ Second receive grows at pool_free 1      sum of windows exceeds the   ``unit.cre
                                          buffer after 294 states      assertion a_windows_fit_buffer
 Stale updates kept on the wire however   "limits only move forward"   ``tb_sched`` phase 6 half-range step
 far L has moved                          fails after 94,780 states    ignored at both ends
-Early bitmap ignores the staged          no error in the search       ``unit.credgen`` avail check
-decrements                               (97,873 states)              (back-to-back phase)
+Early bitmap ignores the staged          no error at the committed    ``unit.credgen`` avail check
+decrements                               sizes. With 4 buffer cells,  (back-to-back phase)
+                                         "avail bitmap within unused
+                                         credit" fails after 12,664
+                                         states
 ======================================== ============================ =====================================
 
 The earlier model, in which the events updated the registers in their own
