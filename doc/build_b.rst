@@ -299,11 +299,11 @@ unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through
                  cycle after it. Seeds 1 and 2
 ================ =================================================================
 
-The rumur link model (``make model``) covers build A. It does not model the
-two media of build B: the frame cadence of the sideband, the lag of the
-training body crossing, the settle time after ``link.init``, the crossing
-FIFOs and their clearing by a reset of one domain, or a loss that hits only
-the sideband. The handshake rules are those of build A, so the model's result
-on them carries over. The planned tests of the verification chapter (section
-6) have not been written, and the build B statistics and credit-return bound
+The rumur link model (``make model``) covers build A, and the sideband model
+of the Build B Sideband Model chapter covers the return path of build B at
+message level: the frame order, the order of the crossings, the epoch of the
+credit FIFO and a reset of either sideband domain. Neither models the frame
+cadence, the lag of the training body crossing, the settle time after
+``link.init``, credit values or a reset of a core domain. The planned tests
+of the verification chapter (section 6) have not been written, and the build B statistics and credit-return bound
 have not been measured.

@@ -125,7 +125,7 @@ where the NAK waits for the next normal frame. The frame that carries it
 returns the toggle, and the next NAK can be taken two synchronizer delays
 later. Each taken NAK therefore leaves in exactly one frame, unless a reset
 of either domain intervenes, in which case it is lost and the NAK timer of
-``mc_top_tx`` covers it.
+``mc_rxchk`` in ``mc_top_rx`` covers it.
 
 3.5 Credit Updates
 ------------------
