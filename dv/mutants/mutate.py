@@ -159,10 +159,15 @@ def check():
     for row in rows:
         lines = Path(row["file"]).read_text().splitlines()
         index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
+        if index >= len(lines) or not same_text(lines[index], row["old"]):
             print(f"{row['id']}: {row['file']} line {row['line']} no longer holds its text")
             moved += 1
     return 1 if moved else 0
+
+
+def same_text(line, text):
+    # Formatting may realign a line, so runs of blanks compare equal
+    return " ".join(line.split()) == " ".join(text.split())
 
 
 def apply(mutant_id, folder):
@@ -176,7 +181,7 @@ def apply(mutant_id, folder):
     path = target / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or not same_text(lines[index], row["old"]):
         print(f"{mutant_id}: line gone")
         return 3
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
