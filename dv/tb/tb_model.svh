@@ -18,6 +18,13 @@ class tb_link_model;
   longint unsigned  truncated[2];
   longint unsigned  skipped[2];
   int               reset_inst = -1;
+
+  // Port statistics per direction and channel, whatever the delivery rules
+  longint unsigned  tx_packets[2][256];
+  longint unsigned  tx_bytes[2][256];
+  longint unsigned  rx_packets[2][256];
+  longint unsigned  rx_bytes[2][256];
+  longint unsigned  rx_aborts[2][256];
   longint           last_progress;
 
   tb_wire_monitor   monitor[2];
@@ -36,6 +43,8 @@ class tb_link_model;
 
   function void source_last_beat(tb_packet p);
     p.complete = 1;
+    tx_packets[p.dir][p.chan]++;
+    tx_bytes[p.dir][p.chan] += p.len;
     last_progress = tb_cycle;
   endfunction
 
@@ -118,6 +127,9 @@ class tb_link_model;
   function void deliver(int unsigned dir, int unsigned chan, ref byte unsigned bytes[$],
                           input bit cls, input bit abort, input longint cycle);
     last_progress = cycle;
+    rx_packets[dir][chan]++;
+    rx_bytes[dir][chan] += bytes.size();
+    if (abort) rx_aborts[dir][chan]++;
     while (expected[dir][chan].size() > 0) begin
       tb_packet p = expected[dir][chan][0];
       if (packet_matches(p, bytes, cls, abort)) begin
@@ -154,5 +166,94 @@ class tb_link_model;
       $display("model dir %0d: accepted %0d delivered %0d aborted %0d lost %0d truncated %0d skipped %0d outstanding %0d",
                d, accepted[d], delivered[d], aborted[d], lost[d], truncated[d], skipped[d],
                outstanding(d, 0));
+  endfunction
+endclass
+
+// =============================================================================
+// Channel statistics at the ports
+// =============================================================================
+
+typedef struct {
+  longint       cycle;
+  int unsigned  packets;
+  int unsigned  bytes;
+  int unsigned  aborts;
+} tb_stat_beat_t;
+
+// Every beat at the AXI4-Stream ports of an instance, and the clears applied
+// to its counters, so that the value of any counter can be predicted for the
+// cycle a read samples it. Side 0 is the input (COUNTER 0 and 1), side 1 the
+// output (COUNTER 2 to 4).
+class tb_stat_model;
+  tb_stat_beat_t    beats[2][2][256][$];
+  longint           cleared[2][5][256];
+
+  // Input length as the interface specification defines it
+  static function int unsigned input_length(bit [63:0] keep, bit last);
+    if (!last) return 64;
+    for (int k = 63; k >= 0; k--) if (keep[k]) return k + 1;
+    return 1;
+  endfunction
+
+  function void input_beat(int unsigned inst, longint cycle, bit [7:0] chan, bit [63:0] keep,
+                           bit last);
+    tb_stat_beat_t b;
+    b.cycle   = cycle;
+    b.packets = last;
+    b.bytes   = input_length(keep, last);
+    b.aborts  = 0;
+    beats[inst][0][chan].push_back(b);
+  endfunction
+
+  function void output_beat(int unsigned inst, longint cycle, bit [7:0] chan, bit [63:0] keep,
+                            bit last, bit aborted);
+    tb_stat_beat_t b;
+    b.cycle   = cycle;
+    b.packets = last;
+    b.bytes   = $countones(keep);
+    b.aborts  = last && aborted;
+    beats[inst][1][chan].push_back(b);
+  endfunction
+
+  static function int unsigned field(tb_stat_beat_t b, int unsigned counter);
+    case (counter)
+      0, 2:    return b.packets;
+      1, 3:    return b.bytes;
+      default: return b.aborts;
+    endcase
+  endfunction
+
+  // Value of a counter that counts every beat up to and including cycle upto
+  function longint unsigned expected(int unsigned inst, int unsigned counter, int unsigned chan,
+                                     longint upto);
+    longint unsigned sum = 0;
+    int unsigned side = counter < 2 ? 0 : 1;
+    foreach (beats[inst][side][chan][i]) begin
+      tb_stat_beat_t b = beats[inst][side][chan][i];
+      if (b.cycle > cleared[inst][counter][chan] && b.cycle <= upto) sum += field(b, counter);
+    end
+    return sum;
+  endfunction
+
+  // Every beat ever seen, clears ignored
+  function longint unsigned total(int unsigned inst, int unsigned counter, int unsigned chan);
+    longint unsigned sum = 0;
+    int unsigned side = counter < 2 ? 0 : 1;
+    foreach (beats[inst][side][chan][i]) sum += field(beats[inst][side][chan][i], counter);
+    return sum;
+  endfunction
+
+  function void clear(int unsigned inst, int unsigned counter, int unsigned chan, longint upto);
+    if (upto > cleared[inst][counter][chan]) cleared[inst][counter][chan] = upto;
+  endfunction
+
+  function void clear_channel(int unsigned inst, int unsigned chan, longint upto);
+    for (int k = 0; k < 5; k++) clear(inst, k, chan, upto);
+  endfunction
+
+  function longint unsigned beat_count(int unsigned inst, int unsigned side);
+    longint unsigned n = 0;
+    for (int c = 0; c < 256; c++) n += beats[inst][side][c].size();
+    return n;
   endfunction
 endclass

@@ -904,6 +904,7 @@ endtask
 
 `include "tb_tests_link.svh"
 `include "tb_tests_stress.svh"
+`include "tb_tests_stats.svh"
 
 // =============================================================================
 // Selection
@@ -956,6 +957,9 @@ initial begin
     "credit_return_x4":       run_credit_return_at(4);
     "credit_return_x2":       run_credit_return_at(2);
     "stress":                 test_stress();
+    "stats_compare":          test_stats_compare();
+    "err_log_sources":        test_err_log_sources();
+    "reg_after_reset":        test_reg_after_reset();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
