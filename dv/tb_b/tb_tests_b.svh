@@ -258,6 +258,7 @@ task automatic reset_sideband_rx(int unsigned frames);
 endtask
 
 `include "tb_tests_b_list.svh"
+`include "tb_b_tests_stats.svh"
 
 // =============================================================================
 // Selection
@@ -288,6 +289,8 @@ initial begin
     "reset_tx_sideband":   run_reset_one(1);
     "reset_rx_core":       run_reset_one(2);
     "reset_rx_sideband":   run_reset_one(3);
+    "stats_compare":       test_stats_compare();
+    "reg_after_reset":     test_reg_after_reset();
     default:               tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
