@@ -44,7 +44,11 @@ No.  Failing case                           Severity Fix                        
      starves the readers                             ahead, writes to banks not being read      unit.txbuf, top.throughput
 10   Per-channel statistics need more RAM   Medium   Two-level counters                         unit.stats (worst-rate channel, reads
      port cycles than a single-port RAM has                                                     meeting flushes, clears meeting
-                                                                                                increments), unit.csr
+                                                                                                increments), unit.csr,
+                                                                                                top.stats_compare and
+                                                                                                top_b.stats_compare (every counter
+                                                                                                of every channel against the model,
+                                                                                                reads and clears during traffic)
 11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched did not
      consumed at the grant cannot close at           from the one-hot grant                     finish mapping (implementation chapter),
      3.0 ns                                                                                     so closure is not shown

@@ -299,6 +299,14 @@ stress                 Random packets of 1 to 1,024 bytes on all 256 channels, 2
                        random bit errors, one lane lost and restored with a
                        retrain, and a reset of one instance, in 8 phases of 10,000
                        cycles. ``+stress_errors=N`` sets the mean error interval
+stats_compare          Random traffic on all 256 channels with bit errors, replays
+                       and backpressure. Every channel counter of both instances and
+                       every link counter against the model (section 7)
+err_log_sources        One phase per logged source with ERR_LOG, ERR_INFO, MORE,
+                       INT_STATUS and ``irq`` checked (section 7)
+reg_after_reset        Three resets of both instances, each with reads of ID,
+                       VERSION, CTRL, REPLAY_TIMER or NAK_TIMER whose setup phase is
+                       the first cycle after ``rst_n`` rises (section 7)
 ====================== ===============================================================
 
 4. Measured Targets
@@ -392,9 +400,8 @@ The wire monitor takes the lane layout from the first flit after training
 and checks it against the lane set only through the tests that read STATUS
 (degrade and the degraded-width tests). Random bit errors are applied to flit
 columns only, so training words are hit only through the marker and training
-hits of section 1.1. The statistics counters other than ``crc_err``,
-``replay``, ``replay_limit``, ``retrain``, ``rec_drop`` and ``marker_err`` are
-not checked. The release of a flit held in the replay output register is seen
+hits of section 1.1. The statistics counters are checked by the tests of
+section 7, with the limits given there. The release of a flit held in the replay output register is seen
 only from the pins, by the time between an acknowledge at A and a data flit
 that it released, so replay_release_stall cannot tell a flit held in the output
 register from one held in the framer. Each stress seed applies one lane loss
@@ -522,6 +529,10 @@ reset_tx_sideband        Sideband reset of ``mc_top_tx`` for four to seven frame
                          released so that the first rising edge after it opens a frame
 reset_rx_sideband        Sideband reset of ``mc_top_rx`` for four to seven frames. Frames
                          must resume, and neither top may retrain
+stats_compare            The statistics comparison of section 7 on the counters of each
+                         top, with sideband CRC errors besides the lane bit errors
+reg_after_reset          The reset reads of section 7 on both tops, with REPLAY_TIMER
+                         at ``mc_top_tx`` and NAK_TIMER at ``mc_top_rx``
 ======================== ================================================================
 
 6.3 Results
@@ -588,4 +599,201 @@ early is not caught by it. The figures of section 6.3 are taken at the
 sideband pins of ``mc_top_tx`` and leave out the crossing into its core,
 which the bounds of the build B chapter include. The global credit invariant
 of the receive buffer is not checked in build B, only the per-channel limit.
-Statistics other than COUNT[3], [6], [7], [9] and [10] are not checked.
+The statistics of both tops are checked by stats_compare (section 7).
+
+7. Statistics, Error Log and Register Access
+============================================
+
+7.1 Channel statistics
+----------------------
+
+The testbench keeps its own record of every beat at the AXI4-Stream ports of
+each instance (``tb_stat_model``). The beats are taken at the rising edge that
+transfers them and numbered as the APB driver numbers the cycle in which a
+transfer completes. A beat adds to the five counters of its channel as the
+interface specification defines them: the input length of a final beat is its
+highest set TKEEP bit plus one, and the output length is the number of set
+TKEEP bits. The record also holds the clears. A STAT_CLEAR write whose access
+cycle is A clears the beats of cycle A-2 and earlier, and a clear-on-read
+read that completes in cycle P clears the beats of cycle P-6 and earlier of
+its counter.
+
+Every read of ``STAT_LO`` is followed by a read of ``STAT_HI`` and compared,
+as a 64-bit value, with the beats of cycle P-6 and earlier that no clear has
+removed. The transfer must have three or four wait states. At the end of a
+test the port totals of every channel are also compared with the packets and
+bytes that the link model of section 1.3 counted at the source and at the
+sink, which ties the port record to the scoreboard.
+
+stats_compare runs 800 packets each way on all 256 channels with random bit
+errors (one per 1,500, 500 or 1,000 columns on average for seeds 1, 2 and 3), skew, reversed lanes, valid gaps,
+source gaps, one source ignoring ``tx_chan_ready``, random ``m_axis_tready``,
+four channels with a toggling ready bit and two stalled consumers per side.
+While the traffic runs, a reader process picks an instance, a channel and a
+counter at random and reads it, with clear on read in a quarter of the reads.
+Every fortieth step is a STAT_CLEAR of one channel, and every four hundredth a
+STAT_CLEAR of every channel. After the traffic has drained and both sides are
+stopped, all five counters of all 256 channels of both instances are read,
+and a ``STAT_LO`` access with a COUNTER of 5 to 7 must answer ``pslverr`` and
+zero without wait states.
+
+7.2 Link counters
+-----------------
+
+stats_compare stops the link before it reads the link counters, because idle
+flits would otherwise keep counting. A's CTRL.LINK_EN is cleared first. B
+retrains when A's training words reach it, and its LINK_EN is cleared once
+its STATUS no longer shows the active state. Every flit that A sent has then
+reached B. The wire monitor counts the flits at each transmit port, and a
+tap behind the lane model records which flits were hit and which data flit
+on the wire starts a go-back (a resent flit at or behind the data flit before
+it). At x8 a column is a whole flit, so every bit error hits exactly one flit.
+The predictions are listed in the table below for the receiving instance R of
+a direction and its transmitter T.
+
+========================= ====================================================
+Counter                   Prediction
+========================= ====================================================
+flit_tx, data_tx          Flits, and data flits new or replayed, at T's port
+flit_rx                   Flits at T's port. At A it is bounded below by 400
+                          fewer, because B's flits sent after A stopped, and
+                          those on the wire, are dropped at A
+crc_err                   Bit errors applied to the direction
+seq_err                   At most 768 per bit error and per lost NAK of the
+                          reverse direction: the NAK timer of 512 cycles plus
+                          the corrupted-flit stall of 224 cycles, one flit per
+                          cycle. The number of gap flits behind a bad flit
+                          depends on pipeline timing, so no exact value
+nak_tx                    Flits with the NAK bit at R's transmit port
+nak_rx                    NAK flits of the reverse direction less those hit
+replay                    Go-backs seen on the wire
+data_rx                   New data flits of the direction
+link_up, link_down        One each
+retrain                   Zero at A, one at B
+replay_limit, rec_drop,   Zero
+marker_err, tkeep_err,
+train_timeout, degrade
+========================= ====================================================
+
+Before the link is stopped, STATUS must show x8 in both directions on both
+instances. In build B the link counters are split between the tops as
+section 2.4 of the interface specification states, and an access to a
+counter that a top lacks must answer ``pslverr``. COUNT[3] at ``mc_top_tx``
+must equal the sideband frames hit, ``nak_rx`` the good NAK frames at its
+pins and ``nak_tx`` at ``mc_top_rx`` the NAK frames it sent. The seq_err bound
+of build B is 1,024 per bit error.
+
+7.3 Error log
+-------------
+
+err_log_sources runs one phase per source, in the order of the table below.
+Each phase clears ERR_LOG and INT_STATUS on both instances, enables only the
+phase's source on the instance that logs it, reads the six logged counters as
+a base, and checks that ERR_LOG and ERR_INFO read zero and ``irq`` is low.
+After the stimulus, ERR_LOG must hold VALID, the KIND of the table and a MORE
+equal to the logged errors counted since the base less one, and ERR_INFO the
+fields of the table, with CHANNEL_VALID and SEQ_VALID clear where the table
+gives no field. INT_STATUS must hold the source and ``irq`` must be high. With
+every other source enabled and this one disabled, ``irq`` must follow the
+other bits only. With the source enabled again, a write of one to its bit
+must drop ``irq`` and the bit. The instance that logs nothing must show no
+logged error at all.
+
+================== ===================================== ======== ==================
+Phase              Stimulus                              KIND     ERR_INFO
+================== ===================================== ======== ==================
+CRC, idle          Three idle flits of A to B hit on an  CRC_ERR  SEQ, the next
+                   idle link. MORE must be 2                      sequence A sends
+CRC, data          Data flit S of A to B hit under       CRC_ERR  SEQ = S
+                   traffic. The gaps behind it are
+                   sequence errors, counted in MORE
+Marker             Markers of logical lanes 3 and then   MARKER   CHANNEL, physical
+                   5 of A to B hit, with reversed lanes  _ERR     lane of logical
+                                                                  lane 3 at B
+TKEEP              At A, a final beat with TKEEP         TKEEP    CHANNEL = 21
+                   0x3FF003FF on channel 21, then a      _ERR
+                   non-final beat that is not all ones
+                   on channel 22. Both packets must be
+                   delivered with the lengths of the
+                   interface specification, and
+                   TX_BYTES must follow them
+Replay limit       REPLAY_LIMIT of 3 on A, every data    CRC_ERR  SEQ of the first
+                   flit of A to B hit until A retrains.  at B     hit flit
+                   REPLAY_LIMIT is set at A and
+                   COUNT[8] rises by one, while A logs
+                   nothing, because the resume starts
+                   each side at the other's E
+Lane loss          Lane 2 of A to B lost under traffic.  None     None
+                   B must show link up, link down,
+                   retrain and degrade in INT_STATUS,
+                   with DEGRADE as the enabled source,
+                   RX_WIDTH x4, and no logged error on
+                   either side
+Training time-out  TRAIN_TIMEOUT of 3,000 at B while A   TRAIN    None
+                   is held in Down by LINK_EN, until B   _TIMEOUT
+                   timed out twice
+================== ===================================== ======== ==================
+
+The replay limit is an interrupt source without a KIND, so its phase checks
+the log of the receiver, which sees the CRC errors first. The lane loss logs
+nothing because a lane without lock carries no valid word and the lanes
+chapter then delays that lane only, so no damaged flit is formed before the
+retrain.
+
+7.4 Register access after reset
+-------------------------------
+
+reg_after_reset resets both instances (in build B every domain of both tops)
+three times on an idle link. Before each reset REPLAY_TIMER and NAK_TIMER are
+written away from their reset values, and before the third CTRL is written
+to zero. Two reads are queued on each instance as ``rst_n`` rises, so that
+the first has its setup phase in the first cycle after the reset ends. The
+first reads are ID, then REPLAY_TIMER, then NAK_TIMER in build A, and the
+second reads REPLAY_TIMER, VERSION and CTRL. Build B reads REPLAY_TIMER at
+``mc_top_tx`` and NAK_TIMER at ``mc_top_rx``. Each read must return the reset
+value without ``pslverr``, and the link must come up after each reset.
+
+7.5 Results
+-----------
+
+The tests were built with ``make top`` and ``make top_b`` and run as ``make
+test`` runs them. The table below gives the figures of each run.
+
+===================== ===== ======================================================== ======
+Test                  Seed  Figures                                                  Result
+===================== ===== ======================================================== ======
+top.stats_compare     1     606 reads during traffic, 3,166 in all. Bit errors 8 and Pass
+                            9, go-backs 7 and 9, NAKs received 7 and 9 (A to B and
+                            B to A)
+top.stats_compare     2     579 reads during traffic, 3,139 in all. Bit errors 29    Pass
+                            and 32, go-backs 24 and 29
+top.stats_compare     3     577 reads during traffic, 3,137 in all. Bit errors 17    Pass
+                            and 18, go-backs 14 and 14
+top.err_log_sources   1, 2  Every phase of section 7.3. In the replay limit phase   Pass
+                            of seed 1, B counted 449 CRC and 1,305 sequence errors,
+                            so MORE read 1,753
+top.reg_after_reset   1, 2  First read completed 4 cycles after its setup phase      Pass
+top_b.stats_compare   1     1,656 reads during traffic, 2,936 in all. Lane bit       Pass
+                            errors 6, sideband frames hit 9, NAK frames 6 sent and
+                            received, go-backs 5
+top_b.stats_compare   2     1,611 reads during traffic, 2,891 in all. Lane bit       Pass
+                            errors 7, sideband frames hit 7, NAK frames 7 sent and
+                            6 received (one hit), go-backs 4
+top_b.reg_after_reset 1, 2  Both tops, all three resets                              Pass
+===================== ===== ======================================================== ======
+
+No run found a disagreement between the design and the specification, so
+none of these tests is listed in ``dv/tests/known_issues.txt``. No NAK flit
+was hit in the build A runs, so the subtraction in the ``nak_rx`` prediction
+is exercised only by build B seed 2.
+
+7.6 Limits
+----------
+
+The counters stay far below 2^32, so STAT_HI and COUNT_HI only ever read zero
+and their capture at the low read is not exercised at the top level. A
+go-back that restarts at the flit that the replay would send next leaves no
+trace on the wire and would be missed by the replay prediction. No run
+reaches the MORE saturation at 0xFFFF, a dropped record (REC_DROP) or a
+sequence error without a CRC error before it. The lane loss phase relies on
+the lane model dropping lock and valid together.

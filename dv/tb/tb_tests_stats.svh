@@ -18,10 +18,10 @@ localparam bit [11:0] StatClearAddr    = 12'h0CC;
 localparam int unsigned LinkCounters  = 18;
 localparam int unsigned StatCounterN  = 5;
 localparam bit [31:0]   IntAll        = 32'h0000_07FF;
+localparam longint      ClockPs       = 3000;
 
 // Interrupt sources and ERR_LOG kinds
 localparam int unsigned IntCrcErr       = 0;
-localparam int unsigned IntSeqErr       = 1;
 localparam int unsigned IntMarkerErr    = 3;
 localparam int unsigned IntTkeepErr     = 4;
 localparam int unsigned IntTrainTimeout = 5;
@@ -51,7 +51,7 @@ longint unsigned  stat_hit_naks[2];
 
 always @(posedge clk) begin
   longint cycle;
-  cycle = ($time + 1500) / 3000;
+  cycle = ($time + ClockPs / 2) / ClockPs;
   for (int i = 0; i < 2; i++) begin
     if (s_tvalid[i] === 1'b1 && s_tready[i] === 1'b1)
       stat_model.input_beat(i, cycle, s_tdest[i], s_tkeep[i], s_tlast[i]);
@@ -250,6 +250,12 @@ function automatic stat_bound_t stat_range(longint unsigned low, longint unsigne
   return b;
 endfunction
 
+// A bad flit, or a lost NAK, stops acceptance for at most the NAK timer (512
+// cycles, when the first resent flit is hit again or the NAK is lost) plus the
+// corrupted-flit stall (224 cycles), and at x8 every cycle of it carries one
+// flit
+localparam longint unsigned SeqErrPerBadFlit = 768;
+
 // Expected link counters of both instances after A, then B, left the active
 // state through LINK_EN with no traffic or error pending. A's flits all reach
 // B before B sees training, while B's flits still on the wire when A stopped
@@ -266,7 +272,8 @@ task automatic stat_check_link_counters();
         stat_range(rx_mon.flits > 400 ? rx_mon.flits - 400 : 0, rx_mon.flits,
                    "B flits on the wire when A stopped are dropped");
     expect_count[i][3]  = stat_exact(env.lane[peer].random_errors);
-    expect_count[i][4]  = stat_range(0, 1024 * env.lane[peer].random_errors,
+    expect_count[i][4]  = stat_range(0, SeqErrPerBadFlit * (env.lane[peer].random_errors +
+                                                            stat_hit_naks[i]),
                                      "gaps behind a bad flit depend on pipeline timing");
     expect_count[i][5]  = stat_exact(tx_mon.nak_flits);
     expect_count[i][6]  = stat_exact(rx_mon.nak_flits - stat_hit_naks[peer]);
@@ -313,6 +320,8 @@ endtask
 // =============================================================================
 
 task automatic test_stats_compare();
+  // Mean error interval of 1,000, 1,500 or 500 columns, from the seed
+  int unsigned error_interval = 500 * (1 + (seed + 1) % 3);
   for (int d = 0; d < 2; d++) begin
     env.lane[d].randomize_skew(12);
     env.lane[d].gap_pct = 1;
@@ -329,7 +338,7 @@ task automatic test_stats_compare();
     for (int c = 0; c < 4; c++) env.sink[i].set_mode(40 + 50 * c, CR_RANDOM);
     env.sink[i].set_mode(7, CR_STALLED);
     env.sink[i].set_mode(200, CR_STALLED);
-    env.lane[i].error_interval = 1500;
+    env.lane[i].error_interval = error_interval;
   end
   send_random(0, 700, 0, 256, 1, 1024, 20);
   send_random(1, 700, 0, 256, 1, 1024, 20);
