@@ -796,4 +796,7 @@ go-back that restarts at the flit that the replay would send next leaves no
 trace on the wire and would be missed by the replay prediction. No run
 reaches the MORE saturation at 0xFFFF, a dropped record (REC_DROP) or a
 sequence error without a CRC error before it. The lane loss phase relies on
-the lane model dropping lock and valid together.
+the lane model dropping lock and valid together. The link model counts the
+bytes of a packet when its last beat is accepted, so the cross-check of
+section 7.1 holds only in runs without a reset, which is how the statistics
+tests run.
