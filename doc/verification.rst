@@ -785,7 +785,10 @@ top_b.reg_after_reset 1, 2  Both tops, all three resets                         
 No run found a disagreement between the design and the specification, so
 none of these tests is listed in ``dv/tests/known_issues.txt``. No NAK flit
 was hit in the build A runs, so the subtraction in the ``nak_rx`` prediction
-is exercised only by build B seed 2.
+is exercised only by build B seed 2. With the fault of mutant M39 of the
+mutant table (capture of the small counters only when a software read and the
+sweep meet) applied to a copy of the RTL, stats_compare seed 1 failed at its
+first ``STAT_LO`` read, which never completed.
 
 7.6 Limits
 ----------
