@@ -32,6 +32,7 @@ rtl/mc_ddr_out.sv
 rtl/mc_ddr_in.sv
 rtl/mc_sbfc_rx.sv
 rtl/mc_lane_rx.sv
+rtl/mc_train_disc.sv
 rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv

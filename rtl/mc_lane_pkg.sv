@@ -147,4 +147,133 @@ package mc_lane_pkg;
     endcase
   endfunction
 
+  // ===========================================================================
+  // Training states, timers and lane sets
+  // ===========================================================================
+
+  localparam int unsigned MinLanes = 2;
+  localparam int unsigned QuietCycles = 1024;  // receive quiet time after reset
+  localparam int unsigned DownHold = 64;  // cycles held down after a timeout
+
+  localparam int unsigned CountLanesW = $clog2(Lanes + 1);
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
+  localparam int unsigned HoldW = $clog2(DownHold + 1);
+
+  typedef enum logic [2:0] {
+    T_RESET   = 3'd0,
+    T_WAIT    = 3'd1,
+    T_DISC    = 3'd2,
+    T_EXCH    = 3'd3,
+    T_START   = 3'd4,
+    T_ACTIVE  = 3'd5,
+    T_RETRAIN = 3'd6,
+    T_DOWN    = 3'd7
+  } mc_train_state_e;
+
+  function automatic mc_link_state_e link_state_of(mc_train_state_e state, logic retraining);
+    case (state)
+      T_RESET:         return LS_RESET;
+      T_WAIT:          return LS_WAIT_PHY;
+      T_DISC:          return retraining ? LS_RETRAIN : LS_DISCOVER;
+      T_EXCH, T_START: return LS_EXCHANGE;
+      T_ACTIVE:        return LS_ACTIVE;
+      T_RETRAIN:       return LS_RETRAIN;
+      default:         return LS_DOWN;
+    endcase
+  endfunction
+
+  function automatic logic [CountLanesW-1:0] lane_count(logic [Lanes-1:0] set);
+    logic [CountLanesW-1:0] n;
+    n = '0;
+    for (int i = 0; i < Lanes; i++) n = n + CountLanesW'(set[i]);
+    return n;
+  endfunction
+
+  // x8 needs every lane, x4 and x2 take the lowest healthy lanes
+  function automatic mc_width_e width_of(logic [Lanes-1:0] set);
+    logic [CountLanesW-1:0] n;
+    n = lane_count(set);
+    if (n == CountLanesW'(Lanes)) return W_X8;
+    if (n >= CountLanesW'(Lanes / 2)) return W_X4;
+    if (n >= CountLanesW'(MinLanes)) return W_X2;
+    return W_NONE;
+  endfunction
+
+  // Logical lane of each physical lane in use, LaneIdxW bits a lane
+  function automatic logic [Lanes*LaneIdxW-1:0] lane_map_of(
+      mc_width_e width, logic [Lanes-1:0][LaneIdxW-1:0] lane_phys);
+    logic [Lanes*LaneIdxW-1:0] map;
+    map = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      if (k < int'(width_words(width))) map[LaneIdxW*lane_phys[k]+:LaneIdxW] = LaneIdxW'(k);
+    end
+    return map;
+  endfunction
+
+  // ===========================================================================
+  // Transmit lane map
+  // ===========================================================================
+
+  typedef struct packed {
+    mc_width_e                      width;
+    logic [Lanes-1:0]               lane_en;
+    logic [Lanes-1:0][LaneIdxW-1:0] lane_slot;
+  } mc_tx_map_t;
+
+  // Lanes the peer receives fill the slots in order up to the width
+  function automatic mc_tx_map_t tx_map_of(logic [Lanes-1:0] peer_set);
+    mc_tx_map_t  map;
+    int unsigned k;
+    map       = '0;
+    map.width = width_of(peer_set);
+    k         = 0;
+    for (int p = 0; p < Lanes; p++) begin
+      if (peer_set[p] && k < width_words(map.width)) begin
+        map.lane_en[p]   = 1'b1;
+        map.lane_slot[p] = LaneIdxW'(k);
+        k++;
+      end
+    end
+    return map;
+  endfunction
+
+  // ===========================================================================
+  // Initialization handshake
+  // ===========================================================================
+
+  typedef struct packed {
+    logic req;        // own initialization request outstanding
+    logic grant;      // peer request received, counters initialized
+    logic peer_word;  // peer word without request seen
+    logic ready;      // peer reported ready
+    logic init;       // counters start from zero at activation
+  } mc_exch_t;
+
+  // Flags after one exchange message, or after a run of peer flits
+  function automatic mc_exch_t exchange_next(mc_exch_t now, logic take, logic peer_req,
+                                             logic peer_grant, logic peer_ready, logic settled);
+    mc_exch_t next;
+    next = now;
+    if (take) begin
+      if (peer_grant && now.req) begin
+        next.req       = 1'b0;
+        next.peer_word = 1'b0;
+        next.ready     = 1'b0;
+      end
+      if (peer_req) begin
+        next.init      = 1'b1;
+        next.grant     = 1'b1;
+        next.peer_word = 1'b0;
+        next.ready     = 1'b0;
+      end else begin
+        next.grant     = 1'b0;
+        next.peer_word = 1'b1;
+        if (peer_ready) next.ready = 1'b1;
+      end
+    end else if (settled && !now.req && now.peer_word) begin
+      next.ready = 1'b1;
+    end
+    return next;
+  endfunction
+
 endpackage

@@ -19,6 +19,7 @@ rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
 rtl/mc_lane_rx.sv
+rtl/mc_train_disc.sv
 rtl/mc_train.sv
 rtl/mc_link_phy.sv
 rtl/mc_rxchk.sv

@@ -61,169 +61,67 @@ module mc_train_rx
   // Timers and thresholds
   // ===========================================================================
 
-  localparam int unsigned GoodRun = 16;  // training words that qualify a lane
-  localparam int unsigned SettleCycles = 64;  // stable lane set before alignment
-  localparam int unsigned AlignAhead = 32;  // columns between observed and target word
-  localparam int unsigned AlignWait = 256;  // cycles allowed for alignment
   localparam int unsigned PeerFlits = 8;  // flit slots that show an active peer
-  localparam int unsigned QuietCycles = 1024;  // receive quiet time after reset
-  localparam int unsigned DownHold = 64;  // cycles held down after a timeout
   localparam int unsigned AckSettle = 32;  // training frames kept after activation
-  localparam int unsigned MinLanes = 2;
-
-  localparam int unsigned RunW = $clog2(GoodRun + 1);
-  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
-  localparam int unsigned WaitW = $clog2(AlignWait + 1);
   localparam int unsigned FlitsW = $clog2(PeerFlits + 1);
-  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
-  localparam int unsigned HoldW = $clog2(DownHold + 1);
   localparam int unsigned SettleAckW = $clog2(AckSettle + 1);
-  localparam int unsigned CountLanesW = $clog2(Lanes + 1);
 
-  typedef enum logic [2:0] {
-    T_RESET   = 3'd0,
-    T_WAIT    = 3'd1,
-    T_DISC    = 3'd2,
-    T_EXCH    = 3'd3,
-    T_START   = 3'd4,
-    T_ACTIVE  = 3'd5,
-    T_RETRAIN = 3'd6,
-    T_DOWN    = 3'd7
-  } state_e;
-
-  typedef enum logic [1:0] {
-    D_QUALIFY = 2'd0,
-    D_ALIGN   = 2'd1,
-    D_IDENT   = 2'd2,
-    D_DONE    = 2'd3
-  } disc_step_e;
-
-  // ===========================================================================
-  // Lane sets and maps
-  // ===========================================================================
-
-  function automatic logic [CountLanesW-1:0] lane_count(logic [Lanes-1:0] set);
-    logic [CountLanesW-1:0] n;
-    n = '0;
-    for (int i = 0; i < Lanes; i++) n = n + CountLanesW'(set[i]);
-    return n;
-  endfunction
-
-  // x8 needs every lane, x4 and x2 take the lowest healthy lanes
-  function automatic mc_width_e width_of(logic [Lanes-1:0] set);
-    logic [CountLanesW-1:0] n;
-    n = lane_count(set);
-    if (n == CountLanesW'(Lanes)) return W_X8;
-    if (n >= CountLanesW'(Lanes / 2)) return W_X4;
-    if (n >= CountLanesW'(MinLanes)) return W_X2;
-    return W_NONE;
-  endfunction
-
-  state_e                                    state;
-  disc_step_e                                step;
-  logic                                      quiet;
-  logic       [    QuietW-1:0]               quiet_count;
-  logic       [          23:0]               attempt_timer;
-  logic       [     HoldW-1:0]               hold_count;
-  logic                                      retraining;
+  mc_train_state_e                  state;
+  logic                             quiet;
+  logic            [    QuietW-1:0] quiet_count;
+  logic            [          23:0] attempt_timer;
+  logic            [     HoldW-1:0] hold_count;
+  logic                             retraining;
 
   // Round state
-  logic                                      discovered;
-  logic                                      req;
-  logic                                      grant;
-  logic                                      peer_word;
-  logic                                      peer_ready;
-  logic                                      init_pending;
-  logic       [SettleAckW-1:0]               ack_settle;
-
-  // Discovery
-  logic       [     Lanes-1:0][    RunW-1:0] good_run;
-  logic       [     Lanes-1:0]               good;
-  logic       [     Lanes-1:0]               good_prev;
-  logic       [   SettleW-1:0]               settle;
-  logic       [     WaitW-1:0]               align_wait;
-  logic       [     Lanes-1:0][LaneIdxW-1:0] rx_tx_lane;
-  logic       [     Lanes-1:0]               rx_good;
-  logic       [     Lanes-1:0]               rx_peer_set;
-  logic       [    FlitsW-1:0]               flit_run;
-
-  // Identification of the lanes in use
-  logic       [     Lanes-1:0]               ident_set;
-  mc_width_e                                 ident_width;
-  logic       [     Lanes-1:0][LaneIdxW-1:0] ident_phys;
-  logic       [     Lanes-1:0]               ident_used;
-  logic       [     Lanes-1:0][LaneIdxW-1:0] tx_of_slot;
-
-  always_comb begin
-    int unsigned k;
-    ident_set = '0;
-    for (int r = 0; r < Lanes; r++) begin
-      if (lanes_used[r]) ident_set[rx_tx_lane[r]] = 1'b1;
-    end
-    ident_width = width_of(ident_set);
-
-    k           = 0;
-    tx_of_slot  = '0;
-    for (int t = 0; t < Lanes; t++) begin
-      if (ident_set[t]) begin
-        tx_of_slot[k[LaneIdxW-1:0]] = LaneIdxW'(t);
-        k++;
-      end
-    end
-
-    ident_phys = '0;
-    ident_used = '0;
-    for (int s = 0; s < Lanes; s++) begin
-      for (int r = 0; r < Lanes; r++) begin
-        if (lanes_used[r] && rx_tx_lane[r] == tx_of_slot[s]) ident_phys[s] = LaneIdxW'(r);
-      end
-      if (s < int'(width_words(ident_width))) ident_used[ident_phys[s]] = 1'b1;
-    end
-  end
+  logic                             discovered;
+  logic                             req;
+  logic                             grant;
+  logic                             peer_word;
+  logic                             peer_ready;
+  logic                             init_pending;
+  logic            [SettleAckW-1:0] ack_settle;
+  logic            [    FlitsW-1:0] flit_run;
 
   // ===========================================================================
-  // Lane qualification
+  // Lane discovery
   // ===========================================================================
 
-  logic [LaneIdxW-1:0] first_good;
-  logic [Lanes-1:0][LaneIdxW-1:0] word_lane;
-  logic [Lanes-1:0][CountW-1:0] word_count;
+  logic                             disc_restart;
+  logic                             disc_release;
+  logic                             disc_advance;
+  logic                             disc_done;
+  logic                             disc_found;
+  logic            [     Lanes-1:0] rx_good;
+  logic            [     Lanes-1:0] rx_peer_set;
+  logic                             lane_lost;
+  logic                             lock_ok;
 
-  // Lane and count fields of each received word
-  always_comb begin
-    for (int r = 0; r < Lanes; r++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      mc_train_word_t fields;
-      /* verilator lint_on UNUSEDSIGNAL */
-      fields        = lane_word[r];
-      word_lane[r]  = fields.lane;
-      word_count[r] = fields.count;
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < Lanes; r++) good[r] = good_run[r] == RunW'(GoodRun);
-    first_good = '0;
-    for (int r = Lanes - 1; r >= 0; r--) begin
-      if (good[r]) first_good = LaneIdxW'(r);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      good_run   <= '0;
-      rx_tx_lane <= '0;
-    end else begin
-      for (int r = 0; r < Lanes; r++) begin
-        if (!lane_lock[r]) good_run[r] <= '0;
-        else if (lane_valid[r]) begin
-          if (!lane_train[r]) good_run[r] <= '0;
-          else if (!good[r]) good_run[r] <= good_run[r] + 1'b1;
-        end
-        if (lane_train[r] && state != T_ACTIVE) rx_tx_lane[r] <= word_lane[r];
-      end
-    end
-  end
+  mc_train_disc u_disc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart      (disc_restart),
+      .release_lanes(disc_release),
+      .advance      (disc_advance),
+      .active       (state == T_ACTIVE),
+      .lane_word    (lane_word),
+      .lane_valid   (lane_valid),
+      .lane_train   (lane_train),
+      .lane_lock    (lane_lock),
+      .align_start  (align_start),
+      .align_count  (align_count),
+      .lanes_used   (lanes_used),
+      .aligned      (aligned),
+      .align_err    (align_err),
+      .rx_width     (rx_width),
+      .lane_phys    (lane_phys),
+      .done         (disc_done),
+      .found        (disc_found),
+      .rx_good      (rx_good),
+      .rx_peer_set  (rx_peer_set),
+      .lane_lost    (lane_lost),
+      .lock_ok      (lock_ok)
+  );
 
   // ===========================================================================
   // Received messages
@@ -256,72 +154,61 @@ module mc_train_rx
   // Exchange rules
   // ===========================================================================
 
-  logic req_next;
-  logic grant_next;
-  logic peer_word_next;
-  logic ready_next;
-  logic init_next;
-  logic take_exchange;
-  logic go_active;
-  logic new_round;
+  mc_exch_t exch;
+  mc_exch_t exch_next;
+  logic     take_exchange;
+  logic     go_active;
+  logic     new_round;
 
   assign take_exchange = msg_valid && msg.kind == MSG_EXCHANGE &&
-      (state == T_EXCH || (state == T_DISC && step == D_DONE));
+      (state == T_EXCH || (state == T_DISC && disc_done));
 
-  always_comb begin
-    req_next = req;
-    grant_next = grant;
-    peer_word_next = peer_word;
-    ready_next = peer_ready;
-    init_next = init_pending;
-    if (take_exchange) begin
-      if (msg.grant && req) begin
-        req_next = 1'b0;
-        peer_word_next = 1'b0;
-        ready_next = 1'b0;
-      end
-      if (msg.req) begin
-        init_next = 1'b1;
-        grant_next = 1'b1;
-        peer_word_next = 1'b0;
-        ready_next = 1'b0;
-      end else begin
-        grant_next = 1'b0;
-        peer_word_next = 1'b1;
-        if (msg.ready) ready_next = 1'b1;
-      end
-    end else if (state == T_EXCH && !req && peer_word && flit_run == FlitsW'(PeerFlits)) begin
-      ready_next = 1'b1;
-    end
-  end
+  assign exch = '{
+          req: req,
+          grant: grant,
+          peer_word: peer_word,
+          ready: peer_ready,
+          init: init_pending
+      };
+  assign exch_next = exchange_next(
+      exch,
+      take_exchange,
+      msg.req,
+      msg.grant,
+      msg.ready,
+      state == T_EXCH && flit_run == FlitsW'(PeerFlits)
+  );
 
   // The transmitting end reports no lanes, its width is chosen here
-  assign go_active = (state == T_EXCH || take_exchange) && !req_next && peer_word_next &&
-      ready_next;
+  assign go_active = (state == T_EXCH || take_exchange) && !exch_next.req && exch_next.peer_word &&
+      exch_next.ready;
 
   assign new_round = state == T_EXCH && msg_valid && msg.kind == MSG_TRAIN && !msg.seen;
-
-  logic ident_ok;
-  logic round_restart;
-
-  assign ident_ok = (lane_count(ident_set) == lane_count(lanes_used)) && (ident_width != W_NONE);
 
   // ===========================================================================
   // Retrain causes
   // ===========================================================================
 
-  logic lane_lost;
-  logic lock_ok;
+  logic round_restart;
   logic retrain_cause;
   logic attempt_over;
+  logic round_live;
+  logic search_ok;
 
-  assign lane_lost = (lanes_used & ~lane_lock) != '0;
-  assign lock_ok = lane_count(lane_lock) >= CountLanesW'(MinLanes);
   assign retrain_cause = ctrl.retrain_req || marker_fail || align_err ||
       lane_lost || !phy_rx_ready || (train_col && !slot_benign);
   assign attempt_over = (ctrl.train_timeout != '0) && (attempt_timer >= ctrl.train_timeout);
   assign round_restart = (state == T_DISC || state == T_EXCH) &&
-      (new_round || (step == D_DONE && (lane_lost || align_err)));
+      (new_round || (disc_done && (lane_lost || align_err)));
+
+  // Discovery follows the state machine below, in its order of priority
+  assign round_live = (state == T_DISC || state == T_EXCH) && ctrl.link_enable && !attempt_over;
+  assign search_ok = !quiet && phy_rx_ready && lock_ok;
+  assign disc_restart = (state == T_WAIT && ctrl.link_enable && !attempt_over && search_ok) ||
+      (round_live && !go_active && round_restart) || state == T_RETRAIN;
+  assign disc_release = ((state == T_DISC || state == T_EXCH) && !round_live) ||
+      (state == T_ACTIVE && !ctrl.link_enable);
+  assign disc_advance = state == T_DISC && round_live && !go_active && !round_restart;
 
   // ===========================================================================
   // State machine
@@ -330,7 +217,6 @@ module mc_train_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= T_RESET;
-      step          <= D_QUALIFY;
       quiet_count   <= QuietW'(QuietCycles);
       attempt_timer <= '0;
       hold_count    <= '0;
@@ -342,16 +228,6 @@ module mc_train_rx
       peer_ready    <= 1'b0;
       init_pending  <= 1'b1;
       ack_settle    <= '0;
-      good_prev     <= '0;
-      settle        <= '0;
-      align_wait    <= '0;
-      align_start   <= 1'b0;
-      align_count   <= '0;
-      lanes_used    <= '0;
-      rx_good       <= '0;
-      rx_peer_set   <= '0;
-      rx_width      <= W_NONE;
-      lane_phys     <= '0;
       flit_run      <= '0;
       link          <= '0;
       retrain_evt   <= 1'b0;
@@ -359,7 +235,6 @@ module mc_train_rx
       link_up_evt   <= 1'b0;
       link_down_evt <= 1'b0;
     end else begin
-      align_start   <= 1'b0;
       link.init     <= 1'b0;
       link.resume   <= 1'b0;
       retrain_evt   <= 1'b0;
@@ -380,11 +255,11 @@ module mc_train_rx
       else if (peer_flit && flit_run != FlitsW'(PeerFlits)) flit_run <= flit_run + 1'b1;
 
       // Exchange rules
-      req          <= req_next;
-      grant        <= grant_next;
-      peer_word    <= peer_word_next;
-      peer_ready   <= ready_next;
-      init_pending <= init_next;
+      req          <= exch_next.req;
+      grant        <= exch_next.grant;
+      peer_word    <= exch_next.peer_word;
+      peer_ready   <= exch_next.ready;
+      init_pending <= exch_next.init;
       // Training frames continue while the acknowledge synchronizer of the
       // sideband loads E, which jumps to zero at link.init.
       if (state == T_START) ack_settle <= SettleAckW'(AckSettle);
@@ -403,75 +278,28 @@ module mc_train_rx
             timeout_evt <= 1'b1;
             hold_count  <= HoldW'(DownHold);
             state       <= T_DOWN;
-          end else if (!quiet && phy_rx_ready && lock_ok) begin
-            state      <= T_DISC;
-            step       <= D_QUALIFY;
-            lanes_used <= '0;
+          end else if (search_ok) begin
+            state <= T_DISC;
           end
         end
 
         // -----------------------------------------------------------------
         T_DISC, T_EXCH: begin
           if (!ctrl.link_enable) begin
-            state      <= T_DOWN;
-            lanes_used <= '0;
+            state <= T_DOWN;
           end else if (attempt_over) begin
             timeout_evt <= 1'b1;
             hold_count  <= HoldW'(DownHold);
             state       <= T_DOWN;
-            lanes_used  <= '0;
           end else if (go_active) begin
             state       <= T_START;
-            link.init   <= init_next;
-            link.resume <= !init_next;
+            link.init   <= exch_next.init;
+            link.resume <= !exch_next.init;
           end else if (round_restart) begin
-            state      <= T_DISC;
-            step       <= D_QUALIFY;
-            lanes_used <= '0;
+            state <= T_DISC;
           end else if (state == T_DISC) begin
-            case (step)
-              D_QUALIFY: begin
-                good_prev <= good;
-                if (good != good_prev || lane_count(good) < CountLanesW'(MinLanes)) settle <= '0;
-                else if (settle != SettleW'(SettleCycles)) settle <= settle + 1'b1;
-                else if (lane_train[first_good]) begin
-                  align_start <= 1'b1;
-                  align_count <= word_count[first_good] + CountW'(AlignAhead);
-                  lanes_used  <= good;
-                  align_wait  <= '0;
-                  step        <= D_ALIGN;
-                end
-              end
-              D_ALIGN: begin
-                align_wait <= align_wait + 1'b1;
-                if (align_err || align_wait == WaitW'(AlignWait)) begin
-                  settle     <= '0;
-                  step       <= D_QUALIFY;
-                  lanes_used <= '0;
-                end else if (align_wait != '0 && aligned) begin
-                  step <= D_IDENT;
-                end
-              end
-              D_IDENT: begin
-                // Two lanes naming one transmit lane cannot be mapped
-                if (!ident_ok) begin
-                  settle     <= '0;
-                  step       <= D_QUALIFY;
-                  lanes_used <= '0;
-                end else begin
-                  discovered  <= 1'b1;
-                  rx_good     <= lanes_used;
-                  rx_peer_set <= ident_set;
-                  rx_width    <= ident_width;
-                  lane_phys   <= ident_phys;
-                  lanes_used  <= ident_used;
-                  step        <= D_DONE;
-                end
-              end
-              default: begin
-                if (msg_valid && (msg.kind == MSG_EXCHANGE || msg.seen)) state <= T_EXCH;
-              end
-            endcase
+            if (disc_found) discovered <= 1'b1;
+            if (disc_done && msg_valid && (msg.kind == MSG_EXCHANGE || msg.seen)) state <= T_EXCH;
           end
         end
 
@@ -490,7 +318,6 @@ module mc_train_rx
             link.active   <= 1'b0;
             link_down_evt <= 1'b1;
             hold_count    <= '0;
-            lanes_used    <= '0;
           end else if (retrain_cause) begin
             state         <= T_RETRAIN;
             link.active   <= 1'b0;
@@ -502,9 +329,7 @@ module mc_train_rx
 
         // -----------------------------------------------------------------
         T_RETRAIN: begin
-          state      <= T_DISC;
-          step       <= D_QUALIFY;
-          lanes_used <= '0;
+          state <= T_DISC;
         end
 
         // -----------------------------------------------------------------
@@ -548,7 +373,7 @@ module mc_train_rx
   // ===========================================================================
 
   assign rx_active = state == T_ACTIVE;
-  assign flit_en   = (state == T_DISC && step == D_DONE) || state == T_EXCH ||
+  assign flit_en   = (state == T_DISC && disc_done) || state == T_EXCH ||
       state == T_START || state == T_ACTIVE;
 
   // ===========================================================================
@@ -581,23 +406,11 @@ module mc_train_rx
   // ===========================================================================
 
   always_comb begin
-    status          = '0;
-    status.rx_width = rx_width;
-    status.rx_lanes = rx_good;
-    for (int k = 0; k < Lanes; k++) begin
-      if (k < int'(width_words(rx_width))) begin
-        status.rx_lane_map[LaneIdxW*lane_phys[k]+:LaneIdxW] = LaneIdxW'(k);
-      end
-    end
-    case (state)
-      T_RESET:         status.state = LS_RESET;
-      T_WAIT:          status.state = LS_WAIT_PHY;
-      T_DISC:          status.state = retraining ? LS_RETRAIN : LS_DISCOVER;
-      T_EXCH, T_START: status.state = LS_EXCHANGE;
-      T_ACTIVE:        status.state = LS_ACTIVE;
-      T_RETRAIN:       status.state = LS_RETRAIN;
-      default:         status.state = LS_DOWN;
-    endcase
+    status             = '0;
+    status.state       = link_state_of(state, retraining);
+    status.rx_width    = rx_width;
+    status.rx_lanes    = rx_good;
+    status.rx_lane_map = lane_map_of(rx_width, lane_phys);
   end
 
   // ===========================================================================
@@ -619,8 +432,5 @@ module mc_train_rx
 
   a_no_active_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) state == T_START |-> !req && peer_word);
-
-  a_align_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) align_start |=> !align_start);
 
 endmodule

@@ -54,84 +54,29 @@ module mc_train_tx
   // ===========================================================================
 
   localparam int unsigned PeerFrames = 2;  // normal frames that show an active peer
-  localparam int unsigned QuietCycles = 1024;  // receive quiet time after reset
-  localparam int unsigned DownHold = 64;  // cycles held down after a timeout
-  localparam int unsigned MinLanes = 2;
-
   localparam int unsigned FramesW = $clog2(PeerFrames + 1);
-  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
-  localparam int unsigned HoldW = $clog2(DownHold + 1);
-  localparam int unsigned CountLanesW = $clog2(Lanes + 1);
 
-  typedef enum logic [2:0] {
-    T_RESET   = 3'd0,
-    T_WAIT    = 3'd1,
-    T_DISC    = 3'd2,
-    T_EXCH    = 3'd3,
-    T_START   = 3'd4,
-    T_ACTIVE  = 3'd5,
-    T_RETRAIN = 3'd6,
-    T_DOWN    = 3'd7
-  } state_e;
-
-  // ===========================================================================
-  // Lane sets
-  // ===========================================================================
-
-  function automatic logic [CountLanesW-1:0] lane_count(logic [Lanes-1:0] set);
-    logic [CountLanesW-1:0] n;
-    n = '0;
-    for (int i = 0; i < Lanes; i++) n = n + CountLanesW'(set[i]);
-    return n;
-  endfunction
-
-  // x8 needs every lane, x4 and x2 take the lowest healthy lanes
-  function automatic mc_width_e width_of(logic [Lanes-1:0] set);
-    logic [CountLanesW-1:0] n;
-    n = lane_count(set);
-    if (n == CountLanesW'(Lanes)) return W_X8;
-    if (n >= CountLanesW'(Lanes / 2)) return W_X4;
-    if (n >= CountLanesW'(MinLanes)) return W_X2;
-    return W_NONE;
-  endfunction
-
-  state_e                                state;
-  logic      [ QuietW-1:0]               quiet_count;
-  logic      [       23:0]               attempt_timer;
-  logic      [  HoldW-1:0]               hold_count;
-  logic                                  retraining;
+  mc_train_state_e               state;
+  logic            [ QuietW-1:0] quiet_count;
+  logic            [       23:0] attempt_timer;
+  logic            [  HoldW-1:0] hold_count;
+  logic                          retraining;
 
   // Round state
-  logic                                  discovered;
-  logic                                  req;
-  logic                                  grant;
-  logic                                  peer_word;
-  logic                                  peer_ready;
-  logic                                  init_pending;
-  mc_seq_t                               peer_exp;
-  logic      [  Lanes-1:0]               peer_rx_set;
-  logic      [FramesW-1:0]               frame_run;
-  logic      [ CountW-1:0]               train_count;
+  logic                          discovered;
+  logic                          req;
+  logic                          grant;
+  logic                          peer_word;
+  logic                          peer_ready;
+  logic                          init_pending;
+  mc_seq_t                       peer_exp;
+  logic            [  Lanes-1:0] peer_rx_set;
+  logic            [FramesW-1:0] frame_run;
+  logic            [ CountW-1:0] train_count;
+  mc_tx_map_t                    tx_map;
 
   // Transmit map from the set the peer receives
-  mc_width_e                             tx_width_next;
-  logic      [  Lanes-1:0]               tx_en_next;
-  logic      [  Lanes-1:0][LaneIdxW-1:0] tx_slot_next;
-
-  always_comb begin
-    int unsigned k;
-    tx_width_next = width_of(peer_rx_set);
-    tx_en_next    = '0;
-    tx_slot_next  = '0;
-    k             = 0;
-    for (int p = 0; p < Lanes; p++) begin
-      if (peer_rx_set[p] && k < width_words(tx_width_next)) begin
-        tx_en_next[p]   = 1'b1;
-        tx_slot_next[p] = LaneIdxW'(k);
-        k++;
-      end
-    end
-  end
+  assign tx_map = tx_map_of(peer_rx_set);
 
   // ===========================================================================
   // Received messages
@@ -153,52 +98,38 @@ module mc_train_tx
   // Exchange rules
   // ===========================================================================
 
-  logic req_next;
-  logic grant_next;
-  logic peer_word_next;
-  logic ready_next;
-  logic init_next;
-  logic take_exchange;
-  logic go_active;
-  logic new_round;
+  mc_exch_t exch;
+  mc_exch_t exch_next;
+  logic     take_exchange;
+  logic     go_active;
+  logic     new_round;
 
   assign take_exchange = msg_valid && msg_exch &&
       (state == T_EXCH || (state == T_DISC && discovered));
 
-  always_comb begin
-    req_next       = req;
-    grant_next     = grant;
-    peer_word_next = peer_word;
-    ready_next     = peer_ready;
-    init_next      = init_pending;
-    if (take_exchange) begin
-      if (sb_train.grant && req) begin
-        req_next       = 1'b0;
-        peer_word_next = 1'b0;
-        ready_next     = 1'b0;
-      end
-      if (sb_train.req) begin
-        init_next      = 1'b1;
-        grant_next     = 1'b1;
-        peer_word_next = 1'b0;
-        ready_next     = 1'b0;
-      end else begin
-        grant_next     = 1'b0;
-        peer_word_next = 1'b1;
-        if (sb_train.ready) ready_next = 1'b1;
-      end
-    end else if (state == T_EXCH && !req && peer_word && frame_run == FramesW'(PeerFrames)) begin
-      ready_next = 1'b1;
-    end
-  end
+  assign exch = '{
+          req: req,
+          grant: grant,
+          peer_word: peer_word,
+          ready: peer_ready,
+          init: init_pending
+      };
+  assign exch_next = exchange_next(
+      exch,
+      take_exchange,
+      sb_train.req,
+      sb_train.grant,
+      sb_train.ready,
+      state == T_EXCH && frame_run == FramesW'(PeerFrames)
+  );
 
   logic [Lanes-1:0] peer_set_now;
   logic             peer_width_ok;
 
   assign peer_set_now = (take_exchange && !sb_train.req) ? sb_train.rx_lanes : peer_rx_set;
   assign peer_width_ok = width_of(peer_set_now) != W_NONE;
-  assign go_active     = (state == T_EXCH || take_exchange) && !req_next && peer_word_next &&
-      ready_next && peer_width_ok;
+  assign go_active     = (state == T_EXCH || take_exchange) && !exch_next.req && exch_next.peer_word &&
+      exch_next.ready && peer_width_ok;
 
   assign new_round = state == T_EXCH && msg_valid && !msg_exch && !sb_train.seen;
 
@@ -261,11 +192,11 @@ module mc_train_tx
       else if (sb_normal_valid && frame_run != FramesW'(PeerFrames)) frame_run <= frame_run + 1'b1;
 
       // Exchange rules
-      req          <= req_next;
-      grant        <= grant_next;
-      peer_word    <= peer_word_next;
-      peer_ready   <= ready_next;
-      init_pending <= init_next;
+      req          <= exch_next.req;
+      grant        <= exch_next.grant;
+      peer_word    <= exch_next.peer_word;
+      peer_ready   <= exch_next.ready;
+      init_pending <= exch_next.init;
       if (take_exchange && !sb_train.req) begin
         peer_exp    <= sb_train.exp_seq;
         peer_rx_set <= sb_train.rx_lanes;
@@ -299,8 +230,8 @@ module mc_train_tx
             state       <= T_DOWN;
           end else if (go_active) begin
             state         <= T_START;
-            link.init     <= init_next;
-            link.resume   <= !init_next;
+            link.init     <= exch_next.init;
+            link.resume   <= !exch_next.init;
             link.peer_exp <= (take_exchange && !sb_train.req) ? sb_train.exp_seq : peer_exp;
           end else if (new_round) begin
             state <= T_DISC;
@@ -363,10 +294,10 @@ module mc_train_tx
 
       // Activation
       if (state == T_START) begin
-        tx_width      <= tx_width_next;
-        tx_lane_en    <= tx_en_next;
-        tx_lane_slot  <= tx_slot_next;
-        link.tx_width <= tx_width_next;
+        tx_width      <= tx_map.width;
+        tx_lane_en    <= tx_map.lane_en;
+        tx_lane_slot  <= tx_map.lane_slot;
+        link.tx_width <= tx_map.width;
         link.rx_width <= W_NONE;
         init_pending  <= 1'b0;
         discovered    <= 1'b0;
@@ -415,17 +346,9 @@ module mc_train_tx
 
   always_comb begin
     status          = '0;
+    status.state    = link_state_of(state, retraining);
     status.tx_width = tx_width;
     status.tx_lanes = peer_rx_set;
-    case (state)
-      T_RESET:         status.state = LS_RESET;
-      T_WAIT:          status.state = LS_WAIT_PHY;
-      T_DISC:          status.state = retraining ? LS_RETRAIN : LS_DISCOVER;
-      T_EXCH, T_START: status.state = LS_EXCHANGE;
-      T_ACTIVE:        status.state = LS_ACTIVE;
-      T_RETRAIN:       status.state = LS_RETRAIN;
-      default:         status.state = LS_DOWN;
-    endcase
   end
 
   // ===========================================================================

@@ -99,6 +99,30 @@ a lane in use loses lock or its deskew FIFO overflows.
 5. Discovery
 ============
 
+Discovery is placed in ``mc_train_disc``, which ``mc_train`` and, in build B,
+``mc_train_rx`` instantiate. It holds the qualification counts, the step of
+the round, the alignment request and the receive lane map. The state machine
+of its parent steers it with the three controls below, of which at most one is
+asserted in a cycle (an assertion checks it).
+
+============== ================================================================
+Control        Asserted when
+============== ================================================================
+restart        Discovery starts from qualification: on leaving Wait PHY, at a
+               round restart in Discover or Exchange, and in Retrain. The
+               lanes in use are released.
+release_lanes  The lanes in use are released without a new round: the link is
+               disabled or the attempt times out in Discover or Exchange, or
+               the link is disabled while active.
+advance        The steps below may proceed: Discover with no transition of
+               higher priority in the cycle.
+============== ================================================================
+
+The lane-set count, the width rule of section 5.3, the transmit lane map, the
+handshake update of section 6.2 and the state encoding are functions and types
+of ``mc_lane_pkg``, shared by ``mc_train``, ``mc_train_rx`` and
+``mc_train_tx``.
+
 5.1 Lane qualification
 ----------------------
 
