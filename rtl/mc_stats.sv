@@ -189,18 +189,30 @@ module mc_stats
   // Small counters
   // ===========================================================================
 
-  tx_small_t                tx_small_q     [N];
-  rx_small_t                rx_small_q     [N];
+  // The rows sit in banks, so that each bank's read multiplexers stay small
+  localparam int unsigned Banks = 8;
+  localparam int unsigned BankRows = N / Banks;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned RowW = $clog2(BankRows);
+
   logic      [       N-1:0] zero_hit;
   logic                     tx_zero;
   logic                     rx_zero;
   tx_small_t                tx_base;
   rx_small_t                rx_base;
+  tx_small_t                tx_next;
+  rx_small_t                rx_next;
   logic      [ SmallPktW:0] tx_pkts_next;
   logic      [SmallByteW:0] tx_bytes_next;
   logic      [ SmallPktW:0] rx_pkts_next;
   logic      [SmallByteW:0] rx_bytes_next;
   logic      [ SmallPktW:0] rx_aborts_next;
+  tx_small_t                bank_tx        [Banks];
+  rx_small_t                bank_rx        [Banks];
+  tx_small_t                bank_capture_tx[Banks];
+  rx_small_t                bank_capture_rx[Banks];
+  tx_small_t                capture_tx;
+  rx_small_t                capture_rx;
 
   // A capture or a clear zeroes the counter before this cycle's increment,
   // so no increment is lost to either
@@ -217,8 +229,8 @@ module mc_stats
       (clr.valid && (clr.all || chan_t'(clr.chan) == tx_inc_q.chan));
   assign rx_zero = (capture && capture_chan == rx_inc_q.chan) ||
       (clr.valid && (clr.all || chan_t'(clr.chan) == rx_inc_q.chan));
-  assign tx_base = tx_zero ? '0 : tx_small_q[tx_inc_q.chan];
-  assign rx_base = rx_zero ? '0 : rx_small_q[rx_inc_q.chan];
+  assign tx_base = tx_zero ? '0 : bank_tx[tx_inc_q.chan[ChW-1-:BankW]];
+  assign rx_base = rx_zero ? '0 : bank_rx[rx_inc_q.chan[ChW-1-:BankW]];
 
   assign tx_pkts_next = {1'b0, tx_base.pkts} + (SmallPktW + 1)'(tx_inc_q.last);
   assign tx_bytes_next = {1'b0, tx_base.bytes} + (SmallByteW + 1)'(tx_inc_q.bytes);
@@ -226,29 +238,40 @@ module mc_stats
   assign rx_bytes_next = {1'b0, rx_base.bytes} + (SmallByteW + 1)'(rx_inc_q.bytes);
   assign rx_aborts_next = {1'b0, rx_base.aborts} + (SmallPktW + 1)'(rx_inc_q.aborted);
 
-  for (genvar i = 0; i < N; i++) begin : g_small
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tx_small_q[i] <= '0;
-        rx_small_q[i] <= '0;
-      end else begin
-        if (tx_inc_q.valid && tx_inc_q.chan == chan_t'(i)) begin
-          tx_small_q[i].pkts  <= tx_pkts_next[SmallPktW-1:0];
-          tx_small_q[i].bytes <= tx_bytes_next[SmallByteW-1:0];
-        end else if (zero_hit[i]) begin
-          tx_small_q[i] <= '0;
-        end
+  assign tx_next.pkts = tx_pkts_next[SmallPktW-1:0];
+  assign tx_next.bytes = tx_bytes_next[SmallByteW-1:0];
+  assign rx_next.pkts = rx_pkts_next[SmallPktW-1:0];
+  assign rx_next.bytes = rx_bytes_next[SmallByteW-1:0];
+  assign rx_next.aborts = rx_aborts_next[SmallPktW-1:0];
 
-        if (rx_inc_q.valid && rx_inc_q.chan == chan_t'(i)) begin
-          rx_small_q[i].pkts   <= rx_pkts_next[SmallPktW-1:0];
-          rx_small_q[i].bytes  <= rx_bytes_next[SmallByteW-1:0];
-          rx_small_q[i].aborts <= rx_aborts_next[SmallPktW-1:0];
-        end else if (zero_hit[i]) begin
-          rx_small_q[i] <= '0;
-        end
-      end
-    end
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    mc_stats_bank #(
+        .FIRST     (b * BankRows),
+        .ROWS      (BankRows),
+        .chan_t    (chan_t),
+        .inc_t     (inc_t),
+        .tx_small_t(tx_small_t),
+        .rx_small_t(rx_small_t)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .tx_inc_q   (tx_inc_q),
+        .rx_inc_q   (rx_inc_q),
+        .tx_next    (tx_next),
+        .rx_next    (rx_next),
+        .zero_hit   (zero_hit[b*BankRows+:BankRows]),
+        .tx_row     (tx_inc_q.chan[RowW-1:0]),
+        .rx_row     (rx_inc_q.chan[RowW-1:0]),
+        .capture_row(capture_chan[RowW-1:0]),
+        .tx_rdata   (bank_tx[b]),
+        .rx_rdata   (bank_rx[b]),
+        .capture_tx (bank_capture_tx[b]),
+        .capture_rx (bank_capture_rx[b])
+    );
   end
+
+  assign capture_tx = bank_capture_tx[capture_chan[ChW-1-:BankW]];
+  assign capture_rx = bank_capture_rx[capture_chan[ChW-1-:BankW]];
 
   // Dirty marks a channel with counts not yet in the RAM. Clear pending
   // marks a channel whose RAM row no longer counts. Reset sets it for every
@@ -307,8 +330,8 @@ module mc_stats
         a_counter_q   <= req.counter;
         a_clear_q     <= sw_take && req.clear;
         a_base_zero_q <= clear_pending_q[capture_chan];
-        a_tx_q        <= tx_small_q[capture_chan];
-        a_rx_q        <= rx_small_q[capture_chan];
+        a_tx_q        <= capture_tx;
+        a_rx_q        <= capture_rx;
       end
     end
   end

@@ -20,6 +20,7 @@ rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
+rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 rtl/mc_csr_events.sv
 rtl/mc_csr.sv

@@ -20,6 +20,7 @@ rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
 rtl/mc_train_tx.sv
 rtl/mc_link_phy_tx.sv
+rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 rtl/mc_csr_events.sv
 rtl/mc_csr.sv

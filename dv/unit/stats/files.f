@@ -1,4 +1,5 @@
 rtl/mc_pkg.sv
 rtl/mc_ram_sp.sv
+rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 dv/unit/stats/tb_stats.sv
