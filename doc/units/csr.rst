@@ -27,7 +27,7 @@ Storage                             Contents                          Size
 =================================== ================================= ===========
 Settings, selects, log, interrupt   Flops                             about 300
 Link counters                       4 of 48 bits, 14 of 32 bits       640 flops
-Small channel counters              256 x (3 x 11 + 2 x 17 bits)      17,152 flops
+Small channel counters              8 banks of 32 x 67 bits           17,152 flops
 Dirty and clear-pending bits        256 + 256                         512 flops
 Wide channel counters               ``mc_ram_sp``, 256 x 256 bits     one macro
 =================================== ================================= ===========
@@ -119,7 +119,12 @@ Each tap is registered, the length of the beat is formed in the next stage,
 and the beat is added to its channel's small counters in the third cycle.
 Each direction has one shared adder. It reads the channel's small counters
 through a 256-way multiplexer, adds the beat and writes the result back to
-that channel only, so no channel needs its own adder. The input length is 64
+that channel only, so no channel needs its own adder. The small counters are
+placed in eight banks of 32 channels (``mc_stats_bank``). A bank holds the
+rows and their 32-way read multiplexers for the two adders and the capture,
+and ``mc_stats`` picks the bank by the top three bits of the channel. The
+banks keep each multiplexer small and let synthesis map one bank and reuse
+it. The input length is 64
 for a non-final beat and, for a final beat, the highest set TKEEP index plus
 one (one for TKEEP zero), found by two eight-way priority picks. The output
 length is the number of set TKEEP bits.
@@ -308,10 +313,10 @@ unit.csr   1     14,881 edges compared, 140 counter reads, 10 W1C        Pass
                  collisions, 20 refusals
 unit.csr   2     14,734 edges compared, 116 counter reads                Pass
 unit.csr   3     14,710 edges compared, 128 counter reads                Pass
-unit.stats 1     28,740 answers, 81 forwarded rows, 848 reads of cleared Pass
+unit.stats 1     30,020 answers, 81 forwarded rows, 848 reads of cleared Pass
                  rows, longest hot-channel gap 1,024 cycles, largest
                  flushed byte count 65,536
-unit.stats 2     28,566 answers, 78 forwarded rows, 722 reads of cleared Pass
+unit.stats 2     29,846 answers, 78 forwarded rows, 722 reads of cleared Pass
                  rows, same gap and byte count
 ========== ===== ======================================================= ======
 
@@ -321,14 +326,56 @@ byte counter one bit narrower (by the overflow assertion). A build B setting
 decoded for the wrong half was caught by seed 1 of ``tb_csr``. The mutants of
 the mutant table in ``mc_csr`` are killed by seed 1 of ``tb_csr``.
 
-``make synth SYN_TOP=mc_csr SYN_UNIT=csr SYN_CORES=1`` was stopped after 35
-minutes and ``make synth SYN_TOP=mc_stats SYN_UNIT=stats SYN_CORES=1`` after 45
-minutes (its time limit), both in the technology mapping step, so no area or
-timing figure is available. The paths to watch are the shared adders behind
-their 256-way read multiplexers, the 256-way capture multiplexer and the flush
-adders behind the RAM read data.
+The statistics engine was synthesized alone and within the register block.
+The results are given in section 8.
 
 The channel counters are not yet compared with the reference model at the top
 level. With the register block in place, the top-level tests bringup,
 random_traffic, reset_mid_a, reset_mid_b, lane_kill and crc_first (seed 1,
 ``make top``) pass.
+
+8. Synthesis
+============
+
+Both modules were synthesized with the OpenROAD flow on ASAP7 at the slow
+corner and 3,000 ps, with ABC run on each module of the hierarchy, and timed
+before placement with ``syn/timing.tcl``. The make targets are
+``make synth SYN_TOP=mc_stats SYN_UNIT=stats SYN_CORES=1 SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0`` and the same with ``SYN_TOP=mc_csr SYN_UNIT=csr``.
+The results are listed below. Slack is the worst setup slack over all
+endpoints including ports, and internal slack is the worst
+register-to-register slack. Area is the cell area that synthesis reports, in
+square micrometres, and includes the 2,751.9 of the ``fakeram7_256x256``
+macro.
+
+======== ======= ====== ====== ======== ======== ===========
+Module   Cells   Flops  Macros Area     Slack ps Internal ps
+======== ======= ====== ====== ======== ======== ===========
+mc_stats 131,794 18,215 1      20,475.5 649.7    971.4
+mc_csr   139,794 19,249 1      21,467.2 937.8    937.8
+======== ======= ====== ====== ======== ======== ===========
+
+Both modules meet 333 MHz. The flat runs of both modules had earlier been
+stopped in technology mapping after 35 and 45 minutes. With the small counters
+in banks, each bank is mapped on its own, and the runs took 13 minutes
+(``mc_stats``) and 16 minutes (``mc_csr``) on a machine at a load average near
+26.
+
+In ``mc_stats`` the worst path starts at the ``req_valid`` port, with its
+1,200 ps input budget, and runs through the software-take decision, the
+capture channel, the zero test of the incremented channel and the bank row
+enable to a small transmit counter, through 21 cells to 2,260 ps. The worst
+internal path runs from the registered receive increment through the bank
+read multiplexers and the shared adder to a small receive counter, through 26
+cells to 1,939 ps. The hold check at the fast corner showed -42.3 ps from
+``b_sum_q`` to the write data of the RAM macro, whose library hold time is
+50 ps. That check is made with ideal clocks and no hold repair, which the flow
+applies after clock tree synthesis.
+
+In ``mc_csr`` the statistics engine is driven by registers, so the worst path
+of the block is the internal receive path of ``mc_stats`` above, through 28
+cells to 1,973 ps. It includes a select net of the bank read multiplexers with
+a fanout of 106 that is left unbuffered before placement. Every port path and
+every path of the register decode, the event counters and the error log has
+more slack. The fast-corner hold check shows the same -42.3 ps at the write
+data of the RAM macro.
