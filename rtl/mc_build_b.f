@@ -20,6 +20,7 @@ rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
 rtl/mc_train_tx.sv
 rtl/mc_link_phy_tx.sv
+rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 rtl/mc_csr_events.sv
 rtl/mc_csr.sv
@@ -32,6 +33,7 @@ rtl/mc_ddr_out.sv
 rtl/mc_ddr_in.sv
 rtl/mc_sbfc_rx.sv
 rtl/mc_lane_rx.sv
+rtl/mc_train_disc.sv
 rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv

@@ -19,6 +19,7 @@ rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
 rtl/mc_lane_rx.sv
+rtl/mc_train_disc.sv
 rtl/mc_train.sv
 rtl/mc_link_phy.sv
 rtl/mc_rxchk.sv
@@ -31,6 +32,7 @@ rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
+rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 rtl/mc_csr_events.sv
 rtl/mc_csr.sv

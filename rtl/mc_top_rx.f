@@ -7,6 +7,7 @@ rtl/mc_sync_reset.sv
 rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
 rtl/mc_lane_rx.sv
+rtl/mc_train_disc.sv
 rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv
@@ -19,6 +20,7 @@ rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
+rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 rtl/mc_csr_events.sv
 rtl/mc_csr.sv
