@@ -329,10 +329,11 @@ the mutant table in ``mc_csr`` are killed by seed 1 of ``tb_csr``.
 The statistics engine was synthesized alone and within the register block.
 The results are given in section 8.
 
-The channel counters are not yet compared with the reference model at the top
-level. With the register block in place, the top-level tests bringup,
-random_traffic, reset_mid_a, reset_mid_b, lane_kill and crc_first (seed 1,
-``make top``) pass.
+At the top level, ``top.stats_compare`` and ``top_b.stats_compare`` read
+every channel counter of every instance and compare it with the testbench's
+record of the beats at the ports, and ``top.err_log_sources`` checks the
+error log and the interrupt for each logged source (verification chapter,
+section 7).
 
 8. Synthesis
 ============
