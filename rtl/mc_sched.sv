@@ -433,11 +433,17 @@ module mc_sched
   // Quantum table
   // ===========================================================================
 
-  idx_t tbl_idx;
-  logic tbl_mine;
+  // A quantum below the charge of a two-record grant is stored as that charge.
+  // A smaller one lets a channel lose deficit every round until it wraps.
+  localparam logic [15:0] QuantumMin = 16'(2 * RecCharge);
 
-  assign tbl_idx  = idx_t'(tbl_req.chan);
-  assign tbl_mine = (tbl_req.tbl == TBL_QUANTUM) && (int'(tbl_req.chan) < N);
+  idx_t        tbl_idx;
+  logic        tbl_mine;
+  logic [15:0] quantum_wdata;
+
+  assign tbl_idx       = idx_t'(tbl_req.chan);
+  assign tbl_mine      = (tbl_req.tbl == TBL_QUANTUM) && (int'(tbl_req.chan) < N);
+  assign quantum_wdata = (tbl_req.wdata < QuantumMin) ? QuantumMin : tbl_req.wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,7 +451,7 @@ module mc_sched
       tbl_rdata <= '0;
     end else begin
       for (int c = 0; c < N; c++) begin
-        if (tbl_mine && tbl_req.wr && (tbl_idx == idx_t'(c))) quantum_q[c] <= tbl_req.wdata;
+        if (tbl_mine && tbl_req.wr && (tbl_idx == idx_t'(c))) quantum_q[c] <= quantum_wdata;
       end
       if (tbl_mine && tbl_req.rd) tbl_rdata <= quantum_q[tbl_idx];
     end
@@ -503,5 +509,18 @@ module mc_sched
 
   assert property (@(posedge clk) disable iff (!rst_n)
       byp_gnt |-> !order_mask[byp_idx] && !bulk_busy[byp_idx]);
+
+  // Deficit bounds that the quantum minimum guarantees
+  logic deficits_ok;
+
+  always_comb begin
+    deficits_ok = 1'b1;
+    for (int c = 0; c < N; c++) begin
+      if (quantum_q[c] < QuantumMin) deficits_ok = 1'b0;
+      if (deficit_q[c] < -deficit_t'(2 * RecCharge - 1)) deficits_ok = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) deficits_ok);
 
 endmodule

@@ -187,11 +187,12 @@ The per-channel table and its reset value are given below. It is accessed
 through ``tbl_req`` with ``tbl`` equal to TBL_QUANTUM. A write applies at the
 clock edge and a read returns the value on ``tbl_rdata`` in the next cycle.
 
-=========== ======= ===================== ===============================
+=========== ======= ===================== =====================================
 Table       Width   Reset                 Meaning
-=========== ======= ===================== ===============================
-TBL_QUANTUM 16      DefQuantumBytes (256) DRR quantum in bytes per round
-=========== ======= ===================== ===============================
+=========== ======= ===================== =====================================
+TBL_QUANTUM 16      DefQuantumBytes (256) DRR quantum in bytes per round, a
+                                          written value below 68 is stored as 68
+=========== ======= ===================== =====================================
 
 6. Initialization and Corner Cases
 ==================================
@@ -205,11 +206,11 @@ still consumes its staged records.
 An update for a channel number at or above ``CFG.channels`` is ignored, and so
 is a table access or bypass request for such a channel.
 
-A quantum must be at least 68 bytes, the charge of a two-record grant. With a
-smaller quantum a channel granted at every refill loses up to 68 bytes of
-deficit per round, and after several thousand rounds the 18-bit deficit wraps
-to a large positive value, which gives the channel more than its share until
-it is spent. No check enforces the minimum.
+The quantum is kept at 68 bytes or more, the charge of a two-record grant,
+because a channel granted at every refill with a smaller quantum would lose
+deficit every round until its 18-bit deficit wrapped to a large positive
+value. With the minimum, a deficit stays between -67 and the largest quantum,
+and an assertion checks both bounds.
 
 7. Implementation
 =================
@@ -336,6 +337,9 @@ Phase Content and check
       granted in consecutive cycles at least 1,000 times, an accepted update
       and a pending increase each meet its grant at least 100 times, and an
       accepted limit wraps past 4,095
+9     Four backlogged bulk channels with quanta of 0, 10, 67 and 68 bytes
+      written, 8,000 cycles: every quantum reads back as 68 and each share
+      is within 0.02 of 0.25
 ===== ======================================================================
 
 The results of the runs are given below.

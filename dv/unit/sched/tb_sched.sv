@@ -15,6 +15,7 @@ module tb_sched;
   localparam int Modulus = 1 << CFG.cred_bits;
   localparam int StepMax = (1 << (CFG.cred_bits - 1)) - 1;
   localparam int Charge = CellBytes + RecHdrBytes;
+  localparam int QuantumMin = 68;
   localparam int MaskDepth = 4;
   localparam int ReleaseIdle = 200;
   localparam int ReleaseFloor = 3;
@@ -587,7 +588,7 @@ module tb_sched;
       ch = active_set[$urandom_range(0, active_set.size()-1)];
       // Keep every channel backlogged while shares are measured
       if (phase == 7) ch = active_set[$urandom_range(1, active_set.size()-1)];
-      if (phase == 2 || phase == 3 || phase == 7)
+      if (phase == 2 || phase == 3 || phase == 7 || phase == 9)
         foreach (active_set[i])
         if (active_set[i] != ProbeChan || phase != 7)
           if (staged_q[active_set[i]].size() < staged_q[ch].size()) ch = active_set[i];
@@ -735,7 +736,7 @@ module tb_sched;
 
     // The model takes the new quantum only after the edge that writes it
     @(negedge clk);
-    m_quantum[ch] = bytes;
+    m_quantum[ch] = bytes < QuantumMin ? QuantumMin : bytes;
     drive();
     tbl_req = '0;
     tbl_req.rd = 1'b1;
@@ -745,8 +746,9 @@ module tb_sched;
     drive();
     tbl_req = '0;
     @(posedge clk);
-    if (tbl_rdata != 16'(bytes))
-      fail($sformatf("quantum readback %0d, wrote %0d", tbl_rdata, bytes));
+    if (tbl_rdata != 16'(m_quantum[ch]))
+      fail($sformatf("quantum readback %0d, wrote %0d, expected %0d", tbl_rdata, bytes,
+                     m_quantum[ch]));
   endtask
 
   int start_recs[N];
@@ -1004,6 +1006,37 @@ module tb_sched;
       if (cov_pending_grant < 100) fail("too few pending increases in the cycle of a grant");
       if (cov_limit_wrap == 0) fail("no accepted limit wrapped past 4,095");
     end
+
+    // Quanta below the minimum act as the minimum, so four backlogged
+    // channels with quanta 0, 10, 67 and 68 bytes share equally
+    phase = 9;
+    allow_lat = 1'b0;
+    allow_bypass = 1'b0;
+    stage_on = 1'b1;
+    credit_on = 1'b1;
+    stale_on = 1'b1;
+    active_set = '{70, 71, 72, 73};
+    set_quantum(70, 0);
+    set_quantum(71, 10);
+    set_quantum(72, 67);
+    set_quantum(73, 68);
+    run_cycles(1000);
+    for (int c = 0; c < N; c++) start_recs[c] = granted_recs[c];
+    run_cycles(8000);
+    begin
+      real total;
+      real share;
+      total = 0;
+      for (int c = 70; c <= 73; c++) total += granted_recs[c] - start_recs[c];
+      for (int c = 70; c <= 73; c++) begin
+        share = (granted_recs[c] - start_recs[c]) / total;
+        $display("phase 9: channel %0d quantum %0d share %0.4f expected 0.2500", c, m_quantum[c],
+                 share);
+        if (share < 0.23 || share > 0.27) fail("share of a minimum quantum outside 0.02 of 0.25");
+      end
+    end
+    stage_on = 1'b0;
+    run_cycles(300);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("lat %0d bulk %0d bypass %0d release %0d stale %0d", lat_grants, bulk_grants,
