@@ -125,17 +125,24 @@ module mc_sched
   logic     [N-1:0] pair_ok;
   logic     [N-1:0] drr_pos;
   logic     [N-1:0] drr_req;
+  qcred_t           lat_cred;
+  qcred_t           bulk_cred;
   logic             lat_room1;
   logic             lat_room2;
   logic             bulk_room1;
   logic             bulk_room2;
   logic             enable;
 
+  // Pops count in the cycle they arrive, because mc_pack registers them and
+  // their places are already free. Counted a cycle later, eight places carry
+  // only 1.5 records a cycle, below the packer's rate.
   assign enable     = link.active && !link.init;
-  assign lat_room1  = lat_cred_q != '0;
-  assign lat_room2  = lat_cred_q > qcred_t'(1);
-  assign bulk_room1 = bulk_cred_q != '0;
-  assign bulk_room2 = bulk_cred_q > qcred_t'(1);
+  assign lat_cred   = lat_cred_q + qcred_t'(lat_pop);
+  assign bulk_cred  = bulk_cred_q + qcred_t'(bulk_pop);
+  assign lat_room1  = lat_cred != '0;
+  assign lat_room2  = lat_cred > qcred_t'(1);
+  assign bulk_room1 = bulk_cred != '0;
+  assign bulk_room2 = bulk_cred > qcred_t'(1);
 
   always_comb begin
     order_mask = bulk_busy;
@@ -387,8 +394,8 @@ module mc_sched
       lat_cred_q  <= QueueFull;
       bulk_cred_q <= QueueFull;
     end else begin
-      lat_cred_q  <= lat_cred_q - qcred_t'(lat_used) + qcred_t'(lat_pop);
-      bulk_cred_q <= bulk_cred_q - qcred_t'(bulk_used) + qcred_t'(bulk_pop);
+      lat_cred_q  <= lat_cred - qcred_t'(lat_used);
+      bulk_cred_q <= bulk_cred - qcred_t'(bulk_used);
     end
   end
 
@@ -500,10 +507,10 @@ module mc_sched
   assert property (@(posedge clk) disable iff (!rst_n) !(fire && rel_fire));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lat_cred_q <= QueueFull) && (bulk_cred_q <= QueueFull));
+      (lat_cred <= QueueFull) && (bulk_cred <= QueueFull));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (qcred_t'(lat_used) <= lat_cred_q) && (qcred_t'(bulk_used) <= bulk_cred_q));
+      (qcred_t'(lat_used) <= lat_cred) && (qcred_t'(bulk_used) <= bulk_cred));
 
   assert property (@(posedge clk) disable iff (!rst_n) lat_fire |-> (pick & order_mask) == '0);
 

@@ -111,9 +111,22 @@ target pack queue. Otherwise it covers one record.
 
 One credit count is kept per pack queue, starting at ``CFG.pack_queue_depth``.
 Each record granted into a queue (including bypass and release records)
-takes one credit at the grant, and ``lat_pop`` or ``bulk_pop`` gives credits
-back in the cycle they are asserted. A queue is never given more records than
-it has room for.
+takes one credit at the grant. The credits given back by ``lat_pop`` or
+``bulk_pop`` can be taken by the pick of the cycle in which they are
+asserted, because ``mc_pack`` registers the pop count and its queue places
+are already free. A queue is never given more records than it has room for.
+
+The loop from a grant to its credit coming back is then at least four
+cycles, and eight places carry up to about two records a cycle, above the
+packer's 1.53. When the pop count was added only at the following edge, the
+loop was a cycle longer and eight places carried exactly 1.5 records a cycle,
+so every second grant had to be a pair. In throughput_stalled the two stalled
+consumers leave each bulk channel a credit window of about 14 cells, and
+about 87 of every 1,000 grants went as single records to a channel with one
+credit or one staged record while the queue had room for two. Each of these
+left the packer short of a record, so it padded the flit, and the test
+reached 90.2% of payload. With the pops counted in their own cycle the bulk
+queue stays full, the packer sets the rate, and single grants cost nothing.
 
 3.6 Bypass
 ----------
@@ -169,7 +182,7 @@ pick in cycle t                          ``grant_valid`` and ``grant`` in t+1, c
 ``byp_valid``                            ``byp_gnt`` in t, credit reduced in t+1
 latency ``byp_valid`` eligible from t    ``byp_gnt`` by t+2 while the beat is held
 ``ret`` with an accepted update          credit usable by the pick of cycle t+2
-``lat_pop``, ``bulk_pop``                queue credit usable in t+1
+``lat_pop``, ``bulk_pop``                queue credit usable in t
 ``bulk_busy[c]``                         masks channel c in cycle t
 ``link.init``                            no grant in t+1, credits zero in t+1
 ======================================== ===========================================

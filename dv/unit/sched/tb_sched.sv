@@ -286,6 +286,12 @@ module tb_sched;
 
     enable = link.active && !link.init;
 
+    // Queue places freed by this cycle's pops count at once
+    m_lat_cred += int'(lat_pop);
+    m_bulk_cred += int'(bulk_pop);
+    if (m_lat_cred > Depth || m_bulk_cred > Depth)
+      fail($sformatf("queue credits %0d and %0d above the depth", m_lat_cred, m_bulk_cred));
+
     // Eligibility
     for (int c = 0; c < N; c++) begin
       masked[c] = bulk_busy[c];
@@ -435,8 +441,6 @@ module tb_sched;
       for (int c = 0; c < N; c++) m_hist[d][c] = m_hist[d-1][c];
     for (int c = 0; c < N; c++) m_hist[0][c] = new_hist[c] != 0;
 
-    m_lat_cred += int'(lat_pop);
-    m_bulk_cred += int'(bulk_pop);
     if (stage_valid) m_count[int'(stage_chan)] += stage_two ? 2 : 1;
     for (int k = 0; k < 2; k++) begin
       m_incr_ok[k]   = next_incr_ok[k];
