@@ -127,6 +127,9 @@ credit or one staged record while the queue had room for two. Each of these
 left the packer short of a record, so it padded the flit, and the test
 reached 90.2% of payload. With the pops counted in their own cycle the bulk
 queue stays full, the packer sets the rate, and single grants cost nothing.
+throughput_stalled then reaches 94.0% of payload, and throughput and
+throughput_one 94.1%, on seed 1 (``make JOBS=2 top``, then
+``build/top/Vtb +TEST=<name> +seed=1``).
 
 3.6 Bypass
 ----------
@@ -361,19 +364,19 @@ The results of the runs are given below.
 Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Phase 8 consumed, back to back,
                release)                          0, 1 and 2 refusals          update and pending with grant
 ====== ======= ================================= =========================== ==============================
-1      pass    8,176, 41,571, 519, 243           5, 1, 219                   8,328, 5,949, 443, 427
-2      pass    8,145, 41,483, 515, 240           5, 0, 219                   8,548, 5,873, 422, 416
-3      pass    8,256, 41,542, 572, 247           5, 0, 219                   8,397, 5,975, 420, 405
-4      pass    8,215, 41,506, 530, 243           5, 0, 222                   8,463, 5,907, 437, 422
+1      pass    8,323, 48,238, 539, 259           6, 0, 219                   8,588, 5,690, 419, 404
+2      pass    8,248, 48,363, 538, 250           6, 0, 219                   8,521, 5,672, 411, 401
+3      pass    8,190, 48,444, 502, 259           6, 0, 216                   8,687, 5,661, 432, 415
+4      pass    8,346, 48,146, 559, 252           6, 0, 218                   8,482, 5,677, 432, 426
 ====== ======= ================================= =========================== ==============================
 
-These figures come from ``make unit U=sched``. Phases 1 to 7 give the same
-grants as before the pick was rebuilt as trees, and the totals above include
-phase 8.
+These figures come from ``make unit U=sched``, and the totals include
+phases 8 and 9.
 
-The measured DRR shares of seed 1 were 0.0998, 0.2002, 0.4008 and 0.2993
+The measured DRR shares of seed 1 were 0.1003, 0.2003, 0.3991 and 0.3004
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
-each. Three faults were put into copies of the RTL by hand, and each failed
+each. In phase 9 the four shares of seed 1 were 0.2502, 0.2499, 0.2501 and
+0.2498. Three faults were put into copies of the RTL by hand, and each failed
 seeds 1 and 2:
 
 - picks not stopped while a latency bypass waits;
@@ -383,6 +386,12 @@ seeds 1 and 2:
 With the first fault, the grant comparison and the unit's own bypass
 assertion were also removed in one copy, and the refusal count alone failed
 seed 1 at cycle 159.
+
+Two more faults were put into copies of this revision, and each failed all
+four seeds. A quantum stored as written, without the minimum, failed the
+readback check of phase 9 and then the deficit bound assertion. Pops counted
+at the following edge instead of in their own cycle failed the grant
+comparison within the first 50 cycles.
 
 The credit pipeline was checked with the rumur model described in the credit
 model chapter before this unit was written.
