@@ -298,18 +298,24 @@ goes to the decoder of the per-channel updates, so this path is timed only
 as part of the whole unit. Hold at the fast corner showed -12.8 ps on the
 mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
 
-``mc_txcred`` alone gave 90,417 cells and 6,992 flip-flops, as its own chapter
-reports. The whole unit (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
-SYN_CORES=1``)
-did not finish within the 2,400 s limit of its run. Yosys handed 312,873
-gates to ABC in the first run, which the limit stopped after 19 minutes of
-ABC time, and 289,872 gates in the second, with the simpler pointer masks and
-credit tests of this revision, which was stopped by hand when it could no
-longer finish in time. The machine was running eight or more other synthesis
-jobs at a load average between 20 and 30 during both runs. The unit therefore has no cell count or slack yet. The
-per-channel state of section 7.2 accounts for most of the gates: the deficit
-alone needs two 18-bit adders per channel, and the staged count and the
-available credit one adder each.
+``mc_txcred`` alone has its own figures in its chapter. The whole unit has
+none yet. Two flat runs (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
+SYN_CORES=1``) handed 312,873 and 289,872 gates to ABC, and were stopped by
+their 2,400 s limit after 19 minutes of ABC time and by hand. A hierarchical
+run of this revision (``timeout 3600 make synth SYN_TOP=mc_sched
+SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``)
+handed 183,075 gates of the ``mc_sched`` module itself to ABC, which had not
+finished after 24 minutes. It was stopped so that the ``mc_txcred`` run
+could finish in the time left. Every run shared the machine with other
+synthesis jobs at a load average between 20 and 30. The per-channel state of
+section 7.2 accounts for most of the gates: the deficit alone needs two
+18-bit adders per channel, and the staged count and the available credit one
+adder each.
+
+The queue credit of section 3.5 places a 4-bit add of the registered pop
+count and a compare between a flip-flop of ``mc_pack`` and the request
+bitmaps, as ``bulk_busy`` already does through the order mask. This path was
+not timed, because the whole unit did not finish.
 
 8. Verification
 ===============
