@@ -283,11 +283,13 @@ worst setup slack over all endpoints including ports, and internal slack is
 the worst register-to-register slack. Area is the cell area that synthesis
 reports.
 
-=========== ============================================================= ===== ===== ======== ======== ===========
-Module      Make target                                                   Cells Flops Area um2 Slack ps Internal ps
-=========== ============================================================= ===== ===== ======== ======== ===========
-mc_sched_rr ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched SYN_CORES=1`` 5,554 255   637.4    -93.3    2,081.9
-=========== ============================================================= ===== ===== ======== ======== ===========
+=========== ============================================================= ====== ===== ======== ======== ===========
+Module      Make target                                                   Cells  Flops Area um2 Slack ps Internal ps
+=========== ============================================================= ====== ===== ======== ======== ===========
+mc_sched_rr ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched SYN_CORES=1`` 5,554  255   637.4    -93.3    2,081.9
+mc_txcred   ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched SYN_CORES=1``   94,109 7,004 10,761.7 62.2     1,496.5
+            ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``
+=========== ============================================================= ====== ===== ======== ======== ===========
 
 ``mc_sched_rr`` was built in its bulk form (two pools, 256 channels). Its
 worst path runs from ``req_second[192]`` to ``idx[2]`` through 13 cells in
@@ -298,8 +300,9 @@ goes to the decoder of the per-channel updates, so this path is timed only
 as part of the whole unit. Hold at the fast corner showed -12.8 ps on the
 mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
 
-``mc_txcred`` alone has its own figures in its chapter. The whole unit has
-none yet. Two flat runs (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
+The ``mc_txcred`` run is described in its own chapter. Its worst path runs
+from ``busy[161]`` to ``rel_valid`` through 10 cells, between two port
+budgets. The whole unit has no figures yet. Two flat runs (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
 SYN_CORES=1``) handed 312,873 and 289,872 gates to ABC, and were stopped by
 their 2,400 s limit after 19 minutes of ABC time and by hand. A hierarchical
 run of this revision (``timeout 3600 make synth SYN_TOP=mc_sched

@@ -183,27 +183,33 @@ The unit alone at ``CFG_A`` was synthesized with the OpenROAD flow on ASAP7 at
 the slow corner and 3,000 ps, and timed before placement with
 ``syn/timing.tcl``. The result is listed below. Slack is the worst setup slack
 over all endpoints including ports, and internal slack is the worst
-register-to-register slack.
+register-to-register slack. The make target was ``make synth SYN_TOP=mc_txcred
+SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``,
+run under ``timeout 3600``.
 
-========= =========================================================== ====== ===== ======== ======== ===========
-Module    Make target                                                 Cells  Flops Area um2 Slack ps Internal ps
-========= =========================================================== ====== ===== ======== ======== ===========
-mc_txcred ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched SYN_CORES=1`` 90,417 6,992 10,511.6 -291.7   1,480.6
-========= =========================================================== ====== ===== ======== ======== ===========
+========= ====== ===== ======== ======== ===========
+Module    Cells  Flops Area um2 Slack ps Internal ps
+========= ====== ===== ======== ======== ===========
+mc_txcred 94,109 7,004 10,761.7 62.2     1,496.5
+========= ====== ===== ======== ======== ===========
 
 The per-channel parts of section 4 (the A registers with their adders and
 pending-increase selectors), the L registers and the 256-to-1 reads of L and A
 by channel number make up most of the cells. S is removed by synthesis, as
-section 4 explains. ABC technology mapping took 2,110 s of the run, on a
-machine at a load average between 20 and 30.
+section 4 explains. Yosys handed 96,596 gates to ABC, and the synthesis step
+took 22 minutes on a machine at a load average between 20 and 30.
 
-The worst path ran from ``ctrl.release_floor`` to ``rel_valid`` through 21
-cells, combinational between the two 1,200 ps port budgets. The floor was
-registered after this run, as section 5 describes, which removes the port from
-that path. The next paths, from ``ret`` to the pending increase and to the L
-registers through up to 33 cells, kept 321.8 ps. The run was not repeated
-with the registered floor. Hold at the fast corner showed -12.7 ps on an L
-register that feeds itself, before clock tree synthesis and hold repair.
+The worst path runs from ``busy[161]`` to ``rel_valid`` through 10 cells,
+the busy test of the offered channel, and is combinational between the two
+1,200 ps port budgets. In ``mc_sched`` the busy bits come from the staged
+counts and the stage event, and ``rel_valid`` gates the release grant, so
+this path is timed only as part of the whole scheduler. The registered floor
+of section 5 removed the earlier worst path from ``ctrl.release_floor``. The
+next paths, from ``ret`` to the L registers through 32 cells, keep 381.8 ps,
+and the worst register-to-register path, from the pending increase to the A
+registers through 28 cells, keeps 1,496.5 ps. Hold at the fast corner showed
+-13.1 ps on an L register that feeds itself, before clock tree synthesis and
+hold repair.
 
 9. Verification
 ===============
