@@ -116,11 +116,12 @@ takes one credit at the grant. The credits given back by ``lat_pop`` or
 asserted, because ``mc_pack`` registers the pop count and its queue places
 are already free. A queue is never given more records than it has room for.
 
-The loop from a grant to its credit coming back is then at least four
-cycles, and eight places carry up to about two records a cycle, above the
-packer's 1.53. When the pop count was added only at the following edge, the
-loop was a cycle longer and eight places carried exactly 1.5 records a cycle,
-so every second grant had to be a pair. In throughput_stalled the two stalled
+The loop from a pick to its credit coming back is then at least three
+cycles, and eight places carry more than the packer's 1.53 records a cycle.
+When the pop count was added only at the following edge, the loop was a cycle
+longer and eight places carried exactly 1.5 records a cycle (in throughput,
+500 pairs and 499 single records in every 1,000 cycles), so every second
+grant had to be a pair. In throughput_stalled the two stalled
 consumers leave each bulk channel a credit window of about 14 cells, and
 about 87 of every 1,000 grants went as single records to a channel with one
 credit or one staged record while the queue had room for two. Each of these
