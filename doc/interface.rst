@@ -186,7 +186,8 @@ Offset   Name              Access Reset        Fields
 0x080    CHAN_SEL          RW     0            7:0, channel of the table registers below
 0x084    CHAN_RESV         RW     4            11:0, receive reservation in cells
 0x088    CHAN_CAP          RW     512          11:0, receive borrow cap in cells
-0x08C    CHAN_QUANTUM      RW     256          15:0, DRR quantum in bytes
+0x08C    CHAN_QUANTUM      RW     256          15:0, DRR quantum in bytes. A value
+                                               below 68 is stored and read as 68
 0x090    CHAN_QUOTA        RW     512          9:0, shared staging cells at most
 0x094    ERR_INFO          RO     0            7:0 CHANNEL, 8 CHANNEL_VALID, 25:16 SEQ,
                                                31 SEQ_VALID, of the error in ERR_LOG

@@ -125,17 +125,24 @@ module mc_sched
   logic     [N-1:0] pair_ok;
   logic     [N-1:0] drr_pos;
   logic     [N-1:0] drr_req;
+  qcred_t           lat_cred;
+  qcred_t           bulk_cred;
   logic             lat_room1;
   logic             lat_room2;
   logic             bulk_room1;
   logic             bulk_room2;
   logic             enable;
 
+  // Pops count in the cycle they arrive, because mc_pack registers them and
+  // their places are already free. Counted a cycle later, eight places carry
+  // only 1.5 records a cycle, below the packer's rate.
   assign enable     = link.active && !link.init;
-  assign lat_room1  = lat_cred_q != '0;
-  assign lat_room2  = lat_cred_q > qcred_t'(1);
-  assign bulk_room1 = bulk_cred_q != '0;
-  assign bulk_room2 = bulk_cred_q > qcred_t'(1);
+  assign lat_cred   = lat_cred_q + qcred_t'(lat_pop);
+  assign bulk_cred  = bulk_cred_q + qcred_t'(bulk_pop);
+  assign lat_room1  = lat_cred != '0;
+  assign lat_room2  = lat_cred > qcred_t'(1);
+  assign bulk_room1 = bulk_cred != '0;
+  assign bulk_room2 = bulk_cred > qcred_t'(1);
 
   always_comb begin
     order_mask = bulk_busy;
@@ -387,8 +394,8 @@ module mc_sched
       lat_cred_q  <= QueueFull;
       bulk_cred_q <= QueueFull;
     end else begin
-      lat_cred_q  <= lat_cred_q - qcred_t'(lat_used) + qcred_t'(lat_pop);
-      bulk_cred_q <= bulk_cred_q - qcred_t'(bulk_used) + qcred_t'(bulk_pop);
+      lat_cred_q  <= lat_cred - qcred_t'(lat_used);
+      bulk_cred_q <= bulk_cred - qcred_t'(bulk_used);
     end
   end
 
@@ -433,11 +440,17 @@ module mc_sched
   // Quantum table
   // ===========================================================================
 
-  idx_t tbl_idx;
-  logic tbl_mine;
+  // A quantum below the charge of a two-record grant is stored as that charge.
+  // A smaller one lets a channel lose deficit every round until it wraps.
+  localparam logic [15:0] QuantumMin = 16'(2 * RecCharge);
 
-  assign tbl_idx  = idx_t'(tbl_req.chan);
-  assign tbl_mine = (tbl_req.tbl == TBL_QUANTUM) && (int'(tbl_req.chan) < N);
+  idx_t        tbl_idx;
+  logic        tbl_mine;
+  logic [15:0] quantum_wdata;
+
+  assign tbl_idx       = idx_t'(tbl_req.chan);
+  assign tbl_mine      = (tbl_req.tbl == TBL_QUANTUM) && (int'(tbl_req.chan) < N);
+  assign quantum_wdata = (tbl_req.wdata < QuantumMin) ? QuantumMin : tbl_req.wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,7 +458,7 @@ module mc_sched
       tbl_rdata <= '0;
     end else begin
       for (int c = 0; c < N; c++) begin
-        if (tbl_mine && tbl_req.wr && (tbl_idx == idx_t'(c))) quantum_q[c] <= tbl_req.wdata;
+        if (tbl_mine && tbl_req.wr && (tbl_idx == idx_t'(c))) quantum_q[c] <= quantum_wdata;
       end
       if (tbl_mine && tbl_req.rd) tbl_rdata <= quantum_q[tbl_idx];
     end
@@ -494,14 +507,27 @@ module mc_sched
   assert property (@(posedge clk) disable iff (!rst_n) !(fire && rel_fire));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lat_cred_q <= QueueFull) && (bulk_cred_q <= QueueFull));
+      (lat_cred <= QueueFull) && (bulk_cred <= QueueFull));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (qcred_t'(lat_used) <= lat_cred_q) && (qcred_t'(bulk_used) <= bulk_cred_q));
+      (qcred_t'(lat_used) <= lat_cred) && (qcred_t'(bulk_used) <= bulk_cred));
 
   assert property (@(posedge clk) disable iff (!rst_n) lat_fire |-> (pick & order_mask) == '0);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       byp_gnt |-> !order_mask[byp_idx] && !bulk_busy[byp_idx]);
+
+  // Deficit bounds that the quantum minimum guarantees
+  logic deficits_ok;
+
+  always_comb begin
+    deficits_ok = 1'b1;
+    for (int c = 0; c < N; c++) begin
+      if (quantum_q[c] < QuantumMin) deficits_ok = 1'b0;
+      if (deficit_q[c] < -deficit_t'(2 * RecCharge - 1)) deficits_ok = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) deficits_ok);
 
 endmodule

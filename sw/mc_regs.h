@@ -196,6 +196,7 @@
 #define MC_CHAN_RESV_RESET          4u
 #define MC_CHAN_CAP_RESET           512u
 #define MC_CHAN_QUANTUM_RESET       256u
+#define MC_CHAN_QUANTUM_MIN         68u
 #define MC_CHAN_QUOTA_RESET         512u
 
 #endif

@@ -111,9 +111,26 @@ target pack queue. Otherwise it covers one record.
 
 One credit count is kept per pack queue, starting at ``CFG.pack_queue_depth``.
 Each record granted into a queue (including bypass and release records)
-takes one credit at the grant, and ``lat_pop`` or ``bulk_pop`` gives credits
-back in the cycle they are asserted. A queue is never given more records than
-it has room for.
+takes one credit at the grant. The credits given back by ``lat_pop`` or
+``bulk_pop`` can be taken by the pick of the cycle in which they are
+asserted, because ``mc_pack`` registers the pop count and its queue places
+are already free. A queue is never given more records than it has room for.
+
+The loop from a pick to its credit coming back is then at least three
+cycles, and eight places carry more than the packer's 1.53 records a cycle.
+When the pop count was added only at the following edge, the loop was a cycle
+longer and eight places carried exactly 1.5 records a cycle (in throughput,
+500 pairs and 499 single records in every 1,000 cycles), so every second
+grant had to be a pair. In throughput_stalled the two stalled
+consumers leave each bulk channel a credit window of about 14 cells, and
+about 87 of every 1,000 grants went as single records to a channel with one
+credit or one staged record while the queue had room for two. Each of these
+left the packer short of a record, so it padded the flit, and the test
+reached 90.2% of payload. With the pops counted in their own cycle the bulk
+queue stays full, the packer sets the rate, and single grants cost nothing.
+throughput_stalled then reaches 94.0% of payload, and throughput and
+throughput_one 94.1%, on seed 1 (``make JOBS=2 top``, then
+``build/top/Vtb +TEST=<name> +seed=1``).
 
 3.6 Bypass
 ----------
@@ -169,7 +186,7 @@ pick in cycle t                          ``grant_valid`` and ``grant`` in t+1, c
 ``byp_valid``                            ``byp_gnt`` in t, credit reduced in t+1
 latency ``byp_valid`` eligible from t    ``byp_gnt`` by t+2 while the beat is held
 ``ret`` with an accepted update          credit usable by the pick of cycle t+2
-``lat_pop``, ``bulk_pop``                queue credit usable in t+1
+``lat_pop``, ``bulk_pop``                queue credit usable in t
 ``bulk_busy[c]``                         masks channel c in cycle t
 ``link.init``                            no grant in t+1, credits zero in t+1
 ======================================== ===========================================
@@ -187,11 +204,12 @@ The per-channel table and its reset value are given below. It is accessed
 through ``tbl_req`` with ``tbl`` equal to TBL_QUANTUM. A write applies at the
 clock edge and a read returns the value on ``tbl_rdata`` in the next cycle.
 
-=========== ======= ===================== ===============================
+=========== ======= ===================== =====================================
 Table       Width   Reset                 Meaning
-=========== ======= ===================== ===============================
-TBL_QUANTUM 16      DefQuantumBytes (256) DRR quantum in bytes per round
-=========== ======= ===================== ===============================
+=========== ======= ===================== =====================================
+TBL_QUANTUM 16      DefQuantumBytes (256) DRR quantum in bytes per round, a
+                                          written value below 68 is stored as 68
+=========== ======= ===================== =====================================
 
 6. Initialization and Corner Cases
 ==================================
@@ -205,11 +223,11 @@ still consumes its staged records.
 An update for a channel number at or above ``CFG.channels`` is ignored, and so
 is a table access or bypass request for such a channel.
 
-A quantum must be at least 68 bytes, the charge of a two-record grant. With a
-smaller quantum a channel granted at every refill loses up to 68 bytes of
-deficit per round, and after several thousand rounds the 18-bit deficit wraps
-to a large positive value, which gives the channel more than its share until
-it is spent. No check enforces the minimum.
+The quantum is kept at 68 bytes or more, the charge of a two-record grant,
+because a channel granted at every refill with a smaller quantum would lose
+deficit every round until its 18-bit deficit wrapped to a large positive
+value. With the minimum, a deficit stays between -67 and the largest quantum,
+and an assertion checks both bounds.
 
 7. Implementation
 =================
@@ -266,11 +284,13 @@ worst setup slack over all endpoints including ports, and internal slack is
 the worst register-to-register slack. Area is the cell area that synthesis
 reports.
 
-=========== ============================================================= ===== ===== ======== ======== ===========
-Module      Make target                                                   Cells Flops Area um2 Slack ps Internal ps
-=========== ============================================================= ===== ===== ======== ======== ===========
-mc_sched_rr ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched SYN_CORES=1`` 5,554 255   637.4    -93.3    2,081.9
-=========== ============================================================= ===== ===== ======== ======== ===========
+=========== ============================================================= ====== ===== ======== ======== ===========
+Module      Make target                                                   Cells  Flops Area um2 Slack ps Internal ps
+=========== ============================================================= ====== ===== ======== ======== ===========
+mc_sched_rr ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched SYN_CORES=1`` 5,554  255   637.4    -93.3    2,081.9
+mc_txcred   ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched SYN_CORES=1``   94,109 7,004 10,761.7 62.2     1,496.5
+            ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``
+=========== ============================================================= ====== ===== ======== ======== ===========
 
 ``mc_sched_rr`` was built in its bulk form (two pools, 256 channels). Its
 worst path runs from ``req_second[192]`` to ``idx[2]`` through 13 cells in
@@ -281,18 +301,25 @@ goes to the decoder of the per-channel updates, so this path is timed only
 as part of the whole unit. Hold at the fast corner showed -12.8 ps on the
 mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
 
-``mc_txcred`` alone gave 90,417 cells and 6,992 flip-flops, as its own chapter
-reports. The whole unit (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
-SYN_CORES=1``)
-did not finish within the 2,400 s limit of its run. Yosys handed 312,873
-gates to ABC in the first run, which the limit stopped after 19 minutes of
-ABC time, and 289,872 gates in the second, with the simpler pointer masks and
-credit tests of this revision, which was stopped by hand when it could no
-longer finish in time. The machine was running eight or more other synthesis
-jobs at a load average between 20 and 30 during both runs. The unit therefore has no cell count or slack yet. The
-per-channel state of section 7.2 accounts for most of the gates: the deficit
-alone needs two 18-bit adders per channel, and the staged count and the
-available credit one adder each.
+The ``mc_txcred`` run is described in its own chapter. Its worst path runs
+from ``busy[161]`` to ``rel_valid`` through 10 cells, between two port
+budgets. The whole unit has no figures yet. Two flat runs (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
+SYN_CORES=1``) handed 312,873 and 289,872 gates to ABC, and were stopped by
+their 2,400 s limit after 19 minutes of ABC time and by hand. A hierarchical
+run of this revision (``timeout 3600 make synth SYN_TOP=mc_sched
+SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``)
+handed 183,075 gates of the ``mc_sched`` module itself to ABC, which had not
+finished after 24 minutes. It was stopped so that the ``mc_txcred`` run
+could finish in the time left. Every run shared the machine with other
+synthesis jobs at a load average between 20 and 30. The per-channel state of
+section 7.2 accounts for most of the gates: the deficit alone needs two
+18-bit adders per channel, and the staged count and the available credit one
+adder each.
+
+The queue credit of section 3.5 places a 4-bit add of the registered pop
+count and a compare between a flip-flop of ``mc_pack`` and the request
+bitmaps, as ``bulk_busy`` already does through the order mask. This path was
+not timed, because the whole unit did not finish.
 
 8. Verification
 ===============
@@ -336,6 +363,9 @@ Phase Content and check
       granted in consecutive cycles at least 1,000 times, an accepted update
       and a pending increase each meet its grant at least 100 times, and an
       accepted limit wraps past 4,095
+9     Four backlogged bulk channels with quanta of 0, 10, 67 and 68 bytes
+      written, 8,000 cycles: every quantum reads back as 68 and each share
+      is within 0.02 of 0.25
 ===== ======================================================================
 
 The results of the runs are given below.
@@ -344,19 +374,19 @@ The results of the runs are given below.
 Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Phase 8 consumed, back to back,
                release)                          0, 1 and 2 refusals          update and pending with grant
 ====== ======= ================================= =========================== ==============================
-1      pass    8,176, 41,571, 519, 243           5, 1, 219                   8,328, 5,949, 443, 427
-2      pass    8,145, 41,483, 515, 240           5, 0, 219                   8,548, 5,873, 422, 416
-3      pass    8,256, 41,542, 572, 247           5, 0, 219                   8,397, 5,975, 420, 405
-4      pass    8,215, 41,506, 530, 243           5, 0, 222                   8,463, 5,907, 437, 422
+1      pass    8,323, 48,238, 539, 259           6, 0, 219                   8,588, 5,690, 419, 404
+2      pass    8,248, 48,363, 538, 250           6, 0, 219                   8,521, 5,672, 411, 401
+3      pass    8,190, 48,444, 502, 259           6, 0, 216                   8,687, 5,661, 432, 415
+4      pass    8,346, 48,146, 559, 252           6, 0, 218                   8,482, 5,677, 432, 426
 ====== ======= ================================= =========================== ==============================
 
-These figures come from ``make unit U=sched``. Phases 1 to 7 give the same
-grants as before the pick was rebuilt as trees, and the totals above include
-phase 8.
+These figures come from ``make unit U=sched``, and the totals include
+phases 8 and 9.
 
-The measured DRR shares of seed 1 were 0.0998, 0.2002, 0.4008 and 0.2993
+The measured DRR shares of seed 1 were 0.1003, 0.2003, 0.3991 and 0.3004
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
-each. Three faults were put into copies of the RTL by hand, and each failed
+each. In phase 9 the four shares of seed 1 were 0.2502, 0.2499, 0.2501 and
+0.2498. Three faults were put into copies of the RTL by hand, and each failed
 seeds 1 and 2:
 
 - picks not stopped while a latency bypass waits;
@@ -366,6 +396,12 @@ seeds 1 and 2:
 With the first fault, the grant comparison and the unit's own bypass
 assertion were also removed in one copy, and the refusal count alone failed
 seed 1 at cycle 159.
+
+Two more faults were put into copies of this revision, and each failed all
+four seeds. A quantum stored as written, without the minimum, failed the
+readback check of phase 9 and then the deficit bound assertion. Pops counted
+at the following edge instead of in their own cycle failed the grant
+comparison within the first 50 cycles.
 
 The credit pipeline was checked with the rumur model described in the credit
 model chapter before this unit was written.
