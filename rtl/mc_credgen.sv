@@ -132,19 +132,29 @@ module mc_credgen
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [CW-1:0] sent[N];
+  logic [CW-1:0] sent  [N];
+  logic [ N-1:0] swept;
 
+  // Build B leaves a channel that the sweep after initialization has not yet
+  // reached out of the queue, so only channels sent since then are checked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) sent[c] <= CW'(DefResvCells);
+      swept <= '1;
+    end else if (init_apply) begin
+      swept <= '0;
     end else if (take_ok) begin
-      for (int k = 0; k < 2; k++) sent[slot_chan[k]] <= limit[slot_chan[k]];
+      for (int k = 0; k < 2; k++) begin
+        sent[slot_chan[k]]  <= limit[slot_chan[k]];
+        swept[slot_chan[k]] <= 1'b1;
+      end
     end
   end
 
   for (genvar c = 0; c < N; c++) begin : g_check
     a_unsent_limit_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) limit[c] != sent[c] |-> pending[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      limit[c] != sent[c] && (CFG.sideband == 0 || swept[c]) |-> pending[c]);
   end
 `endif
 

@@ -28,6 +28,11 @@ module mc_credgen_queue
   localparam int unsigned PtrW = $clog2(N);
   localparam int unsigned CountW = $clog2(N + 1);
 
+  // Build B takes one pair per sideband frame, so it leaves the queue empty
+  // at initialization and lets the boosted calendar sweep send every channel.
+  // A refill of 256 entries there would hold changed channels for 128 frames.
+  localparam bit Refill = CFG.sideband == 0;
+
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] cnt_t;
 
@@ -67,11 +72,11 @@ module mc_credgen_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q   <= '1;
+      pending_q   <= {N{Refill}};
       app_valid_q <= '0;
       for (int k = 0; k < Events; k++) app_chan_q[k] <= '0;
     end else if (init) begin
-      pending_q   <= '1;
+      pending_q   <= {N{Refill}};
       app_valid_q <= '0;
     end else begin
       pending_q   <= (pending_q & ~taken) | set;
@@ -126,12 +131,12 @@ module mc_credgen_queue
       for (int i = 0; i < N; i++) entry[i] <= mc_chan_t'(i);
       rd_ptr <= '0;
       wr_ptr <= '0;
-      count  <= cnt_t'(N);
+      count  <= Refill ? cnt_t'(N) : '0;
     end else if (init) begin
       for (int i = 0; i < N; i++) entry[i] <= mc_chan_t'(i);
       rd_ptr <= '0;
       wr_ptr <= '0;
-      count  <= cnt_t'(N);
+      count  <= Refill ? cnt_t'(N) : '0;
     end else begin
       for (int k = 0; k < Events; k++) if (app_valid_q[k]) entry[slot[k]] <= app_chan_q[k];
       rd_ptr <= head_ptr;

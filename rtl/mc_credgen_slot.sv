@@ -33,6 +33,11 @@ module mc_credgen_slot
   localparam int unsigned GapNormal = 7;
   localparam int unsigned GapBoost = 1;
 
+  // Build B commits one pair per sideband frame, so a repeat due after 96
+  // cycles would be due at every take and halve the changed queue's slots.
+  // Its repeats only fill spare slots, and its sweep starts at channel 0.
+  localparam bit FrameTake = CFG.sideband != 0;
+
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] cnt_t;
   typedef logic [StampW-1:0] stamp_t;
@@ -104,7 +109,7 @@ module mc_credgen_slot
     for (int k = 0; k < 2; k++) begin
       rep_valid[k]     = rep_left > cnt_t'(k);
       rep_head_chan[k] = rep_ahead[rep_pop_count+2'(k)];
-      rep_due[k]       = rep_ahead_due[rep_pop_count+2'(k)];
+      rep_due[k]       = !FrameTake && rep_ahead_due[rep_pop_count+2'(k)];
     end
   end
 
@@ -197,7 +202,7 @@ module mc_credgen_slot
       gap        <= '0;
       boost_left <= '0;
     end else begin
-      cal_ptr    <= cal_ptr_d;
+      cal_ptr    <= (FrameTake && init) ? '0 : cal_ptr_d;
       gap        <= gap_d;
       boost_left <= boost_left_d;
     end
@@ -272,8 +277,8 @@ module mc_credgen_slot
     end else if (init) begin
       pair_src_q[0]  <= SRC_CAL;
       pair_src_q[1]  <= SRC_CAL;
-      pair_chan_q[0] <= cal_ptr_d;
-      pair_chan_q[1] <= cal_ptr_d + 1'b1;
+      pair_chan_q[0] <= FrameTake ? '0 : cal_ptr_d;
+      pair_chan_q[1] <= FrameTake ? mc_chan_t'(1) : cal_ptr_d + 1'b1;
     end else begin
       pair_src_q[0]  <= src0;
       pair_src_q[1]  <= src1;
@@ -305,5 +310,25 @@ module mc_credgen_slot
   assert property (@(posedge clk) disable iff (!rst_n) active |-> !$isunknown(
       {pair_chan_q[0], pair_chan_q[1]}
   ));
+
+`ifndef SYNTHESIS
+  logic [N-1:0] swept;
+  logic [N-1:0] swept_d;
+
+  always_comb begin
+    swept_d = swept;
+    if (take_ok) for (int k = 0; k < 2; k++) swept_d[pair_chan_q[k]] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) swept <= '1;
+    else if (init) swept <= '0;
+    else swept <= swept_d;
+  end
+
+  a_sweep_reaches_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init && boost_left != '0 && boost_left_d == '0 |-> &swept_d);
+`endif
 
 endmodule

@@ -166,6 +166,80 @@ stamp. Initialization empties it and refills the changed queue with channels 0
 to 255 in order, in the same cycle as the limits are initialized. The pair
 offered two cycles after ``link.init`` comes from the calendar.
 
+4.1 Build B
+-----------
+
+In build B the sideband framer takes one pair per frame of 64 ns, about 21.3
+cycles, so the unit sends 0.094 updates per cycle instead of two. Because the
+limits are cumulative, one update covers every cell freed on its channel since
+the last one, and the number of updates does not have to follow the cell rate.
+What matters is the interval between two updates of the same channel. A
+channel that receives r cells per cycle keeps sending when its window T is at
+least r times the sum of the wire and PHY round trip, that interval, and the
+path from the take to ``mc_txcred`` (the wait for the frame, the frame and the
+clock crossings). The pipelines of both tops add a few tens of cycles more.
+
+The figures for the payload target (256-byte packets on 32 bulk channels) are
+listed below.
+
+=================================================== =====================
+Quantity                                            Value
+=================================================== =====================
+Records per cycle at 92% of payload                 1.50
+Rate r of one of 32 bulk channels                   0.047 cells per cycle
+Wire and PHY round trip                             192 cycles
+Interval, every slot to the 32 channels             16 frames, 341 cycles
+Interval, calendar in one slot of 16                17 frames, 364 cycles
+Interval, calendar in one slot of 4 (boosted)       21 frames, 455 cycles
+Take to ``mc_txcred``, worst case                   70 cycles
+Window needed, calendar in one slot of 16           29 cells
+Window needed, calendar in one slot of 4            34 cells
+Window of each of 32 busy channels (share rule)     35 cells
+=================================================== =====================
+
+The last row follows from the share rule with ``share_shift`` at 0. Each busy
+channel borrows while B is below pool_free, and pool_free is 1,024 less the
+sum of B, so 32 equal channels stop at B = 31.
+
+The build A rules do not fit this rate. A refill of all 256 channels at
+initialization holds a changed channel behind the entries of idle channels for
+up to 128 frames. A repeat becomes due 96 cycles after its take, which is
+before the next take, so due repeats would fill every other slot. Build B
+therefore differs from build A in three rules:
+
+- Initialization leaves the changed queue empty and every pending bit clear.
+  The boosted calendar sweep that the initialization starts sends the
+  initialized limit of every channel, starting at channel 0.
+- A repeat is never due, so it only fills slots that the changed queue leaves
+  empty.
+- A channel that changes before the sweep reaches it is queued like any other
+  changed channel.
+
+The slot order of build B is listed below. The calendar is due as in build A.
+
+====== =============================================================
+Slot   Source in build B, first that applies
+====== =============================================================
+0      Changed queue, any repeat, calendar
+1      Calendar when due, changed queue, any repeat, calendar
+====== =============================================================
+
+Slot 0 serves the changed queue whenever it holds an entry, so a changed
+channel leaves after at most as many takes as there are entries ahead of it,
+and within 258 takes in any case. An update lost with a bad frame is repaired
+by the next change of its channel, by a repeat in a spare slot, or by the
+calendar within 2,048 takes.
+
+The payload test ``top_b.throughput`` (``make JOBS=2 top_b``, then
+``build/top_b/Vtb +TEST=throughput +seed=1``) measures 91.5% with these rules,
+against 13.8% with the build A rules, and misses the 92% target. Its window
+runs from 3,600 to 8,600 cycles after the link goes active, inside the boosted
+sweep that the initialization starts, and the windows of the bulk channels
+reach 35 cells about 1,500 cycles after the traffic starts. The shortfall is
+not in the credit return. The same test with 3 ns of sideband wire
+(``+sb_wire_ps=3000``), which shortens every credit loop by 96 cycles, also
+gives 91.5%.
+
 5. Changed Queue
 ================
 
@@ -201,8 +275,9 @@ returns the value before the write, and a read in the next cycle returns the
 written value.
 
 After reset every channel has T = L = U = D = 4, B = 0, pool_free is 1,024,
-every channel is pending in channel order, and the repeat queue is empty. This
-is also the state that the first initialization produces.
+every channel is pending in channel order, and the repeat queue is empty. In
+build B the changed queue is empty instead and no channel is pending. This is
+also the state that the first initialization produces.
 
 7. Assertions
 =============
@@ -223,7 +298,10 @@ a_avail_within_unused                       An avail bit never exceeds U less th
 a_one_owner_per_channel                     No two update slots own the same channel
 a_adj_one_owner                             One slot at most applies the reservation step
 a_unsent_limit_pending                      A channel whose L differs from the last limit
-                                            taken into a header is pending
+                                            taken into a header is pending (in build B,
+                                            once sent since the initialization)
+a_sweep_reaches_all                         When a boosted sweep ends, every channel has
+                                            been sent since the initialization
 a_pop_from_head, a_second_pop_in_order      Queue takes are the head entries in order
 a_no_overflow, a_no_underflow               The changed queue stays within 0 to 256 entries
 a_repeat_no_overflow, a_repeat_no_underflow The repeat queue stays within 0 to 256 entries
@@ -242,6 +320,15 @@ limits never move back, that a changed limit reaches a header within 12 cycles
 where the bound applies, that every new limit is sent again within 200 active
 cycles, that no channel goes more than 2,048 headers without being sent, and
 that a boosted sweep covers every channel within 512 headers.
+
+A second instance, built with the build B configuration, receives the same
+events, tables and link controls, and its framer takes one pair in cycles 0, 21
+and 42 of every 64. Its bitmaps and table reads must equal those of the first
+instance, and its offered limits are checked against the model with the same
+timing. For each of its takes the testbench checks that limits never move
+back, that a change reaches a take within 258 takes, that a boosted sweep
+covers every channel within 512 takes and that no channel goes more than 2,048
+takes without being sent. At the end every final limit must have been sent.
 
 The test runs the phases below, on seeds 1, 2 and 3.
 
@@ -296,10 +383,21 @@ without a channel, over the whole test.
 ===== ======= ======= ======= ============ ============ ============ ======
 Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
-1     69,416  60,828  1,548   6 cycles     97 cycles    2,047        Pass
-2     69,624  60,914  1,600   6 cycles     97 cycles    2,047        Pass
-3     69,534  60,880  1,633   6 cycles     91 cycles    2,047        Pass
+1     72,916  64,328  1,548   6 cycles     97 cycles    2,047        Pass
+2     73,124  64,414  1,600   6 cycles     97 cycles    2,047        Pass
+3     73,034  64,380  1,633   6 cycles     91 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
+
+The build B instance of the same runs gave the figures below, in takes. The
+wait is the longest from a change to its first take, over the whole test.
+
+===== ======= ========= ============ ============ ======
+Seed  Takes   Credits   Worst wait   Calendar gap Result
+===== ======= ========= ============ ============ ======
+1     3,230   3,584     167          912          Pass
+2     3,241   3,590     165          930          Pass
+3     3,237   3,663     167          943          Pass
+===== ======= ========= ============ ============ ======
 
 To confirm that the checks can fail, four one-line faults were put into copies
 of the RTL and run on seed 1. Each one stopped the test, as listed below.
@@ -323,8 +421,22 @@ killed by ``unit.credgen``.
 
 The timing at 333 MHz is estimated only. ``make synth SYN_TOP=mc_credgen
 SYN_UNIT=credgen`` was run twice on the slot design, and both runs were stopped
-by their 40-minute limit during ABC technology mapping, so there is no cell,
-area or slack figure. The longest path expected is the update stage: a 256-to-1
+by their 40-minute limit during ABC technology mapping. The per-module run
+below was then made once, under a limit of 3,600 seconds.
+
+::
+
+   make synth SYN_TOP=mc_credgen SYN_UNIT=credgen SYN_CORES=1 \
+        SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
+ABC mapped ``mc_credgen``, ``mc_credgen_queue``, ``mc_credgen_slot`` and the
+six ``mc_credgen_rule`` instances within 19 minutes, and was still mapping
+``mc_credgen_state`` 41 minutes later when the limit stopped the run. There is
+therefore still no cell, flop or slack figure. ``mc_credgen_state`` holds the
+registers of all 256 channels, their write multiplexers and the 256-to-1 reads
+of the update stage in one module, which per-module mapping cannot split. A
+module for the write-back of one channel would give ABC pieces of a size it
+maps quickly, and has not been written. The longest path expected is the update stage: a 256-to-1
 read of the registers by a registered channel number, the share compare, the
 fall and the 12-bit add of the rule, and the write multiplexer of the channel.
 The early avail path starts at the ``evt`` port and reads U by the incoming

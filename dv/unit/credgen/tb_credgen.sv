@@ -19,6 +19,12 @@ module tb_credgen;
   localparam int SweepBoost = 512;
   localparam int BoundPending = 8;
 
+  // Build B instance: one take per sideband frame of 21.3 cycles
+  localparam mc_cfg_t CFG_FRAME = CFG_B;
+  localparam int FramePattern = 64;
+  localparam int FrameTakes = 3;
+  localparam int QueueBoundB = N + 2;
+
   // ===========================================================================
   // Device under test
   // ===========================================================================
@@ -51,6 +57,31 @@ module tb_credgen;
       .hdr_cred_take(hdr_cred_take),
       .tbl_req      (tbl_req),
       .tbl_rdata    (tbl_rdata)
+  );
+
+  logic         [N-1:0] avail_ge1_b;
+  logic         [N-1:0] avail_ge2_b;
+  mc_cred_upd_t [  1:0] hdr_cred_b;
+  logic                 hdr_cred_take_b;
+  logic         [ 15:0] tbl_rdata_b;
+
+  // Same events as u_dut, so its state, bitmaps and limits must match the
+  // model. Only its slot choice differs.
+  mc_credgen #(
+      .CFG(CFG_FRAME)
+  ) u_dut_b (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link         (link),
+      .ctrl         (ctrl),
+      .evt          (evt),
+      .avail_ge1    (avail_ge1_b),
+      .avail_ge2    (avail_ge2_b),
+      .peer_nak     (peer_nak),
+      .hdr_cred     (hdr_cred_b),
+      .hdr_cred_take(hdr_cred_take_b),
+      .tbl_req      (tbl_req),
+      .tbl_rdata    (tbl_rdata_b)
   );
 
   initial begin
@@ -343,12 +374,93 @@ module tb_credgen;
     for (int c = 0; c < N; c++) if (repeat_wait[c]) repeat_start[c] = active_now;
   endfunction
 
+  // ===========================================================================
+  // Build B bookkeeping, counted in takes
+  // ===========================================================================
+
+  longint takes_b;
+  bit     sent_valid_b  [N];
+  int     last_sent_b   [N];
+  longint change_cycle_b[N];
+  longint change_take_b [N];
+  longint last_take_b   [N];
+  bit     swept_b       [N];
+  int     swept_count_b;
+  bit     sweep_on_b;
+  longint sweep_start_b;
+  int     sweeps_b;
+  int     worst_wait_b;
+  int     worst_gap_b;
+  int     waits_b;
+
+  function automatic void start_sweep_b();
+    sweep_on_b    = 1'b1;
+    sweep_start_b = takes_b;
+    swept_count_b = 0;
+    for (int c = 0; c < N; c++) swept_b[c] = 1'b0;
+  endfunction
+
+  // Build B leaves its queue empty at initialization, so the limits that the
+  // initialization sets are checked by the sweep bound only.
+  function automatic void forget_sent_b();
+    for (int c = 0; c < N; c++) begin
+      sent_valid_b[c]  = 1'b0;
+      change_take_b[c] = -1;
+      last_take_b[c]   = takes_b;
+    end
+  endfunction
+
+  function automatic void note_send_b(int chan, int limit);
+    if (sent_valid_b[chan] && wrap(limit - last_sent_b[chan]) >= Half)
+      $fatal(
+          1, "build B channel %0d limit moved back from %0d to %0d", chan, last_sent_b[chan], limit
+      );
+    if (change_take_b[chan] >= 0 && change_cycle_b[chan] + 1 < now) begin
+      waits_b++;
+      if (takes_b - change_take_b[chan] > worst_wait_b)
+        worst_wait_b = int'(takes_b - change_take_b[chan]);
+      if (takes_b - change_take_b[chan] > QueueBoundB)
+        $fatal(
+            1, "build B channel %0d credit waited %0d takes", chan, takes_b - change_take_b[chan]
+        );
+      change_take_b[chan] = -1;
+    end
+    sent_valid_b[chan] = 1'b1;
+    last_sent_b[chan]  = limit;
+    last_take_b[chan]  = takes_b;
+    if (sweep_on_b && !swept_b[chan]) begin
+      swept_b[chan] = 1'b1;
+      swept_count_b++;
+    end
+  endfunction
+
+  function automatic void check_calendar_b();
+    for (int c = 0; c < N; c++) begin
+      if (takes_b - last_take_b[c] > worst_gap_b) worst_gap_b = int'(takes_b - last_take_b[c]);
+      if (takes_b - last_take_b[c] > SweepNormal)
+        $fatal(1, "build B channel %0d not sent for %0d takes", c, takes_b - last_take_b[c]);
+    end
+    if (sweep_on_b) begin
+      if (swept_count_b == N) begin
+        sweep_on_b = 1'b0;
+        sweeps_b++;
+      end else if (takes_b - sweep_start_b >= SweepBoost) begin
+        $fatal(1, "build B sweep incomplete after %0d takes (%0d channels)",
+               takes_b - sweep_start_b, swept_count_b);
+      end
+    end
+  endfunction
+
   // A change of L that is not yet in any header
   function automatic void note_change(int chan);
     if (wait_start[chan] < 0) begin
       waiting++;
       wait_start[chan] = now;
       wait_bound[chan] = bound_mode && waiting <= BoundPending;
+    end
+    if (change_take_b[chan] < 0) begin
+      change_take_b[chan]  = takes_b;
+      change_cycle_b[chan] = now;
     end
   endfunction
 
@@ -506,6 +618,23 @@ module tb_credgen;
           );
       end
     end
+    if (avail_ge1_b !== avail_ge1 || avail_ge2_b !== avail_ge2)
+      $fatal(1, "build B bitmaps differ from build A");
+    if (active) begin
+      for (int k = 0; k < 2; k++) begin
+        expect_limit = init0 ? 0 : mL1[hdr_cred_b[k].chan];
+        if ($isunknown(hdr_cred_b[k]) || int'(hdr_cred_b[k].limit) != expect_limit)
+          $fatal(
+              1,
+              "build B slot %0d presents channel %0d limit %0d, model %0d",
+              k,
+              hdr_cred_b[k].chan,
+              hdr_cred_b[k].limit,
+              expect_limit
+          );
+      end
+    end
+    if (rdata_valid && tbl_rdata_b !== tbl_rdata) $fatal(1, "build B tbl_rdata differs");
     if (rdata_valid && int'(tbl_rdata) != exp_rdata)
       $fatal(1, "tbl_rdata %0d, expected %0d", tbl_rdata, exp_rdata);
   endfunction
@@ -518,11 +647,20 @@ module tb_credgen;
     clear_next();
   endtask
 
+  // The build B framer takes in cycles 0, 21 and 42 of every 64
+  function automatic bit frame_take();
+    int phase;
+    phase = int'(now % FramePattern);
+    return active && !init0 && phase % (FramePattern / FrameTakes) == 0 &&
+        phase < FramePattern / FrameTakes * FrameTakes;
+  endfunction
+
   function automatic void commit();
     if (!active || init0) nx_take = 1'b0;
 
     evt              = nx_evt;
     hdr_cred_take    = nx_take;
+    hdr_cred_take_b  = frame_take();
     peer_nak         = nx_nak;
     tbl_req          = nx_tbl;
     link.init        = nx_init;
@@ -549,10 +687,18 @@ module tb_credgen;
       end
     end
 
+    if (hdr_cred_take_b) begin
+      takes_b++;
+      for (int k = 0; k < 2; k++) note_send_b(int'(hdr_cred_b[k].chan), int'(hdr_cred_b[k].limit));
+      check_calendar_b();
+    end
+
     model_step();
 
     if (nx_init) forget_sent();
+    if (nx_init) forget_sent_b();
     if (nx_nak || nx_init || nx_resume) start_sweep();
+    if (nx_nak || nx_init || nx_resume) start_sweep_b();
 
     if (bound_mode) begin
       for (int c = 0; c < N; c++)
@@ -1134,6 +1280,19 @@ module tb_credgen;
       last_header[c] = 0;
     end
 
+    takes_b      = 0;
+    sweep_on_b   = 1'b0;
+    sweeps_b     = 0;
+    worst_wait_b = 0;
+    worst_gap_b  = 0;
+    waits_b      = 0;
+    for (int c = 0; c < N; c++) begin
+      sent_valid_b[c]   = 1'b0;
+      change_take_b[c]  = -1;
+      change_cycle_b[c] = -1;
+      last_take_b[c]    = 0;
+    end
+
     link               = '0;
     ctrl               = '0;
     ctrl.share_shift   = DefShareShift;
@@ -1142,6 +1301,7 @@ module tb_credgen;
     evt                = '0;
     peer_nak           = 1'b0;
     hdr_cred_take      = 1'b0;
+    hdr_cred_take_b    = 1'b0;
     tbl_req            = '0;
 
     rst_n              = 1'b0;
@@ -1225,12 +1385,19 @@ module tb_credgen;
 
     test_window_cap();
 
-    // Everything sent and repeated at the end
-    idle(2500);
+    // Everything sent and repeated at the end. Build B drains a full queue
+    // in 128 takes.
+    idle(6000);
     for (int c = 0; c < N; c++) begin
       if (!sent_valid[c] || last_sent[c] != mL[c]) $fatal(1, "channel %0d final limit not sent", c);
       if (repeat_wait[c]) $fatal(1, "channel %0d final repeat missing", c);
     end
+    for (int c = 0; c < N; c++) begin
+      if (!sent_valid_b[c] || last_sent_b[c] != mL[c])
+        $fatal(1, "build B channel %0d final limit not sent", c);
+    end
+    if (sweeps_b == 0 || waits_b < 1000)
+      $fatal(1, "build B coverage too thin: %0d sweeps, %0d waits", sweeps_b, waits_b);
     if (sweeps == 0 || bound_hits < 50 || repeat_hits == 0)
       $fatal(
           1,
@@ -1247,6 +1414,8 @@ module tb_credgen;
     $display(
         "all: worst credit %0d cycles, worst repeat %0d cycles, worst calendar gap %0d headers",
         worst_credit, worst_repeat, worst_gap);
+    $display("build B: takes %0d sweeps %0d credits %0d worst wait %0d takes, worst gap %0d takes",
+             takes_b, sweeps_b, waits_b, worst_wait_b, worst_gap_b);
     $display("TEST PASSED");
     $finish;
   end
