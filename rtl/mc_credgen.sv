@@ -135,8 +135,8 @@ module mc_credgen
   logic [CW-1:0] sent  [N];
   logic [ N-1:0] swept;
 
-  // Build B leaves a channel that the sweep after initialization has not yet
-  // reached out of the queue, so only channels sent since then are checked.
+  // Build B queues no channel at initialization and relies on the sweep, so
+  // only channels sent since then are checked there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) sent[c] <= CW'(DefResvCells);
