@@ -414,7 +414,9 @@ Second receive grows at pool_free 1                 a_windows_fit_buffer
 
 The mutants of the mutant table on the unit's lines (M25, M26 and M27, all in
 ``mc_credgen_slot``) were run with ``dv/mutants/run.sh``'s procedure and are
-killed by ``unit.credgen``.
+killed by ``unit.credgen``. With the build B rules in place, M26 (the due
+repeat of slot 0) was run again and is killed on seed 1 by
+``a_repeat_pop_in_order``. M25 and M27 were not run again.
 
 9. Limitations
 ==============
