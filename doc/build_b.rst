@@ -205,10 +205,7 @@ mc_replay
 Credit pair taken by the framer to mc_txcred      70         58
 Freed cell to its credit at mc_txcred, 8          181        not measured
 channels pending, no repeat due
-Same, a repeat due at every take                  266        not measured
 Same, during a boosted calendar sweep             202        not measured
-Same, boosted sweep and a repeat due at every     415        not measured
-take
 ================================================ ========== ============================
 
 A NAK request is taken by the framer in the cycle it is raised, and the bad
@@ -217,12 +214,11 @@ receive port. ``mc_credgen`` hands over one pair of updates per frame, because
 the framer takes a new pair only when its FIFO is empty, and its update stage
 adds 4 cycles. The slot rules of ``mc_credgen`` (its chapter, section 4) then fix
 the number of takes, each up to one frame apart, before the eighth pending
-channel leaves. With no repeat due it leaves within five takes, one of which
-may go to the calendar. A due repeat is served ahead of the changed queue, so
-with a repeat due at every take the queue gets one slot per take and the
-channel leaves within nine. The boosted sweep after ``link.init`` or
-``link.resume`` gives the calendar every second take, which makes six takes
-without repeats and sixteen with them.
+channel leaves. It leaves within five takes, one of which may go to the
+calendar, because a repeat in build B never goes ahead of the changed queue
+and only fills a slot that the queue leaves empty. The boosted sweep after
+``link.init`` or ``link.resume`` gives the calendar every second take, which
+makes six takes.
 
 A frame lost to a CRC error costs no acknowledge, because the next good
 frame carries a later E. Its credit updates are repaired by the calendar,

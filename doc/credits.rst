@@ -149,6 +149,9 @@ applies the rule below to every channel, after the events of that cycle:
 - R becomes 0.
 - L becomes F + T.
 - The channel is queued, in channel order, and any waiting repeat is dropped.
+  Build B leaves the changed queue empty instead, and the calendar sweep that
+  initialization starts sends every channel's new limit (mc_credgen chapter,
+  section 4.1).
 
 After a reset of both sides nothing is occupied, so every channel starts with T
 equal to its reservation and L = T. The same rule serves the side that was not
@@ -206,7 +209,8 @@ Every update taken from the changed queue is sent a second time, so that a
 single lost flit never delays a credit by a calendar sweep. The repeat carries
 the channel's limit at the time it is sent. A repeat already waiting for a
 channel covers later takes of that channel. A repeat that has waited 96 cycles
-of active link is due and goes ahead of the changed queue.
+of active link is due and goes ahead of the changed queue. In build B a repeat
+is never due and only fills a slot that the changed queue leaves empty.
 
 5.3 Calendar
 ------------
