@@ -81,14 +81,14 @@ module mc_txbuf
 
   localparam int unsigned CellHdrW = $bits(cell_hdr_t);
 
+  // Link read of a grant, applied to the list in the next cycle
   typedef struct packed {
-    count_t count;
-    addr_t  head;
-    addr_t  head2;
-    addr_t  tail;
-    addr_t  tail_prev;
-    count_t bad;        // adjacent cell pairs sharing a bank
-  } list_t;
+    logic       head_next1;  // head becomes next1 of the old head2
+    logic [1:0] head2_sel;   // head2 becomes next1 (1) or next2 (2) of the old head2
+    logic       bad_check;   // old head2 and its next1 leave: a same-bank pair less
+    logic       lat;         // head_lat follows the new head
+    logic       lat_next1;   // new head is next1 of the old head2, else the old head2
+  } fill_t;
 
   typedef struct packed {
     logic [BeatW-1:0]     data;
@@ -134,67 +134,33 @@ module mc_txbuf
     return pick;
   endfunction
 
-  // List after consuming cells at the head and appending cells at the tail.
-  // after1 and after2 are the two cells that follow head2.
-  function automatic list_t list_step(list_t cur, logic [1:0] consume, logic [1:0] append,
-                                      addr_t new0, addr_t new1, addr_t after1, addr_t after2);
-    list_t  nxt;
+  // Positions of a list left to the link read of a grant
+  function automatic fill_t grant_fill(count_t count, logic [1:0] consume);
+    fill_t  fill;
     count_t rem;
-    nxt = cur;
-    rem = cur.count - count_t'(consume);
-
-    // head pair
-    if (rem >= count_t'(1)) begin
-      case (consume)
-        2'd0:    nxt.head = cur.head;
-        2'd1:    nxt.head = cur.head2;
-        default: nxt.head = after1;
-      endcase
-    end else begin
-      nxt.head = new0;
-    end
-    if (rem >= count_t'(2)) begin
-      case (consume)
-        2'd0:    nxt.head2 = cur.head2;
-        2'd1:    nxt.head2 = after1;
-        default: nxt.head2 = after2;
-      endcase
-    end else if (rem == count_t'(1)) begin
-      nxt.head2 = new0;
-    end else begin
-      nxt.head2 = new1;
-    end
-
-    // tail pair
-    if (append == 2'd2) begin
-      nxt.tail      = new1;
-      nxt.tail_prev = new0;
-    end else if (append == 2'd1) begin
-      nxt.tail      = new0;
-      nxt.tail_prev = cur.tail;
-    end
-    nxt.count = rem + count_t'(append);
-
-    // same-bank pairs
-    if (consume != 2'd0 && cur.count >= count_t'(2) && bank_of(cur.head) == bank_of(cur.head2))
-      nxt.bad = nxt.bad - 1'b1;
-    if (consume == 2'd2 && cur.count >= count_t'(3) && bank_of(cur.head2) == bank_of(after1))
-      nxt.bad = nxt.bad - 1'b1;
-    if (append != 2'd0 && rem >= count_t'(1) && bank_of(cur.tail) == bank_of(new0))
-      nxt.bad = nxt.bad + 1'b1;
-    return nxt;
+    rem             = count - count_t'(consume);
+    fill.head_next1 = consume == 2'd2 && rem >= count_t'(1);
+    fill.head2_sel  = (rem >= count_t'(2)) ? consume : 2'd0;
+    fill.bad_check  = consume == 2'd2 && count >= count_t'(3);
+    fill.lat        = consume != 2'd0 && rem >= count_t'(1);
+    fill.lat_next1  = consume == 2'd2;
+    return fill;
   endfunction
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  list_t  chan_list   [    N];
+  // Per channel list: cell count, the first two cells, the last two cells
+  // and the number of adjacent cell pairs that share a bank
+  count_t chan_count  [    N];
+  addr_t  chan_head   [    N];
+  addr_t  chan_head2  [    N];
+  addr_t  chan_tail   [    N];
+  addr_t  chan_prev   [    N];
+  count_t chan_bad    [    N];
   logic   open        [    N];
   logic   open_cls    [    N];
-  addr_t  next1       [Cells];
-  addr_t  next2       [Cells];
-  logic   cell_cls    [Cells];
   count_t shared_used;
   count_t cells_used;
   bank_t  rotate;
@@ -314,30 +280,75 @@ module mc_txbuf
   assign first_data = in_half ? in_beat.data[BeatW-1:CellW] : in_beat.data[CellW-1:0];
 
   // ===========================================================================
+  // Link read of the previous grant
+  // ===========================================================================
+
+  // A grant reads the links of its channel's head2 in the cycle it arrives,
+  // and keeps its channel's new head fields (head, head2 and same-bank pair
+  // count) in the fill register instead of the list. The register files
+  // return the links in the next cycle, where they complete those fields:
+  // the filled fields stand in for the stored ones for every event of that
+  // cycle, and are written back unless an append writes them itself.
+
+  logic                fill_valid;
+  logic [ChanIdxW-1:0] fill_chan;
+  fill_t               fill_q;
+  bank_t               fill_bank;
+  addr_t               link_next1;
+  logic                link_next1_cls;
+  addr_t               link_next2;
+  logic                link_self_cls;
+  addr_t               fill_head_q;
+  addr_t               fill_head2_q;
+  count_t              fill_bad_q;
+  addr_t               fill_head;
+  addr_t               fill_head2;
+  count_t              fill_bad;
+
+  always_comb begin
+    fill_head  = fill_q.head_next1 ? link_next1 : fill_head_q;
+    fill_head2 = fill_head2_q;
+    if (fill_q.head2_sel == 2'd1) fill_head2 = link_next1;
+    if (fill_q.head2_sel == 2'd2) fill_head2 = link_next2;
+    fill_bad = fill_bad_q;
+    if (fill_q.bad_check && bank_of(link_next1) == fill_bank) fill_bad = fill_bad - 1'b1;
+  end
+
+  // ===========================================================================
   // Read side
   // ===========================================================================
 
-  logic                 grant_release;
-  mc_chan_t             gc;
-  logic                 read_go;
-  logic     [      1:0] consume;
-  list_t                grant_list;
-  addr_t                after1;
-  addr_t                after2;
-  bank_t                read_bank0;
-  bank_t                read_bank1;
-  logic     [Banks-1:0] read_mask;
+  logic                    grant_release;
+  mc_chan_t                gc;
+  logic     [ChanIdxW-1:0] gi;
+  logic                    g_fwd;
+  logic                    read_go;
+  logic     [         1:0] consume;
+  count_t                  g_count;
+  addr_t                   g_head;
+  addr_t                   g_head2;
+  count_t                  g_bad;
+  count_t                  g_rem;
+  bank_t                   read_bank0;
+  bank_t                   read_bank1;
+  logic     [   Banks-1:0] read_mask;
+  fill_t                   grant_fill_now;
 
-  assign grant_release = grant.rel;
+  assign grant_release  = grant.rel;
 
-  assign gc            = grant.chan;
-  assign read_go       = grant_valid && !grant_release;
-  assign consume       = read_go ? (grant.two ? 2'd2 : 2'd1) : 2'd0;
-  assign grant_list    = chan_list[chan_idx(gc)];
-  assign after1        = next1[grant_list.head2];
-  assign after2        = next2[grant_list.head2];
-  assign read_bank0    = bank_of(grant_list.head);
-  assign read_bank1    = bank_of(grant_list.head2);
+  assign gc             = grant.chan;
+  assign gi             = chan_idx(gc);
+  assign g_fwd          = fill_valid && fill_chan == gi;
+  assign read_go        = grant_valid && !grant_release;
+  assign consume        = read_go ? (grant.two ? 2'd2 : 2'd1) : 2'd0;
+  assign g_count        = chan_count[gi];
+  assign g_head         = g_fwd ? fill_head : chan_head[gi];
+  assign g_head2        = g_fwd ? fill_head2 : chan_head2[gi];
+  assign g_bad          = g_fwd ? fill_bad : chan_bad[gi];
+  assign g_rem          = g_count - count_t'(consume);
+  assign read_bank0     = bank_of(g_head);
+  assign read_bank1     = bank_of(g_head2);
+  assign grant_fill_now = grant_fill(g_count, consume);
 
   always_comb begin
     read_mask = '0;
@@ -345,36 +356,73 @@ module mc_txbuf
     if (read_go && grant.two) read_mask[read_bank1] = 1'b1;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+      fill_chan  <= '0;
+      fill_q     <= '0;
+      fill_bank  <= '0;
+    end else begin
+      fill_valid <= read_go;
+      fill_chan  <= gi;
+      fill_q     <= grant_fill_now;
+      fill_bank  <= read_bank1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_head_q  <= g_new_head;
+    fill_head2_q <= g_new_head2;
+    fill_bad_q   <= g_new_bad;
+  end
+
   // ===========================================================================
   // Write allocation
   // ===========================================================================
 
-  list_t              append_list;
-  logic   [Banks-1:0] bank_nonempty;
-  index_t             free_head     [Banks];
-  logic   [FreeW-1:0] free_count    [Banks];
-  logic   [Banks-1:0] avail;
-  logic   [Banks-1:0] prefer;
-  logic   [  BankW:0] pick0;
-  logic   [  BankW:0] pick1;
-  logic   [Banks-1:0] write_mask;
-  logic               quota_ok;
-  logic               place;
-  logic   [      1:0] append;
-  logic               bypass_take;
-  logic               byp_hold;
-  logic               grant_seen_q;
-  logic   [      1:0] byp_wait_q;
-  addr_t              new0;
-  addr_t              new1;
-  logic               same_chan;
+  logic     [ChanIdxW-1:0] ai;
+  logic                    a_fwd;
+  count_t                  a_count;
+  addr_t                   a_tail;
+  addr_t                   a_prev;
+  count_t                  a_bad;
+  count_t                  a_rem;
+  logic                    pair_ok;
+  logic     [   Banks-1:0] bank_nonempty;
+  index_t                  free_head     [Banks];
+  logic     [   FreeW-1:0] free_count    [Banks];
+  logic     [   Banks-1:0] avail;
+  logic     [   Banks-1:0] prefer;
+  logic     [     BankW:0] pick0;
+  logic     [     BankW:0] pick1;
+  logic     [   Banks-1:0] write_mask;
+  logic                    quota_ok;
+  logic                    place;
+  logic     [         1:0] append;
+  logic                    bypass_take;
+  logic                    byp_hold;
+  logic                    grant_seen_q;
+  logic     [         1:0] byp_wait_q;
+  addr_t                   new0;
+  addr_t                   new1;
+  logic                    same_chan;
 
-  assign append_list = chan_list[chan_idx(ac)];
-  assign avail       = bank_nonempty & ~read_mask;
+  assign ai      = chan_idx(ac);
+  assign a_fwd   = fill_valid && fill_chan == ai;
+  assign a_count = chan_count[ai];
+  assign a_tail  = chan_tail[ai];
+  assign a_prev  = chan_prev[ai];
+  assign a_bad   = a_fwd ? fill_bad : chan_bad[ai];
+  assign avail   = bank_nonempty & ~read_mask;
+
+  // Two cells are appended together only when the channel's last two cells
+  // are in different banks, so that the far links of the two take one write
+  // each (mc_txbuf_link). Such a pair exists only after banks ran short.
+  assign pair_ok = !(a_count >= count_t'(2) && bank_of(a_prev) == bank_of(a_tail));
 
   always_comb begin
     prefer = avail;
-    if (append_list.count != '0) prefer[bank_of(append_list.tail)] = 1'b0;
+    if (a_count != '0) prefer[bank_of(a_tail)] = 1'b0;
     if (prefer == '0) prefer = avail;
   end
 
@@ -403,10 +451,11 @@ module mc_txbuf
 
   assign byp_hold = byp_valid && beat_cls && !byp_gnt && (grant_valid || grant_seen_q) &&
       byp_wait_q != BypWaitMax;
-  assign append = !place ? 2'd0 : (cells_left == 2'd2 && pick1[BankW]) ? 2'd2 : 2'd1;
-  assign in_split = place && cells_left == 2'd2 && !pick1[BankW];
+  assign append = !place ? 2'd0 : (cells_left == 2'd2 && pick1[BankW] && pair_ok) ? 2'd2 : 2'd1;
+  assign in_split = place && cells_left == 2'd2 && !(pick1[BankW] && pair_ok);
   assign in_take = bypass_take || (place && !in_split);
-  assign same_chan = read_go && place && (gc == ac);
+  assign same_chan = read_go && place && (gi == ai);
+  assign a_rem = a_count - (same_chan ? count_t'(consume) : '0);
 
   always_comb begin
     write_mask = '0;
@@ -418,41 +467,113 @@ module mc_txbuf
   // List updates
   // ===========================================================================
 
-  list_t  grant_next;
-  list_t  append_next;
-  count_t append_rem;
-  wide_t  shared_sum;
+  // Each event's update is computed once for the channel it names. The grant
+  // writes its channel's count at once, including the append to the same
+  // channel, and its head fields through the fill register in the next
+  // cycle. The append writes the tail fields, and the count and head fields
+  // of any other channel. The fill writes the head fields the append leaves.
 
-  assign grant_next = list_step(
-      grant_list, consume, same_chan ? append : 2'd0, new0, new1, after1, after2
-  );
-  assign append_next = list_step(
-      append_list, same_chan ? consume : 2'd0, append, new0, new1, after1, after2
-  );
-  assign append_rem = append_list.count - (same_chan ? count_t'(consume) : '0);
+  logic             link_inc;
+  count_t           g_new_count;
+  addr_t            g_new_head;
+  addr_t            g_new_head2;
+  count_t           g_new_bad;
+  count_t           a_new_count;
+  count_t           a_new_bad;
+  logic             a_head_we;
+  logic             a_head2_we;
+  wide_t            shared_sum;
+  logic   [N-1:0]   grant_hot;
+  logic   [N-1:0]   append_hot;
+  logic   [N-1:0]   fill_hot;
+
+  // A cell appended behind a cell of its own bank adds a same-bank pair
+  assign link_inc = append != 2'd0 && a_rem >= count_t'(1) && bank_of(a_tail) == bank_of(new0);
+
+  // Grant, with the append of its own channel. A head position that comes
+  // from the links keeps its old value here and is filled in the next cycle.
+  always_comb begin
+    g_new_count = g_rem + (same_chan ? count_t'(append) : '0);
+    if (g_rem == '0) g_new_head = new0;
+    else if (consume == 2'd1) g_new_head = g_head2;
+    else g_new_head = g_head;
+    if (g_rem == '0) g_new_head2 = new1;
+    else if (g_rem == count_t'(1)) g_new_head2 = new0;
+    else g_new_head2 = g_head2;
+    g_new_bad = g_bad;
+    if (g_count >= count_t'(2) && bank_of(g_head) == bank_of(g_head2))
+      g_new_bad = g_new_bad - 1'b1;
+    if (same_chan && link_inc) g_new_bad = g_new_bad + 1'b1;
+  end
+
+  // Append to a channel not granted in this cycle
+  assign a_new_count = a_count + count_t'(append);
+  assign a_new_bad   = a_bad + (link_inc ? count_t'(1) : '0);
+  assign a_head_we   = a_count == '0;
+  assign a_head2_we  = a_count <= count_t'(1);
 
   always_comb begin
     shared_sum = WideW'(shared_used);
     if (read_go) begin
-      shared_sum = shared_sum - over_resv(WideW'(grant_list.count)) +
-          over_resv(WideW'(grant_next.count));
+      shared_sum = shared_sum - over_resv(WideW'(g_count)) + over_resv(WideW'(g_new_count));
     end
     if (place && !same_chan) begin
-      shared_sum = shared_sum - over_resv(WideW'(append_list.count)) +
-          over_resv(WideW'(append_next.count));
+      shared_sum = shared_sum - over_resv(WideW'(a_count)) + over_resv(WideW'(a_new_count));
+    end
+  end
+
+  always_comb begin
+    grant_hot      = '0;
+    append_hot     = '0;
+    fill_hot       = '0;
+    grant_hot[gi]  = read_go;
+    append_hot[ai] = place;
+    fill_hot[fill_chan] = fill_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N; c++) begin
+        chan_count[c] <= '0;
+        chan_head[c]  <= '0;
+        chan_head2[c] <= '0;
+        chan_bad[c]   <= '0;
+      end
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (grant_hot[c]) chan_count[c] <= g_new_count;
+        else if (append_hot[c]) chan_count[c] <= a_new_count;
+        if (append_hot[c] && !same_chan) chan_bad[c] <= a_new_bad;
+        else if (fill_hot[c]) chan_bad[c] <= fill_bad;
+        if (append_hot[c] && !same_chan && a_head_we) chan_head[c] <= new0;
+        else if (fill_hot[c]) chan_head[c] <= fill_head;
+        if (append_hot[c] && !same_chan && a_head2_we) chan_head2[c] <= a_count == '0 ? new1 : new0;
+        else if (fill_hot[c]) chan_head2[c] <= fill_head2;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < N; c++) chan_list[c] <= '0;
+      for (int c = 0; c < N; c++) begin
+        chan_tail[c] <= '0;
+        chan_prev[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (append_hot[c]) begin
+          chan_tail[c] <= (append == 2'd2) ? new1 : new0;
+          chan_prev[c] <= (append == 2'd2) ? new0 : a_tail;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       shared_used <= '0;
       cells_used  <= '0;
     end else begin
-      for (int c = 0; c < N; c++) begin
-        if (read_go && chan_idx(gc) == ChanIdxW'(c)) chan_list[c] <= grant_next;
-        if (place && chan_idx(ac) == ChanIdxW'(c)) chan_list[c] <= append_next;
-      end
       shared_used <= count_t'(shared_sum);
       cells_used  <= cells_used + count_t'(append) - count_t'(consume);
     end
@@ -460,19 +581,27 @@ module mc_txbuf
 
   // Links of the appended cells. A link is written only while its cell stays
   // listed, because a consumed cell can be reallocated to another channel.
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < Cells; i++) begin
-      if (append != 2'd0 && append_rem >= count_t'(1) && append_list.tail == AddrW'(i))
-        next1[i] <= new0;
-      if (append == 2'd2 && new0 == AddrW'(i)) next1[i] <= new1;
-      if (append != 2'd0 && append_rem >= count_t'(2) && append_list.tail_prev == AddrW'(i))
-        next2[i] <= new0;
-      if (append == 2'd2 && append_rem >= count_t'(1) && append_list.tail == AddrW'(i))
-        next2[i] <= new1;
-      if (append != 2'd0 && new0 == AddrW'(i)) cell_cls[i] <= first_hdr.cls;
-      if (append == 2'd2 && new1 == AddrW'(i)) cell_cls[i] <= hdr_hi.cls;
-    end
-  end
+  mc_txbuf_link #(
+      .CELLS(Cells),
+      .BANKS(Banks)
+  ) u_link (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_en    (read_go),
+      .rd_addr  (g_head2),
+      .next1    (link_next1),
+      .next1_cls(link_next1_cls),
+      .next2    (link_next2),
+      .self_cls (link_self_cls),
+      .append   (append),
+      .new0     (new0),
+      .new1     (new1),
+      .cls      (beat_cls),
+      .link_tail(append != 2'd0 && a_rem >= count_t'(1)),
+      .tail     (a_tail),
+      .link_prev(append != 2'd0 && a_rem >= count_t'(2)),
+      .tail_prev(a_prev)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rotate <= '0;
@@ -509,7 +638,7 @@ module mc_txbuf
     index_t addr;
 
     assign push = read_mask[b];
-    assign push_index = index_of((read_bank0 == bank_t'(b)) ? grant_list.head : grant_list.head2);
+    assign push_index = index_of((read_bank0 == bank_t'(b)) ? g_head : g_head2);
     assign addr = read_mask[b] ? push_index : free_head[b];
 
     mc_txbuf_free #(
@@ -555,46 +684,40 @@ module mc_txbuf
   // Stage events and head state
   // ===========================================================================
 
-  logic                 lat_upd_valid;
-  logic  [ChanIdxW-1:0] lat_upd_chan;
-  addr_t                lat_upd_addr;
-  logic                 lat_direct;
+  logic lat_direct;
+  logic lat_fill;
 
   // A cell appended to an empty list sets its class at once. The class of a
-  // head reached through the links is looked up one cycle later.
-  assign lat_direct = place && append_rem == '0;
+  // head reached through a grant comes with the link read in the next cycle.
+  assign lat_direct = place && a_rem == '0;
+  assign lat_fill   = fill_valid && fill_q.lat && !(lat_direct && chan_idx(ac) == fill_chan);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid   <= 1'b0;
-      stage_chan    <= '0;
-      stage_two     <= 1'b0;
-      lat_upd_valid <= 1'b0;
-      lat_upd_chan  <= '0;
-      lat_upd_addr  <= '0;
-      head_lat      <= '0;
+      stage_valid <= 1'b0;
+      stage_chan  <= '0;
+      stage_two   <= 1'b0;
+      head_lat    <= '0;
     end else begin
-      stage_valid   <= place;
-      stage_chan    <= ac;
-      stage_two     <= append == 2'd2;
-      lat_upd_valid <= read_go && grant_list.count > count_t'(consume);
-      lat_upd_chan  <= chan_idx(gc);
-      lat_upd_addr  <= grant_next.head;
-      if (lat_upd_valid && !(lat_direct && chan_idx(ac) == lat_upd_chan))
-        head_lat[lat_upd_chan] <= cell_cls[lat_upd_addr];
+      stage_valid <= place;
+      stage_chan  <= ac;
+      stage_two   <= append == 2'd2;
+      if (lat_fill) head_lat[fill_chan] <= fill_q.lat_next1 ? link_next1_cls : link_self_cls;
       if (lat_direct) head_lat[chan_idx(ac)] <= first_hdr.cls;
     end
   end
 
+  // The granted channel's pair count is in the fill register for a cycle.
+  // It is taken before the link read, which can only lower it.
   for (genvar c = 0; c < N; c++) begin : g_two_ok
-    assign head_two_ok[c] = chan_list[c].bad == '0;
+    assign head_two_ok[c] = fill_hot[c] ? fill_bad_q == '0 : chan_bad[c] == '0;
   end
 
   // ===========================================================================
   // Bypass request
   // ===========================================================================
 
-  assign byp_valid = in_valid && append_list.count == '0 && !link.init;
+  assign byp_valid = in_valid && a_count == '0 && !link.init;
 
   always_comb begin
     byp_req      = '0;
@@ -726,8 +849,8 @@ module mc_txbuf
   assign held_cells[1] = (skid_beat.last && skid_beat.keep[BeatBytes-1:CellBytes] == '0) ? 2'd1 : 2'd2;
   assign held_cells[2] = (s_tlast && s_tkeep[BeatBytes-1:CellBytes] == '0) ? 2'd1 : 2'd2;
 
-  for (genvar c = 0; c < N; c++) begin : g_count
-    assign counts[c] = chan_list[c].count;
+  for (genvar c = 0; c < N; c++) begin : g_counts
+    assign counts[c] = chan_count[c];
   end
 
   mc_txbuf_quota #(
@@ -746,6 +869,13 @@ module mc_txbuf
       .place_chan   (ac),
       .place_need   (cells_left),
       .place_ok     (quota_ok),
+      .grant_ev     (read_go),
+      .grant_chan   (gc),
+      .grant_count  (g_rem),
+      .append_ev    (place),
+      .append_base  (a_count),
+      .append_sub   (same_chan ? consume : 2'd0),
+      .append_add   (append),
       .tx_chan_ready(tx_chan_ready)
   );
 
@@ -771,7 +901,7 @@ module mc_txbuf
 
   a_grant_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_go |-> grant_list.count >= count_t'(consume));
+    read_go |-> g_count >= count_t'(consume));
 
   a_two_banks :
   assert property (@(posedge clk) disable iff (!rst_n)

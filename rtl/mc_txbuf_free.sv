@@ -1,6 +1,12 @@
 // =============================================================================
-// mc_txbuf_free.sv : free cell list of one staging bank
+// mc_txbuf_free.sv : free cell set of one staging bank
 // =============================================================================
+
+// The free cells of the bank are kept as one bit per cell. The cell handed
+// out next is the free cell of lowest index, found by a tree of DEPTH - 1
+// two-way picks of depth log2(DEPTH). A cell freed in a cycle can be handed
+// out from the next cycle on: the bank read that frees it has then captured
+// its data, header and links.
 
 module mc_txbuf_free #(
     parameter  int unsigned DEPTH  = 128,
@@ -20,25 +26,56 @@ module mc_txbuf_free #(
     output logic              nonempty
 );
 
-  logic [IndexW-1:0] entry  [DEPTH];
-  logic [IndexW-1:0] rd_ptr;
-  logic [IndexW-1:0] wr_ptr;
-
-  assign head_index = entry[rd_ptr];
+  logic [DEPTH-1:0] free_q;
 
   // ===========================================================================
-  // Pointers and count
+  // Lowest free cell
   // ===========================================================================
 
+  // Level l holds DEPTH >> l nodes, each with a valid bit and the index of
+  // the lowest free cell below it.
+  logic              node_any[IndexW+1][DEPTH];
+  logic [IndexW-1:0] node_idx[IndexW+1][DEPTH];
+
+  always_comb begin
+    for (int l = 0; l <= IndexW; l++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        node_any[l][i] = 1'b0;
+        node_idx[l][i] = '0;
+      end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      node_any[0][i] = free_q[i];
+      node_idx[0][i] = IndexW'(i);
+    end
+    for (int l = 1; l <= IndexW; l++) begin
+      for (int i = 0; i < (DEPTH >> l); i++) begin
+        node_any[l][i] = node_any[l-1][2*i] || node_any[l-1][2*i+1];
+        node_idx[l][i] = node_any[l-1][2*i] ? node_idx[l-1][2*i] : node_idx[l-1][2*i+1];
+      end
+    end
+  end
+
+  assign head_index = node_idx[IndexW][0];
+
+  // ===========================================================================
+  // Free bits and count
+  // ===========================================================================
+
+  logic [DEPTH-1:0] take_bit;
+  logic [DEPTH-1:0] give_bit;
+
+  assign take_bit = pop ? (DEPTH'(1) << head_index) : '0;
+  assign give_bit = push ? (DEPTH'(1) << push_index) : '0;
+
+  // The set starts full with every cell of the bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr   <= '0;
-      wr_ptr   <= '0;
+      free_q   <= '1;
       count    <= CountW'(DEPTH);
       nonempty <= 1'b1;
     end else begin
-      if (pop) rd_ptr <= rd_ptr + 1'b1;
-      if (push) wr_ptr <= wr_ptr + 1'b1;
+      free_q <= (free_q & ~take_bit) | give_bit;
       if (push && !pop) begin
         count    <= count + 1'b1;
         nonempty <= 1'b1;
@@ -50,22 +87,11 @@ module mc_txbuf_free #(
   end
 
   // ===========================================================================
-  // Entries
-  // ===========================================================================
-
-  // The list starts full with every index of the bank, so the entries are
-  // reset like control state.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < DEPTH; i++) entry[i] <= IndexW'(i);
-    end else if (push) begin
-      entry[wr_ptr] <= push_index;
-    end
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  a_depth_pow2 :
+  assert property (@(posedge clk) (DEPTH & (DEPTH - 1)) == 0);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> nonempty);
@@ -75,5 +101,14 @@ module mc_txbuf_free #(
 
   a_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) nonempty == (count != '0));
+
+  a_head_free :
+  assert property (@(posedge clk) disable iff (!rst_n) nonempty |-> free_q[head_index]);
+
+  a_push_used :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !free_q[push_index]);
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count == CountW'($countones(free_q)));
 
 endmodule

@@ -26,6 +26,17 @@ module mc_txbuf_quota
     input  mc_chan_t                          place_chan,
     input  logic     [       1:0]             place_need,
     output logic                              place_ok,
+    // Count changes of this cycle. The grant gives its channel's count after
+    // the grant alone. The append gives its channel's count before this cycle,
+    // the cells the grant takes from it in the same cycle and the cells added,
+    // so that its count after both is the grant's when they name one channel.
+    input  logic                              grant_ev,
+    input  mc_chan_t                          grant_chan,
+    input  logic     [CountW-1:0]             grant_count,
+    input  logic                              append_ev,
+    input  logic     [CountW-1:0]             append_base,
+    input  logic     [       1:0]             append_sub,
+    input  logic     [       1:0]             append_add,
     output logic     [     N-1:0]             tx_chan_ready
 );
 
@@ -37,6 +48,7 @@ module mc_txbuf_quota
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [WideW-1:0] wide_t;
+  typedef logic [ChanIdxW-1:0] idx_t;
 
   // Shared cells charged to a channel holding the given count
   function automatic wide_t over_resv(wide_t cells);
@@ -53,7 +65,13 @@ module mc_txbuf_quota
     return (over_new <= WideW'(quota)) && (over_new - over_now <= shared_free);
   endfunction
 
-  function automatic logic [ChanIdxW-1:0] chan_idx(mc_chan_t chan);
+  // The quota rule alone for a full beat: max(0, plus + 2 - Resv) <= quota,
+  // where plus is the count plus two
+  function automatic logic quota_room(wide_t plus, logic [QuotaW-1:0] quota);
+    return plus <= WideW'(quota) + WideW'(Resv);
+  endfunction
+
+  function automatic idx_t chan_idx(mc_chan_t chan);
     return chan[ChanIdxW-1:0];
   endfunction
 
@@ -62,14 +80,19 @@ module mc_txbuf_quota
   // ===========================================================================
 
   logic [QuotaW-1:0] quota[N];
+  logic              tbl_write;
+  idx_t              tbl_idx;
+
+  assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
+  assign tbl_idx   = chan_idx(tbl_req.chan);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) quota[c] <= DefQuotaCells;
       tbl_rdata <= '0;
     end else begin
-      if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= quota[chan_idx(tbl_req.chan)];
-      if (tbl_req.wr && tbl_req.tbl == TBL_QUOTA) quota[chan_idx(tbl_req.chan)] <= tbl_req.wdata;
+      if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= quota[tbl_idx];
+      if (tbl_write) quota[tbl_idx] <= tbl_req.wdata;
     end
   end
 
@@ -85,6 +108,66 @@ module mc_txbuf_quota
   );
 
   // ===========================================================================
+  // Quota room per channel
+  // ===========================================================================
+
+  // room[c] tells that channel c, with the cells it holds, takes a full beat
+  // under its quota. It changes only with the channel's count or quota, so it
+  // is computed for the channels named by the events of the cycle and written
+  // back by channel, instead of once per channel in every cycle.
+  logic [N-1:0] room;
+  logic [N-1:0] grant_hot;
+  logic [N-1:0] append_hot;
+  logic [N-1:0] tbl_hot;
+  logic [  2:0] append_delta;     // count after, less the count before, plus two
+  logic [  4:0] append_room;      // by append_delta
+  logic [  4:0] append_room_new;  // the same under the quota being written
+  logic         grant_room;
+  logic         append_room_sel;
+  logic         tbl_room;
+
+  assign append_delta = 3'd2 - 3'(append_sub) + 3'(append_add);
+
+  always_comb begin
+    for (int d = 0; d < 5; d++) begin
+      append_room[d] = quota_room(WideW'(append_base) + WideW'(d), quota[chan_idx(place_chan)]);
+      append_room_new[d] = quota_room(WideW'(append_base) + WideW'(d), tbl_req.wdata);
+    end
+  end
+
+  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), quota[chan_idx(grant_chan)]);
+  assign append_room_sel = append_room[append_delta];
+
+  // A table write takes the count its channel has after this cycle's events
+  always_comb begin
+    if (append_ev && chan_idx(place_chan) == tbl_idx) tbl_room = append_room_new[append_delta];
+    else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
+      tbl_room = quota_room(WideW'(grant_count) + WideW'(2), tbl_req.wdata);
+    else tbl_room = quota_room(WideW'(count[tbl_idx]) + WideW'(2), tbl_req.wdata);
+  end
+
+  always_comb begin
+    grant_hot  = '0;
+    append_hot = '0;
+    tbl_hot    = '0;
+    grant_hot[chan_idx(grant_chan)]  = grant_ev;
+    append_hot[chan_idx(place_chan)] = append_ev;
+    tbl_hot[tbl_idx]                 = tbl_write;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room <= {N{quota_room(WideW'(2), DefQuotaCells)}};
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (tbl_hot[c]) room[c] <= tbl_room;
+        else if (append_hot[c]) room[c] <= append_room_sel;
+        else if (grant_hot[c]) room[c] <= grant_room;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Channel ready
   // ===========================================================================
 
@@ -92,9 +175,9 @@ module mc_txbuf_quota
   // charged to their channels before they are placed. A beat sent while its
   // ready bit is high then always passes the placement check.
   count_t held_base[Held];
-  wide_t held_extra;
-  wide_t charged_used;
-  wide_t charged_free;
+  wide_t  held_extra;
+  wide_t  charged_used;
+  wide_t  charged_free;
 
   always_comb begin
     held_extra = '0;
@@ -113,24 +196,44 @@ module mc_txbuf_quota
     charged_free = (charged_used >= WideW'(Shared)) ? '0 : WideW'(Shared) - charged_used;
   end
 
-  count_t charged[N];
+  // A channel with a held beat is checked in full with all its held cells
+  count_t       held_total [Held];
+  logic         held_fit   [Held];
+  logic [N-1:0] held_hot   [Held];
 
   always_comb begin
-    for (int c = 0; c < N; c++) begin
-      charged[c] = count[c];
-      for (int k = 0; k < Held; k++) begin
-        if (held_valid[k] && chan_idx(held_chan[k]) == ChanIdxW'(c))
-          charged[c] = charged[c] + count_t'(held_cells[k]);
+    for (int k = 0; k < Held; k++) begin
+      held_total[k] = count[chan_idx(held_chan[k])];
+      for (int j = 0; j < Held; j++) begin
+        if (held_valid[j] && held_chan[j] == held_chan[k])
+          held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
+      held_fit[k] = fits(held_total[k], quota[chan_idx(held_chan[k])], charged_free, 2'd2);
+      held_hot[k] = '0;
+      held_hot[k][chan_idx(held_chan[k])] = held_valid[k];
     end
   end
+
+  // Any other channel holds its stored count. Its shared use grows by 0, 1
+  // or 2 cells with a full beat, as the count is below, at or above Resv - 2.
+  logic free_ge1;
+  logic free_ge2;
+
+  assign free_ge1 = charged_free >= WideW'(1);
+  assign free_ge2 = charged_free >= WideW'(2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_chan_ready <= '0;
     end else begin
-      for (int c = 0; c < N; c++)
-      tx_chan_ready[c] <= fits(charged[c], quota[c], charged_free, 2'd2);
+      for (int c = 0; c < N; c++) begin
+        if (held_hot[0][c]) tx_chan_ready[c] <= held_fit[0];
+        else if (held_hot[1][c]) tx_chan_ready[c] <= held_fit[1];
+        else if (held_hot[2][c]) tx_chan_ready[c] <= held_fit[2];
+        else
+          tx_chan_ready[c] <= room[c] && (WideW'(count[c]) + WideW'(2) <= WideW'(Resv) ||
+              (WideW'(count[c]) + WideW'(1) == WideW'(Resv) && free_ge1) || free_ge2);
+      end
     end
   end
 
@@ -140,6 +243,17 @@ module mc_txbuf_quota
 
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) WideW'(shared_used) <= WideW'(Shared));
+
+  // The stored room matches the quota rule for every channel
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    room == room_ref());
+
+  function automatic logic [N-1:0] room_ref();
+    logic [N-1:0] ref_bits;
+    for (int c = 0; c < N; c++) ref_bits[c] = quota_room(WideW'(count[c]) + WideW'(2), quota[c]);
+    return ref_bits;
+  endfunction
 
   if (Resv >= 2) begin : g_reserve
     a_reserve_ready :

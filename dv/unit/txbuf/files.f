@@ -2,6 +2,7 @@ rtl/mc_pkg.sv
 rtl/mc_ram_sp.sv
 rtl/mc_rf_1r1w.sv
 rtl/mc_txbuf_free.sv
+rtl/mc_txbuf_link.sv
 rtl/mc_txbuf_quota.sv
 rtl/mc_txbuf.sv
 dv/unit/txbuf/tb_txbuf_env.sv

@@ -120,6 +120,8 @@ module tb_txbuf_env
     int unsigned      chan;
     longint           accepted;
     logic [CellW-1:0] data;
+    int               bank;     // staging bank, once written
+    longint           written;  // cycle of the write
   } rec_t;
 
   typedef struct {
@@ -160,6 +162,21 @@ module tb_txbuf_env
   bit          traffic_on;
   bit          directed;
   bit          held_ready          [       $];
+
+  // Scripted scenarios: the source, the grants and the bypass answer follow
+  // these settings instead of the random ones.
+  typedef struct {
+    int unsigned chan;
+    int unsigned len;   // bytes, or 0 for a cycle with no beat
+    logic        last;
+    int          cls;   // class of a first beat, -1 for a random one
+  } sc_beat_t;
+
+  bit          scripted;
+  sc_beat_t    sc_beats            [       $];
+  int          sc_gnt_chan;                     // channel granted each cycle, -1 none
+  bit          sc_gnt_two;                      // two-cell grants where allowed
+  int          sc_quota_wr         [       $];  // channels whose quota is reset
   longint      last_quota_wr;
 
   // Statistics
@@ -178,6 +195,36 @@ module tb_txbuf_env
   int unsigned n_split;
   int unsigned n_lat2;
   int unsigned n_sent_ready;
+
+  // Bank shadow: the model's own view of where its records sit, from the
+  // bank each write went to, and the rules on the choice of that bank.
+  localparam int unsigned Banks = CFG.tx_banks;
+  localparam int unsigned BankDepth = CFG.tx_cells / CFG.tx_banks;
+
+  typedef struct {
+    longint cyc;
+    int     bank;
+  } bank_read_t;
+
+  int          occ                 [   Banks];  // cells per bank at the start of the last cycle
+  int          cnt_shadow          [       N];  // cells per channel, same time
+  int          tail_bank           [       N];  // bank of the last cell written per channel
+  int          prev_bank           [       N];  // bank of the cell before it
+  bank_read_t  bank_reads          [       $];  // banks read by grants, by cycle
+  int          wr_count;                        // cells written in the last cycle
+  int          wr_chan;
+  int          wr_bank             [       2];
+  int          wr_cells_left;                   // cells the beat still had
+
+  // Coverage of the situations of the reworked structures
+  int unsigned n_b2b;          // grants of one channel in consecutive cycles, links filled
+  int unsigned n_same_cycle;   // append and grant of one channel in one cycle
+  int unsigned n_link_prev;    // grant using a link written in the previous cycle
+  int unsigned n_same_bank;    // cell written behind a cell of its own bank
+  int unsigned n_two_shared;   // two-cell grant wanted while the head pair shares a bank
+  int unsigned n_two_after;    // two-cell grant on a channel that had a same-bank pair
+  int unsigned n_pair_split;   // two-cell beat written as two behind a same-bank pair
+  bit          had_shared          [       N];
 
   function automatic int over_resv(int cells);
     return (cells > int'(Resv)) ? cells - int'(Resv) : 0;
@@ -217,6 +264,15 @@ module tb_txbuf_env
       open_cls[c]     = 0;
     end
     for (int s = 0; s < SlotRing; s++) slot[s].used = 0;
+    for (int b = 0; b < Banks; b++) occ[b] = 0;
+    for (int c = 0; c < N; c++) begin
+      cnt_shadow[c] = 0;
+      tail_bank[c]  = -1;
+      prev_bank[c]  = -1;
+      had_shared[c] = 0;
+    end
+    bank_reads.delete();
+    wr_count = 0;
     consumed_prev_chan  = 0;
     consumed_prev_count = 0;
     bypass_prev_chan    = 0;
@@ -263,6 +319,8 @@ module tb_txbuf_env
     rec.chan   = chan;
     rec.accepted = cycle;
     rec.data   = data[CellW-1:0];
+    rec.bank   = -1;
+    rec.written = -1;
     expect_q[chan].push_back(rec);
     if (cells == 2) begin
       rec.sop    = 0;
@@ -363,6 +421,105 @@ module tb_txbuf_env
   endfunction
 
   // ===========================================================================
+  // Bank shadow
+  // ===========================================================================
+
+  // Called in cycle t+1 for the cells written in cycle t, before the model
+  // drops the cells of the grant presented in cycle t. occ and cnt_shadow
+  // hold the state at the start of cycle t.
+  function automatic void bank_step();
+    bit read_at [Banks];
+    int chan;
+    int count;
+
+    for (int b = 0; b < Banks; b++) read_at[b] = 0;
+    while (bank_reads.size() > 0 && bank_reads[0].cyc < cycle - 1) void'(bank_reads.pop_front());
+    foreach (bank_reads[i]) if (bank_reads[i].cyc == cycle - 1) read_at[bank_reads[i].bank] = 1;
+
+    // grants of one channel in consecutive cycles, the second on filled links
+    if (grant_valid && !grant[RelBit] && consumed_prev_count > 0 &&
+        int'(grant.chan) == consumed_prev_chan && cnt_shadow[consumed_prev_chan] >= 3)
+      n_b2b++;
+
+    if (stage_valid) begin
+      count = stage_two ? 2 : 1;
+      chan  = int'(stage_chan);
+      if (wr_count != count || wr_chan != chan) fail("stage event unlike the cells written");
+      for (int k = 0; k < count; k++) begin
+        if (read_at[wr_bank[k]]) fail("cell written to a bank read in the same cycle");
+        if (occ[wr_bank[k]] >= int'(BankDepth)) fail("cell written to a full bank");
+      end
+      if (count == 2 && wr_bank[0] == wr_bank[1]) fail("two cells of one beat in one bank");
+      // The first cell joins the bank of its channel's last cell only when no
+      // other bank has room and is free of reads.
+      if (cnt_shadow[chan] != 0 && wr_bank[0] == tail_bank[chan]) begin
+        for (int b = 0; b < Banks; b++) begin
+          if (b != wr_bank[0] && !read_at[b] && occ[b] < int'(BankDepth))
+            fail($sformatf("cell of channel %0d in the bank of the cell before it, bank %0d free",
+                           chan, b));
+        end
+        n_same_bank++;
+        had_shared[chan] = 1;
+      end
+      // Two cells are never appended behind two cells of one bank
+      if (count == 2 && cnt_shadow[chan] >= 2 && tail_bank[chan] == prev_bank[chan])
+        fail("two cells appended behind a same-bank pair");
+      // A beat with two cells left is written as one only when no second
+      // bank is free of reads with room, or behind a same-bank pair.
+      if (count == 1 && wr_cells_left == 2) begin
+        int others;
+        others = 0;
+        for (int b = 0; b < Banks; b++)
+          if (b != wr_bank[0] && !read_at[b] && occ[b] < int'(BankDepth)) others++;
+        if (cnt_shadow[chan] >= 2 && tail_bank[chan] == prev_bank[chan]) begin
+          if (others > 0) n_pair_split++;
+        end else if (others > 0) begin
+          fail("beat split while a second bank was free");
+        end
+      end
+      // append and grant of one channel in one cycle
+      if (consumed_prev_count > 0 && consumed_prev_chan == chan) n_same_cycle++;
+      // the new cells are the last staged records of the channel
+      for (int k = 0; k < count; k++) begin
+        expect_q[chan][staged[chan]-count+k].bank    = wr_bank[k];
+        expect_q[chan][staged[chan]-count+k].written = cycle - 1;
+        occ[wr_bank[k]]++;
+        prev_bank[chan] = tail_bank[chan];
+        tail_bank[chan] = wr_bank[k];
+      end
+      cnt_shadow[chan] += count;
+    end
+
+    for (int b = 0; b < Banks; b++) if (read_at[b]) occ[b]--;
+    if (consumed_prev_count > 0) cnt_shadow[consumed_prev_chan] -= consumed_prev_count;
+    for (int b = 0; b < Banks; b++) if (occ[b] < 0) fail("bank shadow below zero");
+  endfunction
+
+  // Checks on the grant presented in this cycle and on head_two_ok, once the
+  // cells written in the last cycle are staged.
+  function automatic void grant_cover();
+    int chan;
+    int k;
+    if (grant_valid && !grant[RelBit]) begin
+      chan = int'(grant.chan);
+      k = grant.two ? 2 : 1;
+      // The grant's records are gone from the queue: the links read name the
+      // records now at its front.
+      if (k == 1 && staged[chan] >= 2 && expect_q[chan][1].written == cycle - 1) n_link_prev++;
+      if (k == 2 && ((staged[chan] >= 1 && expect_q[chan][0].written == cycle - 1) ||
+                     (staged[chan] >= 2 && expect_q[chan][1].written == cycle - 1)))
+        n_link_prev++;
+    end
+    // head_two_ok high: the first two records left after every grant issued
+    // are in different banks
+    for (int c = 0; c < N; c++) begin
+      if (head_two_ok[c] && staged[c] >= 2 && expect_q[c][0].bank == expect_q[c][1].bank)
+        fail($sformatf("head_two_ok[%0d] with both head records in bank %0d", c,
+                       expect_q[c][0].bank));
+    end
+  endfunction
+
+  // ===========================================================================
   // Per-cycle model
   // ===========================================================================
 
@@ -433,6 +590,8 @@ module tb_txbuf_env
       used_now[chan] += count;
       if (staged[chan] > expect_q[chan].size()) fail("more cells staged than records accepted");
     end
+    bank_step();
+    grant_cover();
     used_now[consumed_prev_chan] -= consumed_prev_count;
     for (int c = 0; c < N; c++) if (used_now[c] < 0) fail("cells of a channel below zero");
     used_prev = used_now;
@@ -508,6 +667,13 @@ module tb_txbuf_env
     if (s_tvalid && !s_tready) n_stall++;
     if (u_dut.in_split) n_split++;
 
+    // cells written in this cycle, for the bank shadow
+    wr_count = int'(u_dut.append);
+    wr_cells_left = int'(u_dut.cells_left);
+    wr_chan  = int'(u_dut.ac);
+    wr_bank[0] = int'(u_dut.new0) / int'(BankDepth);
+    wr_bank[1] = int'(u_dut.new1) / int'(BankDepth);
+
     // grant and bypass in this cycle, counted into next cycle's cells
     consumed_prev_count = 0;
     if (grant_valid && !grant[RelBit]) begin
@@ -536,7 +702,7 @@ module tb_txbuf_env
     grant_next = 0;
     grant_valid <= 1'b0;
     grant <= '0;
-    if (hold_left == 0 && chance(85)) begin
+    if (scripted ? sc_gnt_chan >= 0 : hold_left == 0 && chance(85)) begin
       mc_grant_t g;
       int        start;
       g = '0;
@@ -547,7 +713,8 @@ module tb_txbuf_env
         c = (start + i) % N;
         if (chan < 0 && staged[c] > 0) chan = c;
       end
-      if (chance(3)) begin
+      if (scripted) chan = (staged[sc_gnt_chan] > 0) ? sc_gnt_chan : -1;
+      if (!scripted && chance(3)) begin
         g.chan = mc_chan_t'(rnd_below(N));
         g.lat = chance(50);
         g.rel_m1 = 5'(rnd_below(CellBytes - 1));
@@ -559,15 +726,24 @@ module tb_txbuf_env
         g.chan = mc_chan_t'(chan);
         g.lat  = chance(50);
         g.two  = 0;
-        if (staged[chan] >= 2 && chance(70)) begin
+        if (staged[chan] >= 2 && (scripted ? sc_gnt_two : chance(70))) begin
           if (head_two_ok[chan]) g.two = 1;
           else n_two_blocked++;
+          if (expect_q[chan][0].bank == expect_q[chan][1].bank) n_two_shared++;
         end
         count = g.two ? 2 : 1;
+        if (g.two && expect_q[chan][0].bank == expect_q[chan][1].bank)
+          fail("two-cell grant of two records in one bank");
+        for (int r = 0; r < count; r++)
+          bank_reads.push_back('{cyc: cycle + 1, bank: expect_q[chan][r].bank});
         staged[chan] -= count;
         grant_next = 1;
         fill_slot(cycle + 3, 0, g.lat, chan, 0, count);
         if (g.two) n_grant_two++;
+        if (g.two && had_shared[chan]) begin
+          n_two_after++;
+          had_shared[chan] = 0;
+        end
       end
       grant_valid <= grant_next;
       grant <= g;
@@ -585,14 +761,25 @@ module tb_txbuf_env
       end
     end
 
-    byp_allow <= !grant_next && !grant_valid && !init_next && hold_left == 0 && (directed || chance(
-        70
-    ));
+    byp_allow <= !grant_next && !grant_valid && !init_next && hold_left == 0 && !scripted &&
+        (directed || chance(70));
 
     // source
     if (!(s_tvalid && !s_tready)) begin
       s_tvalid <= 1'b0;
-      if (source_on && !directed && chance(80)) begin
+      if (scripted && sc_beats.size() > 0 && sc_beats[0].len == 0) begin
+        void'(sc_beats.pop_front());
+      end else if (scripted && sc_beats.size() > 0) begin
+        sc_beat_t b;
+        b = sc_beats.pop_front();
+        for (int w = 0; w < BeatW / 32; w++) next_data[32*w+:32] = rnd();
+        s_tdata  <= next_data;
+        s_tdest  <= ChanW'(b.chan);
+        s_tlast  <= b.last;
+        s_tuser  <= (b.cls < 0) ? 1'(chance(50)) : 1'(b.cls);
+        s_tkeep  <= (b.len == BeatBytes) ? '1 : ((BeatBytes'(1) << b.len) - 1);
+        s_tvalid <= 1'b1;
+      end else if (source_on && !directed && chance(80)) begin
         int unsigned pick;
         int unsigned len;
         logic [BeatBytes-1:0] keep;
@@ -635,7 +822,15 @@ module tb_txbuf_env
 
     // quota table
     tbl_req <= '0;
-    if (traffic_on && chance(3)) begin
+    if (sc_quota_wr.size() > 0) begin
+      mc_tbl_req_t t;
+      t       = '0;
+      t.wr    = 1'b1;
+      t.tbl   = TBL_QUOTA;
+      t.chan  = mc_chan_t'(sc_quota_wr.pop_front());
+      t.wdata = DefQuotaCells;
+      tbl_req <= t;
+    end else if (traffic_on && chance(3)) begin
       mc_tbl_req_t t;
       t = '0;
       t.chan = mc_chan_t'(chance(60) ? active_chan[rnd_below(ACTIVE)] : rnd_below(N));
@@ -656,6 +851,149 @@ module tb_txbuf_env
     end
 
     if (chance(1) && chance(10)) pick_active();
+  endtask
+
+  // ===========================================================================
+  // Scripted scenarios
+  // ===========================================================================
+
+  task automatic tick(int unsigned cycles = 1);
+    repeat (cycles) begin
+      @(posedge clk);
+      step();
+    end
+  endtask
+
+  // Waits until the script's beats are accepted and their cells staged
+  task automatic settle(int unsigned chan, int unsigned cells);
+    int unsigned waited;
+    waited = 0;
+    while (sc_beats.size() > 0 || s_tvalid || u_dut.in_valid || staged[chan] < int'(cells)) begin
+      tick();
+      if (++waited > 200) fail("scripted beats not staged");
+    end
+    tick(2);
+  endtask
+
+  // Grants the channel until it has no staged record left
+  task automatic drain_chan(int unsigned chan, bit two);
+    int unsigned waited;
+    waited      = 0;
+    sc_gnt_chan = int'(chan);
+    sc_gnt_two  = two;
+    while (staged[chan] > 0 || sc_beats.size() > 0 || s_tvalid || u_dut.in_valid) begin
+      tick();
+      if (++waited > 400) fail("scripted channel not drained");
+    end
+    sc_gnt_chan = -1;
+    tick(6);
+  endtask
+
+  function automatic void beats(int unsigned chan, int unsigned count, int unsigned len,
+                                int unsigned gap = 0, int cls = -1);
+    for (int i = 0; i < count; i++) begin
+      sc_beats.push_back('{chan: chan, len: len, last: 1'b1, cls: cls});
+      repeat (gap) sc_beats.push_back('{chan: chan, len: 0, last: 1'b1, cls: cls});
+    end
+  endfunction
+
+  task automatic run_scenarios();
+    int unsigned a;
+    int unsigned b;
+    int unsigned base_b2b;
+    int unsigned base_same;
+    int unsigned base_link;
+    int unsigned base_bank;
+    int unsigned base_shared;
+    int unsigned base_after;
+    int unsigned base_split;
+
+    a = active_chan[0];
+    b = active_chan[(a == active_chan[1 % ACTIVE]) ? 2 % ACTIVE : 1 % ACTIVE];
+    if (a == b) b = (a + 1) % N;
+    scripted    = 1;
+    sc_gnt_chan = -1;
+    sc_gnt_two  = 0;
+    for (int c = 0; c < N; c++) sc_quota_wr.push_back(c);
+    tick(N + 4);
+
+    base_b2b    = n_b2b;
+    base_same   = n_same_cycle;
+    base_link   = n_link_prev;
+    base_bank   = n_same_bank;
+    base_shared = n_two_shared;
+    base_after  = n_two_after;
+    base_split  = n_pair_split;
+
+    // Back-to-back grants of one channel: eight cells, granted in every
+    // cycle two at a time, then one at a time.
+    for (int two = 1; two >= 0; two--) begin
+      beats(a, 4, BeatBytes);
+      settle(a, 8);
+      drain_chan(a, two[0]);
+    end
+    if (n_b2b == base_b2b) fail("scenario: no back-to-back grants of one channel");
+
+    // Append and grant of one channel in one cycle: one-cell beats stream in
+    // while the channel is granted in every cycle.
+    for (int two = 0; two <= 1; two++) begin
+      beats(a, 1, BeatBytes);
+      settle(a, 2);
+      beats(a, 8, two ? BeatBytes : CellBytes);
+      drain_chan(a, two[0]);
+    end
+    if (n_same_cycle == base_same) fail("scenario: no append and grant of one channel in one cycle");
+
+    // A grant using a link written in the previous cycle: two cells staged,
+    // one more written, and the grant presented at a range of distances
+    // from that write.
+    for (int gap = 0; gap < 5; gap++) begin
+      for (int two = 0; two <= 1; two++) begin
+        beats(a, 1, BeatBytes);
+        settle(a, 2);
+        beats(a, 1, CellBytes);
+        tick(gap);
+        drain_chan(a, two[0]);
+      end
+    end
+    if (n_link_prev == base_link) fail("scenario: no grant on a link of the previous cycle");
+
+    // Cells that share a bank: one-cell grants of channel b read a bank in
+    // every cycle while one-cell bulk beats of channel a are written every
+    // other cycle, so that with few banks a cell of a must join the bank of
+    // the one before it. Full beats of a follow once b is drained, behind a
+    // same-bank pair, and channel a is then granted two at a time where
+    // allowed.
+    for (int round = 0; round < 4; round++) begin
+      beats(b, 4, BeatBytes);
+      settle(b, 8);
+      sc_gnt_chan = int'(b);
+      sc_gnt_two  = 0;
+      beats(a, 3, CellBytes, 1 + round % 2, 0);
+      while (sc_beats.size() > 0 || s_tvalid || u_dut.in_valid) tick();
+      drain_chan(b, 0);
+      beats(a, 2, BeatBytes);
+      while (sc_beats.size() > 0 || s_tvalid || u_dut.in_valid) tick();
+      tick(2);
+      if ($test$plusargs("sc_debug")) begin
+        $write("[%s] round %0d banks of a:", NAME, round);
+        for (int i = 0; i < staged[a]; i++) $write(" %0d", expect_q[a][i].bank);
+        $display(" head_two_ok %0d", head_two_ok[a]);
+      end
+      drain_chan(a, 1);
+    end
+    if (Banks <= 2) begin
+      if (n_same_bank == base_bank) fail("scenario: no cell in the bank of the cell before it");
+      if (n_two_shared == base_shared) fail("scenario: no two-cell grant held back by a shared pair");
+      if (n_two_after == base_after) fail("scenario: no two-cell grant after a shared pair");
+      if (n_pair_split == base_split) fail("scenario: no beat split behind a shared pair");
+    end
+
+    $display("[%s] scenarios: back-to-back %0d, append with grant %0d, links of last cycle %0d, same-bank cells %0d, two held back %0d, two after %0d, split %0d",
+             NAME, n_b2b - base_b2b, n_same_cycle - base_same, n_link_prev - base_link,
+             n_same_bank - base_bank, n_two_shared - base_shared, n_two_after - base_after,
+             n_pair_split - base_split);
+    scripted = 0;
   endtask
 
   // ===========================================================================
@@ -723,6 +1061,9 @@ module tb_txbuf_env
     source_on  = 1;
     traffic_on = 1;
     directed   = 0;
+    scripted   = 0;
+    sc_gnt_chan = -1;
+    sc_gnt_two = 0;
 
     // an edge on rst_n, so that the asynchronous reset acts before the clock
     #1ps rst_n = 0;
@@ -764,6 +1105,7 @@ module tb_txbuf_env
       @(posedge clk);
       step();
     end
+    run_scenarios();
     // idle buffer: single beats must bypass in two cycles
     directed = 1;
     for (int k = 0; k < 4; k++) begin
@@ -794,6 +1136,10 @@ module tb_txbuf_env
         NAME, n_stall, n_two_blocked, n_split, n_resets, n_inits, n_quota_wr);
     $display("[%s] bypasses in two cycles %0d, beats sent while ready %0d", NAME, n_lat2,
              n_sent_ready);
+    $display(
+        "[%s] back-to-back grants %0d, append with grant %0d, links of last cycle %0d, same-bank cells %0d, two wanted on a shared pair %0d, two after a shared pair %0d, split behind a shared pair %0d",
+        NAME, n_b2b, n_same_cycle, n_link_prev, n_same_bank, n_two_shared, n_two_after,
+        n_pair_split);
     done = 1;
   end
 
