@@ -79,7 +79,18 @@ module mc_txbuf
     logic                sop;
   } cell_hdr_t;
 
-  localparam int unsigned CellHdrW = $bits(cell_hdr_t);
+  // Header bits kept per cell beside the bank. A cell shorter than
+  // CellBytes keeps its length in its last data byte, which is beyond the
+  // record.
+  typedef struct packed {
+    logic full;
+    logic cls;
+    logic eop;
+    logic sop;
+  } cell_flags_t;
+
+  localparam int unsigned CellFlagsW = $bits(cell_flags_t);
+  localparam int unsigned LenByteLo = CellW - 8;
 
   // Link read of a grant, applied to the list in the next cycle
   typedef struct packed {
@@ -370,12 +381,6 @@ module mc_txbuf
     end
   end
 
-  always_ff @(posedge clk) begin
-    fill_head_q  <= g_new_head;
-    fill_head2_q <= g_new_head2;
-    fill_bad_q   <= g_new_bad;
-  end
-
   // ===========================================================================
   // Write allocation
   // ===========================================================================
@@ -506,6 +511,13 @@ module mc_txbuf
     if (same_chan && link_inc) g_new_bad = g_new_bad + 1'b1;
   end
 
+  // The grant's head fields wait in the fill register for the link read
+  always_ff @(posedge clk) begin
+    fill_head_q  <= g_new_head;
+    fill_head2_q <= g_new_head2;
+    fill_bad_q   <= g_new_bad;
+  end
+
   // Append to a channel not granted in this cycle
   assign a_new_count = a_count + count_t'(append);
   assign a_new_bad   = a_bad + (link_inc ? count_t'(1) : '0);
@@ -630,7 +642,7 @@ module mc_txbuf
   // ===========================================================================
 
   logic      [CellW-1:0] ram_rdata[Banks];
-  cell_hdr_t             hdr_rdata[Banks];
+  cell_flags_t           flags_rdata[Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic   push;
@@ -654,6 +666,14 @@ module mc_txbuf
         .nonempty  (bank_nonempty[b])
     );
 
+    cell_hdr_t        w_hdr;
+    cell_flags_t      w_flags;
+    logic [CellW-1:0] w_data;
+
+    assign w_hdr  = (pick0[BankW-1:0] == bank_t'(b)) ? first_hdr : hdr_hi;
+    assign w_data = (pick0[BankW-1:0] == bank_t'(b)) ? first_data : in_beat.data[BeatW-1:CellW];
+    assign w_flags = '{full: w_hdr.len_m1 == '1, cls: w_hdr.cls, eop: w_hdr.eop, sop: w_hdr.sop};
+
     mc_ram_sp #(
         .DEPTH(BankDepth),
         .WIDTH(CellW)
@@ -662,21 +682,21 @@ module mc_txbuf
         .ce   (read_mask[b] || write_mask[b]),
         .we   (write_mask[b]),
         .addr (addr),
-        .wdata(pick0[BankW-1:0] == bank_t'(b) ? first_data : in_beat.data[BeatW-1:CellW]),
+        .wdata((w_hdr.len_m1 == '1) ? w_data : {8'(w_hdr.len_m1), w_data[LenByteLo-1:0]}),
         .rdata(ram_rdata[b])
     );
 
     mc_rf_1r1w #(
         .DEPTH(BankDepth),
-        .WIDTH(CellHdrW)
+        .WIDTH(CellFlagsW)
     ) u_hdr (
         .clk  (clk),
         .we   (write_mask[b]),
         .waddr(free_head[b]),
-        .wdata(pick0[BankW-1:0] == bank_t'(b) ? first_hdr : hdr_hi),
+        .wdata(w_flags),
         .re   (read_mask[b]),
         .raddr(push_index),
-        .rdata(hdr_rdata[b])
+        .rdata(flags_rdata[b])
     );
   end
 
@@ -743,6 +763,10 @@ module mc_txbuf
   mc_record_t [         1:0] out_rec;
   cell_hdr_t                 rd_hdr0;
   cell_hdr_t                 rd_hdr1;
+  cell_flags_t               rd_flags0;
+  cell_flags_t               rd_flags1;
+  logic       [   CellW-1:0] rd_data0;
+  logic       [   CellW-1:0] rd_data1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -766,8 +790,22 @@ module mc_txbuf
     end
   end
 
-  assign rd_hdr0 = hdr_rdata[rd_bank0];
-  assign rd_hdr1 = hdr_rdata[rd_bank1];
+  assign rd_flags0 = flags_rdata[rd_bank0];
+  assign rd_flags1 = flags_rdata[rd_bank1];
+  assign rd_data0  = ram_rdata[rd_bank0];
+  assign rd_data1  = ram_rdata[rd_bank1];
+  assign rd_hdr0   = '{
+          len_m1: rd_flags0.full ? '1 : rd_data0[LenByteLo+:CellLenW],
+          cls: rd_flags0.cls,
+          eop: rd_flags0.eop,
+          sop: rd_flags0.sop
+      };
+  assign rd_hdr1   = '{
+          len_m1: rd_flags1.full ? '1 : rd_data1[LenByteLo+:CellLenW],
+          cls: rd_flags1.cls,
+          eop: rd_flags1.eop,
+          sop: rd_flags1.sop
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -796,7 +834,7 @@ module mc_txbuf
           eop: rd_hdr0.eop,
           sop: rd_hdr0.sop
       };
-      out_rec[0].data <= ram_rdata[rd_bank0];
+      out_rec[0].data <= rd_data0;
       out_rec[1].hdr <= '{
           chan: rd_chan,
           len_m1: rd_hdr1.len_m1,
@@ -804,7 +842,7 @@ module mc_txbuf
           eop: rd_hdr1.eop,
           sop: rd_hdr1.sop
       };
-      out_rec[1].data <= ram_rdata[rd_bank1];
+      out_rec[1].data <= rd_data1;
     end else begin
       out_rec[0].hdr <= '{
           chan: ac,
