@@ -101,6 +101,32 @@ module mc_txbuf
     logic       lat_next1;   // new head is next1 of the old head2, else the old head2
   } fill_t;
 
+  // A channel's list tail, pair count, quota and packet state, as carried
+  // beside a beat in the skid and input registers
+  typedef struct packed {
+    count_t      count;
+    addr_t       tail;
+    addr_t       prev;
+    count_t      bad;
+    logic [15:0] quota;
+    logic        open;
+    logic        open_cls;
+  } held_t;
+
+  // This cycle's writes to the channel state, by kind
+  typedef struct packed {
+    count_t      g_count;   // grant, with the append of its own channel
+    count_t      a_count;   // append
+    count_t      a_bad;     // append to a channel not granted
+    logic        same;      // grant and append name one channel
+    count_t      f_bad;     // link fill
+    addr_t       tail;      // append
+    addr_t       prev;
+    logic [15:0] quota;     // table write
+    logic        open;      // beat taken
+    logic        open_cls;
+  } held_upd_t;
+
   typedef struct packed {
     logic [BeatW-1:0]     data;
     logic [BeatBytes-1:0] keep;
@@ -145,6 +171,29 @@ module mc_txbuf
     return pick;
   endfunction
 
+  // The carried state of a channel after this cycle's writes, which name the
+  // channel as the hit bits tell: grant (g), append (a), link fill (f), table
+  // write (w) and beat taken (t)
+  function automatic held_t held_step(held_t cur, held_upd_t upd, logic g, logic a, logic f,
+                                      logic w, logic t);
+    held_t nxt;
+    nxt = cur;
+    if (g) nxt.count = upd.g_count;
+    else if (a) nxt.count = upd.a_count;
+    if (a && !upd.same) nxt.bad = upd.a_bad;
+    else if (f) nxt.bad = upd.f_bad;
+    if (a) begin
+      nxt.tail = upd.tail;
+      nxt.prev = upd.prev;
+    end
+    if (w) nxt.quota = upd.quota;
+    if (t) begin
+      nxt.open     = upd.open;
+      nxt.open_cls = upd.open_cls;
+    end
+    return nxt;
+  endfunction
+
   // Positions of a list left to the link read of a grant
   function automatic fill_t grant_fill(count_t count, logic [1:0] consume);
     fill_t  fill;
@@ -172,6 +221,8 @@ module mc_txbuf
   count_t chan_bad    [    N];
   logic   open        [    N];
   logic   open_cls    [    N];
+  held_t  in_st;
+  held_t  skid_st;
   count_t shared_used;
   count_t cells_used;
   bank_t  rotate;
@@ -270,8 +321,8 @@ module mc_txbuf
   assign ac = in_beat.chan;
   assign two_cells = beat_len_m1 >= KeepIdxW'(CellBytes);
   assign cells_left = (two_cells && !in_half) ? 2'd2 : 2'd1;
-  assign beat_sop = !open[chan_idx(ac)];
-  assign beat_cls = beat_sop ? in_beat.user : open_cls[chan_idx(ac)];
+  assign beat_sop = !in_st.open;
+  assign beat_cls = beat_sop ? in_beat.user : in_st.open_cls;
 
   assign hdr_lo = '{
           len_m1: two_cells ? CellLenW'(CellBytes - 1) : beat_len_m1[CellLenW-1:0],
@@ -414,10 +465,10 @@ module mc_txbuf
 
   assign ai      = chan_idx(ac);
   assign a_fwd   = fill_valid && fill_chan == ai;
-  assign a_count = chan_count[ai];
-  assign a_tail  = chan_tail[ai];
-  assign a_prev  = chan_prev[ai];
-  assign a_bad   = a_fwd ? fill_bad : chan_bad[ai];
+  assign a_count = in_st.count;
+  assign a_tail  = in_st.tail;
+  assign a_prev  = in_st.prev;
+  assign a_bad   = a_fwd ? fill_bad : in_st.bad;
   assign avail   = bank_nonempty & ~read_mask;
 
   // Two cells are appended together only when the channel's last two cells
@@ -619,6 +670,69 @@ module mc_txbuf
     if (!rst_n) rotate <= '0;
     else if (append == 2'd2) rotate <= pick1[BankW-1:0] + 1'b1;
     else if (append == 2'd1) rotate <= pick0[BankW-1:0] + 1'b1;
+  end
+
+  // ===========================================================================
+  // Channel state of the held beats
+  // ===========================================================================
+
+  // The channel state of a beat is read from the tables once, at the port,
+  // and then carried with the beat through the skid and input registers,
+  // taking every write to the tables that names its channel.
+
+  logic          [ChanIdxW-1:0] pi;
+  logic          [ChanIdxW-1:0] si;
+  logic                         tbl_write;
+  logic          [ChanIdxW-1:0] tbl_idx;
+  logic          [        15:0] port_quota;
+  held_t                        port_st;
+  held_upd_t                    upd;
+  held_t                        port_next;
+  held_t                        skid_next_st;
+  held_t                        in_next_st;
+
+  assign pi        = chan_idx(s_tdest);
+  assign si        = chan_idx(skid_beat.chan);
+  assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
+  assign tbl_idx   = chan_idx(tbl_req.chan);
+
+  assign port_st = '{
+          count: chan_count[pi],
+          tail: chan_tail[pi],
+          prev: chan_prev[pi],
+          bad: chan_bad[pi],
+          quota: port_quota,
+          open: open[pi],
+          open_cls: open_cls[pi]
+      };
+
+  assign upd = '{
+          g_count: g_new_count,
+          a_count: a_new_count,
+          a_bad: a_new_bad,
+          same: same_chan,
+          f_bad: fill_bad,
+          tail: (append == 2'd2) ? new1 : new0,
+          prev: (append == 2'd2) ? new0 : a_tail,
+          quota: tbl_req.wdata,
+          open: !in_beat.last,
+          open_cls: beat_cls
+      };
+
+  assign port_next = held_step(port_st, upd, read_go && gi == pi, place && ai == pi,
+                               fill_valid && fill_chan == pi, tbl_write && tbl_idx == pi,
+                               in_take && ai == pi);
+  assign skid_next_st = held_step(skid_st, upd, read_go && gi == si, place && ai == si,
+                                  fill_valid && fill_chan == si, tbl_write && tbl_idx == si,
+                                  in_take && ai == si);
+  assign in_next_st = held_step(in_st, upd, read_go && gi == ai, place, fill_valid && fill_chan == ai,
+                                tbl_write && tbl_idx == ai, in_take);
+
+  always_ff @(posedge clk) begin
+    if (!in_valid || in_take) in_st <= skid_valid ? skid_next_st : port_next;
+    else in_st <= in_next_st;
+    if (accept && in_valid && !in_take) skid_st <= port_next;
+    else skid_st <= skid_next_st;
   end
 
   // ===========================================================================
@@ -878,11 +992,15 @@ module mc_txbuf
 
   logic     [Held-1:0]             held_valid;
   mc_chan_t [Held-1:0]             held_chan;
+  logic     [Held-1:0][CountW-1:0] held_count;
+  logic     [Held-1:0][      15:0] held_quota;
   logic     [Held-1:0][       1:0] held_cells;
   logic     [   N-1:0][CountW-1:0] counts;
 
   assign held_valid = {accept, skid_valid, in_valid};
   assign held_chan = {s_tdest, skid_beat.chan, ac};
+  assign held_count = {port_st.count, skid_st.count, in_st.count};
+  assign held_quota = {port_st.quota, skid_st.quota, in_st.quota};
   assign held_cells[0] = cells_left;
   assign held_cells[1] = (skid_beat.last && skid_beat.keep[BeatBytes-1:CellBytes] == '0) ? 2'd1 : 2'd2;
   assign held_cells[2] = (s_tlast && s_tkeep[BeatBytes-1:CellBytes] == '0) ? 2'd1 : 2'd2;
@@ -904,7 +1022,9 @@ module mc_txbuf
       .held_valid   (held_valid),
       .held_chan    (held_chan),
       .held_cells   (held_cells),
-      .place_chan   (ac),
+      .held_count   (held_count),
+      .held_quota   (held_quota),
+      .port_quota   (port_quota),
       .place_need   (cells_left),
       .place_ok     (quota_ok),
       .grant_ev     (read_go),

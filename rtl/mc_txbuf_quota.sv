@@ -23,7 +23,11 @@ module mc_txbuf_quota
     input  logic     [  Held-1:0]             held_valid,
     input  mc_chan_t [  Held-1:0]             held_chan,
     input  logic     [  Held-1:0][       1:0] held_cells,
-    input  mc_chan_t                          place_chan,
+    // Count and quota of each held beat's channel, carried with the beat
+    // (index 0 is the beat being placed, index 2 the beat at the port)
+    input  logic     [  Held-1:0][CountW-1:0] held_count,
+    input  logic     [  Held-1:0][      15:0] held_quota,
+    output logic     [      15:0]             port_quota,
     input  logic     [       1:0]             place_need,
     output logic                              place_ok,
     // Count changes of this cycle. The grant gives its channel's count after
@@ -103,9 +107,8 @@ module mc_txbuf_quota
   wide_t shared_free;
 
   assign shared_free = WideW'(Shared) - WideW'(shared_used);
-  assign place_ok = fits(
-      count[chan_idx(place_chan)], quota[chan_idx(place_chan)], shared_free, place_need
-  );
+  assign place_ok    = fits(held_count[0], held_quota[0], shared_free, place_need);
+  assign port_quota  = quota[chan_idx(held_chan[2])];
 
   // ===========================================================================
   // Quota room per channel
@@ -130,7 +133,7 @@ module mc_txbuf_quota
 
   always_comb begin
     for (int d = 0; d < 5; d++) begin
-      append_room[d] = quota_room(WideW'(append_base) + WideW'(d), quota[chan_idx(place_chan)]);
+      append_room[d] = quota_room(WideW'(append_base) + WideW'(d), held_quota[0]);
       append_room_new[d] = quota_room(WideW'(append_base) + WideW'(d), tbl_req.wdata);
     end
   end
@@ -140,7 +143,7 @@ module mc_txbuf_quota
 
   // A table write takes the count its channel has after this cycle's events
   always_comb begin
-    if (append_ev && chan_idx(place_chan) == tbl_idx) tbl_room = append_room_new[append_delta];
+    if (append_ev && chan_idx(held_chan[0]) == tbl_idx) tbl_room = append_room_new[append_delta];
     else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
       tbl_room = quota_room(WideW'(grant_count) + WideW'(2), tbl_req.wdata);
     else tbl_room = quota_room(WideW'(count[tbl_idx]) + WideW'(2), tbl_req.wdata);
@@ -151,7 +154,7 @@ module mc_txbuf_quota
     append_hot = '0;
     tbl_hot    = '0;
     grant_hot[chan_idx(grant_chan)]  = grant_ev;
-    append_hot[chan_idx(place_chan)] = append_ev;
+    append_hot[chan_idx(held_chan[0])] = append_ev;
     tbl_hot[tbl_idx]                 = tbl_write;
   end
 
@@ -182,7 +185,7 @@ module mc_txbuf_quota
   always_comb begin
     held_extra = '0;
     for (int k = 0; k < Held; k++) begin
-      held_base[k] = count[chan_idx(held_chan[k])];
+      held_base[k] = held_count[k];
       for (int j = 0; j < k; j++) begin
         if (held_valid[j] && held_chan[j] == held_chan[k])
           held_base[k] = held_base[k] + count_t'(held_cells[j]);
@@ -203,12 +206,12 @@ module mc_txbuf_quota
 
   always_comb begin
     for (int k = 0; k < Held; k++) begin
-      held_total[k] = count[chan_idx(held_chan[k])];
+      held_total[k] = held_count[k];
       for (int j = 0; j < Held; j++) begin
         if (held_valid[j] && held_chan[j] == held_chan[k])
           held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
-      held_fit[k] = fits(held_total[k], quota[chan_idx(held_chan[k])], charged_free, 2'd2);
+      held_fit[k] = fits(held_total[k], held_quota[k], charged_free, 2'd2);
       held_hot[k] = '0;
       held_hot[k][chan_idx(held_chan[k])] = held_valid[k];
     end
