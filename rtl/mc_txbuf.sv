@@ -154,6 +154,20 @@ module mc_txbuf
     return chan[ChanIdxW-1:0];
   endfunction
 
+  // One-hot channel decode, from two predecoded halves of the index
+  localparam int unsigned HotLoW = ChanIdxW / 2;
+  localparam int unsigned HotHiW = ChanIdxW - HotLoW;
+
+  function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
+    logic [(1 << HotLoW)-1:0] lo;
+    logic [(1 << HotHiW)-1:0] hi;
+    logic [       N-1:0] hot;
+    for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
+    for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
+    for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
+    return hot;
+  endfunction
+
   // Shared cells charged to a channel holding the given count
   function automatic wide_t over_resv(wide_t cells);
     return (cells > WideW'(Resv)) ? cells - WideW'(Resv) : '0;
@@ -585,14 +599,9 @@ module mc_txbuf
     end
   end
 
-  always_comb begin
-    grant_hot      = '0;
-    append_hot     = '0;
-    fill_hot       = '0;
-    grant_hot[gi]  = read_go;
-    append_hot[ai] = place;
-    fill_hot[fill_chan] = fill_valid;
-  end
+  assign grant_hot  = chan_hot(gi, read_go);
+  assign append_hot = chan_hot(ai, place);
+  assign fill_hot   = chan_hot(fill_chan, fill_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -739,15 +748,23 @@ module mc_txbuf
   // Packet state per channel
   // ===========================================================================
 
+  logic [N-1:0] take_hot;
+
+  assign take_hot = chan_hot(ai, in_take);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) begin
         open[c]     <= 1'b0;
         open_cls[c] <= 1'b0;
       end
-    end else if (in_take) begin
-      open[chan_idx(ac)]     <= !in_beat.last;
-      open_cls[chan_idx(ac)] <= beat_cls;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (take_hot[c]) begin
+          open[c]     <= !in_beat.last;
+          open_cls[c] <= beat_cls;
+        end
+      end
     end
   end
 
@@ -818,13 +835,19 @@ module mc_txbuf
   // Stage events and head state
   // ===========================================================================
 
-  logic lat_direct;
-  logic lat_fill;
+  logic         lat_direct;
+  logic         lat_fill;
+  logic         lat_fill_cls;
+  logic [N-1:0] lat_fill_hot;
+  logic [N-1:0] lat_direct_hot;
 
   // A cell appended to an empty list sets its class at once. The class of a
   // head reached through a grant comes with the link read in the next cycle.
   assign lat_direct = place && a_rem == '0;
   assign lat_fill   = fill_valid && fill_q.lat && !(lat_direct && chan_idx(ac) == fill_chan);
+  assign lat_fill_cls   = fill_q.lat_next1 ? link_next1_cls : link_self_cls;
+  assign lat_fill_hot   = chan_hot(fill_chan, lat_fill);
+  assign lat_direct_hot = chan_hot(ai, lat_direct);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -836,8 +859,10 @@ module mc_txbuf
       stage_valid <= place;
       stage_chan  <= ac;
       stage_two   <= append == 2'd2;
-      if (lat_fill) head_lat[fill_chan] <= fill_q.lat_next1 ? link_next1_cls : link_self_cls;
-      if (lat_direct) head_lat[chan_idx(ac)] <= first_hdr.cls;
+      for (int c = 0; c < N; c++) begin
+        if (lat_direct_hot[c]) head_lat[c] <= first_hdr.cls;
+        else if (lat_fill_hot[c]) head_lat[c] <= lat_fill_cls;
+      end
     end
   end
 
@@ -1034,6 +1059,8 @@ module mc_txbuf
       .append_base  (a_count),
       .append_sub   (same_chan ? consume : 2'd0),
       .append_add   (append),
+      .grant_hot    (grant_hot),
+      .append_hot   (append_hot),
       .tx_chan_ready(tx_chan_ready)
   );
 

@@ -62,11 +62,25 @@ module mc_txbuf_free #(
   // Free bits and count
   // ===========================================================================
 
+  // One-hot cell decode, from two predecoded halves of the index
+  localparam int unsigned LoW = IndexW / 2;
+  localparam int unsigned HiW = IndexW - LoW;
+
+  function automatic logic [DEPTH-1:0] cell_hot(logic [IndexW-1:0] idx, logic en);
+    logic [(1 << LoW)-1:0] lo;
+    logic [(1 << HiW)-1:0] hi;
+    logic [     DEPTH-1:0] hot;
+    for (int j = 0; j < (1 << LoW); j++) lo[j] = en && idx[LoW-1:0] == LoW'(j);
+    for (int j = 0; j < (1 << HiW); j++) hi[j] = idx[IndexW-1:LoW] == HiW'(j);
+    for (int i = 0; i < DEPTH; i++) hot[i] = lo[i%(1<<LoW)] && hi[i>>LoW];
+    return hot;
+  endfunction
+
   logic [DEPTH-1:0] take_bit;
   logic [DEPTH-1:0] give_bit;
 
-  assign take_bit = pop ? (DEPTH'(1) << head_index) : '0;
-  assign give_bit = push ? (DEPTH'(1) << push_index) : '0;
+  assign take_bit = cell_hot(head_index, pop);
+  assign give_bit = cell_hot(push_index, push);
 
   // The set starts full with every cell of the bank
   always_ff @(posedge clk or negedge rst_n) begin

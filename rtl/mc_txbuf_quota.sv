@@ -41,6 +41,8 @@ module mc_txbuf_quota
     input  logic     [CountW-1:0]             append_base,
     input  logic     [       1:0]             append_sub,
     input  logic     [       1:0]             append_add,
+    input  logic     [     N-1:0]             grant_hot,   // grant_ev at grant_chan
+    input  logic     [     N-1:0]             append_hot,  // append_ev at the placed beat's channel
     output logic     [     N-1:0]             tx_chan_ready
 );
 
@@ -75,6 +77,20 @@ module mc_txbuf_quota
     return plus <= WideW'(quota) + WideW'(Resv);
   endfunction
 
+  // One-hot channel decode, from two predecoded halves of the index
+  localparam int unsigned HotLoW = ChanIdxW / 2;
+  localparam int unsigned HotHiW = ChanIdxW - HotLoW;
+
+  function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
+    logic [(1 << HotLoW)-1:0] lo;
+    logic [(1 << HotHiW)-1:0] hi;
+    logic [       N-1:0] hot;
+    for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
+    for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
+    for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
+    return hot;
+  endfunction
+
   function automatic idx_t chan_idx(mc_chan_t chan);
     return chan[ChanIdxW-1:0];
   endfunction
@@ -83,12 +99,14 @@ module mc_txbuf_quota
   // Quota table
   // ===========================================================================
 
-  logic [QuotaW-1:0] quota[N];
+  logic [QuotaW-1:0] quota  [N];
   logic              tbl_write;
   idx_t              tbl_idx;
+  logic [     N-1:0] tbl_hot;
 
   assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
   assign tbl_idx   = chan_idx(tbl_req.chan);
+  assign tbl_hot   = chan_hot(tbl_idx, tbl_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,7 +114,7 @@ module mc_txbuf_quota
       tbl_rdata <= '0;
     end else begin
       if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= quota[tbl_idx];
-      if (tbl_write) quota[tbl_idx] <= tbl_req.wdata;
+      for (int c = 0; c < N; c++) if (tbl_hot[c]) quota[c] <= tbl_req.wdata;
     end
   end
 
@@ -119,9 +137,6 @@ module mc_txbuf_quota
   // is computed for the channels named by the events of the cycle and written
   // back by channel, instead of once per channel in every cycle.
   logic [N-1:0] room;
-  logic [N-1:0] grant_hot;
-  logic [N-1:0] append_hot;
-  logic [N-1:0] tbl_hot;
   logic [  2:0] append_delta;     // count after, less the count before, plus two
   logic [  4:0] append_room;      // by append_delta
   logic [  4:0] append_room_new;  // the same under the quota being written
@@ -147,15 +162,6 @@ module mc_txbuf_quota
     else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
       tbl_room = quota_room(WideW'(grant_count) + WideW'(2), tbl_req.wdata);
     else tbl_room = quota_room(WideW'(count[tbl_idx]) + WideW'(2), tbl_req.wdata);
-  end
-
-  always_comb begin
-    grant_hot  = '0;
-    append_hot = '0;
-    tbl_hot    = '0;
-    grant_hot[chan_idx(grant_chan)]  = grant_ev;
-    append_hot[chan_idx(held_chan[0])] = append_ev;
-    tbl_hot[tbl_idx]                 = tbl_write;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,18 +218,33 @@ module mc_txbuf_quota
           held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
       held_fit[k] = fits(held_total[k], held_quota[k], charged_free, 2'd2);
-      held_hot[k] = '0;
-      held_hot[k][chan_idx(held_chan[k])] = held_valid[k];
+      held_hot[k] = chan_hot(chan_idx(held_chan[k]), held_valid[k]);
     end
   end
 
   // Any other channel holds its stored count. Its shared use grows by 0, 1
-  // or 2 cells with a full beat, as the count is below, at or above Resv - 2.
-  logic free_ge1;
-  logic free_ge2;
+  // or 2 cells with a full beat, as the count is at most Resv - 2, equal to
+  // Resv - 1 or more.
+  logic         free_ge1;
+  logic         free_ge2;
+  logic [N-1:0] grow0;
+  logic [N-1:0] grow1;
 
   assign free_ge1 = charged_free >= WideW'(1);
   assign free_ge2 = charged_free >= WideW'(2);
+
+  for (genvar c = 0; c < N; c++) begin : g_grow
+    if (Resv >= 2) begin : g_resv2
+      assign grow0[c] = count[c] <= CountW'(Resv - 2);
+      assign grow1[c] = count[c] == CountW'(Resv - 1);
+    end else if (Resv == 1) begin : g_resv1
+      assign grow0[c] = 1'b0;
+      assign grow1[c] = count[c] == '0;
+    end else begin : g_resv0
+      assign grow0[c] = 1'b0;
+      assign grow1[c] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,8 +255,7 @@ module mc_txbuf_quota
         else if (held_hot[1][c]) tx_chan_ready[c] <= held_fit[1];
         else if (held_hot[2][c]) tx_chan_ready[c] <= held_fit[2];
         else
-          tx_chan_ready[c] <= room[c] && (WideW'(count[c]) + WideW'(2) <= WideW'(Resv) ||
-              (WideW'(count[c]) + WideW'(1) == WideW'(Resv) && free_ge1) || free_ge2);
+          tx_chan_ready[c] <= room[c] && (grow0[c] || (grow1[c] && free_ge1) || free_ge2);
       end
     end
   end
