@@ -13,12 +13,13 @@ staging RAM when the scheduler grants it. The unit holds ``CFG.tx_cells``
 
 The cells of a channel form a linked list. Per channel the unit keeps, in
 flops, the cell count, the first two cells (head and head2), the last two
-cells (tail and the one before it) and the number of adjacent cell pairs that
-share a bank. Per cell it keeps two links, to the next cell and to the cell
-after that, so that a burst of two can be taken from one channel in every
-cycle with a single lookup. The record header without its channel (8 bits) is
-held per bank in a 128 x 8 register file beside the data RAM. Every bank has
-its own free list, a FIFO of free cell indices that starts full.
+cells (tail and the one before it, prev), the number of adjacent cell pairs
+that share a bank, the packet state (open packet and its class) and the
+quota. Per cell it keeps two links, to the next cell (next1) and to the cell
+after that (next2), so that a burst of two can be taken from one channel in
+every cycle with a single lookup. Every bank has a set of free cells, one bit
+per cell, which starts full; the free cell of lowest index is handed out
+next.
 
 Reads go first. The grant arrives from a register in sched, so the banks
 read in a cycle are known at the start of that cycle. The write allocator then
@@ -27,13 +28,98 @@ free cell, starting from a rotating pointer. The first cell avoids the bank of
 the channel's last cell whenever another bank is available. The two cells of
 one beat always go to two banks in one cycle. When only one bank is
 available, the first cell is written alone and the second follows in a later
-cycle, possibly in the same bank.
+cycle, possibly in the same bank. A beat is also written as two one-cell
+appends when its channel's last two cells share a bank (see 1.2).
 
-The input has a holding register and a skid register. ``s_tready`` is the
-registered inverse of "skid register full", so it never depends on
-``s_tvalid`` in the same cycle. A beat that cannot be placed or bypassed waits
-in the holding register, and ``s_tready`` falls once the skid register is full
-as well.
+1.1 Cell links and the grant pipeline
+--------------------------------------
+
+The links are held per data bank in three register files of 128 entries
+(``mc_txbuf_link``), each behind the wrapper ``mc_rf_1r1w``, so that no file
+takes more than one write in a cycle:
+
+========= ======= ============================================================
+File      Bits    Written
+========= ======= ============================================================
+cls       1       Class of the cell, when the cell is allocated
+near      11      next1 and its class: when a cell is appended behind this
+                  cell (it is the tail), or at allocation for the first cell
+                  of a beat written as two cells
+far       10      next2: when this cell is the one before the tail and cells
+                  are appended, or when it is the tail and two are appended
+========= ======= ============================================================
+
+In one cycle the cls writes go to the banks of the two new cells, which
+differ. The near writes go to the tail's bank and to the first new cell's
+bank, which differ because the first cell of a two-cell append never joins
+the tail's bank (it does so only when no other bank is available, and then
+the beat is split). The far writes go to the banks of the tail and of the
+cell before it, which differ because two cells are never appended behind a
+same-bank pair (1.2). Each rule is an assertion in ``mc_txbuf_link``.
+
+A grant in cycle t reads its channel's head and head2 from the list
+registers, reads the data banks of the cells it takes, and reads the links of
+head2 from the register files. The links arrive in cycle t+1. The grant
+writes its channel's new count at once, and keeps the new head fields (head,
+head2 and same-bank pair count) in a fill register, with a code telling which
+of them come from the links (head from next1, head2 from next1 or next2). In
+cycle t+1 the fill completes them from the register file output. The
+completed fields stand in for the stored ones for every event of t+1 that
+names the channel: a second grant of the channel in t+1 reads its data banks
+and its links through them, and an append in t+1 links its cells behind the
+stored tail. They are written back at the end of t+1 unless an append of
+that cycle writes them itself.
+
+The links read in t+1 were written in t or earlier, because a grant needs
+the links of head2 only when head2 is not the tail, and the cell behind it
+was then written in an earlier cycle. A register file read of the word
+written in the same cycle returns the old word, and no grant depends on it.
+When the grant takes the last cells and an append of the same channel writes
+in the same cycle, the new head fields come from the append directly.
+
+``head_lat`` follows the same pipeline: the class of the new head comes with
+the link read (the class of head2, or of next1 when two cells were taken) and
+is written in t+1, as before the rework. A cell appended to an empty list sets
+the class at once.
+
+1.2 Cells that share a bank
+---------------------------
+
+A same-bank pair is counted when a cell is appended behind a cell of its own
+bank, and uncounted when the first cell of the pair is taken. The pair of
+head2 and the cell after it is uncounted in t+1, when the link read tells the
+bank of that cell. ``head_two_ok[c]`` is high while the count is zero. For
+the granted channel it is taken from the fill register, before the link read,
+so the bit can stay low one cycle longer than the pairs it covers, never the
+other way. With the pair count above zero, sched grants one cell at a time
+and the pair is read in two cycles.
+
+A beat of two cells for a channel whose last two cells share a bank is
+written as two one-cell appends (the second in a later cycle), so that the
+two far links of the append take one write each. Such a tail pair exists
+only after banks ran short.
+
+1.3 Other state
+---------------
+
+Each cell's header is held beside its bank in a 128 x 4 register file: a
+flag for a full cell, class, eop and sop. A cell shorter than 32 bytes keeps
+``len_m1`` in its last data byte, which is beyond the record, and the header
+is rebuilt from both when the cell is read.
+
+The channel state of a held beat (count, tail, prev, pair count, quota and
+packet state) is read from the tables once, at the port, and then carried
+with the beat through the skid and input registers. The carried copy takes
+every write to the tables that names its channel, so it always equals the
+table entry, and the input register's copy serves the allocator, the link
+writes, the bypass request and the quota check without a 256-way read.
+
+Per channel, the quota unit keeps a flag telling that a full beat fits the
+channel's quota with the cells it holds. The flag is recomputed for the
+channels named by the events of a cycle (grant, append and table write),
+with events of one channel merged, and written back by channel. Channels
+with a held beat are checked in full from the carried values, every other
+channel from its flag and its count.
 
 2. Ports
 ========
@@ -79,7 +165,8 @@ high. A non-final beat carries 64 bytes. A final beat carries n bytes, where n
 is the index of its highest set TKEEP bit plus one, or one byte when TKEEP is
 zero. A beat of more than 32 bytes makes two records, and any other beat makes
 one. Data byte 0 of the first record is beat byte 0, and data byte 0 of the
-second record is beat byte 32. Bytes beyond a record's length are undefined.
+second record is beat byte 32. Bytes beyond a record's length are undefined
+(a staged record shorter than 32 bytes carries its length in byte 31).
 
 The header fields of each record are set as in the table below, where n is the
 byte count of the beat.
@@ -224,9 +311,18 @@ a_tvalid_held              ``s_tvalid`` stays high until the beat is accepted
 a_out_one_source           A RAM read and a bypass never load ``rec_out`` together
 a_shared_bound             Shared use never exceeds the shared space
 a_reserve_ready            An empty channel with no held beat is ready
-a_no_underflow             No pop from an empty free list
-a_no_overflow              No push into a full free list
-a_nonempty                 The free list's empty flag matches its count
+a_room                     The stored quota flag of every channel matches its count and quota
+a_no_underflow             No pop from an empty free set
+a_no_overflow              No push into a full free set
+a_nonempty                 The free set's empty flag matches its count
+a_depth_pow2               The bank depth is a power of two
+a_head_free                The cell handed out next is free
+a_push_used                A freed cell was in use
+a_count                    The free count equals the number of free bits
+a_near_one_write           The tail and the first cell of a two-cell append differ in bank
+a_far_one_write            The tail and the cell before it differ in bank on a two-cell append
+a_cls_one_write            The two cells of a beat differ in bank
+a_link_distinct            The tail and the cell before it are different cells
 ========================== ===========================================================
 
 8. Verification
@@ -263,29 +359,57 @@ the buffer is drained, and the test fails if any record is missing, repeated
 or left behind. Four single beats on an idle buffer must then appear on
 ``rec_out`` exactly two cycles after acceptance.
 
+A bank shadow in the model records the bank each of its records was written
+to (from the cells written in each cycle) and keeps its own count of cells
+per bank and per channel. From these it checks the allocation rules: no cell
+is written to a bank read in the same cycle or to a full bank, the two cells
+of a beat go to two banks, a cell joins the bank of its channel's last cell
+only when every other bank is read or full, a beat with two cells left is
+split only when no second bank is free or behind a same-bank pair, and two
+cells are never appended behind a same-bank pair. It also checks that
+``head_two_ok[c]``, when high, never covers two head records of one bank, and
+that a two-cell grant never names two records of one bank.
+
+Before the idle-buffer check, scripted scenarios drive each reworked
+structure, with the grants, beats and bypass answers chosen by the script and
+every check of the model in force. Each scenario fails the test if the
+situation it drives did not occur, as counted by the model:
+
+================================= ============================================================
+Scenario                          Situation counted by the model
+================================= ============================================================
+Back-to-back grants               Grants of one channel in consecutive cycles while the
+                                  channel held three cells or more, so the second grant reads
+                                  the head fields and links completed by the first
+Append and grant in one cycle     A grant of a channel and a write of its cells in one cycle
+Link written in the last cycle    A grant whose link read returns a link written in the
+                                  previous cycle (two cells staged, one written, the grant
+                                  presented zero to four cycles later)
+Cells that share a bank           One-cell grants of one channel read a bank in every cycle
+                                  while one-cell beats of another are written every other
+                                  cycle; with two banks a cell must join the bank of the cell
+                                  before it. Full beats follow behind the same-bank pair, and
+                                  the channel is then granted two cells at a time where
+                                  allowed: two-cell grants held back by the pair, two-cell
+                                  grants once it is read, and beats split behind it are all
+                                  counted (required in cfg_formal, where there are two banks)
+================================= ============================================================
+
 The results below are from the Verilator 5.052 build with the flags of
-``make unit`` (assertions on, random initial state). Because the field
-``release`` of ``mc_grant_t`` is a reserved word, ``rtl/mc_pkg.sv`` does not
-compile as it stands, and these runs used a copy of the package with only that
-field renamed. ``make unit U=txbuf`` itself stops at the package until it is
-fixed.
+``make unit U=txbuf`` (assertions on, random initial state). The counts are
+for the whole run of cfg_formal, random traffic and scenarios together.
 
-====== ====== ===================== ===================== ======================
-Seed   Result Records (cfg_a)       Split beats           Bypasses in two
-                                    (cfg_small)           cycles (cfg_a)
-====== ====== ===================== ===================== ======================
-1      Pass   15,059                12                    59
-2      Pass   13,738                5                     43
-3      Pass   14,024                14                    39
-4      Pass   12,650                4                     45
-5      Pass   12,681                7                     32
-====== ====== ===================== ===================== ======================
+====== ====== ================ ============== ============ ========== ===========
+Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
+                               grants         grant        last cycle cells
+====== ====== ================ ============== ============ ========== ===========
+1      Pass   12,788           928            943          391        608
+2      Pass   12,333           680            724          337        418
+3      Pass   13,743           689            690          318        454
+4      Pass   13,332           778            753          324        468
+5      Pass   14,254           582            591          284        366
+====== ====== ================ ============== ============ ========== ===========
 
-In ``cfg_a`` no beat was split and ``head_two_ok`` never fell, because 1,024
+In ``cfg_a`` no cell joined the bank of the cell before it, because 1,024
 cells in eight banks never ran short under this traffic. Those paths are
-covered by ``cfg_small`` and ``cfg_formal`` only.
-
-Timing at 333 MHz has not been checked by synthesis. The longest paths are
-expected from ``grant`` through the head lookup and the link lookup into the
-list registers, and from ``byp_gnt`` through the write enables into the banks
-and the list registers.
+covered by ``cfg_formal`` (and rarely ``cfg_small``).
