@@ -413,3 +413,57 @@ Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
 In ``cfg_a`` no cell joined the bank of the cell before it, because 1,024
 cells in eight banks never ran short under this traffic. Those paths are
 covered by ``cfg_formal`` (and rarely ``cfg_small``).
+
+9. Synthesis
+============
+
+9.1 Structure and its choice
+----------------------------
+
+The unit before the rework kept next1, next2 and the class of all 1,024 cells
+as flip-flop arrays written through per-entry address compares and read
+through 1,024-way multiplexers behind the 256-way read of the channel lists,
+all in one cycle, and repeated the quota arithmetic for each of the 256
+channels in every cycle. Before technology mapping it came to 423,862 generic
+cells with 59,910 flip-flops, and ABC mapping did not finish within the
+2,400 s limit of ``make synth``.
+
+The rework keeps every feature and rate, with the choices below, each made
+from the synthesis figures of the unit and its modules:
+
+================================ ============================================ =======================
+Structure                        Choice                                       Effect measured
+================================ ============================================ =======================
+Cell links (1,024 cells)         Three register files per bank (cls, near,    Links: 22 bits per cell
+                                 far), read in the cycle after the grant      instead of 21 bits of
+                                 (1.1); a two-cell append behind a same-bank  flops with 1,024-way
+                                 pair is split so the far file takes one      muxes; a first layout
+                                 write                                        with 33 bits per cell
+                                                                              was cut to 22
+Cell header                      4 flag bits per cell in a register file per  4,096 flip-flops less
+                                 bank; the length of a short cell in its      than 8 bits per cell
+                                 last data byte
+Free cells                       One bit per cell and a tree pick of the      1.4 k generic cells per
+                                 lowest free cell                             bank instead of a FIFO
+                                                                              of 128 x 7 flops
+Channel lists                    Flip-flops (read by the grant in its own     Read through a decoded
+                                 cycle); the grant's head fields written      one-hot select and an
+                                 once, a cycle later, through the fill        AND-OR tree (9.2)
+                                 register
+Held beats                       Channel state carried with the beat from     One 256-way read at the
+                                 the port through the skid and input          port instead of three
+                                 registers                                    (port, skid, input)
+Quota and channel ready          A quota flag per channel recomputed only     mc_txbuf_quota: 57 k to
+                                 for the channels named by each cycle's       37 k generic cells;
+                                 events; the held channels checked in full;   per-channel compares
+                                 per-channel reads of constants only          only against constants
+================================ ============================================ =======================
+
+Per-channel flip-flops remain where a 256-wide output or pick reads the state
+in every cycle: the list count (``tx_chan_ready`` and the bypass rule), the
+same-bank pair count (``head_two_ok``), ``head_lat``, the quota flag and the
+packet state.
+
+9.2 Timing
+----------
+
