@@ -467,3 +467,26 @@ packet state.
 9.2 Timing
 ----------
 
+
+Measured with ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYN_CORES=1`` (ASAP7,
+3,000 ps, slow corner, ``syn/timing.tcl``) on a shared machine:
+
+========================== =============== ========= ======= ================ =========== =============
+Run                        Cells (mapped)  Flops     Macros  Area (um^2)      Worst slack Internal
+========================== =============== ========= ======= ================ =========== =============
+Before, flat (as issued)   not mapped: ABC stopped by the 2,400 s limit (423,862 generic cells,
+                           59,910 flops before mapping)
+After, flat (as issued)    not mapped: ABC stopped by the 2,400 s limit after 35 CPU minutes
+                           (198,490 generic cells, 50,595 flops before mapping)
+After, per module ABC,     362,550         51,140    16      70,626           -557.2 ps   +525.6 ps
+before the one-hot reads
+========================== =============== ========= ======= ================ =========== =============
+
+The per-module runs add ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0`` to
+the same command, so ABC maps each module on its own (17 minutes for the
+whole unit). The failing paths of the run before the one-hot reads all started
+at ``grant.chan``: each channel bit selected one level of the 256-way reads
+of the list registers and of the quota table, and its fanout of several
+thousand loads was buffered as a chain of 27 buffers (1.3 ns). Those reads now
+go through a decoded one-hot select and an AND-OR tree (``hot_read_*``), as do
+the port and table reads. Register-to-register paths had 525 ps of slack.
