@@ -113,26 +113,6 @@ module mc_txbuf
     logic        open_cls;
   } held_t;
 
-  // Per-channel fields read by the grant and at the port
-  typedef struct packed {
-    count_t count;
-    addr_t  head;
-    addr_t  head2;
-    count_t bad;
-  } gview_t;
-
-  typedef struct packed {
-    count_t count;
-    addr_t  tail;
-    addr_t  prev;
-    count_t bad;
-    logic   open;
-    logic   open_cls;
-  } pview_t;
-
-  localparam int unsigned GViewW = $bits(gview_t);
-  localparam int unsigned PViewW = $bits(pview_t);
-
   // This cycle's writes to the channel state, by kind
   typedef struct packed {
     count_t      g_count;   // grant, with the append of its own channel
@@ -186,28 +166,6 @@ module mc_txbuf
     for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
     for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
     return hot;
-  endfunction
-
-  // Reads of a per-channel table through a decoded one-hot select: each
-  // entry is gated by its select line and the results are ORed in a tree,
-  // so that an index bit drives a small predecoder rather than every level
-  // of a multiplexer tree.
-  function automatic logic [GViewW-1:0] hot_read_g(logic [N-1:0] hot,
-                                                   logic [N-1:0][GViewW-1:0] tab);
-    logic [N-1:0][GViewW-1:0] lvl;
-    for (int c = 0; c < N; c++) lvl[c] = tab[c] & {GViewW{hot[c]}};
-    for (int l = 0; l < ChanIdxW; l++)
-      for (int i = 0; i < (N >> (l + 1)); i++) lvl[i] = lvl[2*i] | lvl[2*i+1];
-    return lvl[0];
-  endfunction
-
-  function automatic logic [PViewW-1:0] hot_read_p(logic [N-1:0] hot,
-                                                   logic [N-1:0][PViewW-1:0] tab);
-    logic [N-1:0][PViewW-1:0] lvl;
-    for (int c = 0; c < N; c++) lvl[c] = tab[c] & {PViewW{hot[c]}};
-    for (int l = 0; l < ChanIdxW; l++)
-      for (int i = 0; i < (N >> (l + 1)); i++) lvl[i] = lvl[2*i] | lvl[2*i+1];
-    return lvl[0];
   endfunction
 
   // Shared cells charged to a channel holding the given count
@@ -459,20 +417,10 @@ module mc_txbuf
   assign g_fwd          = fill_valid && fill_chan == gi;
   assign read_go        = grant_valid && !grant_release;
   assign consume        = read_go ? (grant.two ? 2'd2 : 2'd1) : 2'd0;
-  logic [N-1:0]             g_sel;
-  logic [N-1:0][GViewW-1:0] g_tab;
-  gview_t                   g_raw;
-
-  for (genvar c = 0; c < N; c++) begin : g_gtab
-    assign g_tab[c] = {chan_count[c], chan_head[c], chan_head2[c], chan_bad[c]};
-  end
-
-  assign g_sel          = chan_hot(gi, 1'b1);
-  assign g_raw          = gview_t'(hot_read_g(g_sel, g_tab));
-  assign g_count        = g_raw.count;
-  assign g_head         = g_fwd ? fill_head : g_raw.head;
-  assign g_head2        = g_fwd ? fill_head2 : g_raw.head2;
-  assign g_bad          = g_fwd ? fill_bad : g_raw.bad;
+  assign g_count        = chan_count[gi];
+  assign g_head         = g_fwd ? fill_head : chan_head[gi];
+  assign g_head2        = g_fwd ? fill_head2 : chan_head2[gi];
+  assign g_bad          = g_fwd ? fill_bad : chan_bad[gi];
   assign g_rem          = g_count - count_t'(consume);
   assign read_bank0     = bank_of(g_head);
   assign read_bank1     = bank_of(g_head2);
@@ -757,24 +705,14 @@ module mc_txbuf
   assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
   assign tbl_idx   = chan_idx(tbl_req.chan);
 
-  logic [N-1:0]             p_sel;
-  logic [N-1:0][PViewW-1:0] p_tab;
-  pview_t                   p_raw;
-
-  for (genvar c = 0; c < N; c++) begin : g_ptab
-    assign p_tab[c] = {chan_count[c], chan_tail[c], chan_prev[c], chan_bad[c], open[c], open_cls[c]};
-  end
-
-  assign p_sel   = chan_hot(pi, 1'b1);
-  assign p_raw   = pview_t'(hot_read_p(p_sel, p_tab));
   assign port_st = '{
-          count: p_raw.count,
-          tail: p_raw.tail,
-          prev: p_raw.prev,
-          bad: p_raw.bad,
+          count: chan_count[pi],
+          tail: chan_tail[pi],
+          prev: chan_prev[pi],
+          bad: chan_bad[pi],
           quota: port_quota,
-          open: p_raw.open,
-          open_cls: p_raw.open_cls
+          open: open[pi],
+          open_cls: open_cls[pi]
       };
 
   assign upd = '{
@@ -1122,7 +1060,6 @@ module mc_txbuf
       .append_sub   (same_chan ? consume : 2'd0),
       .append_add   (append),
       .grant_hot    (grant_hot),
-      .port_sel     (p_sel),
       .append_hot   (append_hot),
       .tx_chan_ready(tx_chan_ready)
   );

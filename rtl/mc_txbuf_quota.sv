@@ -43,7 +43,6 @@ module mc_txbuf_quota
     input  logic     [       1:0]             append_add,
     input  logic     [     N-1:0]             grant_hot,   // grant_ev at grant_chan
     input  logic     [     N-1:0]             append_hot,  // append_ev at the placed beat's channel
-    input  logic     [     N-1:0]             port_sel,    // channel of the beat at the port
     output logic     [     N-1:0]             tx_chan_ready
 );
 
@@ -92,25 +91,6 @@ module mc_txbuf_quota
     return hot;
   endfunction
 
-  // Reads of a per-channel table through a decoded one-hot select, as an
-  // AND-OR tree
-  function automatic logic [QuotaW-1:0] hot_read_q(logic [N-1:0] hot,
-                                                   logic [N-1:0][QuotaW-1:0] tab);
-    logic [N-1:0][QuotaW-1:0] lvl;
-    for (int c = 0; c < N; c++) lvl[c] = tab[c] & {QuotaW{hot[c]}};
-    for (int l = 0; l < ChanIdxW; l++)
-      for (int i = 0; i < (N >> (l + 1)); i++) lvl[i] = lvl[2*i] | lvl[2*i+1];
-    return lvl[0];
-  endfunction
-
-  function automatic count_t hot_read_c(logic [N-1:0] hot, logic [N-1:0][CountW-1:0] tab);
-    logic [N-1:0][CountW-1:0] lvl;
-    for (int c = 0; c < N; c++) lvl[c] = tab[c] & {CountW{hot[c]}};
-    for (int l = 0; l < ChanIdxW; l++)
-      for (int i = 0; i < (N >> (l + 1)); i++) lvl[i] = lvl[2*i] | lvl[2*i+1];
-    return lvl[0];
-  endfunction
-
   function automatic idx_t chan_idx(mc_chan_t chan);
     return chan[ChanIdxW-1:0];
   endfunction
@@ -119,34 +99,21 @@ module mc_txbuf_quota
   // Quota table
   // ===========================================================================
 
-  logic [QuotaW-1:0]             quota  [N];
-  logic [     N-1:0][QuotaW-1:0] quota_tab;
-  logic                          tbl_write;
-  idx_t                          tbl_idx;
-  logic [     N-1:0]             tbl_hot;
-  logic [     N-1:0]             tbl_sel;
-  logic [QuotaW-1:0]             tbl_quota;
-  count_t                        tbl_count;
-  logic [QuotaW-1:0]             grant_quota;
+  logic [QuotaW-1:0] quota  [N];
+  logic              tbl_write;
+  idx_t              tbl_idx;
+  logic [     N-1:0] tbl_hot;
 
-  for (genvar c = 0; c < N; c++) begin : g_qtab
-    assign quota_tab[c] = quota[c];
-  end
-
-  assign tbl_write   = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
-  assign tbl_idx     = chan_idx(tbl_req.chan);
-  assign tbl_hot     = chan_hot(tbl_idx, tbl_write);
-  assign tbl_sel     = chan_hot(tbl_idx, 1'b1);
-  assign tbl_quota   = hot_read_q(tbl_sel, quota_tab);
-  assign tbl_count   = hot_read_c(tbl_sel, count);
-  assign grant_quota = hot_read_q(grant_hot, quota_tab);
+  assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
+  assign tbl_idx   = chan_idx(tbl_req.chan);
+  assign tbl_hot   = chan_hot(tbl_idx, tbl_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) quota[c] <= DefQuotaCells;
       tbl_rdata <= '0;
     end else begin
-      if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= tbl_quota;
+      if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= quota[tbl_idx];
       for (int c = 0; c < N; c++) if (tbl_hot[c]) quota[c] <= tbl_req.wdata;
     end
   end
@@ -159,7 +126,7 @@ module mc_txbuf_quota
 
   assign shared_free = WideW'(Shared) - WideW'(shared_used);
   assign place_ok    = fits(held_count[0], held_quota[0], shared_free, place_need);
-  assign port_quota  = hot_read_q(port_sel, quota_tab);
+  assign port_quota  = quota[chan_idx(held_chan[2])];
 
   // ===========================================================================
   // Quota room per channel
@@ -186,7 +153,7 @@ module mc_txbuf_quota
     end
   end
 
-  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), grant_quota);
+  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), quota[chan_idx(grant_chan)]);
   assign append_room_sel = append_room[append_delta];
 
   // A table write takes the count its channel has after this cycle's events
@@ -194,7 +161,7 @@ module mc_txbuf_quota
     if (append_ev && chan_idx(held_chan[0]) == tbl_idx) tbl_room = append_room_new[append_delta];
     else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
       tbl_room = quota_room(WideW'(grant_count) + WideW'(2), tbl_req.wdata);
-    else tbl_room = quota_room(WideW'(tbl_count) + WideW'(2), tbl_req.wdata);
+    else tbl_room = quota_room(WideW'(count[tbl_idx]) + WideW'(2), tbl_req.wdata);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
