@@ -446,10 +446,10 @@ Cell header                      4 flag bits per cell in a register file per  4,
 Free cells                       One bit per cell and a tree pick of the      1.4 k generic cells per
                                  lowest free cell                             bank instead of a FIFO
                                                                               of 128 x 7 flops
-Channel lists                    Flip-flops (read by the grant in its own     Read through a decoded
-                                 cycle); the grant's head fields written      one-hot select and an
-                                 once, a cycle later, through the fill        AND-OR tree (9.2)
-                                 register
+Channel lists                    Flip-flops (read by the grant in its own     One write source less
+                                 cycle); the grant's head fields written      for the head fields and
+                                 once, a cycle later, through the fill        no 256-way read by the
+                                 register                                     fill channel
 Held beats                       Channel state carried with the beat from     One 256-way read at the
                                  the port through the skid and input          port instead of three
                                  registers                                    (port, skid, input)
@@ -478,15 +478,23 @@ Before, flat (as issued)   not mapped: ABC stopped by the 2,400 s limit (423,862
                            59,910 flops before mapping)
 After, flat (as issued)    not mapped: ABC stopped by the 2,400 s limit after 35 CPU minutes
                            (198,490 generic cells, 50,595 flops before mapping)
-After, per module ABC,     362,550         51,140    16      70,626           -557.2 ps   +525.6 ps
-before the one-hot reads
+After, per module ABC      362,550         51,140    16      70,626           -557.2 ps   +525.6 ps
+One-hot reads, per module  320,352         51,140    16      67,966           -657.9 ps   +742.9 ps
 ========================== =============== ========= ======= ================ =========== =============
 
 The per-module runs add ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0`` to
-the same command, so ABC maps each module on its own (17 minutes for the
-whole unit). The failing paths of the run before the one-hot reads all started
-at ``grant.chan``: each channel bit selected one level of the 256-way reads
-of the list registers and of the quota table, and its fanout of several
-thousand loads was buffered as a chain of 27 buffers (1.3 ns). Those reads now
-go through a decoded one-hot select and an AND-OR tree (``hot_read_*``), as do
-the port and table reads. Register-to-register paths had 525 ps of slack.
+the same command, so ABC maps each module on its own (18 to 28 minutes for the
+whole unit). The committed design is the "After" row. Register-to-register
+paths meet the clock with 525 ps to spare; the target is not met on paths from
+input ports. All failing paths start at ``grant.chan`` (TNS -4.38 ns x 1,000),
+through the 256-way reads of the list registers and the quota table into the
+bank, register file and free-set addresses. In the netlist each channel bit
+drives one level of those reads, several thousand loads, and ABC's buffering
+(``buffer -c`` of the flow's script) builds it as a chain of 27 two-drive
+buffers (1.3 ns) rather than a tree. A variant reading the tables through a
+decoded one-hot select and an AND-OR tree (the last row, not kept) moved the
+chain onto the predecoded select lines and was 100 ps worse. The remaining
+fix is structural: give the grant's channel select a registered, replicated
+form before it fans out (for example the next grant's channel from sched one
+cycle earlier, which needs a port) or split the 256-way reads so that no
+single net drives more than a few hundred loads.
