@@ -14,8 +14,9 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
+SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab mutants formal model unit top synth pnr clean
+.PHONY: all lint test elab mutants formal model unit top top_b synth pnr clean
 
 all: lint test elab
 
@@ -24,8 +25,12 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module $(TOP)
-	slang -q -f $(TOP_F) --top $(TOP)
+	@set -e; for t in $(SHIP_TOPS); do \
+	  echo "== lint $$t"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t; \
+	  slang -q -f rtl/$$t.f --top $$t; \
+	done
+	python3 dv/mutants/mutate.py check
 
 # -----------------------------------------------------------------------------
 # Elab: Yosys finds no latch, loop, undriven or multiply driven net
@@ -39,7 +44,7 @@ elab:
 # Unit tests: dv/unit/<u>/files.f names the sources, top module tb_<u>
 # -----------------------------------------------------------------------------
 
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -51,14 +56,21 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-$(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*)
+$(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
 	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 top: $(BUILD)/top/Vtb
 
-test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f),top)
+$(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+top_b: $(BUILD)/top_b/Vtb
+
+test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b)
 	dv/run_tests.sh $(BUILD) $(UNITS)
 
 # -----------------------------------------------------------------------------

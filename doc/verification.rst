@@ -40,22 +40,60 @@ trip is therefore the default. Skew is drawn per lane from 0 to 16 words, and
 the lane order can be reversed. A valid gap holds a lane's word for one cycle
 and is only inserted while the lane's total delay stays within 16 words of
 skew. Block lock rises per lane some 20 cycles after start. A killed lane
-drops lock and valid and carries random data.
+drops lock and valid and carries random data, and a restored lane takes lock
+again at once.
 
-Bit errors are flipped after the transmit monitor, in a payload or CRC bit of
-logical lanes 1 to 7, so that a corrupted column is never taken for training.
-A test can corrupt the data flit with a given sequence number or the next idle
-flits.
+Bit errors are applied after the wire monitor, which tells the lane model the
+role of every column (training, marker or flit) and, for a flit, its header and
+the layout of its words on the lanes. Any bit of any flit word can be hit,
+header and CRC included, and the model finds the column and physical lane that
+carry that word at every width. The hits a test can request are listed below.
+Each hit flips one bit unless stated otherwise, and the bit and flit word are
+either given or drawn at random.
+
+========================= =====================================================
+Hit                       Flit or column
+========================= =====================================================
+Sequence                  The data flit with a given sequence number, on its
+                          first transmission
+Idle                      The next idle flits
+Training type             The next data flits, with ``FT_TRAIN`` written into
+                          the type field
+Training word             The next data flits, with flit word 0 replaced by a
+                          valid training word (pattern, lane and check field)
+Credit update             The next flit whose header carries a new limit for a
+                          given channel, and optionally the next flits that
+                          carry the same limit again
+Every data flit           Every data flit, new or replayed, while set
+Every flit                Every flit, data or idle, while set
+Marker                    The next marker columns, on a given or random logical
+                          lane
+Random                    One bit of one lane in use, in flit columns, with a
+                          mean interval in columns set by the test
+========================= =====================================================
 
 1.2 Wire monitor
 ----------------
 
-The wire monitor decodes every column on a transmit port at x8. A column whose
-bits 3:0 hold ``FT_TRAIN`` is a training word or marker. Two or more such
+The wire monitor decodes every column on a transmit port at x8, x4 and x2.
+While the link is not active, a column whose physical lane 0 holds
+``FT_TRAIN`` in bits 3:0 is a training word. The first other column opens a
+stream, and the monitor then takes the lane layout from the first flit. It
+tries the layout that the training chapter gives for the lanes the lane model
+has not killed (x8 on all lanes, x4 on the four lowest, x2 on the two lowest),
+and then the other widths, and keeps the one whose flit has a good CRC and
+type. A first flit that decodes at no width fails the test. In the active
+state a column at a flit-slot boundary whose logical lane 0 word holds
+``FT_TRAIN`` is a marker (pattern 0x3C9) or a training word. Two training
 columns take the link out of the active state, and the next flit starts a new
 epoch when an initialization is expected (bring-up or a reset of either
-instance) or resumes the old epoch otherwise. The checks on every flit are
-listed below.
+instance) or resumes the old epoch otherwise.
+
+After a resume the first flit is the one left in the replay output register
+when the link went down, and it may be ahead of flits that were lost in the
+framer and lanes. The monitor accepts that one flit up to 8 ahead of the next
+sequence, counts it, and checks its payload against the copy that the replay
+brings later. The checks on every column and flit are listed below.
 
 ===================== =========================================================
 Check                 Rule
@@ -74,6 +112,10 @@ Credit                Every record, and every release count, fits the limit the
                       transmitter can have accepted
 Records               No header straddles two flits, at most two records end in
                       one flit, every non-final record holds 32 bytes
+Markers               Exactly 4,096 flit slots after activation or the last
+                      marker, the marker word of each logical lane as the lanes
+                      chapter gives it, with its CRC-8 check field
+Unused lanes          Physical lanes outside the layout carry zero in data mode
 Packets               Records rebuild the accepted packets of each channel in
                       order, with their class and data
 ===================== =========================================================
@@ -112,8 +154,9 @@ packet that may be aborted. Packets that must be delivered are never skipped.
 
 The sink checks, for every beat: TKEEP all ones on non-final beats and
 contiguous from byte 0 on the final beat, a class bit constant within a
-packet, a beat held stable while ``m_axis_tready`` is low, and at most two
-beats of a channel after its ``rx_chan_ready`` bit falls.
+packet, a beat held stable while ``m_axis_tready`` is low, and at most three
+beats of a channel after its ``rx_chan_ready`` bit falls, the bound that the
+interface specification gives with an output queue of three beats.
 
 1.5 Watchdog and end of test
 ----------------------------
@@ -133,7 +176,8 @@ runs as ``Vtb +verilator+rand+reset+2 +verilator+seed+N +TEST=<name> +seed=N``.
 The tests and their seeds are listed in ``dv/tests/top_tests.txt`` and run by
 ``make test``. Each measured figure is printed as
 ``MEASURE <name> <value> <unit> target <target>``, and a missed target fails
-the test.
+the test. A figure that the specification gives no target for is printed with
+``target none``.
 
 3. Tests
 ========
@@ -187,6 +231,74 @@ throughput_after_burst The throughput run after one channel ran alone at full ra
                        and then idled past RELEASE_IDLE, so that its credit returns
 throughput_stalled     The throughput run while the consumers of two other channels
                        are stalled and hold about 345 cells each
+header_errors          One bit of the header word of 8 idle and 8 data flits each way
+                       (the four type bits first, then random bits). ``crc_err``
+                       must count exactly 16 on each side, with at least 8 replays
+                       and no retrain
+train_type             Four data flits each way with ``FT_TRAIN`` in their type
+                       field and four whose word 0 is a whole valid training word.
+                       ``crc_err`` must count exactly 8, with no retrain
+marker_errors          One bit of one marker word from A to B. ``marker_err`` must
+                       count 1 with no retrain. Then, with ``MARKER_ERR_LIMIT`` of
+                       2, the next two markers of logical lane 3 are hit, and B
+                       must retrain and count 3
+random_errors          Single-bit errors on any lane and bit of a flit, one per 1,500
+                       columns on average each way, for 30,000 cycles of traffic on
+                       64 channels, skew up to 16 words, gaps, reversed lanes.
+                       ``crc_err`` must equal the errors applied (two in one flit
+                       count once), with no retrain
+degrade                Saturating traffic, skew up to 16 words, reversed lanes. Lane
+                       2 of A to B is lost while packets are open on the wire (x4),
+                       then lanes 1, 4, 6 and 7 (x2). After each loss the wire
+                       monitor decodes the new width, STATUS shows the widths of
+                       both sides and the lane sets, and every packet arrives
+                       once, in order. The x2 phase lasts 17,000 cycles, so that
+                       at least one marker is checked at x2
+retrain_in_replay      A data flit of A to B is hit under load. Between 4 and 20
+                       cycles after the first replayed flit leaves A, CTRL.RETRAIN
+                       is written on A. The last data flit before training must be
+                       a replayed one. CTRL reads 1 afterwards
+retrain_in_replay_lane The same with lane 6 of A to B lost instead (x4 afterwards)
+nak_last_credit        B gives channel 33 a window of one cell (``CHAN_RESV`` of 1
+                       before the link comes up, ``SHARE_SHIFT`` of 15), so every
+                       update of the channel is its last while A waits at zero
+                       credit. In 8 of 16 rounds the flit that carries the update
+                       is hit (data flits in the first half, idle flits in the
+                       second). The channel's next record must leave A within the
+                       corrupted-flit stall of 224 cycles, counted from the hit
+                       flit's arrival at A
+nak_last_credit_repeat The same with the repeat of the update hit too, so that only
+                       the calendar can repair it. Bound 730 cycles (NAK path 10,
+                       both wires 192, the 512-header calendar sweep after a NAK,
+                       grant 16)
+replay_limit           ``REPLAY_LIMIT`` of 3 on A, every data flit of A to B hit
+                       until the link retrains. ``COUNT[8]`` must read 1, replays at
+                       least 4, ``ERR_LOG`` of A replay_limit and of B crc_err,
+                       ``INT_STATUS`` bit 8 set with ``irq`` high, and ``irq`` low
+                       after the bit is cleared
+replay_release_stall   PHY ready low in 40 % of cycles, ``REPLAY_TIMER`` of 300 on
+                       A, and 12 bursts of 450 cycles in which every flit of B to A
+                       is hit, so that A's timer resends flits that B holds and the
+                       next acknowledge releases them during a stall. Every packet
+                       must arrive exactly once. The flits A sends 16 or more
+                       cycles after an acknowledge at its pins released them are
+                       counted
+throughput_one         One bulk channel each way, 256-byte packets, 5,000-cycle
+                       window against the 92 % target
+throughput_x4,         The throughput run on 32 channels with lane 5 lost before
+throughput_x2          bring-up (x4 on lanes 0 to 3), or lanes 1, 3, 4, 6 and 7 (x2
+                       on lanes 0 and 2), against the payload capacity of the width
+latency_x4, latency_x2 The latency_idle probes at x4 and x2
+credit_return_x4,      The credit_return rounds at x4 and x2
+credit_return_x2
+stress                 Random packets of 1 to 1,024 bytes on all 256 channels, 25 %
+                       latency class, random source gaps, one source ignoring
+                       ``tx_chan_ready``, random ``m_axis_tready``, 8 channels with
+                       random ready per side, two stalled consumers per side that
+                       change every phase, random skew, gaps and lane order,
+                       random bit errors, one lane lost and restored with a
+                       retrain, and a reset of one instance, in 8 phases of 10,000
+                       cycles. ``+stress_errors=N`` sets the mean error interval
 ====================== ===============================================================
 
 4. Measured Targets
@@ -209,6 +321,9 @@ Throughput A to B        throughput             92 %        92.3     met
 Throughput B to A        throughput             92 %        92.3     met
 Throughput after burst   throughput_after_burst 92 %        92.3     met
 Throughput, two stalled  throughput_stalled     92 %        90.2     not met
+Throughput, one channel  throughput_one         92 %        82.1     not met
+Credit after lost update nak_last_credit        224 cycles  18       met
+Update and repeat lost   nak_last_credit_repeat 730 cycles  85       met
 ======================== ====================== =========== ======== ========
 
 The transmit latency uses a 64-byte latency-class packet on an idle credited
@@ -218,15 +333,53 @@ word of that packet at the peer to TLAST on its output. In crc_stall the stall
 was made of a NAK path of 9 cycles, the 96-cycle wire in each direction, and 12
 cycles from the NAK's arrival to the first replayed flit.
 
+In nak_last_credit the figure runs from the hit flit's arrival at A to the
+channel's next record on A's lanes. Without a hit the same interval was 16
+cycles, so a lost last update cost 2 cycles, because the repeat of the update
+left B in the next header. With the repeat hit as well, the calendar repaired
+the update and the channel lost 69 cycles.
+
+The specification states its targets at x8 only. The figures below were
+measured at x4 and x2 by the tests that ``make test`` runs with seed 1 and are
+reported without a target. Throughput is given against the payload capacity
+of the width (52 bytes per two cycles at x4 and per four cycles at x2), and the
+latencies are counted as at x8.
+
+======================== ================ ========== ==========
+Figure                   Test             x4         x2
+======================== ================ ========== ==========
+Throughput, each way     throughput_x4/x2 94.1 %     94.1 %
+Transmit latency         latency_x4/x2    13 cycles  25 cycles
+Receive latency          latency_x4/x2    14 cycles  18 cycles
+Credit return            credit_return_*  8 cycles   24 cycles
+Credit return after NAK  credit_return_*  10 cycles  26 cycles
+======================== ================ ========== ==========
+
+In replay_release_stall, seed 1, A sent 3 data flits 16 or more cycles after
+an acknowledge at its receive pins had released them, and each was discarded
+at B as a duplicate, as the replay chapter allows for a flit held in the output
+register.
+
 4.1 Results
 -----------
 
 Every test and seed in ``dv/tests/top_tests.txt`` passes except
-throughput_stalled, which misses its target and is listed in
-``dv/tests/known_issues.txt``. Its cause has not been found. With the
+throughput_stalled and throughput_one, which miss their targets and are listed
+in ``dv/tests/known_issues.txt``. The cause of the throughput_stalled
+shortfall has not been found. With the
 stalled channels each holding 320 cells and nothing of theirs left staged at
 the transmitter, the same run reached 91.1 %, so the shortfall does not come
-from stalled data filling the staging buffer.
+from stalled data filling the staging buffer. The one-channel figure of
+throughput_one equals the rate that the receive buffer chapter allows one
+channel at the output, two beats of 64 bytes in three cycles, which is 82.1 %
+of the payload capacity, so meeting the target needs a change of that rule.
+
+After every retrain under traffic the first flit on the lanes is the one left
+in the replay output register, two ahead of the peer's expected sequence
+because the two flits behind it in the framer were lost. The peer reads a gap,
+sends a NAK and starts a second go-back after the resume replay. Delivery
+stays correct and the monitor accepts the flit (section 1.2), but the
+protocol chapter means a go-back to draw no needless NAK.
 
 5. Limits of the Testbench
 ==========================
@@ -235,34 +388,204 @@ Outputs are not checked in the first three cycles of simulation, where they
 still hold their random initial values. From then on every output that must be
 low in reset is checked whenever ``rst_n`` is low.
 
-The wire monitor decodes x8 only. In ``lane_kill`` the degraded direction is
-not decoded after the lane is lost, so its sequence, credit and record checks
-are off, while the scoreboard still checks every delivery. The statistics
-counters other than ``crc_err``, ``replay``, ``retrain`` and ``rec_drop`` are
-not checked.
+The wire monitor takes the lane layout from the first flit after training
+and checks it against the lane set only through the tests that read STATUS
+(degrade and the degraded-width tests). Random bit errors are applied to flit
+columns only, so training words are hit only through the marker and training
+hits of section 1.1. The statistics counters other than ``crc_err``,
+``replay``, ``replay_limit``, ``retrain``, ``rec_drop`` and ``marker_err`` are
+not checked. The release of a flit held in the replay output register is seen
+only from the pins, by the time between an acknowledge at A and a data flit
+that it released, so replay_release_stall cannot tell a flit held in the output
+register from one held in the framer. Each stress seed applies one lane loss
+and one reset, at times drawn from the seed. Stress seeds 5 to 7, and seeds 11
+and 12 with an error every 300 columns (about 280 errors each way), also
+passed but are not in the list.
 
-6. Planned Tests
-================
+6. Build B
+==========
 
-The tests below belong to parts that are not built in this release. They are
-part of the test plan and will join the list when build B lands.
+6.1 Structure
+-------------
 
-======================== ===========================================================
+The build B testbench (``tb_top_b`` in ``dv/tb_b``, ``make top_b``) joins
+``mc_top_tx`` and ``mc_top_rx``. It reuses the classes of section 1 through
+one ``tb_env``: source 0 drives ``mc_top_tx``, sink 1 takes the output of
+``mc_top_rx``, lane model 0 carries the forward lanes, wire monitor 0 decodes
+them at the transmit port, and APB driver 0 and 1 reach the two tops. The
+reference model predicts direction 0 only, so the one model of the block
+checks every delivery of build B, per channel, in order and exactly once.
+Outputs of both tops are taken at the falling clock edge, where they have
+settled for the cycle that ends at the next rising edge.
+
+The sideband model sits between the sideband pins. It is written in
+``tb_top_b`` with transport delays, so that every edge is kept, and contains
+the parts listed in the table below.
+
+===================== ============================================================
+Part                  Function
+===================== ============================================================
+Source clock          ``sb_clk`` with a period and phase set by the test (125 MHz
+                      by default, or a value drawn from the seed within 0.5 %)
+Wires                 Sync and data delayed by ``sb_wire_ps`` (3 ns by default),
+                      the forwarded clock by 2 ns more
+Error injector        One bit of one DDR edge in each hit frame, applied between
+                      the data change and the sampling edge. Hits are counted,
+                      and the CRC-8 catches every one
+Decoder as sent       Frames at the pins of ``mc_top_tx`` before the errors
+Decoder as received   Frames at the pins of ``mc_top_tx`` after the errors, held
+                      idle while ``sb_rx_rst_n`` is low
+===================== ============================================================
+
+Both decoders assemble frames from the sync wire and the edge order of the
+interface specification (section 4.3) and check the CRC-8 themselves. The
+received decoder feeds every good normal frame to the checks below.
+
+- The acknowledge must lie within 511 flits behind the next sequence sent, must
+  never move back within an epoch, and must not release more flits than had
+  left ``mc_top_tx`` at least one lane delay earlier. A sampling fault of a
+  binary acknowledge shows as a jump ahead or back.
+- The reserved bit must be zero.
+- Credit updates go to the wire monitor, which checks that a limit never moves
+  back and that no record is sent beyond the limit. Updates that arrive between
+  the receiver's training frames and the start of a new epoch are held and
+  applied at the start, and frames older than the last training frame are not
+  used.
+- NAK frames are counted with their arrival cycle.
+
+A sideband reset of ``mc_top_rx`` is also checked at its pins: sync and data
+must be low from the third ``sb_clk`` edge of the reset on. Every run has a
+cycle limit of 2,000,000 cycles besides the watchdog of section 1.5.
+
+6.2 Tests
+---------
+
+The tests below are listed in ``dv/tests/top_tests_b.txt`` and run under
+``make test`` as ``top_b.<test>.s<seed>``. The lanes have 96 cycles of delay
+in every test. Tests that draw the sideband clock from the seed print it.
+
+======================== ================================================================
 Test                     Stimulus and checks
-======================== ===========================================================
-b_sideband_reset         Reset of the sideband domain of mc_top_rx alone while the
-                         transmitter holds A = 900, N = 100 and the receiver expects
-                         950. No flit may be released before the receiver accepted
-                         it, and no credit update of channel 0 with limit 0 may be
-                         accepted from an empty credit FIFO
-b_ack_crossing           Build B traffic with the sideband and core clocks at
-                         unrelated phases. No released flit lies beyond the
-                         receiver's expected sequence, and each NAK causes exactly
-                         one go-back-N
-b_window_full            Build B with 511 flits outstanding and the last one lost.
-                         A NAK follows without the replay timer
-b_tx_reset_credit        mc_top_tx reset alone while the sideband credit FIFO of
-                         mc_top_rx holds limits of the old epoch. No old limit is
-                         accepted after initialization
-b_crc_stall              Corrupted-flit stall of build B against its own round trip
-======================== ===========================================================
+======================== ================================================================
+bringup                  Reset of all four domains, link up, STATUS of each top (its own
+                         direction at x8, the other zero), 3,000 idle cycles with 139
+                         to 142 good normal frames and no gap or bad frame, no
+                         sideband CRC error and no retrain, then one packet of each class
+random_traffic           Lanes reversed with up to 12 words of skew and 2 % valid gaps,
+                         sideband clock from the seed, 600 packets of 1 to 1,024 bytes
+                         on 24 channels with 20 % latency class, 10 % source gaps, 70 %
+                         ``m_axis_tready``, four channels with a toggling ready bit and
+                         two stalled consumers that resume after 20,000 cycles
+throughput               1,800 packets of 256 bytes on 32 bulk channels, 288 ns of
+                         sideband wire, so that the wire and PHY round trip is 192
+                         cycles. Payload share over 5,000 cycles, target 92 %
+latency_idle             Six 64-byte latency-class packets on an idle link, targets 8
+                         and 12 cycles as in build A
+crc_stall                One data flit of a steady stream corrupted. The stall runs from
+                         the bad copy at ``phy_rx_data`` of ``mc_top_rx`` to the replayed
+                         copy there, against the measured round trip (lane delay plus
+                         the largest acknowledge lag of the run) plus 32 cycles, and
+                         against the build B chapter's D + 102 cycles plus the sideband
+                         wire. Exactly one NAK and one go-back-N at ``mc_top_tx``
+return_times             Acknowledge lag under a steady stream, NAK lag of four
+                         corrupted flits, and credit return of four rounds of 8 pending
+                         channels, each at the pins (section 6.3)
+window_full              Credit built up on two channels, then every frame hit so that
+                         no acknowledge arrives, 254 other channels sending into their
+                         reservations, REPLAY_TIMER at 0xFFFF. The 511th flit of the
+                         window is corrupted. Exactly 511 flits must be outstanding, a
+                         NAK frame must leave ``mc_top_rx`` within 76 cycles plus two
+                         frames of the idle flit's arrival, and one go-back-N follows
+ack_crossing             Seeds 1 to 5 set the sideband clock to 125 MHz at two phases,
+                         125.125 MHz, 124.875 MHz and 123.8 MHz, and the wire to 0 to 4
+                         ns. 1,500 random packets on 64 channels and five corrupted
+                         flits. Every acknowledge is checked, and exactly five NAK
+                         frames, five ``nak_rx`` and five ``replay`` events must occur
+sb_errors_no_credit      All 32 bulk channels stalled at the output until every one has
+                         sent records and holds less than a two-record burst of credit,
+                         then 200 frames hit in a row, with the consumers resuming in
+                         the middle. Every packet is delivered once, COUNT[3] at
+                         ``mc_top_tx`` equals the frames hit, and no retrain occurs
+tx_reset_held            Two stalled consumers hold cells at ``mc_top_rx`` while 32 bulk
+                         channels run, then ``mc_top_tx`` alone is reset. No record may
+                         exceed a limit of the new epoch, none is dropped (COUNT[10] at
+                         ``mc_top_rx``), and the APB read and AXI4-Stream beat of the
+                         first cycle after the reset complete
+rx_sb_reset_crc          Sideband reset of ``mc_top_rx`` for six frames in mid-traffic,
+                         then the next data flit but one is corrupted. Full delivery, no
+                         retrain, and no acknowledge moving back
+reset_tx_core            Core reset of ``mc_top_tx`` alone in mid-traffic, APB read of ID
+                         and an AXI4-Stream beat in the first cycle after it
+reset_rx_core            Core reset of ``mc_top_rx`` alone in mid-traffic, APB read of ID
+                         in the first cycle after it
+reset_tx_sideband        Sideband reset of ``mc_top_tx`` for four to seven frames,
+                         released so that the first rising edge after it opens a frame
+reset_rx_sideband        Sideband reset of ``mc_top_rx`` for four to seven frames. Frames
+                         must resume, and neither top may retrain
+======================== ================================================================
+
+6.3 Results
+-----------
+
+The figures below were measured by the tests of ``dv/tests/top_tests_b.txt``
+built with ``make top_b`` and run as ``make test`` runs them. Each is the
+worst case over the samples of the named seed, at x8 with 96 cycles of lane
+delay.
+
+========================== ========================== =========== ======== ========
+Figure                     Test                       Target      Measured Result
+========================== ========================== =========== ======== ========
+Transmit latency           latency_idle, seed 1       8 cycles    8        met
+Receive latency            latency_idle, seed 1       12 cycles   12       met
+Corrupted-flit stall       crc_stall, seeds 1 and 2   180 cycles  162      met
+Payload share, 32 channels throughput, seed 1         92 %        13.6     not met
+========================== ========================== =========== ======== ========
+
+In crc_stall the round trip was the lane delay of 96 cycles plus an
+acknowledge path of 52 cycles (with 1 cycle of sideband wire), so the target
+was 148 + 32 = 180 cycles. The chapter's computed form, D + 102 cycles plus
+the wire, gives 199 cycles. The stall was made of 48 cycles from the bad lane
+word to the NAK frame at the pins of ``mc_top_tx``, 18 cycles from there to the
+first replayed lane word, and the 96-cycle lane delay.
+
+The return times were measured by return_times, seed 1, with no sideband wire,
+and are compared in the table below with the bounds of the build B chapter
+(section 6). Each figure ends at the last sideband edge of the frame at the
+pins of ``mc_top_tx``, so it lacks the crossing into that core, and the
+acknowledge figure starts at the lane word rather than at the change of E.
+
+================================================ ======== ======== =====================
+Path at the pins                                 Bound    Measured Samples
+================================================ ======== ======== =====================
+Lane word of an accepted flit to its acknowledge 76       58       8,149 flits
+Bad lane word to the NAK                         76       51       4 NAKs
+Freed cell to its credit, 8 channels pending     181      121      32 cells
+================================================ ======== ======== =====================
+
+Every test and seed passes except the four listed in
+``dv/tests/known_issues.txt``. throughput misses its target by far. In its
+window the lanes carry mostly idle flits while ``tx_chan_ready`` is low on the
+bulk channels, which are waiting for credit. window_full sees 526 flits sent
+beyond the last good acknowledge, where at most 511 are allowed, so its NAK
+check is not reached. In random_traffic seed 3 and ack_crossing seed 3 the RTL
+assertion ``a_type_known`` of ``mc_sbfc_tx`` fires in mid-traffic. ack_crossing
+passes at the other four sideband clocks, with 1,266 to 1,282 acknowledges
+checked and exactly five NAK frames, ``nak_rx`` events and go-back-Ns each. In
+rx_sb_reset_crc, seeds 1 and 2, the second data flit after a six-frame
+sideband reset of ``mc_top_rx`` left about 4,630 cycles after the reset
+ended. The build B chapter sets no bound on that gap.
+
+6.4 Limits
+----------
+
+The wire monitor of section 1.2 checks replayed and idle flits against the
+build A window of 256 flits, so every build B test with a replay keeps the
+sideband wire at a few nanoseconds and the go-back-N distance below 256 flits.
+Only throughput uses the 288 ns wire, and it has no replay. The acknowledge
+check bounds the receiver's E from the flits that left ``mc_top_tx`` at least
+one lane delay earlier, so a fault that releases fewer than about 96 flits
+early is not caught by it. The figures of section 6.3 are taken at the
+sideband pins of ``mc_top_tx`` and leave out the crossing into its core,
+which the bounds of the build B chapter include. The global credit invariant
+of the receive buffer is not checked in build B, only the per-channel limit.
+Statistics other than COUNT[3], [6], [7], [9] and [10] are not checked.

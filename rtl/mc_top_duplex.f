@@ -10,6 +10,7 @@ rtl/mc_txbuf_free.sv
 rtl/mc_txbuf_link.sv
 rtl/mc_txbuf_quota.sv
 rtl/mc_txbuf.sv
+rtl/mc_sched_tree.sv
 rtl/mc_sched_rr.sv
 rtl/mc_txcred.sv
 rtl/mc_sched.sv
@@ -26,9 +27,12 @@ rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf.sv
+rtl/mc_credgen_rule.sv
 rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
+rtl/mc_stats.sv
+rtl/mc_csr_events.sv
 rtl/mc_csr.sv
 rtl/mc_top_duplex.sv

@@ -22,7 +22,8 @@ The unit is built from five parts:
   single-port banks of 256 x 256 bits and links each finished beat behind its
   channel's last beat. A record FIFO of ``CFG.rx_rec_fifo_depth`` (8) entries
   holds records that cannot be placed at once.
-- ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts.
+- ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts
+  saturated at three, and keeps the full counts by channel number.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
 
@@ -34,6 +35,7 @@ abort flag) is stored at the first cell of the beat before it, in two
 2048-entry register files with a one-bit selector per cell, because two beats
 can close in one cycle. The descriptor of each channel's head beat is held in
 a per-channel register, so the reader starts a read directly from the grant.
+Section 6 describes where this state is held.
 
 2. Ports
 ========
@@ -86,9 +88,7 @@ bypass of the RAM is used. A beat whose two cells share a bank takes one more
 cycle.
 
 The placement stage writes two cells per cycle and closes up to two beats per
-cycle, and the reader delivers one beat per cycle when at least two channels
-are eligible. One channel alone gets at most two beats in every three cycles,
-because of the per-channel limit of section 4.5.
+cycle, and the reader delivers one beat per cycle, also to a single channel.
 
 4. Rules
 ========
@@ -162,17 +162,25 @@ Bytes of TDATA outside TKEEP are zero.
 4.5 Output arbiter
 ------------------
 
-A channel is eligible when its ``rx_chan_ready`` bit is set, it holds at least
-one complete beat, and fewer than two of its beats have been picked but not
-yet accepted at the port. Channels whose head beat is of the latency class
-are served first. Within each class the channels are served round robin,
-starting above the last channel served. Beats of different channels
-interleave freely.
+A channel is eligible when its ``rx_chan_ready`` bit is set and it holds at
+least one complete beat that has not been picked. Channels whose head beat is
+of the latency class are served first. Within each class the channels are
+served round robin, starting above the last channel served. Beats of different
+channels interleave freely, and one channel can be picked in every cycle.
 
-``rx_chan_ready`` is sampled in the pick cycle. After the cycle in which a
-channel's ready bit is sampled low, at most 2 beats of that channel leave the
-port, whatever ``m_tready`` does. No more than 3 beats are picked and not yet
-accepted over all channels.
+The pick reads a two-bit count per channel, the beats not yet picked
+saturated at three. A pick lowers it and a new beat raises it in the same
+cycle. The full 12-bit count of each channel is held in a table read and
+written by channel number. In the cycle after a pick or a new beat, the table
+entry of each named channel is updated once with all of that cycle's events of
+the channel, and the two-bit count of that channel is reloaded from the new
+value together with the events of the current cycle. The two-bit count is
+never above the full count and is zero exactly when the full count is zero.
+
+``rx_chan_ready`` is sampled in the pick cycle. No more than 3 beats are picked
+and not yet accepted over all channels, because the output queue holds three
+beats, so after the cycle in which a channel's ready bit is sampled low, at
+most 3 beats of that channel leave the port, whatever ``m_tready`` does.
 
 4.6 Credit events
 -----------------
@@ -211,7 +219,96 @@ available, at most 256 cycles after the records ahead of them. A second
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
 
-6. Verification
+6. Storage
+==========
+
+6.1 Arrays
+----------
+
+The cell data and the beat links are held in memory macros, and the state
+that a cycle reads or writes at several places is held in flip-flops. The
+arrays are listed below. The macro column applies when ``MC_FAKERAM`` is
+defined, as in synthesis.
+
+================== ================== ============ ====================================
+Array              Entries x bits     Wrapper      Macros (ASAP7)
+================== ================== ============ ====================================
+Cell banks         8 x 256 x 256      mc_ram_sp    8 ``fakeram7_256x256``
+Link files         2 x 2,048 x 32     mc_rf_1r1w   32 ``fakeregfile_128x64``, 16 rows
+                                                   per file, 32 of 64 bits used
+Link selector      2,048 x 1          flip-flops
+Free bitmap        2,048 x 1          flip-flops
+Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
+                                                   first cell, tail cell
+Record FIFO        8 x 274            flip-flops
+================== ================== ============ ====================================
+
+A link file stores one descriptor per macro row. Two descriptors per row
+under the write mask would halve the macro count, but a read and a write of
+the two halves of one row would then meet in the macro, which the wrapper
+cannot resolve.
+
+6.2 Wrapper contracts
+---------------------
+
+Both wrappers have the behaviour below, with the behavioural model and with
+the macros alike.
+
+============= =================================================================
+Wrapper       Contract
+============= =================================================================
+mc_rf_1r1w    Read data is registered and valid in the cycle after ``re``, and
+              holds until the next read. A read of the address written in the
+              same cycle returns the old word. A read one cycle after the
+              write returns the new word.
+mc_ram_sp     Read data is valid in the cycle after a read (``ce`` high,
+              ``we`` low) and is undefined in any other cycle.
+============= =================================================================
+
+Arrays of more than 4,096 bits are mapped to macros. ``mc_rf_1r1w`` tiles
+``fakeregfile_128x64`` from a depth of 128, ``fakeregfile_64x64`` from a
+depth of 64 and ``fakeregfile_32x46`` below, in rows selected by the upper
+address bits and columns across the width. The macro views give no order
+between a read and a write of one entry at the same edge. The wrapper
+therefore holds each write in a register for one cycle and applies it to the
+macro in the next, and a read of the held entry returns the held word. Each
+write costs one register of the word and its address, and the write pins of
+the macros are driven from flip-flops. The held write has no reset because it
+is a one-cycle copy of the write port. An unknown held write at the first
+clock edge can only reach an entry that no write has reached yet.
+``mc_ram_sp`` tiles
+``fakeram7_256x256`` when the depth is a multiple of 256 and
+``fakeram7_64x256`` otherwise.
+
+6.3 Update logic
+----------------
+
+The lowest free address of a bank is found by a binary tree of 2:1 choices
+over its 256 bitmap bits, and the lowest channel with an abort pending by the
+same tree over 256 bits. Allocations, frees and the per-channel bits are
+applied as decoded masks, the second slot after the first, and each
+per-channel pointer register has its own decoded enable.
+
+The link selector is looked up in the cycle after the link read, from the
+registered read address, so its 2,048-way multiplexer is not on the read
+address path. A link written in the read cycle itself is forwarded by the
+reader, so the selector bit that this write changes is never used for that
+read.
+
+6.4 Synthesis
+-------------
+
+``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf SYN_CORES=1`` elaborates the
+unit with 40 macros (8 ``fakeram7_256x256`` and 32 ``fakeregfile_128x64``)
+and 28,424 register bits, counted with the Yosys ``stat -width`` command on
+the flow's canonicalized netlist. With the link files in flip-flops the unit
+held about 160,000 register bits. The run did not reach timing. ABC mapping
+of the flattened netlist (268,036 gates) and, with ``SYNTH_HIERARCHICAL=1``,
+of ``mc_rxbuf`` alone (104,228 gates) were still running after 30 minutes on
+a shared machine and were stopped, so no cell count, area or slack is
+reported for this unit yet.
+
+7. Verification
 ===============
 
 The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
@@ -219,8 +316,12 @@ does, with interleaving at record boundaries, at most two record ends per
 flit, headers that never straddle, random padding and release records. A
 reference model written from these rules predicts every beat per channel, the
 release events and the drops. A model of the avail bitmaps of ``mc_credgen``
-tracks receive and free events per channel. The phases run on seeds 1, 2
-and 3 are listed below, and all passed.
+tracks receive and free events per channel. The test is built with
+``MC_FAKERAM`` defined, so the cell banks and link files run on the
+simulation models of the ASAP7 macros in ``dv/macros``, as in synthesis. The
+top-level tests run the behavioural models of the same wrappers. The phases
+run on seeds 1, 2 and 3 (``make unit U=rxbuf``) are listed below, and all
+passed.
 
 ====================== ========================================================
 Phase                  Checks
@@ -250,5 +351,21 @@ Reset                  Reset in mid-traffic with no output or event while it
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
 and exactly once, the ready bound of section 4.5, that no channel receives
 beyond its window, and that every received cell is freed by the end. The
-testbench also requires that shared-bank reads, marker beats, aborted half
-beats and discards were reached.
+testbench also requires that the cases below were reached:
+
+- a beat whose two cells share a bank, read in two cycles;
+- a beat closed on a channel whose last beat is read in the same cycle, with
+  the link forwarded to the reader;
+- back-to-back reads of one channel;
+- a link read in the cycle after it was written, served by the held write of
+  the register file wrapper;
+- marker beats, aborted half beats and discards.
+
+The macro models return a scrambled word for a read of a register file entry
+written at the same edge, and after a write to a RAM, so a design that relied
+on either would fail these tests. The wrapper test ``tb_mem``
+(``make unit U=mem``, seeds 1 and 2) runs every wrapper shape used in the
+design, and uneven tilings in depth and width, with 20,000 cycles of random
+reads and writes against a reference model of the contracts in section 6.2.
+It requires reads of an entry written in the same cycle and in the cycle
+before, and checks that read data of ``mc_rf_1r1w`` holds between reads.
