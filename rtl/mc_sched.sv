@@ -29,6 +29,7 @@ module mc_sched
     output logic                 byp_gnt,
     output logic                 grant_valid,
     output grant_t               grant,
+    output logic         [N-1:0] grant_onehot,
     input  logic         [  1:0] lat_pop,
     input  logic         [  1:0] bulk_pop,
     input  logic         [N-1:0] bulk_busy,
@@ -416,6 +417,14 @@ module mc_sched
         grant_rel_m1_q <= rel_fire ? rel_m1 : '0;
       end
     end
+  end
+
+  // grant.chan again as one flop per channel, which the staging buffer uses
+  // to select the granted channel's state without a 256-way multiplexer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_onehot <= '0;
+    else if (fire) grant_onehot <= pick;
+    else if (rel_fire) grant_onehot <= rel_onehot;
   end
 
   assign grant_valid = grant_valid_q;

@@ -39,6 +39,7 @@ module mc_txbuf
     input  logic                         byp_gnt,
     input  logic                         grant_valid,
     input  grant_t                       grant,
+    input  logic         [        N-1:0] grant_onehot,
     output rec_pair_t                    rec_out,
     input  tbl_req_t                     tbl_req,
     output logic         [         15:0] tbl_rdata,
@@ -404,6 +405,9 @@ module mc_txbuf
   addr_t                   g_head;
   addr_t                   g_head2;
   count_t                  g_bad;
+  addr_t                   list_head;
+  addr_t                   list_head2;
+  count_t                  list_bad;
   count_t                  g_rem;
   bank_t                   read_bank0;
   bank_t                   read_bank1;
@@ -417,14 +421,29 @@ module mc_txbuf
   assign g_fwd          = fill_valid && fill_chan == gi;
   assign read_go        = grant_valid && !grant_release;
   assign consume        = read_go ? (grant.two ? 2'd2 : 2'd1) : 2'd0;
-  assign g_count        = chan_count[gi];
-  assign g_head         = g_fwd ? fill_head : chan_head[gi];
-  assign g_head2        = g_fwd ? fill_head2 : chan_head2[gi];
-  assign g_bad          = g_fwd ? fill_bad : chan_bad[gi];
+  assign g_head         = g_fwd ? fill_head : list_head;
+  assign g_head2        = g_fwd ? fill_head2 : list_head2;
+  assign g_bad          = g_fwd ? fill_bad : list_bad;
   assign g_rem          = g_count - count_t'(consume);
   assign read_bank0     = bank_of(g_head);
   assign read_bank1     = bank_of(g_head2);
   assign grant_fill_now = grant_fill(g_count, consume);
+
+  // The list of the granted channel is read through the one-hot copy of
+  // grant.chan, one register per channel in sched, so that no select line
+  // drives more than its own channel's fields.
+  always_comb begin
+    g_count    = '0;
+    list_head  = '0;
+    list_head2 = '0;
+    list_bad   = '0;
+    for (int c = 0; c < N; c++) begin
+      g_count    = g_count | (chan_count[c] & {CountW{grant_onehot[c]}});
+      list_head  = list_head | (chan_head[c] & {AddrW{grant_onehot[c]}});
+      list_head2 = list_head2 | (chan_head2[c] & {AddrW{grant_onehot[c]}});
+      list_bad   = list_bad | (chan_bad[c] & {CountW{grant_onehot[c]}});
+    end
+  end
 
   always_comb begin
     read_mask = '0;
@@ -599,7 +618,7 @@ module mc_txbuf
     end
   end
 
-  assign grant_hot  = chan_hot(gi, read_go);
+  assign grant_hot  = grant_onehot & {N{read_go}};
   assign append_hot = chan_hot(ai, place);
   assign fill_hot   = chan_hot(fill_chan, fill_valid);
 
@@ -1074,6 +1093,10 @@ module mc_txbuf
     free_total = '0;
     for (int b = 0; b < Banks; b++) free_total = free_total + (CountW + BankW)'(free_count[b]);
   end
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid |-> grant_onehot == (N'(1) << gi));
 
   a_grant_or_bypass :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && byp_gnt));

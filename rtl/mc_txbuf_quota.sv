@@ -153,7 +153,16 @@ module mc_txbuf_quota
     end
   end
 
-  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), quota[chan_idx(grant_chan)]);
+  // The granted channel's quota is read through grant_hot, so that the
+  // grant's channel index drives no 256-way read
+  logic [QuotaW-1:0] grant_quota;
+
+  always_comb begin
+    grant_quota = '0;
+    for (int c = 0; c < N; c++) grant_quota = grant_quota | (quota[c] & {QuotaW{grant_hot[c]}});
+  end
+
+  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), grant_quota);
   assign append_room_sel = append_room[append_delta];
 
   // A table write takes the count its channel has after this cycle's events

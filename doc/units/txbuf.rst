@@ -22,7 +22,12 @@ per cell, which starts full; the free cell of lowest index is handed out
 next.
 
 Reads go first. The grant arrives from a register in sched, so the banks
-read in a cycle are known at the start of that cycle. The write allocator then
+read in a cycle are known at the start of that cycle. Sched registers the
+granted channel twice, as the index ``grant.chan`` and as one flop per channel
+(``grant_onehot``). Every per-channel field that a grant reads in its own cycle
+(count, head, head2, pair count and quota) is selected by an AND-OR over
+``grant_onehot``, so each select flop drives only its own channel's fields.
+The index serves the few compares with other channels. The write allocator then
 places the cells of the beat in banks that are not being read and that have a
 free cell, starting from a rotating pointer. The first cell avoids the bank of
 the channel's last cell whenever another bank is available. The two cells of
@@ -151,6 +156,7 @@ byp_req          out   ``mc_bypass_req_t``   Channel, two records, class
 byp_gnt          in    1                     Bypass granted in the same cycle
 grant_valid      in    1                     Grant from sched, registered there
 grant            in    ``mc_grant_t``        Channel, burst of two, queue, release
+grant_onehot     in    256                   Bit ``grant.chan`` set, from the same register
 rec_out          out   ``mc_rec_pair_t``     Up to two records for the packer, registered
 tbl_req          in    ``mc_tbl_req_t``      Table access, TBL_QUOTA only
 tbl_rdata        out   16                    Quota read data
@@ -248,6 +254,8 @@ The unit relies on the scheduler rules below and checks them with assertions.
 - A grant names only cells already announced by stage events, and a burst of
   two only when ``head_two_ok`` was high.
 - ``grant.rel_m1`` of a release grant is below 31.
+- While ``grant_valid`` is high, ``grant_onehot`` has exactly the bit of
+  ``grant.chan`` set. In other cycles it is not used.
 
 5. Reservation, Quota and Channel Ready
 =======================================
@@ -298,6 +306,7 @@ The concurrent assertions at the end of each module are listed below.
 ========================== ===========================================================
 Assertion                  Property
 ========================== ===========================================================
+a_grant_onehot             ``grant_onehot`` names ``grant.chan`` with a grant
 a_grant_or_bypass          No grant and bypass grant in one cycle
 a_no_bypass_after_grant    No bypass grant in the cycle after a grant
 a_bypass_requested         A bypass grant answers a request
@@ -344,7 +353,9 @@ TLAST, TUSER and TKEEP (contiguous, zero and random patterns on final beats,
 occasional bad TKEEP on non-final beats), and prefers channels whose ready bit
 is high. A model scheduler issues registered grants of one or two records,
 release grants and bypass grants under the rules of section 4, and holds back
-grants for up to 300 cycles to fill the buffer. Quotas are written with random
+grants for up to 300 cycles to fill the buffer. It drives ``grant_onehot``
+with all bits set in cycles without a grant, so that a read through the select
+outside a grant would corrupt a record. Quotas are written with random
 values and read back. ``link.init`` is pulsed at random, and reset is applied
 twice, once at the start and once in mid-traffic, each followed by a beat and
 a quota write in the first cycle after reset.

@@ -84,4 +84,12 @@ module tb_txbuf;
     $finish;
   end
 
+  // Cycle watchdog, far above the length of a passing run (about 23,000)
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: environments done %b after %0d cycles", done, WatchdogCycles);
+  end
+
 endmodule

@@ -45,6 +45,7 @@ module tb_txbuf_env
   logic                           byp_gnt;
   logic                           grant_valid;
   mc_grant_t                      grant;
+  logic           [        N-1:0] grant_onehot;
   mc_rec_pair_t                   rec_out;
   mc_tbl_req_t                    tbl_req;
   logic           [         15:0] tbl_rdata;
@@ -81,6 +82,7 @@ module tb_txbuf_env
       .byp_gnt      (byp_gnt),
       .grant_valid  (grant_valid),
       .grant        (grant),
+      .grant_onehot (grant_onehot),
       .rec_out      (rec_out),
       .tbl_req      (tbl_req),
       .tbl_rdata    (tbl_rdata),
@@ -702,6 +704,9 @@ module tb_txbuf_env
     grant_next = 0;
     grant_valid <= 1'b0;
     grant <= '0;
+    // All ones with no grant, so that a read through the select in an idle
+    // cycle would show up as a corrupted record or bank
+    grant_onehot <= '1;
     if (scripted ? sc_gnt_chan >= 0 : hold_left == 0 && chance(85)) begin
       mc_grant_t g;
       int        start;
@@ -747,6 +752,7 @@ module tb_txbuf_env
       end
       grant_valid <= grant_next;
       grant <= g;
+      if (grant_next) grant_onehot <= N'(1) << g.chan;
     end
 
     // Records of grants in the read pipeline at link.init are dropped
@@ -1052,6 +1058,7 @@ module tb_txbuf_env
     s_tuser     = '0;
     grant_valid = 0;
     grant       = '0;
+    grant_onehot = '0;
     tbl_req     = '0;
     byp_allow   = 0;
     rng_state   = 32'h9e3779b9 ^ (seed * 32'h85ebca6b) ^ NAME.len();
