@@ -491,21 +491,45 @@ After, flat (as issued)    not mapped: ABC stopped by the 2,400 s limit after 35
                            (198,490 generic cells, 50,595 flops before mapping)
 After, per module ABC      362,550         51,140    16      70,626           -557.2 ps   +525.6 ps
 One-hot reads, per module  320,352         51,140    16      67,966           -657.9 ps   +742.9 ps
+One-hot grant register,    350,464         51,140    16      69,585           -187.8 ps   +760.8 ps
+per module
 ========================== =============== ========= ======= ================ =========== =============
 
 The per-module runs add ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0`` to
-the same command, so ABC maps each module on its own (18 to 28 minutes for the
-whole unit). The committed design is the "After" row. Register-to-register
-paths meet the clock with 525 ps to spare; the target is not met on paths from
-input ports. All failing paths start at ``grant.chan`` (TNS -4.38 ns x 1,000),
-through the 256-way reads of the list registers and the quota table into the
-bank, register file and free-set addresses. In the netlist each channel bit
-drives one level of those reads, several thousand loads, and ABC's buffering
-(``buffer -c`` of the flow's script) builds it as a chain of 27 two-drive
-buffers (1.3 ns) rather than a tree. A variant reading the tables through a
-decoded one-hot select and an AND-OR tree (the last row, not kept) moved the
-chain onto the predecoded select lines and was 100 ps worse. The remaining
-fix is structural: give the grant's channel select a registered, replicated
-form before it fans out (for example the next grant's channel from sched one
-cycle earlier, which needs a port) or split the 256-way reads so that no
-single net drives more than a few hundred loads.
+the same command, so ABC maps each module on its own (18 to 30 minutes for the
+whole unit). The committed design is the last row. The "One-hot grant
+register" row is the unit as in section 1, with ``grant_onehot`` as one input
+port per channel. In the runs above it the failing paths all started at
+``grant.chan`` (TNS -4.38 ns x 1,000) and ran through the 256-way reads of the
+list registers and the quota table into the bank, register file and free-set
+addresses. Each channel bit drove one level of those reads, several thousand
+loads, and ABC's buffering (``buffer -c`` of the flow's script) built it as a
+chain of 27 two-drive buffers (1.3 ns) rather than a tree. Decoding the index
+into a one-hot select inside the unit (the "One-hot reads" row, not kept) only
+moved that chain onto the predecoded lines. With the select registered in
+sched, one flop per channel, each select net drives the 58 AND terms of its
+own channel, and the read of the granted channel's head takes 270 ps (one
+AND-OR level and four OR gates) instead of the buffer chain.
+
+The grant paths still fail, by less. The worst path from ``grant_onehot``
+(-144.2 ps, 42 cells) reads the head, forms the read bank mask, and runs
+through the write allocator (banks free of reads, the pick of the first bank
+and the new cell's index) into the write enable of a flop of the ``cls``
+register file of ``mc_txbuf_link``. It is logic depth, about 1.6 ns after the
+read, with no net above ten loads. The worst path from the fields of
+``grant`` ends at the same flop with -121.7 ps. Closing them needs a shorter
+allocator after the read, which this revision does not have.
+
+The ten worst paths of the unit (TNS -1.14 ns x 1,000 over all failing
+paths) start at ``s_tdest``, which selects the channel
+state of the beat at the port (count, tail, prev, pair count, packet state
+and quota, 60 bits) through 256-way reads. The worst path (-187.8 ps, 42
+cells) continues from that read through the held-beat charge of
+``mc_txbuf_quota`` into the shared-space compare of every channel's
+``tx_chan_ready`` flop, and spends about 220 ps in the buffer chain of
+``s_tdest[0]``. ``s_tdest`` comes from the user side, so no register of
+another unit can stand in for it. The fix left open is to take that read out
+of the acceptance cycle, for example by reading the channel state of a beat in
+the cycle after it is accepted. This moves the cycle in which
+``tx_chan_ready`` counts an accepted beat (section 5), so the rule and its
+test change with it.
