@@ -368,7 +368,9 @@ granted in the last two cycles, that writes respect the quota rule, and that a
 bypass is requested only for a channel with no staged cells. After the traffic
 the buffer is drained, and the test fails if any record is missing, repeated
 or left behind. Four single beats on an idle buffer must then appear on
-``rec_out`` exactly two cycles after acceptance.
+``rec_out`` exactly two cycles after acceptance. A watchdog fails the test if
+the three environments are not done within 200,000 cycles (a passing run
+takes about 23,000).
 
 A bank shadow in the model records the bank each of its records was written
 to (from the cells written in each cycle) and keeps its own count of cells
