@@ -1129,6 +1129,9 @@ module mc_txbuf
   a_skid_order :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> in_valid);
 
+  a_half_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_half |-> in_valid);
+
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> s_tvalid);
 

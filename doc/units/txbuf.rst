@@ -316,6 +316,7 @@ a_release_len              A release count is at most 31
 a_bank_port                No bank is read and written in one cycle
 a_cells_conserved          Free cells plus listed cells equal ``CFG.tx_cells``
 a_skid_order               The skid register is used only behind a full holding register
+a_half_held                The split-beat flag is set only with a beat in the holding register
 a_tvalid_held              ``s_tvalid`` stays high until the beat is accepted
 a_out_one_source           A RAM read and a bypass never load ``rec_out`` together
 a_shared_bound             Shared use never exceeds the shared space
