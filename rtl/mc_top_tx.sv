@@ -115,6 +115,7 @@ module mc_top_tx
   logic                   byp_gnt;
   logic                   grant_valid;
   mc_grant_t              grant;
+  logic           [N-1:0] grant_onehot;
   mc_rec_pair_t           pack_rec;
   logic           [  1:0] pack_lat_pop;
   logic           [  1:0] pack_bulk_pop;
@@ -162,6 +163,7 @@ module mc_top_tx
       .byp_gnt      (byp_gnt),
       .grant_valid  (grant_valid),
       .grant        (grant),
+      .grant_onehot (grant_onehot),
       .rec_out      (pack_rec),
       .tbl_req      (tbl_req),
       .tbl_rdata    (tbl_rdata_txbuf),
@@ -184,7 +186,8 @@ module mc_top_tx
       .byp_req    (byp_req),
       .byp_gnt    (byp_gnt),
       .grant_valid(grant_valid),
-      .grant      (grant),
+      .grant       (grant),
+      .grant_onehot(grant_onehot),
       .lat_pop    (pack_lat_pop),
       .bulk_pop   (pack_bulk_pop),
       .bulk_busy  (pack_bulk_busy),

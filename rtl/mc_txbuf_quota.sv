@@ -23,9 +23,26 @@ module mc_txbuf_quota
     input  logic     [  Held-1:0]             held_valid,
     input  mc_chan_t [  Held-1:0]             held_chan,
     input  logic     [  Held-1:0][       1:0] held_cells,
-    input  mc_chan_t                          place_chan,
+    // Count and quota of each held beat's channel, carried with the beat
+    // (index 0 is the beat being placed, index 2 the beat at the port)
+    input  logic     [  Held-1:0][CountW-1:0] held_count,
+    input  logic     [  Held-1:0][      15:0] held_quota,
+    output logic     [      15:0]             port_quota,
     input  logic     [       1:0]             place_need,
     output logic                              place_ok,
+    // Count changes of this cycle. The grant gives its channel's count after
+    // the grant alone. The append gives its channel's count before this cycle,
+    // the cells the grant takes from it in the same cycle and the cells added,
+    // so that its count after both is the grant's when they name one channel.
+    input  logic                              grant_ev,
+    input  mc_chan_t                          grant_chan,
+    input  logic     [CountW-1:0]             grant_count,
+    input  logic                              append_ev,
+    input  logic     [CountW-1:0]             append_base,
+    input  logic     [       1:0]             append_sub,
+    input  logic     [       1:0]             append_add,
+    input  logic     [     N-1:0]             grant_hot,   // grant_ev at grant_chan
+    input  logic     [     N-1:0]             append_hot,  // append_ev at the placed beat's channel
     output logic     [     N-1:0]             tx_chan_ready
 );
 
@@ -37,6 +54,7 @@ module mc_txbuf_quota
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [WideW-1:0] wide_t;
+  typedef logic [ChanIdxW-1:0] idx_t;
 
   // Shared cells charged to a channel holding the given count
   function automatic wide_t over_resv(wide_t cells);
@@ -53,7 +71,27 @@ module mc_txbuf_quota
     return (over_new <= WideW'(quota)) && (over_new - over_now <= shared_free);
   endfunction
 
-  function automatic logic [ChanIdxW-1:0] chan_idx(mc_chan_t chan);
+  // The quota rule alone for a full beat: max(0, plus + 2 - Resv) <= quota,
+  // where plus is the count plus two
+  function automatic logic quota_room(wide_t plus, logic [QuotaW-1:0] quota);
+    return plus <= WideW'(quota) + WideW'(Resv);
+  endfunction
+
+  // One-hot channel decode, from two predecoded halves of the index
+  localparam int unsigned HotLoW = ChanIdxW / 2;
+  localparam int unsigned HotHiW = ChanIdxW - HotLoW;
+
+  function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
+    logic [(1 << HotLoW)-1:0] lo;
+    logic [(1 << HotHiW)-1:0] hi;
+    logic [       N-1:0] hot;
+    for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
+    for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
+    for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
+    return hot;
+  endfunction
+
+  function automatic idx_t chan_idx(mc_chan_t chan);
     return chan[ChanIdxW-1:0];
   endfunction
 
@@ -61,15 +99,22 @@ module mc_txbuf_quota
   // Quota table
   // ===========================================================================
 
-  logic [QuotaW-1:0] quota[N];
+  logic [QuotaW-1:0] quota  [N];
+  logic              tbl_write;
+  idx_t              tbl_idx;
+  logic [     N-1:0] tbl_hot;
+
+  assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
+  assign tbl_idx   = chan_idx(tbl_req.chan);
+  assign tbl_hot   = chan_hot(tbl_idx, tbl_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) quota[c] <= DefQuotaCells;
       tbl_rdata <= '0;
     end else begin
-      if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= quota[chan_idx(tbl_req.chan)];
-      if (tbl_req.wr && tbl_req.tbl == TBL_QUOTA) quota[chan_idx(tbl_req.chan)] <= tbl_req.wdata;
+      if (tbl_req.rd && tbl_req.tbl == TBL_QUOTA) tbl_rdata <= quota[tbl_idx];
+      for (int c = 0; c < N; c++) if (tbl_hot[c]) quota[c] <= tbl_req.wdata;
     end
   end
 
@@ -80,9 +125,65 @@ module mc_txbuf_quota
   wide_t shared_free;
 
   assign shared_free = WideW'(Shared) - WideW'(shared_used);
-  assign place_ok = fits(
-      count[chan_idx(place_chan)], quota[chan_idx(place_chan)], shared_free, place_need
-  );
+  assign place_ok    = fits(held_count[0], held_quota[0], shared_free, place_need);
+  assign port_quota  = quota[chan_idx(held_chan[2])];
+
+  // ===========================================================================
+  // Quota room per channel
+  // ===========================================================================
+
+  // room[c] tells that channel c, with the cells it holds, takes a full beat
+  // under its quota. It changes only with the channel's count or quota, so it
+  // is computed for the channels named by the events of the cycle and written
+  // back by channel, instead of once per channel in every cycle.
+  logic [N-1:0] room;
+  logic [  2:0] append_delta;     // count after, less the count before, plus two
+  logic [  4:0] append_room;      // by append_delta
+  logic [  4:0] append_room_new;  // the same under the quota being written
+  logic         grant_room;
+  logic         append_room_sel;
+  logic         tbl_room;
+
+  assign append_delta = 3'd2 - 3'(append_sub) + 3'(append_add);
+
+  always_comb begin
+    for (int d = 0; d < 5; d++) begin
+      append_room[d] = quota_room(WideW'(append_base) + WideW'(d), held_quota[0]);
+      append_room_new[d] = quota_room(WideW'(append_base) + WideW'(d), tbl_req.wdata);
+    end
+  end
+
+  // The granted channel's quota is read through grant_hot, so that the
+  // grant's channel index drives no 256-way read
+  logic [QuotaW-1:0] grant_quota;
+
+  always_comb begin
+    grant_quota = '0;
+    for (int c = 0; c < N; c++) grant_quota = grant_quota | (quota[c] & {QuotaW{grant_hot[c]}});
+  end
+
+  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), grant_quota);
+  assign append_room_sel = append_room[append_delta];
+
+  // A table write takes the count its channel has after this cycle's events
+  always_comb begin
+    if (append_ev && chan_idx(held_chan[0]) == tbl_idx) tbl_room = append_room_new[append_delta];
+    else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
+      tbl_room = quota_room(WideW'(grant_count) + WideW'(2), tbl_req.wdata);
+    else tbl_room = quota_room(WideW'(count[tbl_idx]) + WideW'(2), tbl_req.wdata);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room <= {N{quota_room(WideW'(2), DefQuotaCells)}};
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (tbl_hot[c]) room[c] <= tbl_room;
+        else if (append_hot[c]) room[c] <= append_room_sel;
+        else if (grant_hot[c]) room[c] <= grant_room;
+      end
+    end
+  end
 
   // ===========================================================================
   // Channel ready
@@ -92,14 +193,14 @@ module mc_txbuf_quota
   // charged to their channels before they are placed. A beat sent while its
   // ready bit is high then always passes the placement check.
   count_t held_base[Held];
-  wide_t held_extra;
-  wide_t charged_used;
-  wide_t charged_free;
+  wide_t  held_extra;
+  wide_t  charged_used;
+  wide_t  charged_free;
 
   always_comb begin
     held_extra = '0;
     for (int k = 0; k < Held; k++) begin
-      held_base[k] = count[chan_idx(held_chan[k])];
+      held_base[k] = held_count[k];
       for (int j = 0; j < k; j++) begin
         if (held_valid[j] && held_chan[j] == held_chan[k])
           held_base[k] = held_base[k] + count_t'(held_cells[j]);
@@ -113,15 +214,44 @@ module mc_txbuf_quota
     charged_free = (charged_used >= WideW'(Shared)) ? '0 : WideW'(Shared) - charged_used;
   end
 
-  count_t charged[N];
+  // A channel with a held beat is checked in full with all its held cells
+  count_t       held_total [Held];
+  logic         held_fit   [Held];
+  logic [N-1:0] held_hot   [Held];
 
   always_comb begin
-    for (int c = 0; c < N; c++) begin
-      charged[c] = count[c];
-      for (int k = 0; k < Held; k++) begin
-        if (held_valid[k] && chan_idx(held_chan[k]) == ChanIdxW'(c))
-          charged[c] = charged[c] + count_t'(held_cells[k]);
+    for (int k = 0; k < Held; k++) begin
+      held_total[k] = held_count[k];
+      for (int j = 0; j < Held; j++) begin
+        if (held_valid[j] && held_chan[j] == held_chan[k])
+          held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
+      held_fit[k] = fits(held_total[k], held_quota[k], charged_free, 2'd2);
+      held_hot[k] = chan_hot(chan_idx(held_chan[k]), held_valid[k]);
+    end
+  end
+
+  // Any other channel holds its stored count. Its shared use grows by 0, 1
+  // or 2 cells with a full beat, as the count is at most Resv - 2, equal to
+  // Resv - 1 or more.
+  logic         free_ge1;
+  logic         free_ge2;
+  logic [N-1:0] grow0;
+  logic [N-1:0] grow1;
+
+  assign free_ge1 = charged_free >= WideW'(1);
+  assign free_ge2 = charged_free >= WideW'(2);
+
+  for (genvar c = 0; c < N; c++) begin : g_grow
+    if (Resv >= 2) begin : g_resv2
+      assign grow0[c] = count[c] <= CountW'(Resv - 2);
+      assign grow1[c] = count[c] == CountW'(Resv - 1);
+    end else if (Resv == 1) begin : g_resv1
+      assign grow0[c] = 1'b0;
+      assign grow1[c] = count[c] == '0;
+    end else begin : g_resv0
+      assign grow0[c] = 1'b0;
+      assign grow1[c] = 1'b0;
     end
   end
 
@@ -129,8 +259,13 @@ module mc_txbuf_quota
     if (!rst_n) begin
       tx_chan_ready <= '0;
     end else begin
-      for (int c = 0; c < N; c++)
-      tx_chan_ready[c] <= fits(charged[c], quota[c], charged_free, 2'd2);
+      for (int c = 0; c < N; c++) begin
+        if (held_hot[0][c]) tx_chan_ready[c] <= held_fit[0];
+        else if (held_hot[1][c]) tx_chan_ready[c] <= held_fit[1];
+        else if (held_hot[2][c]) tx_chan_ready[c] <= held_fit[2];
+        else
+          tx_chan_ready[c] <= room[c] && (grow0[c] || (grow1[c] && free_ge1) || free_ge2);
+      end
     end
   end
 
@@ -140,6 +275,17 @@ module mc_txbuf_quota
 
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) WideW'(shared_used) <= WideW'(Shared));
+
+  // The stored room matches the quota rule for every channel
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    room == room_ref());
+
+  function automatic logic [N-1:0] room_ref();
+    logic [N-1:0] ref_bits;
+    for (int c = 0; c < N; c++) ref_bits[c] = quota_room(WideW'(count[c]) + WideW'(2), quota[c]);
+    return ref_bits;
+  endfunction
 
   if (Resv >= 2) begin : g_reserve
     a_reserve_ready :

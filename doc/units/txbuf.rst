@@ -13,27 +13,118 @@ staging RAM when the scheduler grants it. The unit holds ``CFG.tx_cells``
 
 The cells of a channel form a linked list. Per channel the unit keeps, in
 flops, the cell count, the first two cells (head and head2), the last two
-cells (tail and the one before it) and the number of adjacent cell pairs that
-share a bank. Per cell it keeps two links, to the next cell and to the cell
-after that, so that a burst of two can be taken from one channel in every
-cycle with a single lookup. The record header without its channel (8 bits) is
-held per bank in a 128 x 8 register file beside the data RAM. Every bank has
-its own free list, a FIFO of free cell indices that starts full.
+cells (tail and the one before it, prev), the number of adjacent cell pairs
+that share a bank, the packet state (open packet and its class) and the
+quota. Per cell it keeps two links, to the next cell (next1) and to the cell
+after that (next2), so that a burst of two can be taken from one channel in
+every cycle with a single lookup. Every bank has a set of free cells, one bit
+per cell, which starts full; the free cell of lowest index is handed out
+next.
 
 Reads go first. The grant arrives from a register in sched, so the banks
-read in a cycle are known at the start of that cycle. The write allocator then
+read in a cycle are known at the start of that cycle. Sched registers the
+granted channel twice, as the index ``grant.chan`` and as one flop per channel
+(``grant_onehot``). Every per-channel field that a grant reads in its own cycle
+(count, head, head2, pair count and quota) is selected by an AND-OR over
+``grant_onehot``, so each select flop drives only its own channel's fields.
+The index serves the few compares with other channels. The write allocator then
 places the cells of the beat in banks that are not being read and that have a
 free cell, starting from a rotating pointer. The first cell avoids the bank of
 the channel's last cell whenever another bank is available. The two cells of
 one beat always go to two banks in one cycle. When only one bank is
 available, the first cell is written alone and the second follows in a later
-cycle, possibly in the same bank.
+cycle, possibly in the same bank. A beat is also written as two one-cell
+appends when its channel's last two cells share a bank (see 1.2).
 
-The input has a holding register and a skid register. ``s_tready`` is the
-registered inverse of "skid register full", so it never depends on
-``s_tvalid`` in the same cycle. A beat that cannot be placed or bypassed waits
-in the holding register, and ``s_tready`` falls once the skid register is full
-as well.
+1.1 Cell links and the grant pipeline
+--------------------------------------
+
+The links are held per data bank in three register files of 128 entries
+(``mc_txbuf_link``), each behind the wrapper ``mc_rf_1r1w``, so that no file
+takes more than one write in a cycle:
+
+========= ======= ============================================================
+File      Bits    Written
+========= ======= ============================================================
+cls       1       Class of the cell, when the cell is allocated
+near      11      next1 and its class: when a cell is appended behind this
+                  cell (it is the tail), or at allocation for the first cell
+                  of a beat written as two cells
+far       10      next2: when this cell is the one before the tail and cells
+                  are appended, or when it is the tail and two are appended
+========= ======= ============================================================
+
+In one cycle the cls writes go to the banks of the two new cells, which
+differ. The near writes go to the tail's bank and to the first new cell's
+bank, which differ because the first cell of a two-cell append never joins
+the tail's bank (it does so only when no other bank is available, and then
+the beat is split). The far writes go to the banks of the tail and of the
+cell before it, which differ because two cells are never appended behind a
+same-bank pair (1.2). Each rule is an assertion in ``mc_txbuf_link``.
+
+A grant in cycle t reads its channel's head and head2 from the list
+registers, reads the data banks of the cells it takes, and reads the links of
+head2 from the register files. The links arrive in cycle t+1. The grant
+writes its channel's new count at once, and keeps the new head fields (head,
+head2 and same-bank pair count) in a fill register, with a code telling which
+of them come from the links (head from next1, head2 from next1 or next2). In
+cycle t+1 the fill completes them from the register file output. The
+completed fields stand in for the stored ones for every event of t+1 that
+names the channel: a second grant of the channel in t+1 reads its data banks
+and its links through them, and an append in t+1 links its cells behind the
+stored tail. They are written back at the end of t+1 unless an append of
+that cycle writes them itself.
+
+The links read in t+1 were written in t or earlier, because a grant needs
+the links of head2 only when head2 is not the tail, and the cell behind it
+was then written in an earlier cycle. A register file read of the word
+written in the same cycle returns the old word, and no grant depends on it.
+When the grant takes the last cells and an append of the same channel writes
+in the same cycle, the new head fields come from the append directly.
+
+``head_lat`` follows the same pipeline: the class of the new head comes with
+the link read (the class of head2, or of next1 when two cells were taken) and
+is written in t+1, as before the rework. A cell appended to an empty list sets
+the class at once.
+
+1.2 Cells that share a bank
+---------------------------
+
+A same-bank pair is counted when a cell is appended behind a cell of its own
+bank, and uncounted when the first cell of the pair is taken. The pair of
+head2 and the cell after it is uncounted in t+1, when the link read tells the
+bank of that cell. ``head_two_ok[c]`` is high while the count is zero. For
+the granted channel it is taken from the fill register, before the link read,
+so the bit can stay low one cycle longer than the pairs it covers, never the
+other way. With the pair count above zero, sched grants one cell at a time
+and the pair is read in two cycles.
+
+A beat of two cells for a channel whose last two cells share a bank is
+written as two one-cell appends (the second in a later cycle), so that the
+two far links of the append take one write each. Such a tail pair exists
+only after banks ran short.
+
+1.3 Other state
+---------------
+
+Each cell's header is held beside its bank in a 128 x 4 register file: a
+flag for a full cell, class, eop and sop. A cell shorter than 32 bytes keeps
+``len_m1`` in its last data byte, which is beyond the record, and the header
+is rebuilt from both when the cell is read.
+
+The channel state of a held beat (count, tail, prev, pair count, quota and
+packet state) is read from the tables once, at the port, and then carried
+with the beat through the skid and input registers. The carried copy takes
+every write to the tables that names its channel, so it always equals the
+table entry, and the input register's copy serves the allocator, the link
+writes, the bypass request and the quota check without a 256-way read.
+
+Per channel, the quota unit keeps a flag telling that a full beat fits the
+channel's quota with the cells it holds. The flag is recomputed for the
+channels named by the events of a cycle (grant, append and table write),
+with events of one channel merged, and written back by channel. Channels
+with a held beat are checked in full from the carried values, every other
+channel from its flag and its count.
 
 2. Ports
 ========
@@ -65,6 +156,7 @@ byp_req          out   ``mc_bypass_req_t``   Channel, two records, class
 byp_gnt          in    1                     Bypass granted in the same cycle
 grant_valid      in    1                     Grant from sched, registered there
 grant            in    ``mc_grant_t``        Channel, burst of two, queue, release
+grant_onehot     in    256                   Bit ``grant.chan`` set, from the same register
 rec_out          out   ``mc_rec_pair_t``     Up to two records for the packer, registered
 tbl_req          in    ``mc_tbl_req_t``      Table access, TBL_QUOTA only
 tbl_rdata        out   16                    Quota read data
@@ -79,7 +171,8 @@ high. A non-final beat carries 64 bytes. A final beat carries n bytes, where n
 is the index of its highest set TKEEP bit plus one, or one byte when TKEEP is
 zero. A beat of more than 32 bytes makes two records, and any other beat makes
 one. Data byte 0 of the first record is beat byte 0, and data byte 0 of the
-second record is beat byte 32. Bytes beyond a record's length are undefined.
+second record is beat byte 32. Bytes beyond a record's length are undefined
+(a staged record shorter than 32 bytes carries its length in byte 31).
 
 The header fields of each record are set as in the table below, where n is the
 byte count of the beat.
@@ -161,6 +254,8 @@ The unit relies on the scheduler rules below and checks them with assertions.
 - A grant names only cells already announced by stage events, and a burst of
   two only when ``head_two_ok`` was high.
 - ``grant.rel_m1`` of a release grant is below 31.
+- While ``grant_valid`` is high, ``grant_onehot`` has exactly the bit of
+  ``grant.chan`` set. In other cycles it is not used.
 
 5. Reservation, Quota and Channel Ready
 =======================================
@@ -211,6 +306,7 @@ The concurrent assertions at the end of each module are listed below.
 ========================== ===========================================================
 Assertion                  Property
 ========================== ===========================================================
+a_grant_onehot             ``grant_onehot`` names ``grant.chan`` with a grant
 a_grant_or_bypass          No grant and bypass grant in one cycle
 a_no_bypass_after_grant    No bypass grant in the cycle after a grant
 a_bypass_requested         A bypass grant answers a request
@@ -220,13 +316,23 @@ a_release_len              A release count is at most 31
 a_bank_port                No bank is read and written in one cycle
 a_cells_conserved          Free cells plus listed cells equal ``CFG.tx_cells``
 a_skid_order               The skid register is used only behind a full holding register
+a_half_held                The split-beat flag is set only with a beat in the holding register
 a_tvalid_held              ``s_tvalid`` stays high until the beat is accepted
 a_out_one_source           A RAM read and a bypass never load ``rec_out`` together
 a_shared_bound             Shared use never exceeds the shared space
 a_reserve_ready            An empty channel with no held beat is ready
-a_no_underflow             No pop from an empty free list
-a_no_overflow              No push into a full free list
-a_nonempty                 The free list's empty flag matches its count
+a_room                     The stored quota flag of every channel matches its count and quota
+a_no_underflow             No pop from an empty free set
+a_no_overflow              No push into a full free set
+a_nonempty                 The free set's empty flag matches its count
+a_depth_pow2               The bank depth is a power of two
+a_head_free                The cell handed out next is free
+a_push_used                A freed cell was in use
+a_count                    The free count equals the number of free bits
+a_near_one_write           The tail and the first cell of a two-cell append differ in bank
+a_far_one_write            The tail and the cell before it differ in bank on a two-cell append
+a_cls_one_write            The two cells of a beat differ in bank
+a_link_distinct            The tail and the cell before it are different cells
 ========================== ===========================================================
 
 8. Verification
@@ -248,7 +354,9 @@ TLAST, TUSER and TKEEP (contiguous, zero and random patterns on final beats,
 occasional bad TKEEP on non-final beats), and prefers channels whose ready bit
 is high. A model scheduler issues registered grants of one or two records,
 release grants and bypass grants under the rules of section 4, and holds back
-grants for up to 300 cycles to fill the buffer. Quotas are written with random
+grants for up to 300 cycles to fill the buffer. It drives ``grant_onehot``
+with all bits set in cycles without a grant, so that a read through the select
+outside a grant would corrupt a record. Quotas are written with random
 values and read back. ``link.init`` is pulsed at random, and reset is applied
 twice, once at the start and once in mid-traffic, each followed by a beat and
 a quota write in the first cycle after reset.
@@ -261,31 +369,170 @@ granted in the last two cycles, that writes respect the quota rule, and that a
 bypass is requested only for a channel with no staged cells. After the traffic
 the buffer is drained, and the test fails if any record is missing, repeated
 or left behind. Four single beats on an idle buffer must then appear on
-``rec_out`` exactly two cycles after acceptance.
+``rec_out`` exactly two cycles after acceptance. A watchdog fails the test if
+the three environments are not done within 200,000 cycles (a passing run
+takes about 23,000).
+
+A bank shadow in the model records the bank each of its records was written
+to (from the cells written in each cycle) and keeps its own count of cells
+per bank and per channel. From these it checks the allocation rules: no cell
+is written to a bank read in the same cycle or to a full bank, the two cells
+of a beat go to two banks, a cell joins the bank of its channel's last cell
+only when every other bank is read or full, a beat with two cells left is
+split only when no second bank is free or behind a same-bank pair, and two
+cells are never appended behind a same-bank pair. It also checks that
+``head_two_ok[c]``, when high, never covers two head records of one bank, and
+that a two-cell grant never names two records of one bank.
+
+Before the idle-buffer check, scripted scenarios drive each reworked
+structure, with the grants, beats and bypass answers chosen by the script and
+every check of the model in force. Each scenario fails the test if the
+situation it drives did not occur, as counted by the model:
+
+================================= ============================================================
+Scenario                          Situation counted by the model
+================================= ============================================================
+Back-to-back grants               Grants of one channel in consecutive cycles while the
+                                  channel held three cells or more, so the second grant reads
+                                  the head fields and links completed by the first
+Append and grant in one cycle     A grant of a channel and a write of its cells in one cycle
+Link written in the last cycle    A grant whose link read returns a link written in the
+                                  previous cycle (two cells staged, one written, the grant
+                                  presented zero to four cycles later)
+Cells that share a bank           One-cell grants of one channel read a bank in every cycle
+                                  while one-cell beats of another are written every other
+                                  cycle; with two banks a cell must join the bank of the cell
+                                  before it. Full beats follow behind the same-bank pair, and
+                                  the channel is then granted two cells at a time where
+                                  allowed: two-cell grants held back by the pair, two-cell
+                                  grants once it is read, and beats split behind it are all
+                                  counted (required in cfg_formal, where there are two banks)
+================================= ============================================================
 
 The results below are from the Verilator 5.052 build with the flags of
-``make unit`` (assertions on, random initial state). Because the field
-``release`` of ``mc_grant_t`` is a reserved word, ``rtl/mc_pkg.sv`` does not
-compile as it stands, and these runs used a copy of the package with only that
-field renamed. ``make unit U=txbuf`` itself stops at the package until it is
-fixed.
+``make unit U=txbuf`` (assertions on, random initial state). The counts are
+for the whole run of cfg_formal, random traffic and scenarios together.
 
-====== ====== ===================== ===================== ======================
-Seed   Result Records (cfg_a)       Split beats           Bypasses in two
-                                    (cfg_small)           cycles (cfg_a)
-====== ====== ===================== ===================== ======================
-1      Pass   15,059                12                    59
-2      Pass   13,738                5                     43
-3      Pass   14,024                14                    39
-4      Pass   12,650                4                     45
-5      Pass   12,681                7                     32
-====== ====== ===================== ===================== ======================
+====== ====== ================ ============== ============ ========== ===========
+Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
+                               grants         grant        last cycle cells
+====== ====== ================ ============== ============ ========== ===========
+1      Pass   12,788           928            943          391        608
+2      Pass   12,333           680            724          337        418
+3      Pass   13,743           689            690          318        454
+4      Pass   13,332           778            753          324        468
+5      Pass   14,254           582            591          284        366
+====== ====== ================ ============== ============ ========== ===========
 
-In ``cfg_a`` no beat was split and ``head_two_ok`` never fell, because 1,024
+In ``cfg_a`` no cell joined the bank of the cell before it, because 1,024
 cells in eight banks never ran short under this traffic. Those paths are
-covered by ``cfg_small`` and ``cfg_formal`` only.
+covered by ``cfg_formal`` (and rarely ``cfg_small``).
 
-Timing at 333 MHz has not been checked by synthesis. The longest paths are
-expected from ``grant`` through the head lookup and the link lookup into the
-list registers, and from ``byp_gnt`` through the write enables into the banks
-and the list registers.
+9. Synthesis
+============
+
+9.1 Structure and its choice
+----------------------------
+
+The unit before the rework kept next1, next2 and the class of all 1,024 cells
+as flip-flop arrays written through per-entry address compares and read
+through 1,024-way multiplexers behind the 256-way read of the channel lists,
+all in one cycle, and repeated the quota arithmetic for each of the 256
+channels in every cycle. Before technology mapping it came to 423,862 generic
+cells with 59,910 flip-flops, and ABC mapping did not finish within the
+2,400 s limit of ``make synth``.
+
+The rework keeps every feature and rate, with the choices below, each made
+from the synthesis figures of the unit and its modules:
+
+================================ ============================================ =======================
+Structure                        Choice                                       Effect measured
+================================ ============================================ =======================
+Cell links (1,024 cells)         Three register files per bank (cls, near,    Links: 22 bits per cell
+                                 far), read in the cycle after the grant      instead of 21 bits of
+                                 (1.1); a two-cell append behind a same-bank  flops with 1,024-way
+                                 pair is split so the far file takes one      muxes; a first layout
+                                 write                                        with 33 bits per cell
+                                                                              was cut to 22
+Cell header                      4 flag bits per cell in a register file per  4,096 flip-flops less
+                                 bank; the length of a short cell in its      than 8 bits per cell
+                                 last data byte
+Free cells                       One bit per cell and a tree pick of the      1.4 k generic cells per
+                                 lowest free cell                             bank instead of a FIFO
+                                                                              of 128 x 7 flops
+Channel lists                    Flip-flops (read by the grant in its own     One write source less
+                                 cycle); the grant's head fields written      for the head fields and
+                                 once, a cycle later, through the fill        no 256-way read by the
+                                 register                                     fill channel
+Held beats                       Channel state carried with the beat from     One 256-way read at the
+                                 the port through the skid and input          port instead of three
+                                 registers                                    (port, skid, input)
+Quota and channel ready          A quota flag per channel recomputed only     mc_txbuf_quota: 57 k to
+                                 for the channels named by each cycle's       37 k generic cells;
+                                 events; the held channels checked in full;   per-channel compares
+                                 per-channel reads of constants only          only against constants
+================================ ============================================ =======================
+
+Per-channel flip-flops remain where a 256-wide output or pick reads the state
+in every cycle: the list count (``tx_chan_ready`` and the bypass rule), the
+same-bank pair count (``head_two_ok``), ``head_lat``, the quota flag and the
+packet state.
+
+9.2 Timing
+----------
+
+
+Measured with ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYN_CORES=1`` (ASAP7,
+3,000 ps, slow corner, ``syn/timing.tcl``) on a shared machine:
+
+========================== =============== ========= ======= ================ =========== =============
+Run                        Cells (mapped)  Flops     Macros  Area (um^2)      Worst slack Internal
+========================== =============== ========= ======= ================ =========== =============
+Before, flat (as issued)   not mapped: ABC stopped by the 2,400 s limit (423,862 generic cells,
+                           59,910 flops before mapping)
+After, flat (as issued)    not mapped: ABC stopped by the 2,400 s limit after 35 CPU minutes
+                           (198,490 generic cells, 50,595 flops before mapping)
+After, per module ABC      362,550         51,140    16      70,626           -557.2 ps   +525.6 ps
+One-hot reads, per module  320,352         51,140    16      67,966           -657.9 ps   +742.9 ps
+One-hot grant register,    350,464         51,140    16      69,585           -187.8 ps   +760.8 ps
+per module
+========================== =============== ========= ======= ================ =========== =============
+
+The per-module runs add ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0`` to
+the same command, so ABC maps each module on its own (18 to 30 minutes for the
+whole unit). The committed design is the last row. The "One-hot grant
+register" row is the unit as in section 1, with ``grant_onehot`` as one input
+port per channel. In the runs above it the failing paths all started at
+``grant.chan`` (TNS -4.38 ns x 1,000) and ran through the 256-way reads of the
+list registers and the quota table into the bank, register file and free-set
+addresses. Each channel bit drove one level of those reads, several thousand
+loads, and ABC's buffering (``buffer -c`` of the flow's script) built it as a
+chain of 27 two-drive buffers (1.3 ns) rather than a tree. Decoding the index
+into a one-hot select inside the unit (the "One-hot reads" row, not kept) only
+moved that chain onto the predecoded lines. With the select registered in
+sched, one flop per channel, each select net drives the 58 AND terms of its
+own channel, and the read of the granted channel's head takes 270 ps (one
+AND-OR level and four OR gates) instead of the buffer chain.
+
+The grant paths still fail, by less. The worst path from ``grant_onehot``
+(-144.2 ps, 42 cells) reads the head, forms the read bank mask, and runs
+through the write allocator (banks free of reads, the pick of the first bank
+and the new cell's index) into the write enable of a flop of the ``cls``
+register file of ``mc_txbuf_link``. It is logic depth, about 1.6 ns after the
+read, with no net above ten loads. The worst path from the fields of
+``grant`` ends at the same flop with -121.7 ps. Closing them needs a shorter
+allocator after the read, which this revision does not have.
+
+The ten worst paths of the unit (TNS -1.14 ns x 1,000 over all failing
+paths) start at ``s_tdest``, which selects the channel
+state of the beat at the port (count, tail, prev, pair count, packet state
+and quota, 60 bits) through 256-way reads. The worst path (-187.8 ps, 42
+cells) continues from that read through the held-beat charge of
+``mc_txbuf_quota`` into the shared-space compare of every channel's
+``tx_chan_ready`` flop, and spends about 220 ps in the buffer chain of
+``s_tdest[0]``. ``s_tdest`` comes from the user side, so no register of
+another unit can stand in for it. The fix left open is to take that read out
+of the acceptance cycle, for example by reading the channel state of a beat in
+the cycle after it is accepted. This moves the cycle in which
+``tx_chan_ready`` counts an accepted beat (section 5), so the rule and its
+test change with it.
