@@ -267,7 +267,7 @@ k   Source         Set by
 === ============== ===============================================================
 0   CRC_ERR        Counter 3, ERR_INFO.SEQ holds the expected sequence
 1   SEQ_ERR        Counter 4, ERR_INFO.SEQ holds the expected sequence
-2   REC_DROP       Counter 10
+2   REC_DROP       Counter 10, ERR_INFO.CHANNEL holds the record's channel
 3   MARKER_ERR     Counter 11, ERR_INFO.CHANNEL holds the physical lane
 4   TKEEP_ERR      Counter 12, ERR_INFO.CHANNEL holds the beat's TDEST
 5   TRAIN_TIMEOUT  Counter 13
@@ -285,7 +285,9 @@ to MORE. ``ERR_INFO`` describes the recorded error and is cleared with
 ``ERR_LOG``. The expected sequence is the receiver's next expected sequence in
 the cycle the error was counted, which is the value a NAK for it carries. For a
 marker error, ERR_INFO.CHANNEL holds the physical lane of the lowest logical
-lane whose marker failed. The channel of a dropped record is not logged.
+lane whose marker failed. Dropped records are counted one per cycle in the
+order in which they arrived, so when several are dropped together,
+ERR_INFO.CHANNEL holds the channel of the earliest record.
 
 2.3 Channel statistics
 ----------------------

@@ -64,6 +64,7 @@ module mc_csr_events
 
   localparam int unsigned SrcCrcErr = 0;
   localparam int unsigned SrcSeqErr = 1;
+  localparam int unsigned SrcRecDrop = 2;
   localparam int unsigned SrcMarkerErr = 3;
   localparam int unsigned SrcTkeepErr = 4;
 
@@ -114,6 +115,7 @@ module mc_csr_events
   mc_chan_t                tx_beat_chan_q;
   mc_chan_t                tkeep_chan_q;
   logic     [         2:0] marker_lane_q;
+  mc_chan_t                drop_chan_q;
 
   always_comb begin
     event_vec[0]  = events.flit_tx;
@@ -144,12 +146,14 @@ module mc_csr_events
       tx_beat_chan_q  <= '0;
       tkeep_chan_q    <= '0;
       marker_lane_q   <= '0;
+      drop_chan_q     <= '0;
     end else begin
       event_q         <= event_vec;
       tx_beat_valid_q <= tx_beat_valid;
       tx_beat_chan_q  <= tx_beat_chan;
       tkeep_chan_q    <= tx_beat_chan_q;
       marker_lane_q   <= marker_lane;
+      drop_chan_q     <= events.rec_drop_chan;
     end
   end
 
@@ -275,9 +279,11 @@ module mc_csr_events
       err_kind_q <= first_kind;
       err_more_q <= (|errors) ? more_t'(error_count) - more_t'(1) : '0;
       err_chan_valid_q <= (first_kind == kind_t'(SrcTkeepErr) && errors[SrcTkeepErr]) ||
-          (first_kind == kind_t'(SrcMarkerErr) && errors[SrcMarkerErr]);
+          (first_kind == kind_t'(SrcMarkerErr) && errors[SrcMarkerErr]) ||
+          (first_kind == kind_t'(SrcRecDrop) && errors[SrcRecDrop]);
       err_chan_q <= (first_kind == kind_t'(SrcTkeepErr)) ? tkeep_chan_q :
-          (first_kind == kind_t'(SrcMarkerErr)) ? mc_chan_t'(marker_lane_q) : '0;
+          (first_kind == kind_t'(SrcMarkerErr)) ? mc_chan_t'(marker_lane_q) :
+          (first_kind == kind_t'(SrcRecDrop)) ? drop_chan_q : '0;
       err_seq_valid_q  <= (first_kind == kind_t'(SrcCrcErr) && errors[SrcCrcErr]) ||
           (first_kind == kind_t'(SrcSeqErr) && errors[SrcSeqErr]);
       err_seq_q        <= (first_kind == kind_t'(SrcCrcErr) || first_kind == kind_t'(SrcSeqErr)) &&

@@ -360,6 +360,7 @@ package mc_pkg;
     logic replay_limit;
     logic retrain;
     logic rec_drop;
+    mc_chan_t rec_drop_chan;  // channel of the record rec_drop reports
     logic marker_err;
     logic tkeep_err;
     logic train_timeout;

@@ -33,7 +33,8 @@ module mc_rxbuf
     output logic        [    ChanW-1:0] m_tdest,
     output logic        [          1:0] m_tuser,
     input  logic        [        N-1:0] rx_chan_ready,
-    output logic                        drop_evt
+    output logic                        drop_evt,
+    output mc_chan_t                    drop_chan
 );
 
   // ===========================================================================
@@ -866,17 +867,39 @@ module mc_rxbuf
   // Drop log
   // ===========================================================================
 
-  logic [DropW-1:0] drop_pend_q;
-  logic [  DropW:0] drop_sum;
+  // Dropped records are reported one per cycle in arrival order. The
+  // channels of the records still to report wait in a shift register.
+  localparam int unsigned DropQ = (1 << DropW) - 1;
+
+  logic     [DropW-1:0] drop_pend_q;
+  logic     [  DropW:0] drop_sum;
+  mc_chan_t [DropQ-1:0] drop_queue_q;
+  mc_chan_t [      1:0] drop_new;
+  mc_chan_t [  DropQ:0] drop_order;
 
   assign drop_sum = (DropW + 1)'(drop_pend_q) + (DropW + 1)'(drop[0]) + (DropW + 1)'(drop[1]);
 
+  // Waiting channels first, then this cycle's drops, earlier record first
+  always_comb begin
+    drop_new[0] = drop[0] ? prs_rec[0].hdr.chan : prs_rec[1].hdr.chan;
+    drop_new[1] = prs_rec[1].hdr.chan;
+    for (int k = 0; k <= int'(DropQ); k++) begin
+      if (k < int'(drop_pend_q)) drop_order[k] = drop_queue_q[k];
+      else if (k == int'(drop_pend_q)) drop_order[k] = drop_new[0];
+      else drop_order[k] = drop_new[1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_evt    <= 1'b0;
-      drop_pend_q <= '0;
+      drop_evt     <= 1'b0;
+      drop_chan    <= '0;
+      drop_pend_q  <= '0;
+      drop_queue_q <= '0;
     end else begin
       drop_evt <= drop_sum != '0;
+      if (drop_sum != '0) drop_chan <= drop_order[0];
+      drop_queue_q <= drop_order[DropQ:1];
       if (drop_sum == '0) drop_pend_q <= '0;
       else if (drop_sum > (DropW + 1)'({DropW{1'b1}})) drop_pend_q <= '1;
       else drop_pend_q <= DropW'(drop_sum - 1'b1);

@@ -321,7 +321,8 @@ module mc_top_duplex
       .m_tdest      (m_axis_tdest),
       .m_tuser      (m_axis_tuser),
       .rx_chan_ready(rx_chan_ready),
-      .drop_evt     (events.rec_drop)
+      .drop_evt     (events.rec_drop),
+      .drop_chan    (events.rec_drop_chan)
   );
 
   mc_credgen #(

@@ -180,7 +180,8 @@ module mc_top_rx
       .m_tdest      (m_axis_tdest),
       .m_tuser      (m_axis_tuser),
       .rx_chan_ready(rx_chan_ready),
-      .drop_evt     (events.rec_drop)
+      .drop_evt     (events.rec_drop),
+      .drop_chan    (events.rec_drop_chan)
   );
 
   // The peer cannot report a lost sideband frame, so no NAK speeds up the

@@ -63,6 +63,7 @@ m_tdest          out   8        Channel
 m_tuser          out   2        Bit 0 class, bit 1 packet aborted by a peer reset
 rx_chan_ready    in    N        Channel may be picked
 drop_evt         out   1        Pulse per dropped record
+drop_chan        out   8        Channel of the record that ``drop_evt`` reports
 ================ ===== ======== ======================================================
 
 3. Pipeline and Performance
@@ -122,8 +123,13 @@ Otherwise                                 Stored, receive event
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
 record leaves the channel state unchanged. Each dropped record gives one
-``drop_evt`` pulse. Two drops in one cycle are counted through a small
-pending counter and leave one cycle apart.
+``drop_evt`` pulse, in the cycle after its check at the earliest, with its
+channel on ``drop_chan``. Pulses leave one per cycle in the order in which the
+records arrived, so when two records are dropped in one cycle the earlier one
+is reported first. Up to 15 records wait for their pulse in a shift register
+of channels. It overflows only when, during one burst of drops, cycles with two
+drops outnumber cycles with none by more than 15, and the drops beyond it are
+then neither counted nor reported.
 
 4.3 Cell placement
 ------------------
@@ -334,6 +340,8 @@ Random                 2,500 packets of 1 to 600 bytes on 256 channels, random
                        four channels without credit (every record dropped)
 Credit                 Two records of one channel in one flit with one credit
                        left, the second is dropped
+Drop                   Records of two channels without credit end in one flit
+                       and are both dropped, eight times
 Stall                  255 stalled channels hold 2,040 cells, the remaining
                        channel delivers 60 packets and the others do not move,
                        then all are released and 1,000 beats leave within
@@ -350,7 +358,9 @@ Reset                  Reset in mid-traffic with no output or event while it
 
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
 and exactly once, the ready bound of section 4.5, that no channel receives
-beyond its window, and that every received cell is freed by the end. The
+beyond its window, and that every received cell is freed by the end. Every
+``drop_evt`` pulse is checked against the model's dropped records in arrival
+order, and its ``drop_chan`` must name that record's channel. The
 testbench also requires that the cases below were reached:
 
 - a beat whose two cells share a bank, read in two cycles;
@@ -359,7 +369,8 @@ testbench also requires that the cases below were reached:
 - back-to-back reads of one channel;
 - a link read in the cycle after it was written, served by the held write of
   the register file wrapper;
-- marker beats, aborted half beats and discards.
+- marker beats, aborted half beats and discards;
+- a cycle in which records of two channels are dropped.
 
 The macro models return a scrambled word for a read of a register file entry
 written at the same edge, and after a write to a RAM, so a design that relied

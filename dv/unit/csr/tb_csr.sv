@@ -186,6 +186,7 @@ module tb_csr;
   logic [ 7:0] m_tx_chan_d;
   logic [ 7:0] m_tkeep_chan_d;
   logic [ 2:0] m_marker_lane_d;
+  logic [ 7:0] m_drop_chan_d;
   logic [ 7:0] m_stat_chan;
   logic [ 2:0] m_stat_counter;
   logic        m_stat_clear;
@@ -249,6 +250,7 @@ module tb_csr;
     m_tx_chan_d     = '0;
     m_tkeep_chan_d  = '0;
     m_marker_lane_d = '0;
+    m_drop_chan_d   = '0;
     m_stat_chan     = '0;
     m_stat_counter  = '0;
     m_stat_clear    = 1'b0;
@@ -312,6 +314,7 @@ module tb_csr;
     ev.replay_limit  = bits[8];
     ev.retrain       = bits[9];
     ev.rec_drop      = bits[10];
+    ev.rec_drop_chan = '0;
     ev.marker_err    = bits[11];
     ev.tkeep_err     = bits[12];
     ev.train_timeout = bits[13];
@@ -563,9 +566,11 @@ module tb_csr;
       m_err_kind  = '0;
       for (int k = 5; k >= 0; k--) if (errs[k]) m_err_kind = 3'(k);
       m_err_more       = (err_total > 0) ? 16'(err_total - 1) : '0;
-      m_err_chan_valid = (m_err_kind == 3'd4 && errs[4]) || (m_err_kind == 3'd3 && errs[3]);
+      m_err_chan_valid = (m_err_kind == 3'd4 && errs[4]) || (m_err_kind == 3'd3 && errs[3]) ||
+                         (m_err_kind == 3'd2 && errs[2]);
       m_err_chan       = (m_err_kind == 3'd4) ? m_tkeep_chan_d :
-                         (m_err_kind == 3'd3) ? {5'b0, m_marker_lane_d} : '0;
+                         (m_err_kind == 3'd3) ? {5'b0, m_marker_lane_d} :
+                         (m_err_kind == 3'd2) ? m_drop_chan_d : '0;
       m_err_seq_valid  = (m_err_kind == 3'd0 && errs[0]) || (m_err_kind == 3'd1 && errs[1]);
       m_err_seq        = (m_err_kind <= 3'd1 && err_total > 0) ? exp_seq : '0;
     end else begin
@@ -578,6 +583,7 @@ module tb_csr;
     narrower = status.tx_width < m_last_tx_width || status.rx_width < m_last_rx_width;
     m_events_d = {entering && narrower, event_bits(events)};
     m_marker_lane_d = marker_lane;
+    m_drop_chan_d = events.rec_drop_chan;
     m_was_active = status.state == LS_ACTIVE;
     if (entering) begin
       m_last_tx_width = status.tx_width;
@@ -676,8 +682,11 @@ module tb_csr;
   always @(negedge clk) begin
     logic [Events-2:0] bits;
     if (event_rate > 0) begin
+      mc_event_t ev;
       for (int i = 0; i < Events - 1; i++) bits[i] = ($urandom % 100) < event_rate;
-      events <= event_of(bits);
+      ev = event_of(bits);
+      ev.rec_drop_chan = 8'($urandom);
+      events <= ev;
       exp_seq <= 10'($urandom);
       marker_lane <= 3'($urandom);
     end
@@ -706,13 +715,17 @@ module tb_csr;
   endtask
 
   // One-cycle event pulse in the cycle that ends at the next edge
-  task automatic pulse_event(int index);
+  task automatic pulse_event(int index, int other = -1, mc_chan_t drop_chan = '0);
     logic [Events-2:0] bits;
+    mc_event_t         ev;
     bits = '0;
     bits[index] = 1'b1;
+    if (other >= 0) bits[other] = 1'b1;
+    ev = event_of(bits);
+    ev.rec_drop_chan = drop_chan;
     fork
       begin
-        events <= event_of(bits);
+        events <= ev;
         @(posedge clk);
         events <= '0;
       end
@@ -939,6 +952,22 @@ module tb_csr;
     idle(3);
     read_reg(12'h094, rdata);
     if (rdata[8] !== 1'b1 || rdata[31] !== 1'b0) fail("ERR_INFO of a TKEEP error");
+
+    // Error log: a dropped record with its channel, alone and with a TKEEP error
+    write_reg(12'h01C, 0);
+    pulse_event(10, -1, 8'hA7);
+    idle(3);
+    read_reg(12'h01C, rdata);
+    if (rdata !== 32'h8200_0000) fail($sformatf("ERR_LOG %08h after a dropped record", rdata));
+    read_reg(12'h094, rdata);
+    if (rdata !== 32'h0000_01A7) fail($sformatf("ERR_INFO %08h for a dropped record", rdata));
+    write_reg(12'h01C, 0);
+    pulse_event(10, 12, 8'h3C);
+    idle(3);
+    read_reg(12'h01C, rdata);
+    if (rdata !== 32'h8200_0001) fail($sformatf("ERR_LOG %08h after a drop and a TKEEP error", rdata));
+    read_reg(12'h094, rdata);
+    if (rdata !== 32'h0000_013C) fail($sformatf("ERR_INFO %08h for a drop beside a TKEEP error", rdata));
 
     // Degrade: active at x8, retrain, active again at x4
     status = '0;

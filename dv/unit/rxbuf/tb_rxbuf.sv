@@ -39,6 +39,7 @@ module tb_rxbuf;
   logic         [          1:0] m_tuser;
   logic         [        N-1:0] rx_chan_ready;
   logic                         drop_evt;
+  mc_chan_t                     drop_chan;
 
   always #1 clk = ~clk;
 
@@ -72,7 +73,8 @@ module tb_rxbuf;
       .m_tdest      (m_tdest),
       .m_tuser      (m_tuser),
       .rx_chan_ready(rx_chan_ready),
-      .drop_evt     (drop_evt)
+      .drop_evt     (drop_evt),
+      .drop_chan    (drop_chan)
   );
 
   // ===========================================================================
@@ -109,6 +111,7 @@ module tb_rxbuf;
   rec_t half_rec[N];
   int drops_expected;
   int drops_seen;
+  mc_chan_t dropq[$];  // channels of dropped records, in arrival order
   int beats_seen;
   int errors;
 
@@ -156,6 +159,7 @@ module tb_rxbuf;
     end
     if (window[c] == 0 || (overdraw[c] && od_held[c] >= window[c])) begin
       drops_expected++;
+      dropq.push_back(c);
       return;
     end
     if (overdraw[c]) od_held[c]++;
@@ -364,7 +368,16 @@ module tb_rxbuf;
                "release %0d/%0d, expected %0d/%0d", evt.rel_chan, evt.rel_count, e.chan, e.count));
       end
     end
-    if (rst_n && drop_evt) drops_seen++;
+    if (rst_n && drop_evt) begin
+      drops_seen++;
+      if (dropq.size() == 0) begin
+        fail($sformatf("drop reported on channel %0d, none expected", drop_chan));
+      end else begin
+        if (dropq[0] != drop_chan)
+          fail($sformatf("drop reported on channel %0d, expected %0d", drop_chan, dropq[0]));
+        void'(dropq.pop_front());
+      end
+    end
     rst_held_q <= !rst_n;
     if (!rst_n && rst_held_q && (m_tvalid || evt.recv_valid != 0 || evt.free_valid != 0 || evt.rel_valid || drop_evt))
       fail("output active in reset");
@@ -445,6 +458,7 @@ module tb_rxbuf;
   int               cov_full_cycles;
   int               cov_append_read;
   int               cov_link_follow;
+  int               cov_drop_pair;
 
   logic [1:0]       link_we_q;
   logic [1:0][10:0] link_waddr_q;
@@ -464,6 +478,8 @@ module tb_rxbuf;
       cov_abort_half += int'(dut.sweep_done && !dut.alloc[0]);
       cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
       cov_release += int'(evt.rel_valid);
+      cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
+                            dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
       cov_full_cycles += int'(dut.bank_free == '0);
       // A beat closes on the channel whose last beat is being read
       for (int i = 0; i < 2; i++) begin
@@ -671,6 +687,22 @@ module tb_rxbuf;
       credit[c]   = Window;
     end
 
+    // Records of two channels without credit dropped in one flit
+    for (int c = 208; c < 216; c++) begin
+      window[c] = 0;
+      credit[c] = 0;
+    end
+    for (int p = 0; p < 8; p++) begin
+      queue_packet(8'(208 + $urandom_range(0, 3)), 20, 1'b0);
+      queue_packet(8'(212 + $urandom_range(0, 3)), 20, 1'b0);
+      while (pending_records() != 0) @(posedge clk);
+    end
+    drain("drop");
+    for (int c = 208; c < 216; c++) begin
+      window[c] = Window;
+      credit[c] = Window;
+    end
+
     // Full buffer: 255 stalled channels hold cells and one channel keeps flowing
     set_windows(StallWindow);
     pad_pct     = 0;
@@ -800,6 +832,7 @@ module tb_rxbuf;
       half_m[c] = 1'b0;
     end
     relq.delete();
+    dropq.delete();
     carry_valid = 1'b0;
     queue_packet(8'd5, 64, 1'b1);
     @(negedge clk);
@@ -813,10 +846,12 @@ module tb_rxbuf;
              cov_shared, cov_back_to_back, cov_forward, cov_marker, cov_abort_half);
     $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
              cov_release, cov_full_cycles);
+    $display("cases: cycles dropping records of two channels %0d", cov_drop_pair);
     $display("cases: beats appended to a channel being read %0d, links read after their write %0d",
              cov_append_read, cov_link_follow);
     if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0 ||
-        cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0)
+        cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0 ||
+        cov_drop_pair == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
