@@ -38,6 +38,9 @@ rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
+rtl/mc_rxbuf_onehot.sv
+rtl/mc_rxbuf_place.sv
+rtl/mc_rxbuf_link.sv
 rtl/mc_rxbuf.sv
 rtl/mc_credgen_rule.sv
 rtl/mc_credgen_state.sv

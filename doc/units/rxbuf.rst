@@ -12,20 +12,26 @@ The receive buffer takes the payloads of accepted data flits from
 honors the per-channel ready vector. A channel whose consumer is stalled only
 holds its own cells, so it never blocks another channel.
 
-The unit is built from five parts:
+The unit is built from the modules below.
 
 - ``mc_rxbuf_parse`` splits a 52-byte payload into at most two complete
   records and keeps one partial record for the next flit.
-- The check stage in ``mc_rxbuf`` applies the credit and packet rules of
-  section 4.2 and raises the receive events.
-- The placement stage writes up to two cells per cycle into eight
-  single-port banks of 256 x 256 bits and links each finished beat behind its
-  channel's last beat. A record FIFO of ``CFG.rx_rec_fifo_depth`` (8) entries
-  holds records that cannot be placed at once.
+- ``mc_rxbuf`` holds the check stage, which applies the credit and packet
+  rules of section 4.2 and raises the receive events, and a record FIFO of
+  ``CFG.rx_rec_fifo_depth`` (8) entries for records that cannot be placed at
+  once. It also contains the eight single-port cell banks of 256 x 256 bits,
+  the credit events and the drop report.
+- ``mc_rxbuf_place`` chooses the cells for up to two records per cycle from
+  the free bitmaps, pairs cells into beats and keeps each channel's waiting
+  first cell.
+- ``mc_rxbuf_link`` links each finished beat behind its channel's last beat
+  and keeps the tail pointers, the two link files and their selector.
 - ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts
   saturated at three, and keeps the full counts by channel number.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
+- ``mc_rxbuf_onehot`` decodes channel and cell numbers into the one-hot
+  enables of the per-channel and per-cell registers.
 
 The buffer is organized in beats rather than cells. A beat is either two cells
 of one packet, or a single cell that ends its packet. Beat boundaries are
@@ -247,6 +253,7 @@ Free bitmap        2,048 x 1          flip-flops
 Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
                                                    first cell, tail cell
 Record FIFO        8 x 274            flip-flops
+Dropped channels   15 x 8             flip-flops   channels of drops not yet reported
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -293,7 +300,9 @@ The lowest free address of a bank is found by a binary tree of 2:1 choices
 over its 256 bitmap bits, and the lowest channel with an abort pending by the
 same tree over 256 bits. Allocations, frees and the per-channel bits are
 applied as decoded masks, the second slot after the first, and each
-per-channel pointer register has its own decoded enable.
+per-channel pointer register has its own decoded enable. Each mask is the
+AND of two predecoded halves of the number, because a shift of a constant one
+would be mapped as a barrel shifter.
 
 The link selector is looked up in the cycle after the link read, from the
 registered read address, so its 2,048-way multiplexer is not on the read

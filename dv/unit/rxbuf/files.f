@@ -4,6 +4,9 @@ rtl/mc_rf_1r1w.sv
 rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
+rtl/mc_rxbuf_onehot.sv
+rtl/mc_rxbuf_place.sv
+rtl/mc_rxbuf_link.sv
 rtl/mc_rxbuf.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv

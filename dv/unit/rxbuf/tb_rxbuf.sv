@@ -474,13 +474,13 @@ module tb_rxbuf;
       cov_shared += int'(dut.u_out.cur_shared);
       cov_back_to_back += int'(dut.u_out.back_to_back);
       cov_forward += int'(dut.u_out.fwd_hit_q);
-      cov_marker += int'(dut.sweep_done && dut.alloc[0]);
-      cov_abort_half += int'(dut.sweep_done && !dut.alloc[0]);
+      cov_marker += int'(dut.sweep_done && dut.u_place.alloc[0]);
+      cov_abort_half += int'(dut.sweep_done && !dut.u_place.alloc[0]);
       cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
       cov_release += int'(evt.rel_valid);
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
-      cov_full_cycles += int'(dut.bank_free == '0);
+      cov_full_cycles += int'(dut.u_place.bank_free == '0);
       // A beat closes on the channel whose last beat is being read
       for (int i = 0; i < 2; i++) begin
         cov_append_read += int'(dut.beat_done[i] && dut.u_out.grant_valid &&

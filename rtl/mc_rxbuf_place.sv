@@ -1,0 +1,396 @@
+// =============================================================================
+// mc_rxbuf_place.sv : receive cell placement and free bitmaps
+// =============================================================================
+
+module mc_rxbuf_place
+  import mc_pkg::*;
+#(
+    parameter mc_cfg_t CFG = CFG_A,
+    localparam int unsigned N = CFG.channels,
+    localparam int unsigned Banks = CFG.rx_banks,
+    localparam int unsigned PtrW = $clog2(CFG.rx_cells),
+    localparam int unsigned BeatDescW = 2 * PtrW + 10
+) (
+    input  logic                                   clk,
+    // Assertions use the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                   rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic        [      1:0]                cand_valid,
+    input  logic        [      1:0]                cand_release,
+    input  logic        [      1:0]                cand_discard,
+    input  mc_rec_hdr_t [      1:0]                cand_hdr,
+    input  logic                                   sweep_now,
+    input  mc_chan_t                               sweep_chan,
+    input  logic        [Banks-1:0]                read_banks,
+    input  logic        [      1:0]                rd_free,
+    input  logic        [      1:0]                rd_credit,
+    input  logic        [      1:0][     PtrW-1:0] rd_free_ptr,
+    output logic        [      1:0]                take,
+    output logic        [      1:0][     PtrW-1:0] alloc_ptr,
+    output logic        [      1:0]                wr_data,
+    output logic        [      1:0]                beat_done,
+    output logic        [      1:0][BeatDescW-1:0] beat_new,
+    output mc_chan_t    [      1:0]                beat_chan,
+    output logic                                   rel_take,
+    output mc_chan_t                               rel_chan,
+    output logic        [      4:0]                rel_len_m1,
+    output logic        [      1:0]                disc_free,
+    output mc_chan_t    [      1:0]                disc_chan,
+    output logic                                   disc_wait,
+    output logic                                   sweep_done
+);
+
+  // ===========================================================================
+  // Sizes and types
+  // ===========================================================================
+
+  localparam int unsigned Cells = CFG.rx_cells;
+  localparam int unsigned BankDepth = Cells / Banks;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned AddrW = PtrW - BankW;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [Banks-1:0] bank_mask_t;
+
+  // One output beat: one cell, or two cells of the same packet
+  typedef struct packed {
+    ptr_t       cell_a;
+    ptr_t       cell_b;
+    logic       two;
+    logic [4:0] len_m1;   // data bytes of the last cell minus one
+    logic       last;
+    logic       aborted;
+    logic       marker;   // no data, closes an aborted packet
+    logic       cls;
+  } beat_t;
+
+  // Each helper reads one field of the pointer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BankW-1:0] bank_of(ptr_t ptr);
+    return ptr[PtrW-1:AddrW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bank_mask_t bank_bit(ptr_t ptr);
+    bank_mask_t mask;
+    mask = '0;
+    mask[bank_of(ptr)] = 1'b1;
+    return mask;
+  endfunction
+
+  // Lowest free address of a bank, as a binary tree of 2:1 choices. Node n
+  // of a level overwrites entry n, after its children 2n and 2n+1 are read.
+  function automatic logic [AddrW-1:0] lowest_free(logic [BankDepth-1:0] mask);
+    logic [BankDepth-1:0]            any;
+    logic [BankDepth-1:0][AddrW-1:0] index;
+    any   = mask;
+    index = '0;
+    for (int l = 1; l <= int'(AddrW); l++) begin
+      for (int n = 0; n < int'(BankDepth >> l); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | AddrW'(1 << (l - 1)));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // First set bit of mask at or after start, wrapping
+  function automatic logic [BankW-1:0] first_bank(bank_mask_t mask, logic [BankW-1:0] start);
+    logic [BankW-1:0] found;
+    logic             hit;
+    found = '0;
+    hit   = 1'b0;
+    for (int i = 0; i < int'(Banks); i++) begin
+      logic [BankW-1:0] b;
+      b = start + BankW'(i);
+      if (!hit && mask[b]) begin
+        found = b;
+        hit   = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // ===========================================================================
+  // Free bitmaps
+  // ===========================================================================
+
+  // One bit per cell, indexed by the cell pointer, so bank b holds bits
+  // b*BankDepth up to (b+1)*BankDepth-1
+  logic       [Cells-1:0]            free_q;
+  logic       [Banks-1:0][AddrW-1:0] free_addr;
+  bank_mask_t                        bank_free;
+  logic       [BankW-1:0]            rot_q;
+
+  always_comb begin
+    for (int b = 0; b < int'(Banks); b++) begin
+      bank_free[b] = |free_q[b*BankDepth+:BankDepth];
+      free_addr[b] = lowest_free(free_q[b*BankDepth+:BankDepth]);
+    end
+  end
+
+  // ===========================================================================
+  // Per-channel write state
+  // ===========================================================================
+
+  logic  [N-1:0] half_q;
+  ptr_t          pend_q   [N];
+  logic  [N-1:0] cls_q;
+
+  // ===========================================================================
+  // Cell placement
+  // ===========================================================================
+
+  logic  [  1:0] alloc;
+  logic  [  1:0] set_half;
+  logic  [  1:0] clr_half;
+  beat_t [  1:0] beat;
+  logic  [  1:0] rd_frees;
+
+  assign rd_frees = 2'(rd_credit[0]) + 2'(rd_credit[1]);
+  assign beat_new = beat;
+
+  always_comb begin
+    bank_mask_t             used;
+    logic       [BankW-1:0] bank;
+    logic       [      1:0] slots;
+    logic                   stop;
+    logic                   chain;
+    mc_chan_t               chain_chan;
+    logic                   chain_half;
+    ptr_t                   chain_pend;
+
+    take       = '0;
+    alloc      = '0;
+    alloc_ptr  = '0;
+    wr_data    = '0;
+    set_half   = '0;
+    clr_half   = '0;
+    beat_done  = '0;
+    beat       = '0;
+    beat_chan  = '0;
+    rel_take   = 1'b0;
+    rel_chan   = '0;
+    rel_len_m1 = '0;
+    disc_free  = '0;
+    disc_chan  = '0;
+    disc_wait  = 1'b0;
+    sweep_done = 1'b0;
+    used       = read_banks;
+    bank       = '0;
+    slots      = 2'd2 - rd_frees;
+    stop       = 1'b0;
+    chain      = 1'b0;
+    chain_chan = '0;
+    chain_half = 1'b0;
+    chain_pend = '0;
+
+    // Close one aborted packet per cycle, with a marker beat if no cell is left
+    if (sweep_now) begin
+      beat_chan[0]    = sweep_chan;
+      beat[0].last    = 1'b1;
+      beat[0].aborted = 1'b1;
+      beat[0].cls     = cls_q[sweep_chan];
+      if (half_q[sweep_chan]) begin
+        beat[0].cell_a = pend_q[sweep_chan];
+        beat[0].len_m1 = 5'(CellBytes - 1);
+        beat_done[0]   = 1'b1;
+        clr_half[0]    = 1'b1;
+        sweep_done     = 1'b1;
+      end else if ((bank_free & ~used) != '0) begin
+        bank           = first_bank(bank_free & ~used, rot_q);
+        alloc[0]       = 1'b1;
+        alloc_ptr[0]   = {bank, free_addr[bank]};
+        beat[0].cell_a = alloc_ptr[0];
+        beat[0].marker = 1'b1;
+        beat_done[0]   = 1'b1;
+        sweep_done     = 1'b1;
+      end
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      mc_chan_t   chan;
+      logic       half;
+      ptr_t       pend;
+      logic       closes;
+      bank_mask_t avoid;
+      bank_mask_t allowed;
+      chan    = cand_hdr[s].chan;
+      half    = (chain && chain_chan == chan) ? chain_half : half_q[chan];
+      pend    = (chain && chain_chan == chan) ? chain_pend : pend_q[chan];
+      closes  = half || cand_hdr[s].eop;
+      avoid   = half ? bank_bit(pend) : '0;
+      allowed = bank_free & ~used & ~avoid;
+
+      // Share the first cell's bank only when no other bank has a free cell
+      if (half && ((bank_free & ~avoid) == '0)) allowed = bank_free & ~used;
+
+      if (!stop && !sweep_now && cand_valid[s]) begin
+        if (cand_release[s]) begin
+          if (!rel_take) begin
+            take[s]    = 1'b1;
+            rel_take   = 1'b1;
+            rel_chan   = chan;
+            rel_len_m1 = cand_hdr[s].len_m1;
+          end
+        end else if (cand_discard[s]) begin
+          if (slots != '0) begin
+            take[s]      = 1'b1;
+            disc_free[s] = 1'b1;
+            disc_chan[s] = chan;
+            slots        = slots - 1'b1;
+          end else if (s == 0) begin
+            disc_wait = 1'b1;
+          end
+        end else if (allowed != '0) begin
+          bank         = first_bank(allowed, rot_q);
+          used[bank]   = 1'b1;
+          take[s]      = 1'b1;
+          alloc[s]     = 1'b1;
+          wr_data[s]   = 1'b1;
+          alloc_ptr[s] = {bank, free_addr[bank]};
+          chain        = 1'b1;
+          chain_chan   = chan;
+          chain_half   = !closes;
+          chain_pend   = alloc_ptr[s];
+          set_half[s]  = !closes;
+          clr_half[s]  = half;
+          if (closes) begin
+            beat_done[s]   = 1'b1;
+            beat_chan[s]   = chan;
+            beat[s].cell_a = half ? pend : alloc_ptr[s];
+            beat[s].cell_b = alloc_ptr[s];
+            beat[s].two    = half;
+            beat[s].len_m1 = cand_hdr[s].len_m1;
+            beat[s].last   = cand_hdr[s].eop;
+            beat[s].cls    = cand_hdr[s].cls;
+          end
+        end
+      end
+      if (!take[s]) stop = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Index decoders
+  // ===========================================================================
+
+  // Channel sources, the first slot ahead of the second
+  localparam int unsigned ChanClr0 = 0;
+  localparam int unsigned ChanSet0 = 1;
+  localparam int unsigned ChanClr1 = 2;
+  localparam int unsigned ChanSet1 = 3;
+  localparam int unsigned ChanSrcs = 4;
+
+  // Cell sources
+  localparam int unsigned CellAlloc0 = 0;
+  localparam int unsigned CellAlloc1 = 1;
+  localparam int unsigned CellFree0 = 2;
+  localparam int unsigned CellFree1 = 3;
+  localparam int unsigned CellSrcs = 4;
+
+  logic     [ChanSrcs-1:0]            chan_valid;
+  mc_chan_t [ChanSrcs-1:0]            chan_index;
+  logic     [ChanSrcs-1:0][    N-1:0] chan_hit;
+  logic     [CellSrcs-1:0]            cell_valid;
+  ptr_t     [CellSrcs-1:0]            cell_index;
+  logic     [CellSrcs-1:0][Cells-1:0] cell_hit;
+
+  always_comb begin
+    chan_valid = {set_half[1], clr_half[1], set_half[0], clr_half[0]};
+    chan_index = {
+      cand_hdr[1].chan,
+      cand_hdr[1].chan,
+      cand_hdr[0].chan,
+      sweep_now ? sweep_chan : cand_hdr[0].chan
+    };
+    cell_valid = {rd_free[1], rd_free[0], alloc[1], alloc[0]};
+    cell_index = {rd_free_ptr[1], rd_free_ptr[0], alloc_ptr[1], alloc_ptr[0]};
+  end
+
+  mc_rxbuf_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(ChanSrcs)
+  ) u_chan_dec (
+      .valid(chan_valid),
+      .index(chan_index),
+      .hit  (chan_hit)
+  );
+
+  mc_rxbuf_onehot #(
+      .W      (PtrW),
+      .Outputs(Cells),
+      .Sources(CellSrcs)
+  ) u_cell_dec (
+      .valid(cell_valid),
+      .index(cell_index),
+      .hit  (cell_hit)
+  );
+
+  // ===========================================================================
+  // State updates
+  // ===========================================================================
+
+  // The second slot is applied after the first
+  logic [    N-1:0] half_next;
+  logic [Cells-1:0] cells_taken;
+  logic [Cells-1:0] cells_freed;
+
+  for (genvar c = 0; c < int'(N); c++) begin : g_chan_next
+    assign half_next[c] = chan_hit[ChanSet1][c] || (!chan_hit[ChanClr1][c] &&
+                          (chan_hit[ChanSet0][c] || (!chan_hit[ChanClr0][c] && half_q[c])));
+  end
+
+  assign cells_taken = cell_hit[CellAlloc0] | cell_hit[CellAlloc1];
+  assign cells_freed = cell_hit[CellFree0] | cell_hit[CellFree1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q <= '0;
+      free_q <= '1;
+      rot_q  <= '0;
+    end else begin
+      rot_q  <= rot_q + 1'b1;
+      half_q <= half_next;
+      free_q <= (free_q & ~cells_taken) | cells_freed;
+    end
+  end
+
+  // Waiting first cells, one decoded enable per channel and slot
+  logic [1:0][N-1:0] pend_en;
+
+  assign pend_en = {chan_hit[ChanSet1], chan_hit[ChanSet0]};
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(N); c++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (pend_en[s][c]) begin
+          pend_q[c] <= alloc_ptr[s];
+          cls_q[c]  <= cand_hdr[s].cls;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc[0] |-> free_q[alloc_ptr[0]]);
+
+  a_alloc_free_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc[1] |-> free_q[alloc_ptr[1]]);
+
+  a_read_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free[0] |-> !free_q[rd_free_ptr[0]]);
+
+  a_read_in_use_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free[1] |-> !free_q[rd_free_ptr[1]]);
+
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (cand_release & cand_discard) == '0);
+
+endmodule
