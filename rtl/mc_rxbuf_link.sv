@@ -54,7 +54,7 @@ module mc_rxbuf_link
   // Tail pointers
   // ===========================================================================
 
-  // Last cell of each channel's last beat, one decoded enable per slot
+  // First cell of each channel's last beat, one decoded enable per slot
   ptr_t              tail_q  [N];
   logic [1:0][N-1:0] tail_en;
 

@@ -317,11 +317,35 @@ read.
 unit with 40 macros (8 ``fakeram7_256x256`` and 32 ``fakeregfile_128x64``)
 and 28,424 register bits, counted with the Yosys ``stat -width`` command on
 the flow's canonicalized netlist. With the link files in flip-flops the unit
-held about 160,000 register bits. The run did not reach timing. ABC mapping
-of the flattened netlist (268,036 gates) and, with ``SYNTH_HIERARCHICAL=1``,
-of ``mc_rxbuf`` alone (104,228 gates) were still running after 30 minutes on
-a shared machine and were stopped, so no cell count, area or slack is
-reported for this unit yet.
+held about 160,000 register bits. ABC mapping of the flattened netlist
+(268,036 gates) was stopped after 30 minutes on a shared machine.
+
+After the placement, link and decoder logic was moved out of ``mc_rxbuf``,
+the unit was run again with one ABC run per module:
+
+.. code-block:: none
+
+   make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf SYN_CORES=1 \
+        SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
+The results of that run are listed below.
+
+==================== ==========================================================
+Step                 Result
+==================== ==========================================================
+RAM and register     Mapped (8 ``mc_ram_sp`` and 2 ``mc_rf_1r1w`` instances)
+file wrappers
+``mc_rxbuf``         Mapped within 10 minutes (it did not finish in 30 minutes
+                     before the split)
+``mc_rxbuf_arb``     ABC still running after about 45 minutes (under 20 minutes
+                     of processor time on the loaded machine) when the
+                     one-hour limit of the run stopped it
+Other modules        Not reached
+Timing               Not reached
+==================== ==========================================================
+
+No cell count, area, slack or worst path is therefore reported for this
+unit, and timing closure at 333 MHz is not shown.
 
 7. Verification
 ===============
@@ -380,6 +404,13 @@ testbench also requires that the cases below were reached:
   the register file wrapper;
 - marker beats, aborted half beats and discards;
 - a cycle in which records of two channels are dropped.
+
+The split of the write side into ``mc_rxbuf_place``, ``mc_rxbuf_link`` and
+``mc_rxbuf_onehot`` was checked against the design before it. The unit test
+on seeds 1 to 3 and the build A tests ``throughput``, ``throughput_one``,
+``throughput_stalled``, ``latency_idle``, ``latency_bulk``, ``credit_return``
+and ``random_traffic`` on seed 1 (``make top``) printed the same output,
+cycle counts and measured figures included.
 
 The macro models return a scrambled word for a read of a register file entry
 written at the same edge, and after a write to a RAM, so a design that relied
