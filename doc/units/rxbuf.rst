@@ -333,17 +333,19 @@ The results of that run are listed below.
 ==================== ==========================================================
 Step                 Result
 ==================== ==========================================================
-RAM and register     Mapped (8 ``mc_ram_sp`` and 2 ``mc_rf_1r1w`` instances)
-file wrappers
+Memory wrappers      Mapped (8 ``mc_ram_sp`` and 2 ``mc_rf_1r1w`` instances)
 ``mc_rxbuf``         Mapped within 10 minutes (it did not finish in 30 minutes
                      before the split)
-``mc_rxbuf_arb``     ABC still running after about 45 minutes (under 20 minutes
-                     of processor time on the loaded machine) when the
-                     one-hour limit of the run stopped it
-Other modules        Not reached
+``mc_rxbuf_arb``     Mapped after about 30 minutes
+``mc_rxbuf_link``    Mapped, with its two decoders
+``mc_rxbuf_onehot``  Mapped, the decoders of ``mc_rxbuf`` and ``mc_rxbuf_place``
+``mc_rxbuf_out``     Mapped
+``mc_rxbuf_parse``   ABC running when the one-hour limit stopped the run
+``mc_rxbuf_place``   Not reached
 Timing               Not reached
 ==================== ==========================================================
 
+The machine was shared with several other runs, so these times are long.
 No cell count, area, slack or worst path is therefore reported for this
 unit, and timing closure at 333 MHz is not shown.
 
