@@ -291,6 +291,7 @@ module mc_top_tx
   assign events.nak_tx     = 1'b0;
   assign events.nak_rx     = ret.valid && ret.nak;
   assign events.rec_drop   = 1'b0;
+  assign events.rec_drop_chan = '0;
   assign events.marker_err = 1'b0;
   assign events.data_rx    = 1'b0;
 

@@ -12,20 +12,26 @@ The receive buffer takes the payloads of accepted data flits from
 honors the per-channel ready vector. A channel whose consumer is stalled only
 holds its own cells, so it never blocks another channel.
 
-The unit is built from five parts:
+The unit is built from the modules below.
 
 - ``mc_rxbuf_parse`` splits a 52-byte payload into at most two complete
   records and keeps one partial record for the next flit.
-- The check stage in ``mc_rxbuf`` applies the credit and packet rules of
-  section 4.2 and raises the receive events.
-- The placement stage writes up to two cells per cycle into eight
-  single-port banks of 256 x 256 bits and links each finished beat behind its
-  channel's last beat. A record FIFO of ``CFG.rx_rec_fifo_depth`` (8) entries
-  holds records that cannot be placed at once.
+- ``mc_rxbuf`` holds the check stage, which applies the credit and packet
+  rules of section 4.2 and raises the receive events, and a record FIFO of
+  ``CFG.rx_rec_fifo_depth`` (8) entries for records that cannot be placed at
+  once. It also contains the eight single-port cell banks of 256 x 256 bits,
+  the credit events and the drop report.
+- ``mc_rxbuf_place`` chooses the cells for up to two records per cycle from
+  the free bitmaps, pairs cells into beats and keeps each channel's waiting
+  first cell.
+- ``mc_rxbuf_link`` links each finished beat behind its channel's last beat
+  and keeps the tail pointers, the two link files and their selector.
 - ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts
   saturated at three, and keeps the full counts by channel number.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
+- ``mc_rxbuf_onehot`` decodes channel and cell numbers into the one-hot
+  enables of the per-channel and per-cell registers.
 
 The buffer is organized in beats rather than cells. A beat is either two cells
 of one packet, or a single cell that ends its packet. Beat boundaries are
@@ -63,6 +69,7 @@ m_tdest          out   8        Channel
 m_tuser          out   2        Bit 0 class, bit 1 packet aborted by a peer reset
 rx_chan_ready    in    N        Channel may be picked
 drop_evt         out   1        Pulse per dropped record
+drop_chan        out   8        Channel of the record that ``drop_evt`` reports
 ================ ===== ======== ======================================================
 
 3. Pipeline and Performance
@@ -122,8 +129,13 @@ Otherwise                                 Stored, receive event
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
 record leaves the channel state unchanged. Each dropped record gives one
-``drop_evt`` pulse. Two drops in one cycle are counted through a small
-pending counter and leave one cycle apart.
+``drop_evt`` pulse, in the cycle after its check at the earliest, with its
+channel on ``drop_chan``. Pulses leave one per cycle in the order in which the
+records arrived, so when two records are dropped in one cycle the earlier one
+is reported first. Up to 15 records wait for their pulse in a shift register
+of channels. It overflows only when, during one burst of drops, cycles with two
+drops outnumber cycles with none by more than 15, and the drops beyond it are
+then neither counted nor reported.
 
 4.3 Cell placement
 ------------------
@@ -241,6 +253,7 @@ Free bitmap        2,048 x 1          flip-flops
 Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
                                                    first cell, tail cell
 Record FIFO        8 x 274            flip-flops
+Dropped channels   15 x 8             flip-flops   channels of drops not yet reported
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -287,7 +300,9 @@ The lowest free address of a bank is found by a binary tree of 2:1 choices
 over its 256 bitmap bits, and the lowest channel with an abort pending by the
 same tree over 256 bits. Allocations, frees and the per-channel bits are
 applied as decoded masks, the second slot after the first, and each
-per-channel pointer register has its own decoded enable.
+per-channel pointer register has its own decoded enable. Each mask is the
+AND of two predecoded halves of the number, because a shift of a constant one
+would be mapped as a barrel shifter.
 
 The link selector is looked up in the cycle after the link read, from the
 registered read address, so its 2,048-way multiplexer is not on the read
@@ -302,11 +317,37 @@ read.
 unit with 40 macros (8 ``fakeram7_256x256`` and 32 ``fakeregfile_128x64``)
 and 28,424 register bits, counted with the Yosys ``stat -width`` command on
 the flow's canonicalized netlist. With the link files in flip-flops the unit
-held about 160,000 register bits. The run did not reach timing. ABC mapping
-of the flattened netlist (268,036 gates) and, with ``SYNTH_HIERARCHICAL=1``,
-of ``mc_rxbuf`` alone (104,228 gates) were still running after 30 minutes on
-a shared machine and were stopped, so no cell count, area or slack is
-reported for this unit yet.
+held about 160,000 register bits. ABC mapping of the flattened netlist
+(268,036 gates) was stopped after 30 minutes on a shared machine.
+
+After the placement, link and decoder logic was moved out of ``mc_rxbuf``,
+the unit was run again with one ABC run per module:
+
+.. code-block:: none
+
+   make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf SYN_CORES=1 \
+        SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
+The results of that run are listed below.
+
+==================== ==========================================================
+Step                 Result
+==================== ==========================================================
+Memory wrappers      Mapped (8 ``mc_ram_sp`` and 2 ``mc_rf_1r1w`` instances)
+``mc_rxbuf``         Mapped within 10 minutes (it did not finish in 30 minutes
+                     before the split)
+``mc_rxbuf_arb``     Mapped after about 30 minutes
+``mc_rxbuf_link``    Mapped, with its two decoders
+``mc_rxbuf_onehot``  Mapped, the decoders of ``mc_rxbuf`` and ``mc_rxbuf_place``
+``mc_rxbuf_out``     Mapped
+``mc_rxbuf_parse``   ABC running when the one-hour limit stopped the run
+``mc_rxbuf_place``   Not reached
+Timing               Not reached
+==================== ==========================================================
+
+The machine was shared with several other runs, so these times are long.
+No cell count, area, slack or worst path is therefore reported for this
+unit, and timing closure at 333 MHz is not shown.
 
 7. Verification
 ===============
@@ -334,6 +375,8 @@ Random                 2,500 packets of 1 to 600 bytes on 256 channels, random
                        four channels without credit (every record dropped)
 Credit                 Two records of one channel in one flit with one credit
                        left, the second is dropped
+Drop                   Records of two channels without credit end in one flit
+                       and are both dropped, eight times
 Stall                  255 stalled channels hold 2,040 cells, the remaining
                        channel delivers 60 packets and the others do not move,
                        then all are released and 1,000 beats leave within
@@ -350,7 +393,9 @@ Reset                  Reset in mid-traffic with no output or event while it
 
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
 and exactly once, the ready bound of section 4.5, that no channel receives
-beyond its window, and that every received cell is freed by the end. The
+beyond its window, and that every received cell is freed by the end. Every
+``drop_evt`` pulse is checked against the model's dropped records in arrival
+order, and its ``drop_chan`` must name that record's channel. The
 testbench also requires that the cases below were reached:
 
 - a beat whose two cells share a bank, read in two cycles;
@@ -359,7 +404,15 @@ testbench also requires that the cases below were reached:
 - back-to-back reads of one channel;
 - a link read in the cycle after it was written, served by the held write of
   the register file wrapper;
-- marker beats, aborted half beats and discards.
+- marker beats, aborted half beats and discards;
+- a cycle in which records of two channels are dropped.
+
+The split of the write side into ``mc_rxbuf_place``, ``mc_rxbuf_link`` and
+``mc_rxbuf_onehot`` was checked against the design before it. The unit test
+on seeds 1 to 3 and the build A tests ``throughput``, ``throughput_one``,
+``throughput_stalled``, ``latency_idle``, ``latency_bulk``, ``credit_return``
+and ``random_traffic`` on seed 1 (``make top``) printed the same output,
+cycle counts and measured figures included.
 
 The macro models return a scrambled word for a read of a register file entry
 written at the same edge, and after a write to a RAM, so a design that relied
