@@ -233,32 +233,13 @@ a target of D + 102. This is computed and has not been measured. The latency
 targets at the AXI4-Stream ports are met by the same transmit and receive
 units as in build A and have not been measured in build B.
 
-The payload target of 92% is missed in the throughput test
-(``top_b.throughput``, seed 1), which measures 13.6% over cycles 5,460 to
-10,460 with either 288 ns or 3 ns of sideband wire. The slot rules of
-``mc_credgen`` are sized for a take in every cycle, and build B takes one pair
-per frame. After ``link.init`` the changed queue holds all 256 channels, the
-boosted sweep gives the calendar every second take for 256 calendar slots, and
-a due repeat is served ahead of the changed queue. The refill therefore drains
-in about 370 frames and the boosted sweep lasts about 490, and until then a
-bulk channel that has freed cells waits behind the refilled entries of idle
-channels. The pairs are not stale. On average a limit reaches ``mc_txcred``
-within 2 cells of the value that ``mc_credgen`` holds at that time. The same
-traffic run for longer reaches 91.7%, still short of the target, with repeats
-taking nearly half of the slots. The credit slots of both measurements are
-counted in the table below.
-
-==================== ======= ========= ========== ======= ========== ============
-Cycles               Payload Slots     Changed    Repeats Calendar   Bulk
-                                       queue                         channels
-==================== ======= ========= ========== ======= ========== ============
-5,460 to 10,460      13.6%   470       177        175     118        109
-17,460 to 22,460     91.7%   468       220        218     30         438
-==================== ======= ========= ========== ======= ========== ============
-
-The second row comes from the same test with 9,000 packets and the window
-started 15,000 cycles after the traffic. Bulk channels counts the slots that
-carried one of channels 64 to 95, from any source.
+The payload target of 92% is met in the throughput test (``top_b.throughput``,
+seed 1, ``make top_b``), which measures 94.1%. Two changes brought it there
+from 13.6%. The credit slot rules of build B (mc_credgen chapter, section 4.1)
+no longer refill the changed queue at initialization or serve repeats ahead
+of it, so a bulk channel that has freed cells is not held behind idle
+channels. The scheduler counts the pack queue pops in the cycle they arrive
+(mc_sched chapter), which lets the link carry more than 1.5 records a cycle.
 
 7. Verification
 ===============
