@@ -322,14 +322,14 @@ Figure                   Test                   Target      Measured Result
 Transmit latency         latency_idle           8 cycles    8        met
 Receive latency          latency_idle           12 cycles   12       met
 Latency behind bulk      latency_bulk           2 cycles    2        met
-Credit return            credit_return          12 cycles   4        met
-Credit return after NAK  credit_return          12 cycles   4        met
+Credit return            credit_return          12 cycles   5        met
+Credit return after NAK  credit_return          12 cycles   5        met
 Corrupted-flit stall     crc_stall              224 cycles  213      met
-Throughput A to B        throughput             92 %        92.3     met
-Throughput B to A        throughput             92 %        92.3     met
-Throughput after burst   throughput_after_burst 92 %        92.3     met
-Throughput, two stalled  throughput_stalled     92 %        90.2     not met
-Throughput, one channel  throughput_one         92 %        82.1     not met
+Throughput A to B        throughput             92 %        94.1     met
+Throughput B to A        throughput             92 %        94.1     met
+Throughput after burst   throughput_after_burst 92 %        94.1     met
+Throughput, two stalled  throughput_stalled     92 %        94.0     met
+Throughput, one channel  throughput_one         92 %        94.1     met
 Credit after lost update nak_last_credit        224 cycles  18       met
 Update and repeat lost   nak_last_credit_repeat 730 cycles  85       met
 ======================== ====================== =========== ======== ========
@@ -359,8 +359,8 @@ Figure                   Test             x4         x2
 Throughput, each way     throughput_x4/x2 94.1 %     94.1 %
 Transmit latency         latency_x4/x2    13 cycles  25 cycles
 Receive latency          latency_x4/x2    14 cycles  18 cycles
-Credit return            credit_return_*  8 cycles   24 cycles
-Credit return after NAK  credit_return_*  10 cycles  26 cycles
+Credit return            credit_return_*  9 cycles   27 cycles
+Credit return after NAK  credit_return_*  11 cycles  26 cycles
 ======================== ================ ========== ==========
 
 In replay_release_stall, seed 1, A sent 3 data flits 16 or more cycles after
@@ -371,23 +371,15 @@ register.
 4.1 Results
 -----------
 
-Every test and seed in ``dv/tests/top_tests.txt`` passes except
-throughput_stalled and throughput_one, which miss their targets and are listed
-in ``dv/tests/known_issues.txt``. The cause of the throughput_stalled
-shortfall has not been found. With the
-stalled channels each holding 320 cells and nothing of theirs left staged at
-the transmitter, the same run reached 91.1 %, so the shortfall does not come
-from stalled data filling the staging buffer. The one-channel figure of
-throughput_one equals the rate that the receive buffer chapter allows one
-channel at the output, two beats of 64 bytes in three cycles, which is 82.1 %
-of the payload capacity, so meeting the target needs a change of that rule.
-
-After every retrain under traffic the first flit on the lanes is the one left
-in the replay output register, two ahead of the peer's expected sequence
-because the two flits behind it in the framer were lost. The peer reads a gap,
-sends a NAK and starts a second go-back after the resume replay. Delivery
-stays correct and the monitor accepts the flit (section 1.2), but the
-protocol chapter means a go-back to draw no needless NAK.
+Every test and seed in ``dv/tests/top_tests.txt`` passes except those listed
+in ``dv/tests/known_issues.txt``. The throughput figures rose from 92.3% to
+94.1%, and throughput_stalled from 90.2% to 94.0%, when the scheduler began to
+count the pack queue pops in the cycle they arrive (mc_sched chapter). Before
+that the eight queue places carried exactly 1.5 records a cycle, and with two
+stalled consumers the 14-cell credit windows of the other channels gave single
+records often enough to pad flits. The one-channel figure rose from 82.1% when
+the receive output arbiter stopped limiting a channel to two beats
+outstanding.
 
 5. Limits of the Testbench
 ==========================
@@ -549,7 +541,7 @@ Figure                     Test                       Target      Measured Resul
 Transmit latency           latency_idle, seed 1       8 cycles    8        met
 Receive latency            latency_idle, seed 1       12 cycles   12       met
 Corrupted-flit stall       crc_stall, seeds 1 and 2   180 cycles  162      met
-Payload share, 32 channels throughput, seed 1         92 %        13.6     not met
+Payload share, 32 channels throughput, seed 1         92 %        94.1     met
 ========================== ========================== =========== ======== ========
 
 In crc_stall the round trip was the lane delay of 96 cycles plus an
