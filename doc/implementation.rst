@@ -151,26 +151,45 @@ mc_lane_rx       ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``           108,1
 mc_sbfc_tx       ``make synth SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``           1,550    396    243.6    2,361.4
 mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228    511    1,361.8  2,394.3
 mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
-mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           90,417   6,992  -291.7   1,480.6
+mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
+mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            350,464  51,140 -187.8   760.8
+mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
+mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
 
-Every register-to-register path in the table meets 3,000 ps at the slow
-corner. The two negative figures are port-to-port paths of units measured on
-their own. In ``mc_sched_rr`` the path from ``req_second`` to ``idx`` has 13
-cells, about 640 ps of logic, between the two 1,200 ps port budgets, and inside
-``mc_sched`` it is not a port path. In ``mc_txcred`` the path from
-``ctrl.release_floor`` to ``rel_valid`` was removed afterwards by registering
-the floor, and that version was not synthesized again. Its next path had
-321.8 ps of slack.
+The four large units in the table were run with ``SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0`` added to the make target, so that ABC maps each
+module on its own. Flat ABC mapping of these units did not finish within 40
+minutes. ``mc_csr`` includes ``mc_stats``, and both carry the statistics RAM
+macro (2,751.9 um2 of their areas of 21,467 and 20,476 um2). ``mc_txbuf`` holds
+16 register file macros in 69,585 um2.
 
-The larger units did not finish technology mapping on the shared machine,
-which ran many other jobs at the same time. ``mc_sched`` handed about 290,000
-gates to ABC and ``mc_rxbuf`` about 268,000, and each was stopped after 30 to
-40 minutes of mapping. The runs of ``mc_txbuf``, ``mc_credgen``,
-``mc_rxbuf_arb``, ``mc_csr`` and ``mc_stats`` also stopped in mapping, at
-limits of 35 to 45 minutes. These units have no figure, and their timing at
-333 MHz is not shown. Before mapping, ``mc_rxbuf`` holds 40 macros and 28,424
-register bits, against about 160,000 with its link files in flip-flops.
+Every register-to-register path in the table meets 3,000 ps at the slow
+corner. Three figures are port paths of units measured on their own. In
+``mc_sched_rr`` the path from ``req_second`` to ``idx`` has 13 cells, about
+640 ps of logic, between the two 1,200 ps port budgets, and inside ``mc_sched``
+it is not a port path. In ``mc_txcred`` the worst path runs from ``busy`` to
+``rel_valid`` between the two port budgets. In ``mc_txbuf`` the worst path,
+-187.8 ps, runs from ``s_tdest`` through the 256-way read of the incoming
+beat's channel state and the quota charge of held beats into every
+``tx_chan_ready`` flip-flop. ``s_tdest`` comes from the user side, so no
+register of another unit shortens it. The next paths, -144.2 ps from
+``grant_onehot`` and -121.7 ps from the grant fields, run through the bank mask
+and the cell allocator into a write enable of the cell header file. Both are
+listed as known issues. The one-hot grant register that ``mc_sched`` now
+drives removed the buffer chain on the grant channel, which gave -557.2 ps
+before.
+
+Three units did not finish mapping with per-module ABC. In ``mc_sched`` ABC
+was given 183,075 gates of the ``mc_sched`` module itself and had not finished
+after 24 minutes. In ``mc_credgen`` every module mapped except
+``mc_credgen_state``, still running after 41 minutes. In ``mc_rxbuf`` the
+split units mapped (``mc_rxbuf`` within 10 minutes, ``mc_rxbuf_arb`` in about
+30) and the one-hour limit stopped the run in ``mc_rxbuf_parse``, before
+``mc_rxbuf_place`` and the timing step. These units have no figure, and their
+timing at 333 MHz is not shown. Before mapping, ``mc_rxbuf`` holds 40 macros
+and 28,424 register bits, against about 160,000 with its link files in
+flip-flops.
 
 4.1 Worst paths
 ---------------
@@ -199,12 +218,16 @@ its flip-flops.
 
 The following steps were not run:
 
-- The whole top. A run of ``make synth SYN_TOP=mc_top_duplex`` on the
-  unreworked RTL was stopped after 14 minutes to free memory for the unit
-  runs. A second run, on the RTL with the reworked scheduler, credit and
-  receive units but the earlier staging buffer, was still in coarse
-  optimization after about an hour and was stopped. The build B tops were not
-  synthesized.
+- The whole top. Three runs of ``make synth SYN_TOP=mc_top_duplex`` did not
+  finish. The first, on the unreworked RTL, was stopped after 14 minutes to
+  free memory for the unit runs. The second was still in coarse optimization
+  after about an hour and was stopped. The third, with per-module ABC on the
+  RTL with the reworked scheduler, credit and receive units but the earlier
+  staging buffer, had mapped the transmit, lane and credit queue modules when
+  the machine ran out of memory after 74 minutes in ABC of
+  ``mc_credgen_state`` (5.5 GB peak, with other jobs running). A run of
+  ``make synth SYN_TOP=mc_top_tx`` with per-module ABC was still mapping
+  ``mc_sched`` when this release was made, and ``mc_top_rx`` was not run.
 - Layout (``make pnr``), and with it setup after routing, hold at the fast
   corner after clock tree synthesis and routing, and the router checks.
 - Gate-level simulation of the synthesized netlist.
