@@ -258,6 +258,7 @@ task automatic reset_sideband_rx(int unsigned frames);
 endtask
 
 `include "tb_tests_b_list.svh"
+`include "tb_b_tests_sbreset.svh"
 
 // =============================================================================
 // Selection
@@ -288,6 +289,9 @@ initial begin
     "reset_tx_sideband":   run_reset_one(1);
     "reset_rx_core":       run_reset_one(2);
     "reset_rx_sideband":   run_reset_one(3);
+    "sb_reset_no_retrain": test_sb_reset_no_retrain(0);
+    "sb_reset_no_retrain_124m9": test_sb_reset_no_retrain(1);
+    "sb_reset_no_retrain_125m1": test_sb_reset_no_retrain(2);
     default:               tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
