@@ -88,4 +88,8 @@ S5   The first sideband frame after a       High     Rule in the specification: 
                                                                                                 only)
 S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles),
      longer than the corrupted-flit limit            sent again within 200 cycles               top.nak_last_credit
+S7   A training frame built after a         Medium   None in the specification. The body        top_b.sb_reset_no_retrain (seeds 1 to 3,
+     sideband reset of mc_top_rx, before             handshake restarts with the crossing and   124.9 and 125.1 MHz, 40 resets of 1 to
+     the body has crossed again, carries a           completes before the first frame body is   20 sideband cycles each), model
+     zero body and retrains mc_top_tx                chosen, by a margin of a few cycles        mc_sideband (cover of the zero body)
 ==== ====================================== ======== ========================================== ==========================================

@@ -522,6 +522,15 @@ reset_tx_sideband        Sideband reset of ``mc_top_tx`` for four to seven frame
                          released so that the first rising edge after it opens a frame
 reset_rx_sideband        Sideband reset of ``mc_top_rx`` for four to seven frames. Frames
                          must resume, and neither top may retrain
+sb_reset_no_retrain      Forty sideband resets of ``mc_top_rx`` in mid-traffic, each 1 to
+                         20 sideband cycles long, with both edges at a random offset
+                         from a sideband clock edge. After each, a normal frame must
+                         arrive within 20,000 cycles. No training frame other than an
+                         exchange frame with ``ready`` set and ``req`` clear, and none
+                         with a zero body, may reach an active ``mc_top_tx`` on the
+                         wire, COUNT[9] of both tops stays zero, and every packet is
+                         delivered once and in order. The ``_124m9`` and ``_125m1``
+                         variants run the sideband clock at 124.906 and 125.094 MHz
 ======================== ================================================================
 
 6.3 Results

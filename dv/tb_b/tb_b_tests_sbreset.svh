@@ -8,6 +8,7 @@
 
 tb_sideband_monitor body_watch = new("training bodies on the wire", 0);
 longint unsigned    body_frames_seen;
+longint unsigned    training_active;
 longint unsigned    zero_body_active;
 longint unsigned    retrain_frames_active;
 longint             first_zero_body_cycle = -1;
@@ -31,6 +32,7 @@ function automatic void check_training_body(bit [63:0] frame);
   if (frame[3:0] != SbTrain || tb_frame_crc(frame[55:0]) != frame[63:56]) return;
   if (!env.monitor[0].active || env.monitor[0].expect_init) return;
   body = mc_sb_train_t'(frame[55:4]);
+  training_active++;
   if (frame[55:4] == '0) begin
     zero_body_active++;
     if (first_zero_body_cycle < 0) first_zero_body_cycle = tb_cycle;
@@ -125,11 +127,11 @@ task automatic test_sb_reset_no_retrain(int unsigned variant);
   apb_read(InstTx, RegStatus, value);
   $display("%0d resets, %0d of them retrained mc_top_tx, COUNT[9] %0d", Resets, retrain_resets,
            retrain_after);
-  $display("training frames at an active mc_top_tx: %0d with a zero body, %0d not ready", zero_body_active,
-           retrain_frames_active);
+  $display("training frames at an active mc_top_tx: %0d, %0d with a zero body, %0d not ready",
+           training_active, zero_body_active, retrain_frames_active);
   if (lengths_seen != 3) $display("note: the seed drew no reset of 1 to 3 or of 15 to 20 cycles");
-  if (body_watch.training == 0 || body_watch.normal == 0)
-    tb_fail("the body check saw no frames on the wire");
+  if (training_active == 0 || body_watch.normal == 0)
+    tb_fail("the body check saw no training frame at an active mc_top_tx");
   if (zero_body_active != 0)
     tb_fail($sformatf("%0d training frames with a zero body reached an active mc_top_tx, first at cycle %0d",
                       zero_body_active, first_zero_body_cycle));
