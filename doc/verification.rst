@@ -584,6 +584,14 @@ rx_sb_reset_crc, seeds 1 and 2, the second data flit after a six-frame
 sideband reset of ``mc_top_rx`` left about 4,630 cycles after the reset
 ended. The build B chapter sets no bound on that gap.
 
+sb_reset_no_retrain passes on seeds 1 to 3 and its 124.9 and 125.1 MHz
+variants on seed 1, each with 40 resets, no retrain at either top and no
+training frame with a zero body. The first normal frame was seen 55 to 64
+cycles after the release, polled every 8 cycles. Only one or two training
+frames per run reached an active ``mc_top_tx``, because the first frame after
+a reset is normally already a normal frame, so the window in which a zero
+body can be sent was entered rarely.
+
 6.4 Limits
 ----------
 
