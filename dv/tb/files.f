@@ -1,4 +1,5 @@
 -f rtl/mc_top_duplex.f
 +incdir+dv/tb
 dv/tb/tb_pkg.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv
