@@ -381,6 +381,46 @@ sends a NAK and starts a second go-back after the resume replay. Delivery
 stays correct and the monitor accepts the flit (section 1.2), but the
 protocol chapter means a go-back to draw no needless NAK.
 
+4.2 Cover Points
+----------------
+
+The cover points below are cover properties of ``tb_cover`` (build A,
+instantiated in ``tb_top``, one set per direction) and ``tb_b_cover`` (build
+B, forward direction). They sample the top ports and the state of the
+testbench classes once per core cycle and read no RTL signal. ``make
+coverage`` sums them with the RTL line and branch points. A limit wrap is
+sampled on one channel a cycle, so it is seen up to 256 cycles late. The
+last column gives the test that was seen to hit each point on a coverage
+build (``make BUILD=build/cov COVERAGE=1 build/cov/top/Vtb``, tests run with
+``+verilator+coverage+file``). Both modules pass a Verilator lint of their
+testbench, but the coverage build did not finish in time for a run, so no
+point has been seen hit yet and ``make coverage`` has not been run.
+
+===================== ===================================================== ==============================
+Cover point           Event                                                 Hit by
+===================== ===================================================== ==============================
+c_seq_wrap            Sequence number of the wire monitor wraps at 1,024    not run
+c_limit_wrap          A channel's absolute credit limit passes a multiple   not run
+                      of 4,096
+c_nak_sent            NAK flit on the wire of the receiving top (A)         not run
+c_nak_frame           NAK frame at the sideband pins of ``mc_top_tx`` (B)   not run
+c_nak_replay          Replayed flit within 2,000 cycles of a NAK            not run
+c_replay              Replayed flit on the wire                             not run
+c_retrain_in_replay   Wire monitor leaves the active state within 64        not run
+                      cycles of a replayed flit
+c_degrade_x4          Link active at x4                                     not run
+c_degrade_x2          Link active at x2                                     not run
+c_sb_crc_burst_dry    Eight frames with a bad CRC-8 in a row while every    not run
+                      bulk channel that has sent holds under two records
+                      of credit (B)
+c_rx_stall_open       ``rx_chan_ready`` low on a channel with a packet      not run
+                      partly delivered
+c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       not run
+                      waiting at the source
+c_latency_in_bulk     Latency-class beat at the output while a bulk packet  not run
+                      of another channel is open (A)
+===================== ===================================================== ==============================
+
 5. Limits of the Testbench
 ==========================
 
