@@ -381,6 +381,46 @@ records often enough to pad flits. The one-channel figure rose from 82.1% when
 the receive output arbiter stopped limiting a channel to two beats
 outstanding.
 
+4.2 Cover Points
+----------------
+
+The cover points below are cover properties of ``tb_cover`` (build A,
+instantiated in ``tb_top``, one set per direction) and ``tb_b_cover`` (build
+B, forward direction). They sample the top ports and the state of the
+testbench classes once per core cycle and read no RTL signal. ``make
+coverage`` sums them with the RTL line and branch points. A limit wrap is
+sampled on one channel a cycle, so it is seen up to 256 cycles late. The
+last column gives the test that was seen to hit each point on a coverage
+build (``make BUILD=build/cov COVERAGE=1 build/cov/top/Vtb``, tests run with
+``+verilator+coverage+file``). Both modules pass a Verilator lint of their
+testbench, but the coverage build did not finish in time for a run, so no
+point has been seen hit yet and ``make coverage`` has not been run.
+
+===================== ===================================================== ==============================
+Cover point           Event                                                 Hit by
+===================== ===================================================== ==============================
+c_seq_wrap            Sequence number of the wire monitor wraps at 1,024    not run
+c_limit_wrap          A channel's absolute credit limit passes a multiple   not run
+                      of 4,096
+c_nak_sent            NAK flit on the wire of the receiving top (A)         not run
+c_nak_frame           NAK frame at the sideband pins of ``mc_top_tx`` (B)   not run
+c_nak_replay          Replayed flit within 2,000 cycles of a NAK            not run
+c_replay              Replayed flit on the wire                             not run
+c_retrain_in_replay   Wire monitor leaves the active state within 64        not run
+                      cycles of a replayed flit
+c_degrade_x4          Link active at x4                                     not run
+c_degrade_x2          Link active at x2                                     not run
+c_sb_crc_burst_dry    Eight frames with a bad CRC-8 in a row while every    not run
+                      bulk channel that has sent holds under two records
+                      of credit (B)
+c_rx_stall_open       ``rx_chan_ready`` low on a channel with a packet      not run
+                      partly delivered
+c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       not run
+                      waiting at the source
+c_latency_in_bulk     Latency-class beat at the output while a bulk packet  not run
+                      of another channel is open (A)
+===================== ===================================================== ==============================
+
 5. Limits of the Testbench
 ==========================
 
@@ -525,6 +565,15 @@ stats_compare            The statistics comparison of section 7 on the counters 
                          top, with sideband CRC errors besides the lane bit errors
 reg_after_reset          The reset reads of section 7 on both tops, with REPLAY_TIMER
                          at ``mc_top_tx`` and NAK_TIMER at ``mc_top_rx``
+sb_reset_no_retrain      Forty sideband resets of ``mc_top_rx`` in mid-traffic, each 1 to
+                         20 sideband cycles long, with both edges at a random offset
+                         from a sideband clock edge. After each, a normal frame must
+                         arrive within 20,000 cycles. No training frame other than an
+                         exchange frame with ``ready`` set and ``req`` clear, and none
+                         with a zero body, may reach an active ``mc_top_tx`` on the
+                         wire, COUNT[9] of both tops stays zero, and every packet is
+                         delivered once and in order. The ``_124m9`` and ``_125m1``
+                         variants run the sideband clock at 124.906 and 125.094 MHz
 ======================== ================================================================
 
 6.3 Results
@@ -577,6 +626,14 @@ checked and exactly five NAK frames, ``nak_rx`` events and go-back-Ns each. In
 rx_sb_reset_crc, seeds 1 and 2, the second data flit after a six-frame
 sideband reset of ``mc_top_rx`` left about 4,630 cycles after the reset
 ended. The build B chapter sets no bound on that gap.
+
+sb_reset_no_retrain passes on seeds 1 to 3 and its 124.9 and 125.1 MHz
+variants on seed 1, each with 40 resets, no retrain at either top and no
+training frame with a zero body. The first normal frame was seen 55 to 64
+cycles after the release, polled every 8 cycles. Only one or two training
+frames per run reached an active ``mc_top_tx``, because the first frame after
+a reset is normally already a normal frame, so the window in which a zero
+body can be sent was entered rarely.
 
 6.4 Limits
 ----------

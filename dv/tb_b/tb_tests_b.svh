@@ -259,6 +259,7 @@ endtask
 
 `include "tb_tests_b_list.svh"
 `include "tb_b_tests_stats.svh"
+`include "tb_b_tests_sbreset.svh"
 
 // =============================================================================
 // Selection
@@ -291,6 +292,9 @@ initial begin
     "reset_rx_sideband":   run_reset_one(3);
     "stats_compare":       test_stats_compare();
     "reg_after_reset":     test_reg_after_reset();
+    "sb_reset_no_retrain": test_sb_reset_no_retrain(0);
+    "sb_reset_no_retrain_124m9": test_sb_reset_no_retrain(1);
+    "sb_reset_no_retrain_125m1": test_sb_reset_no_retrain(2);
     default:               tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
