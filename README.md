@@ -81,12 +81,13 @@ make lint && make -j4 JOBS=2 test && make elab mutants formal
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `mc_top_duplex`, `mc_top_tx` and `mc_top_rx` |
+| `make lint` | Verilator `-Wall` and slang on `mc_top_duplex`, `mc_top_tx` and `mc_top_rx`, and a check that every row of the mutant table still names its line |
 | `make test` | Every unit testbench in `dv/unit/`, every build A test in `dv/tests/top_tests.txt` and every build B test in `dv/tests/top_tests_b.txt`, on fixed seeds, assertions on |
 | `make elab` | Yosys reads each of the three tops and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
 | `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
-| `make model` | The two rumur protocol models in `dv/model/` (outside CI) |
+| `make coverage` | The `make test` suite built with line and user coverage; sums the line and branch points of `rtl/` and the testbench cover points, and fails under 90% or on a cover point never hit (outside CI, not yet run) |
+| `make model` | The three rumur protocol models in `dv/model/`: credits, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
@@ -105,13 +106,13 @@ as `doc/build_b.rst` defines it.
 | TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 | top.latency_idle | 8 | top_b.latency_idle |
 | First lane word to TLAST, same packet, zero skew | 12 cycles | 12 | top.latency_idle | 12 | top_b.latency_idle |
 | Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | not measured | |
-| Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
+| Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 119 at the sideband pins (bound 181) | top_b.return_times |
 | Same, right after a NAK | 12 cycles | 5 | top.credit_return | not measured | |
 | Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 162 (target 180) | top_b.crc_stall |
-| Payload, 256-byte packets, 32 bulk channels, each way | 92% | 92.3% | top.throughput | 13.6% (missed) | top_b.throughput |
-| Same, after one channel ran alone and went idle | 92% | 92.3% | top.throughput_after_burst | | |
-| Same, one channel alone | 92% | 92.2% | top.throughput_one | | |
-| Same, two stalled consumers holding about 345 cells each | 92% | 90.2% (missed) | top.throughput_stalled | | |
+| Payload, 256-byte packets, 32 bulk channels, each way | 92% | 94.1% | top.throughput | 94.1% | top_b.throughput |
+| Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | | |
+| Same, one channel alone | 92% | 94.1% | top.throughput_one | | |
+| Same, two stalled consumers holding about 345 cells each | 92% | 94.0% | top.throughput_stalled | | |
 
 Degraded widths are measured without a target (the requirements state x8
 targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
@@ -119,37 +120,34 @@ of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). `doc/verification.rst` has the rest.
 
 Synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
-SYN_UNIT=<unit>`) gave positive slack at 333 MHz for mc_crc32,
-mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx and mc_sbfc_tx.
-`doc/implementation.rst` has the figures and the units that did not finish.
+SYN_UNIT=<unit>`, per-module ABC for the large units) gave positive slack at
+333 MHz for mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx,
+mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_stats and mc_csr, and -187.8 ps for
+mc_txbuf. `doc/implementation.rst` has the figures and the units that did not
+finish.
 
 ## Known issues
 
-- Two stalled consumers holding about 345 cells each leave 32 bulk channels at
-  90.2% of payload against 92% (`top.throughput_stalled`). About half of the
-  loss comes from single-record grants to channels with one credit left, and
-  the rest from the 14-cell windows that the share rule leaves.
-- Build B reaches 13.6% of payload against 92% (`top_b.throughput`). The
-  start-up rules of mc_credgen (queue refill at initialization, boosted
-  calendar sweep, repeats ahead of the changed queue) are sized for a credit
-  take every cycle and get one take per sideband frame. In a longer run build
-  B settles at 91.7%.
-- Synthesis of mc_txbuf, mc_sched, mc_rxbuf, mc_credgen, mc_csr and mc_stats
-  did not finish technology mapping within 40 minutes on the shared machine,
-  and the whole top has no figure, so timing closure of those units at
-  333 MHz is not shown. Layout (`make pnr`) and the gate-level check from X
-  have not been run.
-- Two new build A tests fail on the integrated design and are listed:
-  `top.replay_limit` (the first error in ERR_LOG is a sequence error where the
-  test expects the replay limit, because the test predates the new error log)
-  and `top.replay_release_stall` (its case is no longer reached).
-- The staging buffer rework that moves the cell links into per-bank register
-  files is not in this release. mc_txbuf still holds its links in flip-flops.
-- Coverage (90% of lines and branches with the test plan's cover points) is
-  not measured and not part of CI.
-- The error log records no channel for a dropped record.
-- A DRR quantum below 68 bytes eventually wraps a channel's deficit, and no
-  register check enforces the minimum.
+- Timing closure at 333 MHz is not shown for the whole design. mc_txbuf misses
+  3,000 ps by 187.8 ps on the path from `s_tdest` through the channel state
+  read to `tx_chan_ready`, and by 144.2 ps from the one-hot grant through the
+  cell allocator. Per-module synthesis of mc_sched, mc_credgen and mc_rxbuf
+  did not finish mapping within the time limits, and three runs of the whole
+  build A top did not finish (the last ran out of memory on the shared
+  machine). The build B tops have no figure. Layout (`make pnr`) and the
+  gate-level check from X have not been run.
+- Coverage (`make coverage`) has not been run, and it is not part of CI. The
+  testbench cover points of `doc/verification.rst` have not yet been seen hit.
+- `top.replay_limit` fails: it expects the replay limit in ERR_LOG, which has
+  no kind for it (`doc/interface.rst`, section 2.2). The replay limit is
+  checked through its interrupt bit and counter by `top.err_log_sources`.
+- `top.replay_release_stall` is listed until its case is shown reached on
+  every seed of the list.
+- After an initialization, mc_rxbuf closes open packets one channel per cycle,
+  up to 256 cycles, and a second initialization within that time is not
+  supported.
+- mc_rxbuf holds up to 15 dropped-record events waiting for their counter and
+  log pulse. Later drops in a longer burst are neither counted nor logged.
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
@@ -161,11 +159,15 @@ mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx and mc_sbfc_tx.
   acknowledge (`doc/formal.rst`). The go-back bound is proved to depth 16.
 - Mutant M14 is waived as equivalent by reading the RTL, not by an equivalence
   proof (`dv/mutants/waivers.tsv`).
-- After an initialization, mc_rxbuf closes open packets one channel per cycle,
-  up to 256 cycles, and a second initialization within that time is not
-  supported.
-- The rumur link model covers build A's in-band return path only, not build
-  B's sideband.
+- The rumur models run at reduced sizes that leave out some behaviour: the
+  credit model holds one credit per channel and runs without its repeat and
+  calendar tables, and the sideband model covers message order only, without
+  credit values, core resets or timing (`doc/model_credit.rst`,
+  `doc/model_sideband.rst`).
+- After a sideband-only reset of mc_top_rx, a training frame with a zero body
+  is avoided by a timing margin of a few cycles, not by a stated rule
+  (`doc/model_sideband.rst`). `top_b.sb_reset_no_retrain` passes but rarely
+  enters that window.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
