@@ -396,48 +396,145 @@ endtask
 // Replay limit
 // =============================================================================
 
-// Every data flit of A to B is hit until A passes a replay limit of 3
+// Error log detail, the counters of the six logged errors (crc_err, seq_err,
+// rec_drop, marker_err, tkeep_err, train_timeout), and interrupt sources
+localparam bit [11:0]   RegErrInfo      = 12'h094;
+localparam int unsigned LoggedCounts[6] = '{3, 4, 10, 11, 12, 13};
+localparam int unsigned KindCrcErr      = 0;
+localparam int unsigned KindSeqErr      = 1;
+localparam int unsigned IntRetrain      = 8;
+localparam int unsigned IntReplayLimit  = 10;
+
+// Clears the error log, INT_STATUS and the counters that the test reads
+task automatic clear_error_state(int unsigned inst);
+  apb_write(inst, RegErrLog, 0);
+  apb_write(inst, RegIntStatus, 32'h7FF);
+  foreach (LoggedCounts[k]) apb_write(inst, RegCount + 12'(4 * LoggedCounts[k]), 0);
+  for (int k = EvReplay; k <= EvRetrain; k++) apb_write(inst, RegCount + 12'(4 * k), 0);
+endtask
+
+// Logged errors since the last clear, summed over their counters
+task automatic logged_errors(int unsigned inst, output longint unsigned total);
+  bit [31:0] value;
+  total = 0;
+  foreach (LoggedCounts[k]) begin
+    read_count(inst, LoggedCounts[k], value);
+    total += value;
+  end
+endtask
+
+// ERR_LOG and ERR_INFO against the first error the stimulus must log, with
+// MORE equal to the other logged errors that the counters hold
+task automatic check_err_log(int unsigned inst, bit expect_valid, int unsigned kind,
+                             bit [SeqW-1:0] seq);
+  bit [31:0] err_log, info;
+  longint unsigned total;
+  apb_read(inst, RegErrLog, err_log);
+  apb_read(inst, RegErrInfo, info);
+  logged_errors(inst, total);
+  $display("inst %0d ERR_LOG %h ERR_INFO %h, %0d logged errors counted", inst, err_log, info, total);
+  if (!expect_valid) begin
+    if (err_log != 0 || total != 0)
+      tb_fail($sformatf("inst %0d ERR_LOG %h with %0d logged errors, expected none", inst, err_log,
+                        total));
+    return;
+  end
+  if (!err_log[31] || err_log[26:24] != 3'(kind))
+    tb_fail($sformatf("inst %0d ERR_LOG %h, expected kind %0d first", inst, err_log, kind));
+  if (longint'(err_log[15:0]) != (total > 65536 ? 65535 : total - 1))
+    tb_fail($sformatf("inst %0d ERR_LOG MORE %0d with %0d logged errors counted", inst, err_log[15:0],
+                      total));
+  if (!info[31] || info[25:16] != seq)
+    tb_fail($sformatf("inst %0d ERR_INFO %h, expected sequence %0d", inst, info, seq));
+endtask
+
+// Cycle at which the error log of inst first reads valid
+task automatic poll_err_log(int unsigned inst, inout longint seen);
+  bit [31:0] err_log, info;
+  if (seen >= 0) return;
+  apb_read(inst, RegErrLog, err_log);
+  if (!err_log[31]) return;
+  apb_read(inst, RegErrInfo, info);
+  seen = tb_cycle;
+  $display("[%0d] inst %0d ERR_LOG %h ERR_INFO %h, dir %0d next sequence %0d", tb_cycle, inst,
+           err_log, info, 1 - inst, env.monitor[1-inst].next_seq);
+endtask
+
+// Every data flit of A to B is hit until A passes a replay limit of 3. B
+// logs the first hit as a CRC error. The replay limit and the retrain are
+// counted and raise interrupts but are not logged. A receives only good
+// flits, and its one logged error comes from the receive check when A leaves
+// the active state: of B's back-to-back data flits in that pipeline, the
+// first is not accepted and the next one is a gap, a SEQ_ERR that carries
+// A's E. E is kept through the retrain, so it is B's resume point.
 task automatic test_replay_limit();
-  longint prior, start;
+  longint prior, start, seen[2] = '{-1, -1};
   bit [31:0] value;
   bring_up();
   apb_write(0, RegReplayLimit, 3);
-  apb_write(0, RegIntEnable, 32'h1 << EvReplayLimit);
-  for (int i = 0; i < 2; i++) begin
-    apb_write(i, RegErrLog, 0);
-    apb_write(i, RegIntStatus, 32'hFFFF);
-  end
+  apb_write(0, RegIntEnable, 32'h1 << IntReplayLimit);
   run_loaded(1000, 40, 0, 16, 64, 600);
+  for (int i = 0; i < 2; i++) clear_error_state(i);
+  cycles(4);
+  if (irq[0]) tb_fail("A irq high after INT_STATUS was cleared");
 
   prior = env.monitor[0].activations;
+  env.monitor[1].resume_seen = 0;
   env.lane[0].corrupt_all_data = 1;
   start = tb_cycle;
   while (env.monitor[0].active) begin
     if (tb_cycle - start > 20000) tb_fail("no retrain with every data flit hit");
     for (int i = 0; i < 2; i++) top_up(i, 40, 0, 16, 64, 600, 10);
+    for (int i = 0; i < 2; i++) poll_err_log(i, seen[i]);
     cycles(10);
   end
   env.lane[0].corrupt_all_data = 0;
-  $display("[%0d] A to B stopped after %0d cycles and %0d hit flits", tb_cycle, tb_cycle - start,
-           env.lane[0].corrupt_done);
-  wait_relink(0, prior, 100000);
+  if (env.lane[0].corrupt_done == 0) tb_fail("no data flit hit");
+  $display("[%0d] A to B stopped after %0d cycles and %0d hit flits, the first %0d at cycle %0d",
+           tb_cycle, tb_cycle - start, env.lane[0].corrupt_done, env.lane[0].corrupt_hdrs[0].seq,
+           env.lane[0].corrupt_cycles[0]);
+
+  // Back to active, then loaded
+  start = tb_cycle;
+  while (env.monitor[0].activations <= prior || tb_cycle - start < 3000) begin
+    if (tb_cycle - start > 100000) tb_fail("A to B did not come back within 100000 cycles");
+    for (int i = 0; i < 2; i++) top_up(i, 40, 0, 16, 64, 600, 10);
+    poll_err_log(0, seen[0]);
+    cycles(10);
+  end
+  wait_link_up(100000);
 
   check_count(0, EvReplayLimit, 1, "replay_limit");
   check_count_min(0, EvReplay, 4, "replay");
   check_count_min(0, EvRetrain, 1, "retrain");
   check_count_min(1, EvCrcErr, 4, "crc_err");
-  apb_read(0, RegErrLog, value);
-  if (value != (32'h8000_0000 | EvReplayLimit))
-    tb_fail($sformatf("A ERR_LOG %h, expected replay_limit", value));
-  apb_read(1, RegErrLog, value);
-  if (value != (32'h8000_0000 | EvCrcErr)) tb_fail($sformatf("B ERR_LOG %h, expected crc_err", value));
   apb_read(0, RegIntStatus, value);
-  if (!value[EvReplayLimit]) tb_fail($sformatf("A INT_STATUS %h without replay_limit", value));
+  $display("A INT_STATUS %h", value);
+  if (!value[IntReplayLimit] || !value[IntRetrain])
+    tb_fail($sformatf("A INT_STATUS %h without replay_limit and retrain", value));
   if (!irq[0]) tb_fail("A irq low with replay_limit enabled and set");
-  apb_write(0, RegIntStatus, 32'h1 << EvReplayLimit);
+  apb_write(0, RegIntStatus, 32'h1 << IntReplayLimit);
   cycles(4);
   if (irq[0]) tb_fail("A irq still high after INT_STATUS was cleared");
+  apb_read(0, RegIntStatus, value);
+  if (value[IntReplayLimit] || !value[IntRetrain])
+    tb_fail($sformatf("A INT_STATUS %h after clearing replay_limit alone", value));
+  check_err_log(1, 1, KindCrcErr, env.lane[0].corrupt_hdrs[0].seq);
+  if (!env.monitor[1].resume_seen) tb_fail("B to A did not resume");
+  $display("B's first flit after the resume: type %h seq %0d", env.monitor[1].resume_hdr.ftype,
+           env.monitor[1].resume_hdr.seq);
+  if (env.monitor[1].resume_hdr.ftype[FtDataBit])
+    tb_fail("B's first flit after the resume is not an idle flit naming the go-back point");
+  check_count(0, EvCrcErr, 0, "crc_err");
+  check_err_log(0, 1, KindSeqErr, env.monitor[1].resume_hdr.seq);
+
+  // A clear empties the log and its detail for good on a clean link
+  apb_write(0, RegErrLog, 0);
   run_loaded(1000, 40, 0, 16, 64, 600);
+  apb_read(0, RegErrLog, value);
+  if (value != 0) tb_fail($sformatf("A ERR_LOG %h after a clear on a clean link", value));
+  apb_read(0, RegErrInfo, value);
+  if (value != 0) tb_fail($sformatf("A ERR_INFO %h after ERR_LOG was cleared", value));
   finish_test();
 endtask
 
@@ -445,75 +542,134 @@ endtask
 // Release of the flit held in the replay output during a PHY stall
 // =============================================================================
 
-// A's replay timer expires while B has accepted the flits, so A resends flits
-// that the next acknowledge releases. PHY ready is low in 40% of cycles, so
-// the resent flit often waits in the output register when that happens.
+localparam bit [11:0] RegDataRx = 12'h0A0;
+
+// A flit at A's transmit pins, taken by the PHY in the cycle after the scan
+typedef struct {
+  longint       cycle;
+  mc_link_hdr_t hdr;
+} tb_sent_t;
+
+// First good flit of B at A's receive pins since the scan started
+task automatic scan_first_ack(ref longint ack_cycle, ref bit [SeqW-1:0] ack_value);
+  mc_link_hdr_t hdr;
+  if (ack_cycle >= 0 || !(&phy_rx_valid[0]) || phy_rx_data[0][3:0] == FT_TRAIN) return;
+  if (32'(tb_flit_crc(phy_rx_data[0][CrcLo-1:0])) != phy_rx_data[0][FlitW-1:CrcLo]) return;
+  hdr = mc_link_hdr_t'(phy_rx_data[0][63:0]);
+  ack_cycle = tb_cycle;
+  ack_value = hdr.ack;
+endtask
+
+// PHY ready of A, set on both sides of the step so that the wire monitor and
+// the DUT see the same handshake
+task automatic set_phy_ready_a(bit ready);
+  env.phy_tx_ready[0] = ready;
+  phy_tx_ready[0] = ready;
+endtask
+
+// A's replay timer resends flits that B already holds while every flit of B
+// to A is hit. The first good acknowledge then releases them during a PHY
+// stall of A. At the stall, the PHY register, both framer stages and the
+// replay output register hold one flit each, so when the acknowledge reaches
+// mc_replay inside the stall, the first four flits after it are released
+// resends and the fourth is the one held in the replay output. A fifth would
+// be a released flit loaded after the acknowledge. The stall start is swept
+// across the arrival of that acknowledge, one offset per burst.
 task automatic test_replay_release_stall();
-  longint ack_cycle[$];
-  bit [SeqW-1:0] ack_value[$];
-  longint unsigned late = 0, replayed;
+  int          first_offset = -8, last_offset = 23;
+  int          stall_cycles = 32;
+
+  // The acknowledge reaches mc_replay within this many cycles of its lane
+  // word, the NAK path bound of the protocol chapter
+  int          ack_path = 12;
+  int unsigned reached = 0, ack_in_stall = 0, replaying = 0;
+  int          latest_reached = first_offset - 1;
+  bit [31:0]   value;
+  longint unsigned data_rx;
+  longint      stall_start, stall_end, ack_cycle;
+  bit [SeqW-1:0] ack_value;
+  tb_sent_t    after[$];
+  int unsigned released;
+  bit          in_replay;
   bring_up();
   apb_write(0, RegReplayLimit, 255);
   apb_write(0, RegReplayTimer, 300);
-  env.phy_tx_ready_pct = 60;
-  for (int burst = 0; burst < 12; burst++) begin
-    run_loaded(600, 40, 0, 16, 64, 600);
+  for (int k = 3; k <= 5; k++) apb_write(1, RegCount + 12'(4 * k), 0);
+  apb_write(1, RegDataRx, 0);
+  data_rx = env.monitor[0].data_flits;
+
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    ack_cycle = -1;
+    after.delete();
+    released  = 0;
+    in_replay = 0;
+    run_loaded(600, 64, 0, 16, 256, 1024);
 
     // Acknowledges lost for longer than the replay timer
     env.lane[1].corrupt_all_flits = 1;
-    for (int t = 0; t < 450; t++) begin
-      scan_release(ack_cycle, ack_value, late);
-      cycles(1);
+    for (int t = 0; t < 450; t += 50) begin
+      top_up(0, 64, 0, 16, 256, 1024, 10);
+      cycles(50);
     end
     env.lane[1].corrupt_all_flits = 0;
-    for (int t = 0; t < 600; t++) begin
-      scan_release(ack_cycle, ack_value, late);
-      if (t % 50 == 0) for (int i = 0; i < 2; i++) top_up(i, 40, 0, 16, 64, 600, 10);
+    stall_start = tb_cycle + longint'(env.lane[1].delay) + offset;
+    stall_end = stall_start + stall_cycles;
+
+    // Stall, then the flits that leave after it
+    while (after.size() < 6) begin
+      if (tb_cycle > stall_end + 200) tb_fail("A sent no flits after the stall");
+      if (tb_cycle == stall_start) in_replay = env.monitor[0].last_data_replayed;
+      set_phy_ready_a(!(tb_cycle >= stall_start && tb_cycle < stall_end));
+      scan_first_ack(ack_cycle, ack_value);
+      if (tb_cycle >= stall_end && phy_tx_valid[0] && phy_tx_ready[0] &&
+          phy_tx_data[0][3:0] != FT_TRAIN)
+        after.push_back('{tb_cycle, mc_link_hdr_t'(phy_tx_data[0][63:0])});
       cycles(1);
     end
-  end
-  env.phy_tx_ready_pct = 100;
-  for (int i = 0; i < 2; i++) env.phy_tx_ready[i] = 1;
-  replayed = env.monitor[0].replayed_flits;
-  report_figure("flits_sent_16_cycles_after_their_release", real'(late), "flits");
-  $display("A to B: %0d flits replayed, %0d sent at least 16 cycles after an acknowledge released them",
-           replayed, late);
-  if (replayed == 0) tb_fail("no flit replayed");
-  if (late == 0) tb_fail("no flit was sent after an acknowledge released it, so the case was not reached");
-  finish_test();
-endtask
+    set_phy_ready_a(1);
+    if (ack_cycle < 0) tb_fail("no good flit of B reached A after the hits");
 
-// Acknowledges at A's receive pins, and A's data flits sent after one of them
-// released the flit
-task automatic scan_release(ref longint ack_cycle[$], ref bit [SeqW-1:0] ack_value[$],
-                            ref longint unsigned late);
-  mc_link_hdr_t hdr;
-  if (&phy_rx_valid[0] && phy_rx_data[0][3:0] != FT_TRAIN &&
-      32'(tb_flit_crc(phy_rx_data[0][CrcLo-1:0])) == phy_rx_data[0][FlitW-1:CrcLo]) begin
-    hdr = mc_link_hdr_t'(phy_rx_data[0][63:0]);
-    if (ack_value.size() == 0 || ack_value[$] != hdr.ack) begin
-      ack_cycle.push_back(tb_cycle);
-      ack_value.push_back(hdr.ack);
-      if (ack_cycle.size() > 64) begin
-        void'(ack_cycle.pop_front());
-        void'(ack_value.pop_front());
-      end
+    // Released resends at the head of the flits after the stall
+    foreach (after[i]) begin
+      int unsigned behind = (ack_value - after[i].hdr.seq) % 1024;
+      if (!(after[i].hdr.ftype inside {FT_DATA, FT_DATA_NAK}) || behind < 1 ||
+          behind > CFG_A.replay_window)
+        break;
+      released++;
+    end
+    $display("[%0d] offset %0d: stall %0d to %0d, acknowledge %0d at %0d, %s, %0d released flits after the stall",
+             tb_cycle, offset, stall_start, stall_end - 1, ack_value, ack_cycle,
+             in_replay ? "replaying" : "not replaying", released);
+    if (in_replay) replaying++;
+    if (ack_cycle + ack_path < stall_end) begin
+      ack_in_stall++;
+      if (released > 4)
+        tb_fail($sformatf("%0d released flits after the stall, at most 4 were loaded before the acknowledge",
+                          released));
+    end
+    if (released == 4 && ack_cycle + ack_path < stall_end) begin
+      reached++;
+      latest_reached = offset;
+      $display("[%0d] A sends data flit %0d, held in the replay output while acknowledge %0d released it",
+               after[3].cycle, after[3].hdr.seq, ack_value);
     end
   end
-  if (phy_tx_valid[0] && phy_tx_ready[0] && phy_tx_data[0][3:0] != FT_TRAIN) begin
-    hdr = mc_link_hdr_t'(phy_tx_data[0][63:0]);
-    if (hdr.ftype inside {FT_DATA, FT_DATA_NAK}) begin
-      for (int i = ack_cycle.size() - 1; i >= 0; i--) begin
-        if (ack_cycle[i] <= tb_cycle - 16) begin
-          int unsigned ahead = (ack_value[i] - hdr.seq) % 1024;
-          if (ahead >= 1 && ahead <= 256) begin
-            late++;
-            $display("[%0d] A sends data flit %0d, released by acknowledge %0d at cycle %0d",
-                     tb_cycle, hdr.seq, ack_value[i], ack_cycle[i]);
-          end
-          break;
-        end
-      end
-    end
-  end
+
+  // B discarded every resend and held flit as a duplicate
+  drain(400000);
+  cycles(200);
+  for (int k = 3; k <= 5; k++) check_count(1, k, 0, k == 3 ? "crc_err" : k == 4 ? "seq_err" : "nak_tx");
+  apb_read(1, RegDataRx, value);
+  $display("B data_rx %0d, new data flits sent %0d", value,
+           env.monitor[0].data_flits - data_rx);
+  if (longint'(value) != env.monitor[0].data_flits - data_rx)
+    tb_fail($sformatf("B accepted %0d data flits, A sent %0d new ones", value,
+                      env.monitor[0].data_flits - data_rx));
+  report_figure("held_flit_releases", real'(reached), "bursts");
+  report_figure("latest_stall_offset_with_held_release", real'(latest_reached), "cycles");
+  $display("%0d of %0d bursts replaying at the stall, %0d with the acknowledge inside it, %0d held flits released",
+           replaying, last_offset - first_offset + 1, ack_in_stall, reached);
+  if (reached == 0)
+    tb_fail("no flit held in the replay output was released during a stall, so the case was not reached");
+  finish_test();
 endtask

@@ -20,6 +20,8 @@ class tb_wire_monitor;
   bit               blind;
   bit               expect_init = 1;
   bit               resume_first;
+  bit               resume_seen;
+  mc_link_hdr_t     resume_hdr;
   bit [PayW-1:0]    early[int];
   longint unsigned  early_flits;
   bit               trace;
@@ -534,6 +536,8 @@ class tb_wire_monitor;
     if (resume_first) begin
       int unsigned ahead = (hdr.seq - next_seq) % 1024;
       resume_first = 0;
+      resume_seen  = 1;
+      resume_hdr   = hdr;
       if (ahead >= 1 && ahead <= 8) begin
         early_flits++;
         $display("[%0d] wire %0d: first flit after the resume is %s %0d, %0d ahead of the next sequence",
