@@ -272,17 +272,27 @@ nak_last_credit_repeat The same with the repeat of the update hit too, so that o
                        both wires 192, the 512-header calendar sweep after a NAK,
                        grant 16)
 replay_limit           ``REPLAY_LIMIT`` of 3 on A, every data flit of A to B hit
-                       until the link retrains. ``COUNT[8]`` must read 1, replays at
-                       least 4, ``ERR_LOG`` of A replay_limit and of B crc_err,
-                       ``INT_STATUS`` bit 8 set with ``irq`` high, and ``irq`` low
-                       after the bit is cleared
-replay_release_stall   PHY ready low in 40 % of cycles, ``REPLAY_TIMER`` of 300 on
-                       A, and 12 bursts of 450 cycles in which every flit of B to A
-                       is hit, so that A's timer resends flits that B holds and the
-                       next acknowledge releases them during a stall. Every packet
-                       must arrive exactly once. The flits A sends 16 or more
-                       cycles after an acknowledge at its pins released them are
-                       counted
+                       until the link retrains, with both error logs, ``INT_STATUS``
+                       and the counters cleared before the first hit. On A,
+                       ``COUNT[8]`` must read 1, replays at least 4, retrains at
+                       least 1, ``INT_STATUS`` bits 10 and 8 set, and ``irq`` high
+                       with bit 10 enabled and low once it is cleared. B logs
+                       CRC_ERR with the sequence of the first hit flit. A logs one
+                       SEQ_ERR whose sequence is B's resume point, and B's first
+                       flit after the resume is idle. MORE must equal the other
+                       logged errors counted. After a clear, A's ``ERR_LOG`` and
+                       ``ERR_INFO`` read zero on a clean link
+replay_release_stall   ``REPLAY_TIMER`` of 300 on A and 32 bursts. In each, every
+                       flit of B to A is hit for 450 cycles, so A's timer resends
+                       flits that B holds, and then A's PHY ready is low for 32
+                       cycles from a start swept from 8 cycles before to 23 cycles
+                       after the first good flit of B reaches A. When that
+                       acknowledge arrives at least 12 cycles before the stall
+                       ends, at most four released flits may follow the stall,
+                       and four show that the flit in the replay output register
+                       was released while held. That must happen at least once.
+                       B must count no CRC error, sequence error or NAK, and its
+                       ``COUNT[16]`` must equal the new data flits sent
 throughput_one         One bulk channel each way, 256-byte packets, 5,000-cycle
                        window against the 92 % target
 throughput_x4,         The throughput run on 32 channels with lane 5 lost before
@@ -355,10 +365,22 @@ Credit return            credit_return_*  8 cycles   24 cycles
 Credit return after NAK  credit_return_*  10 cycles  26 cycles
 ======================== ================ ========== ==========
 
-In replay_release_stall, seed 1, A sent 3 data flits 16 or more cycles after
-an acknowledge at its receive pins had released them, and each was discarded
-at B as a duplicate, as the replay chapter allows for a flit held in the output
-register.
+In replay_release_stall, seed 1, the first good acknowledge of each burst
+reached A's receive pins 96 cycles after the hits ended. The flit held in the
+replay output register was released during the stall in 15 of the 32 bursts,
+in every burst whose stall began no later than 6 cycles after that
+acknowledge reached the pins. In each of them the fourth flit after the stall
+was a resent data flit behind the acknowledge, and B discarded it as a
+duplicate: B counted no CRC error, sequence error or NAK, and its data_rx
+equalled the 25,168 new data flits that A sent. No burst sent more than four
+released flits after its stall.
+
+In replay_limit, seed 1, B logged CRC_ERR for flit 713, the first one hit,
+with MORE at 1,745, one less than the logged errors that its counters held. A
+logged one SEQ_ERR with sequence 694, which was B's resume point. It comes
+from the receive check when A left the active state, as the receive check
+chapter describes for flits still in its pipeline (listed as a weakness in
+``dv/tests/known_issues.txt``).
 
 4.1 Results
 -----------
@@ -393,14 +415,19 @@ and checks it against the lane set only through the tests that read STATUS
 (degrade and the degraded-width tests). Random bit errors are applied to flit
 columns only, so training words are hit only through the marker and training
 hits of section 1.1. The statistics counters other than ``crc_err``,
-``replay``, ``replay_limit``, ``retrain``, ``rec_drop`` and ``marker_err`` are
-not checked. The release of a flit held in the replay output register is seen
-only from the pins, by the time between an acknowledge at A and a data flit
-that it released, so replay_release_stall cannot tell a flit held in the output
-register from one held in the framer. Each stress seed applies one lane loss
-and one reset, at times drawn from the seed. Stress seeds 5 to 7, and seeds 11
-and 12 with an error every 300 columns (about 280 errors each way), also
-passed but are not in the list.
+``seq_err``, ``nak_tx``, ``replay``, ``replay_limit``, ``retrain``,
+``rec_drop``, ``marker_err`` and ``data_rx`` are not checked. The release of a
+flit held in the replay output register is seen only from the pins.
+replay_release_stall identifies that flit by its place, the fourth after the
+stall, which relies on the pipeline that the replay, packer and lanes chapters
+give (one replay output register, two framer stages and one PHY register), and
+it bounds the arrival of the acknowledge at mc_replay by the 12-cycle NAK path
+of the protocol chapter. Each stress seed applies one lane loss and one reset,
+at times drawn from the seed. Stress seed 6 stops at the reset in phase 5,
+because the source can draw a random gap in the first cycle after it (listed
+in ``dv/tests/known_issues.txt``). Stress seed 7, and seeds 11 and 12 with an
+error every 300 columns (about 280 errors each way), passed on an earlier
+revision and are not in the list.
 
 6. Build B
 ==========

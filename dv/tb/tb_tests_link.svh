@@ -591,6 +591,9 @@ task automatic test_replay_release_stall();
   tb_sent_t    after[$];
   int unsigned released;
   bit          in_replay;
+  // +stall_first and +stall_last narrow the sweep
+  void'($value$plusargs("stall_first=%d", first_offset));
+  void'($value$plusargs("stall_last=%d", last_offset));
   bring_up();
   apb_write(0, RegReplayLimit, 255);
   apb_write(0, RegReplayTimer, 300);
@@ -667,7 +670,7 @@ task automatic test_replay_release_stall();
                       env.monitor[0].data_flits - data_rx));
   report_figure("held_flit_releases", real'(reached), "bursts");
   report_figure("latest_stall_offset_with_held_release", real'(latest_reached), "cycles");
-  $display("%0d of %0d bursts replaying at the stall, %0d with the acknowledge inside it, %0d held flits released",
+  $display("%0d of %0d bursts replaying at the stall, %0d with the acknowledge at mc_replay before the stall ended, %0d held flits released",
            replaying, last_offset - first_offset + 1, ack_in_stall, reached);
   if (reached == 0)
     tb_fail("no flit held in the replay output was released during a stall, so the case was not reached");
