@@ -585,7 +585,7 @@ task automatic test_replay_release_stall();
   int unsigned reached = 0, ack_in_stall = 0, replaying = 0;
   int          latest_reached = first_offset - 1;
   bit [31:0]   value;
-  longint unsigned data_rx;
+  longint unsigned data_rx, sent;
   longint      stall_start, stall_end, ack_cycle;
   bit [SeqW-1:0] ack_value;
   tb_sent_t    after[$];
@@ -658,16 +658,22 @@ task automatic test_replay_release_stall();
     end
   end
 
-  // B discarded every resend and held flit as a duplicate
+  // B discarded every resend and held flit as a duplicate. Release records
+  // can still leave A after the drain, so B's count is compared with the new
+  // data flits sent before a quiet time longer than the one-way delay.
   drain(400000);
-  cycles(200);
+  sent = env.monitor[0].data_flits;
+  for (int t = 0; t < 100; t++) begin
+    sent = env.monitor[0].data_flits;
+    cycles(400);
+    if (env.monitor[0].data_flits == sent) break;
+  end
+  if (env.monitor[0].data_flits != sent) tb_fail("A still sends new data flits after the drain");
   for (int k = 3; k <= 5; k++) check_count(1, k, 0, k == 3 ? "crc_err" : k == 4 ? "seq_err" : "nak_tx");
   apb_read(1, RegDataRx, value);
-  $display("B data_rx %0d, new data flits sent %0d", value,
-           env.monitor[0].data_flits - data_rx);
-  if (longint'(value) != env.monitor[0].data_flits - data_rx)
-    tb_fail($sformatf("B accepted %0d data flits, A sent %0d new ones", value,
-                      env.monitor[0].data_flits - data_rx));
+  $display("B data_rx %0d, new data flits sent %0d", value, sent - data_rx);
+  if (longint'(value) != sent - data_rx)
+    tb_fail($sformatf("B accepted %0d data flits, A sent %0d new ones", value, sent - data_rx));
   report_figure("held_flit_releases", real'(reached), "bursts");
   report_figure("latest_stall_offset_with_held_release", real'(latest_reached), "cycles");
   $display("%0d of %0d bursts replaying at the stall, %0d with the acknowledge at mc_replay before the stall ended, %0d held flits released",
