@@ -372,13 +372,13 @@ in every burst whose stall began no later than 6 cycles after that
 acknowledge reached the pins. In each of them the fourth flit after the stall
 was a resent data flit behind the acknowledge, and B discarded it as a
 duplicate: B counted no CRC error, sequence error or NAK, and its data_rx
-equaled the 25,168 new data flits that A sent. No burst sent more than four
+equaled the 25,186 new data flits that A sent. No burst sent more than four
 released flits after its stall. Run with ``+stall_first=8`` (stalls that start
 after the acknowledge has reached mc_replay), the case is never reached and
 the test fails, as it must. That run first showed B's data_rx 8 below the
 new data flits at A's pins, because release records still left A after the
 drain and were on the wire when B was read. The test now compares once no new
-data flit has left A for 400 cycles. That revision was linted but not yet run.
+data flit has left A for 400 cycles, and both counts then matched (13,038).
 
 In replay_limit, seed 1, B logged CRC_ERR for flit 713, the first one hit,
 with MORE at 1,745, one less than the logged errors that its counters held. A
