@@ -206,7 +206,8 @@ endfunction
 // the first cycle after rst_n rises
 task automatic reset_instance(int unsigned inst, int unsigned length, output tb_apb_req first_apb,
                               output tb_packet first_packet);
-  bit honor;
+  bit          honor;
+  int unsigned gap;
   $display("[%0d] reset of instance %0d", tb_cycle, inst);
   env.rst_n[inst] = 0;
   env.source[inst].hold = 1;
@@ -229,11 +230,15 @@ task automatic reset_instance(int unsigned inst, int unsigned length, output tb_
   first_apb = env.apb[inst].post(0, RegId);
   env.source[inst].hold = 0;
 
-  // tx_chan_ready is still low in this cycle, so the beat ignores it
+  // tx_chan_ready is still low in this cycle, so the beat ignores it, and a
+  // random source gap must not hide the beat either
   honor = env.source[inst].honor_ready;
+  gap = env.source[inst].gap_pct;
   env.source[inst].honor_ready = 0;
+  env.source[inst].gap_pct = 0;
   cycles(1);
   env.source[inst].honor_ready = honor;
+  env.source[inst].gap_pct = gap;
   if (!env.source[inst].tvalid || !env.apb[inst].psel)
     tb_fail("access not presented in the first cycle after reset");
 endtask
