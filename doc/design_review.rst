@@ -31,11 +31,10 @@ No.  Failing case                           Severity Fix                        
 5    A lost exchange message leaves one     High     Initialization is a request and            model mc_link (one-way loss),
      side initialized and the other resumed          acknowledge handshake, and neither side    unit.train (exchange words lost in each
                                                      goes active until all are acknowledged     direction), top.lane_kill
-6    Idle and stalled channels hold pool    High     Share rule on borrowed cells and release   top.throughput_after_burst (92.3%),
-     credit, and later channels miss 92%             of surplus credit by idle channels         top.throughput_stalled (90.2%, still
-                                                                                                open and listed as a known issue),
+6    Idle and stalled channels hold pool    High     Share rule on borrowed cells and release   top.throughput_after_burst (94.1%),
+     credit, and later channels miss 92%             of surplus credit by idle channels         top.throughput_stalled (94.0%),
                                                                                                 top.throughput_one (one channel,
-                                                                                                82.1%, listed as a known issue)
+                                                                                                94.1%)
 7    A latency packet overtakes bulk        High     A channel with bulk records granted but    unit.sched, unit.pack, top.mixed_class
      records of its own channel                      not packed has its latency bit and its
                                                      bypass masked

@@ -450,6 +450,6 @@ does not identify which slot source carried an update, so the slot priorities
 are checked through their bounds rather than directly. The build B instance
 checks that its rules are safe and bounded, not that they leave the slots to
 the changed queue, which only ``top_b.throughput`` shows. The credit pipeline
-model of the credit model chapter describes the earlier timing, in which the
-events updated the registers in their own cycle, and it has not been run on
-the registered event stage.
+model of the credit model chapter follows the registered event stage, the
+early bitmaps and the append stage, at a size where no channel holds more than
+one credit, and without the repeat and calendar tables.

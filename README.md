@@ -138,11 +138,14 @@ finish.
   gate-level check from X have not been run.
 - Coverage (`make coverage`) has not been run, and it is not part of CI. The
   testbench cover points of `doc/verification.rst` have not yet been seen hit.
-- `top.replay_limit` fails: it expects the replay limit in ERR_LOG, which has
-  no kind for it (`doc/interface.rst`, section 2.2). The replay limit is
-  checked through its interrupt bit and counter by `top.err_log_sources`.
-- `top.replay_release_stall` is listed until its case is shown reached on
-  every seed of the list.
+- Every retrain with data flits arriving back to back logs one sequence
+  error at the side that leaves the active state, on a link that lost
+  nothing, because a flit still in its receive pipeline is not accepted
+  (`rxchk.retrain_seq_err` in `dv/tests/known_issues.txt`).
+- `top.stress` seed 6 failed because the testbench source could draw a random
+  gap in the first cycle after an instance reset. The testbench now holds the
+  gap off in that cycle, and the seed stays listed until the regression shows
+  it passing.
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
   up to 256 cycles, and a second initialization within that time is not
   supported.
