@@ -44,8 +44,8 @@ Build B:
   a per-channel `tx_chan_ready` vector on the input and a per-channel
   `rx_chan_ready` vector on the output, so a stalled consumer blocks only its
   own channel.
-- Staging buffer of 1,024 cells in 8 banks with per-channel linked lists, two
-  reserved cells per channel plus a shared
+- Staging buffer of 1,024 cells in 8 banks with per-channel linked lists held
+  in per-bank register files, two reserved cells per channel plus a shared
   pool under a per-channel quota, and a RAM bypass for an empty, credited
   channel.
 - One-cycle scheduler over 256 channels built from log-depth pick trees:
