@@ -27,9 +27,7 @@ localparam int unsigned IntTkeepErr     = 4;
 localparam int unsigned IntTrainTimeout = 5;
 localparam int unsigned IntLinkUp       = 6;
 localparam int unsigned IntLinkDown     = 7;
-localparam int unsigned IntRetrain      = 8;
 localparam int unsigned IntDegrade      = 9;
-localparam int unsigned IntReplayLimit  = 10;
 
 // Link counters of the logged errors, in KIND order
 localparam int unsigned LoggedCounters[6] = '{3, 4, 10, 11, 12, 13};
