@@ -226,8 +226,9 @@ The following steps were not run:
   staging buffer, had mapped the transmit, lane and credit queue modules when
   the machine ran out of memory after 74 minutes in ABC of
   ``mc_credgen_state`` (5.5 GB peak, with other jobs running). A run of
-  ``make synth SYN_TOP=mc_top_tx`` with per-module ABC was still mapping
-  ``mc_sched`` when this release was made, and ``mc_top_rx`` was not run.
+  ``make synth SYN_TOP=mc_top_tx`` with per-module ABC was stopped after 100
+  minutes, with ABC still mapping the scheduler's pick trees, and
+  ``mc_top_rx`` was not run.
 - Layout (``make pnr``), and with it setup after routing, hold at the fast
   corner after clock tree synthesis and routing, and the router checks.
 - Gate-level simulation of the synthesized netlist.
