@@ -142,10 +142,14 @@ finish.
   error at the side that leaves the active state, on a link that lost
   nothing, because a flit still in its receive pipeline is not accepted
   (`rxchk.retrain_seq_err` in `dv/tests/known_issues.txt`).
-- `top.stress` seed 6 failed because the testbench source could draw a random
-  gap in the first cycle after an instance reset. The testbench now holds the
-  gap off in that cycle, and the seed stays listed until the regression shows
-  it passing.
+- Repeated sideband-only resets of mc_top_rx in mid-traffic fail two seeds of
+  `top_b.sb_reset_no_retrain` on the merged design: on seed 1 a credit limit
+  moves back at the wire, and on seed 2 an acknowledge ahead of the sent
+  sequence reaches mc_top_tx, which could release replay entries before
+  delivery. The cause is not found. Both passed before the last credit and
+  staging buffer changes were merged, so a frame cut by a reset is suspected.
+- `top_b.stats_compare` seed 1 applies fewer errors than its own stimulus
+  minimum on the merged design and fails on that check.
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
   up to 256 cycles, and a second initialization within that time is not
   supported.
@@ -169,8 +173,8 @@ finish.
   `doc/model_sideband.rst`).
 - After a sideband-only reset of mc_top_rx, a training frame with a zero body
   is avoided by a timing margin of a few cycles, not by a stated rule
-  (`doc/model_sideband.rst`). `top_b.sb_reset_no_retrain` passes but rarely
-  enters that window.
+  (`doc/model_sideband.rst`). `top_b.sb_reset_no_retrain` rarely enters that
+  window.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
