@@ -659,9 +659,12 @@ rx_sb_reset_crc, seeds 1 and 2, the second data flit after a six-frame
 sideband reset of ``mc_top_rx`` left about 4,630 cycles after the reset
 ended. The build B chapter sets no bound on that gap.
 
-sb_reset_no_retrain passes on seeds 1 to 3 and its 124.9 and 125.1 MHz
-variants on seed 1, each with 40 resets, no retrain at either top and no
-training frame with a zero body. The first normal frame was seen 55 to 64
+sb_reset_no_retrain passed on seeds 1 to 3 and its 124.9 and 125.1 MHz
+variants on seed 1 before the last credit and staging buffer changes were
+merged, each with 40 resets, no retrain at either top and no training frame
+with a zero body. On the merged design seeds 1 and 2 fail (a credit limit
+moving back, and an acknowledge ahead of the sent sequence, both right after a
+reset) and are listed in ``dv/tests/known_issues.txt``. The first normal frame was seen 55 to 64
 cycles after the release, polled every 8 cycles. Only one or two training
 frames per run reached an active ``mc_top_tx``, because the first frame after
 a reset is normally already a normal frame, so the window in which a zero
