@@ -146,8 +146,11 @@ finish.
   `top_b.sb_reset_no_retrain` on the merged design: on seed 1 a credit limit
   moves back at the wire, and on seed 2 an acknowledge ahead of the sent
   sequence reaches mc_top_tx, which could release replay entries before
-  delivery. The cause is not found. Both passed before the last credit and
-  staging buffer changes were merged, so a frame cut by a reset is suspected.
+  delivery. Both passed before the last credit and staging buffer
+  changes were merged. The suspected cause, not confirmed, is a frame cut by
+  the reset: the resetting framer drives zeros into the rest of the frame,
+  and when only the last edges are lost the zeroed CRC-8 bits can match by
+  chance, so the deframer takes a partial frame as good.
 - `top_b.stats_compare` seed 1 applies fewer errors than its own stimulus
   minimum on the merged design and fails on that check.
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
