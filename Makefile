@@ -19,7 +19,7 @@ TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab coverage mutants formal model unit top top_b synth pnr clean
+.PHONY: all lint test elab coverage coverage_report mutants formal model unit top top_b synth pnr clean
 
 all: lint test elab
 
@@ -80,10 +80,18 @@ test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f
 # Coverage: the test suite built with line and user coverage, rtl/ summed
 # -----------------------------------------------------------------------------
 
+COV_EXCLUDE := dv/coverage_exclude.txt
+COV_PLAN    := dv/tb/tb_cover.sv dv/tb_b/tb_b_cover.sv
+
+# Report even when a test failed, then return the failure of either step
 coverage:
-	$(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test
-	verilator_coverage --write $(BUILD)/cov/coverage.dat $$(find $(BUILD)/cov -name '*.log.dat')
-	python3 dv/coverage.py $(BUILD)/cov/coverage.dat $(BUILD)/cov/coverage.txt
+	@$(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test; status=$$?; \
+	  $(MAKE) BUILD=$(BUILD)/cov coverage_report || status=1; \
+	  exit $$status
+
+coverage_report:
+	python3 dv/coverage.py --runs $(BUILD)/regress.list --exclude $(COV_EXCLUDE) \
+	  $(addprefix --plan ,$(COV_PLAN)) $(BUILD)/coverage.txt
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line RTL faults of dv/mutants/mutants.tsv against unit tests
