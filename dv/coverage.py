@@ -21,7 +21,7 @@ TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
-EXCLUDE_KINDS = ("line", "if", "else")
+EXCLUDE_KINDS = ("line", "if", "else", "cond_then", "cond_else")
 
 
 class DataError(Exception):
