@@ -149,6 +149,12 @@ def gather(runs):
     return points, spans, covers
 
 
+# Verilator 5.052 never counts an arm whose statement is a return, so such a
+# miss is flagged for a reader but still counted against the total
+def uncounted(text):
+    return "  [return arm, not counted by Verilator]" if re.search(r"\breturn\b", text) else ""
+
+
 def main():
     parser = argparse.ArgumentParser(usage=__doc__)
     parser.add_argument("--runs", required=True)
@@ -206,7 +212,7 @@ def main():
             totals["line"][0] += 1
             totals["line"][1] += hit
             if not hit:
-                missed_text.append(f"{name}:{line} line {source[line - 1].strip()}")
+                missed_text.append(f"{name}:{line} line {source[line - 1].strip()}{uncounted(source[line - 1])}")
         for line, comment, count in sorted(branches[name]):
             rule = (name, line, comment)
             if rule in excluded:
@@ -217,7 +223,7 @@ def main():
             totals["branch"][0] += 1
             totals["branch"][1] += count > 0
             if not count:
-                missed_text.append(f"{name}:{line} {comment} {source[line - 1].strip()}")
+                missed_text.append(f"{name}:{line} {comment} {source[line - 1].strip()}{uncounted(source[line - 1])}")
 
         cells = []
         for kind in ("line", "branch"):
