@@ -408,20 +408,63 @@ records often enough to pad flits. The one-channel figure rose from 82.1% when
 the receive output arbiter stopped limiting a channel to two beats
 outstanding.
 
-4.2 Cover Points
-----------------
+4.2 Coverage
+------------
+
+``make coverage`` builds every unit testbench and both top-level testbenches
+with ``--coverage-line --coverage-user`` into ``build/cov``, runs the ``make
+test`` list there with the same pass rules, and then runs ``make
+coverage_report``. The report (``dv/coverage.py``) sums the data of the
+passing runs only, over every run and every instance, and writes
+``build/cov/coverage.txt``. A source line of ``rtl/*.sv`` counts as hit when
+every Verilator line point on it was hit. Every ``if``, ``else`` and ternary
+arm is a branch. The target is 90% of lines and 90% of branches over
+``rtl/``, with every cover point hit.
+
+The report fails when a passing run wrote no data, a record cannot be parsed,
+a module of ``rtl/`` has no data, a cover property of the plan files has no
+data, or an entry of ``dv/coverage_exclude.txt`` no longer matches its source
+line or was hit. Every exclusion carries its reason in that file.
+
+Verilator places no line point on a continuous assignment, so the line figure
+covers procedural code only. Code in a generate branch that no build
+elaborates has no point. Verilator 5.052 never counts a case or ``if`` arm
+whose statement is a ``return`` inside a function, even when it runs. The
+report marks such lines and still counts them as missed.
+
+``make coverage`` has not completed. The coverage build of the build A
+testbench was stopped by the compiler running out of memory on a loaded
+machine, and the build B testbench did not finish compiling in 75 minutes.
+The table below gives the only figures measured, from ``dv/coverage.py`` over
+14 passing unit runs of the coverage build (lane, mem, pack, replay and csr,
+every seed of each), which reach 96.7% of lines and 98.4% of branches of the
+13 files they touch. They say nothing about the 90% target over ``rtl/``,
+which has not been shown.
+
+======================= ============= ========= ================
+File                    Lines         Branches  Missed return arms
+======================= ============= ========= ================
+``mc_csr.sv``           145/156       30/30     10 of 11 lines
+``mc_csr_events.sv``    69/69         25/26     none
+``mc_lane_rx.sv``       68/68         40/42     none
+``mc_lane_tx.sv``       16/19         26/26     3 of 3 lines
+``mc_pack_queue.sv``    32/38         8/8       6 of 6 lines
+Eight further files     253/253       123/124   none
+Total of 13 files       583/603       252/256   19 of 20 lines
+======================= ============= ========= ================
+
+The one line of ``mc_csr.sv`` missed without a ``return`` is the label of a
+case arm whose ``return`` is on the next line. Two branches of
+``mc_pack_queue.sv`` are excluded, because the head view's guard for a queue
+shallower than three entries cannot fail at the configured depth of eight.
 
 The cover points below are cover properties of ``tb_cover`` (build A,
 instantiated in ``tb_top``, one set per direction) and ``tb_b_cover`` (build
 B, forward direction). They sample the top ports and the state of the
-testbench classes once per core cycle and read no RTL signal. ``make
-coverage`` sums them with the RTL line and branch points. A limit wrap is
-sampled on one channel a cycle, so it is seen up to 256 cycles late. The
-last column gives the test that was seen to hit each point on a coverage
-build (``make BUILD=build/cov COVERAGE=1 build/cov/top/Vtb``, tests run with
-``+verilator+coverage+file``). Both modules pass a Verilator lint of their
-testbench, but the coverage build did not finish in time for a run, so no
-point has been seen hit yet and ``make coverage`` has not been run.
+testbench classes once per core cycle and read no RTL signal. Verilator sums
+the two directions of a build A point into one count. A limit wrap is sampled
+on one channel a cycle, so it is seen up to 256 cycles late. No top-level test
+has run on a coverage build, so every point below is still never hit.
 
 ===================== ===================================================== ==============================
 Cover point           Event                                                 Hit by
