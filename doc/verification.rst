@@ -441,9 +441,9 @@ every seed of each), which reach 96.7% of lines and 98.4% of branches of the
 13 files they touch. They say nothing about the 90% target over ``rtl/``,
 which has not been shown.
 
-======================= ============= ========= ================
+======================= ============= ========= ==================
 File                    Lines         Branches  Missed return arms
-======================= ============= ========= ================
+======================= ============= ========= ==================
 ``mc_csr.sv``           145/156       30/30     10 of 11 lines
 ``mc_csr_events.sv``    69/69         25/26     none
 ``mc_lane_rx.sv``       68/68         40/42     none
@@ -451,7 +451,7 @@ File                    Lines         Branches  Missed return arms
 ``mc_pack_queue.sv``    32/38         8/8       6 of 6 lines
 Eight further files     253/253       123/124   none
 Total of 13 files       583/603       252/256   19 of 20 lines
-======================= ============= ========= ================
+======================= ============= ========= ==================
 
 The one line of ``mc_csr.sv`` missed without a ``return`` is the label of a
 case arm whose ``return`` is on the next line. Two branches of
