@@ -25,7 +25,8 @@ mc_sbfc_tx         synchronizers loaded since the last reset, train_en and epoch
                    the last reset
 Lanes              one data flit in flight, lost or corrupted at any time
 Sideband           one frame on the wire and in the frame FIFO, in order, dropped
-                   at any time for a bad CRC-8
+                   at any time for a bad CRC-8, with a flag for a frame that no
+                   sync follows directly
 ================== ==============================================================
 
 Every action is a rule that may fire in any order. The rules are listed
@@ -58,11 +59,15 @@ acknowledge sampled               The Gray-coded E reaches the sideband domain
 entry of another epoch dropped    The framer discards the head of the credit FIFO
 frame sent                        Normal frame when the first-frame rule allows it,
                                   training frame otherwise
-frame arrives                     Acknowledge, NAK and credit update applied, or
+frame arrives                     Dropped if no sync follows it, otherwise
+                                  acknowledge, NAK and credit update applied, or
                                   a training frame handled
 frame dropped for its CRC         The frame is lost
 reset of either sideband domain   ``sb_rst_n`` of ``mc_top_rx`` clears the framer
-                                  and its crossings, ``sb_rx_rst_n`` of
+                                  and its crossings, and either cuts a frame,
+                                  whose head carries any acknowledge and credit
+                                  update, or leaves the last frame on the wire
+                                  without a following sync. ``sb_rx_rst_n`` of
                                   ``mc_top_tx`` loses the frames in flight
 ================================= =================================================
 
@@ -137,13 +142,15 @@ the cases of interest are reached.
 ============================================= ================================
 Run                                           Result
 ============================================= ================================
-``make model``                                No error found, 303,826 states,
-                                              2,063,301 rules fired, 6 s
-Cover: training frame with a zero body        16,324 states
+``make model``                                No error found, 305,435 states,
+                                              2,146,394 rules fired, 6 s
+Cover: training frame with a zero body        Hit 4,560 times
 reaches an active transmitter
-Cover: update of the previous epoch waits at  12,816 states
+Cover: update of the previous epoch waits at  Hit 14,670 times
 the framer
-Cover: NAK frame on the wire while the        40,967 states
+Cover: cut frame reaches mc_sbfc_rx of an     Hit 40,880 times
+active transmitter
+Cover: NAK frame on the wire while the        Hit 39,303 times
 transmitter trains
 ============================================= ================================
 
@@ -168,6 +175,10 @@ fixes only their order.
    after the reset.
 #. ``mc_sbfc_rx`` passes frames in order, and a tx sideband reset loses every
    frame in flight.
+#. The head of a frame cut by a reset of the ``mc_top_rx`` sideband domain may
+   carry any acknowledge and an update of the one channel. That update is
+   marked as older than every update accepted, because its limit is a
+   truncated value.
 #. The training handshake is reduced to its result. ``mc_top_tx`` goes active
    on a normal frame once it has seen a ready exchange frame in this round and
    ``mc_top_rx`` is active with its own initialization done. It initializes
@@ -225,6 +236,9 @@ Normal frame without a ready acknowledge   "acknowledge outside the window"     
 Normal frame without the credit condition  No error (340,633 states)            none needed
 of the first-frame rule
 No drop of entries of another epoch        No error (301,462 states)            ``top_b.tx_reset_held``
+Deframer keeps a frame that no sync        "accepted limit moves backward"      ``unit.sbfc`` (frames followed by
+follows directly                           after 69 states                      idle beats),
+                                                                                ``top_b.sb_reset_no_retrain``
 train_en falls before the epoch bit has    No error (391,607 states)            ``top_b.tx_reset_held``
 crossed
 ========================================== ==================================== ==================================
@@ -262,3 +276,18 @@ loses no data, because a retrain keeps every counter. The test to write is a
 reset of ``sb_rst_n`` at ``mc_top_rx`` in mid-traffic at several phases of the
 sideband clock, checking that the retrain count of ``mc_top_tx`` does not
 change.
+
+6.4 Frames cut by a sideband reset
+----------------------------------
+
+A reset of the sideband domain of ``mc_top_rx`` drives sync and data low in
+the middle of a frame, so the rest of that frame reaches ``mc_top_tx`` as
+zeros. The head can pass the CRC-8 by chance, as the Build B chapter states
+(section 2.2), with any acknowledge and any truncated credit limit. The model
+puts such a frame on the wire and reaches it at an active transmitter (cover
+above). Only the rule that a frame is kept when the next sync follows it
+directly protects ``mc_replay`` and ``mc_txcred`` from it. The seeded fault
+of section 6.1 removes that rule and fails at once. The frame monitor of the
+build B testbench applies the same rule. Without it,
+``top_b.sb_reset_no_retrain`` takes such a frame as good with seeds 1 and 2,
+although ``mc_sbfc_rx`` drops it.

@@ -32,7 +32,8 @@ type
   nak_t    : enum { NAK_NONE, NAK_REQUESTED, NAK_SENT };
   -- toggle handshake of the NAK, seen from both ends
   hs_t     : enum { HS_IDLE, HS_CROSSING, HS_PENDING, HS_RETURNING };
-  kind_t   : enum { F_NORMAL, F_TRAIN };
+  -- F_CUT is the head of a frame cut by a framer reset, padded with zeros
+  kind_t   : enum { F_NORMAL, F_TRAIN, F_CUT };
   body_t   : enum { B_ZERO, B_TRAIN, B_READY };
 
   -- credit FIFO entry. Limit values are replaced by the order of the takes,
@@ -52,6 +53,7 @@ type
     nak    : boolean;
     cred   : boolean;
     pair   : pair_t;
+    gap    : boolean;  -- no sync follows the frame directly
   end;
 
 var
@@ -173,7 +175,7 @@ begin
   end;
   for i: 0..FRAMES-1 do
     if i < wire_cnt then
-      if wire[i].kind = F_NORMAL then
+      if wire[i].kind != F_TRAIN then
         wire[i].ack := dist(wire[i].ack, base);
       end;
     end;
@@ -497,6 +499,7 @@ var f: frame_t;
 begin
   undefine f;
   f.epoch := rx_epoch;
+  f.gap   := false;
   if ack_ready & !sb_train & (delivered | fifo_full) then
     f.kind := F_NORMAL;
     f.ack  := sb_ack;
@@ -547,7 +550,14 @@ var f: frame_t;
 begin
   f := wire[0];
   pop_wire();
-  if f.kind = F_TRAIN then
+  if f.gap then
+    -- dropped by the next-sync rule, whatever its CRC-8 says
+    if f.kind = F_NORMAL then
+      if f.nak then
+        nak_lost();
+      end;
+    end;
+  elsif f.kind = F_TRAIN then
     if tx_active then
       if f.body != B_READY then
         tx_active := false;
@@ -567,7 +577,7 @@ begin
       nak_lost();
     end;
   end;
-  if f.kind = F_NORMAL & !tx_active & tx_ready & rx_active & !rx_owed then
+  if f.kind = F_NORMAL & !f.gap & !tx_active & tx_ready & rx_active & !rx_owed then
     -- the handshake is complete: link.init or link.resume of mc_top_tx
     if tx_owed then
       tx_owed  := false;
@@ -587,11 +597,34 @@ end;
 -- Sideband resets
 -- =============================================================================
 
+-- The reset either cuts a frame, whose zero-padded head may pass the CRC-8
+-- with any acknowledge and credit update, or falls between the last edge of
+-- a frame and the next sync. Either way the last frame on the wire is not
+-- followed by a sync.
+ruleset cut: boolean; v: seq_t; cred: boolean do
 rule "reset of the mc_top_rx sideband domain"
-  resets < RESETS
+  resets < RESETS & (cut | (v = 0 & !cred)) & !(cut & wire_cnt = FRAMES)
 ==>
+var f: frame_t;
 begin
   resets    := resets + 1;
+  if cut then
+    undefine f;
+    f.kind       := F_CUT;
+    f.epoch      := rx_epoch;
+    f.ack        := v;
+    f.nak        := false;
+    f.cred       := cred;
+    f.pair.chan  := 0;
+    f.pair.epoch := rx_epoch;
+    f.pair.age   := 0;
+    f.pair.fresh := false;
+    f.gap        := true;
+    wire[wire_cnt] := f;
+    wire_cnt := wire_cnt + 1;
+  elsif wire_cnt > 0 then
+    wire[wire_cnt - 1].gap := true;
+  end;
   if handshake != HS_IDLE & handshake != HS_RETURNING then
     nak_lost();
   end;
@@ -605,6 +638,7 @@ begin
   handshake := HS_IDLE;
   delivered := false;
   clear_fifo();
+end;
 end;
 
 rule "reset of the mc_top_tx sideband domain"
@@ -679,6 +713,9 @@ cover "training frame with a zero body reaches an active transmitter"
 
 cover "update of the previous epoch waits at the framer"
   fifo_full & fifo.epoch != rx_epoch & rx_active;
+
+cover "cut frame reaches mc_sbfc_rx of an active transmitter"
+  tx_active & (wire_cnt > 0 ? wire[0].kind = F_CUT : false);
 
 cover "NAK frame on the wire while the transmitter trains"
   !tx_active & wire_cnt > 0 &
