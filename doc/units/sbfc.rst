@@ -159,7 +159,11 @@ each rising sample with the falling sample that follows it as one byte. A
 sync starts a frame and the following seven cycles complete it. A frame is
 kept only if the next cycle carries a sync again. This rejects the head of a
 frame cut short by a framer reset and padded with idle beats, whose CRC can
-pass by chance. A sync that arrives inside a frame restarts the assembly.
+pass by chance. The chance is about 1 in 256 per cut frame, and 1 in 16 when
+only the last edge is lost. A type 0x3 frame cut after its third edge passes
+whenever its NAK flag is clear and its acknowledge is 72 modulo 128, which
+``top_b.sb_reset_no_retrain`` reaches with seeds 1 and 2. A sync that arrives
+inside a frame restarts the assembly.
 
 4.2 Check and Delivery
 ----------------------
@@ -236,7 +240,7 @@ Lag          Worst-case budget                             Worst      Measured  
                                                            (cycles)   worst       mean
 ============ ============================================= ========== =========== ===========
 Acknowledge  Tc + 24 Ts + Ts/4 + 4 Tc                      70         67          56
-NAK          Tc + 24 Ts + Ts/4 + 4 Tc                      70         66          56
+NAK          Tc + 24 Ts + Ts/4 + 4 Tc                      70         65          56
 Credit       Tc + 24 Ts + Ts/4 + 4 Tc                      70         58          58
 ============ ============================================= ========== =========== ===========
 
@@ -318,7 +322,10 @@ Each seed runs the phases below in order.
   on the wires. It sends all three normal types, training frames, frames of
   every unknown type with a good CRC (the all-zero frame among them), frames
   with a bad CRC, frames cut short by a sync and frames followed by idle
-  beats. Each dropped frame is counted against the generator's own list.
+  beats. Eight more are heads of frames cut after 1 to 15 edges and padded
+  with zeros, drawn until their CRC-8 matches, each followed by idle beats as
+  after a framer reset. Each dropped frame is counted against the generator's
+  own list.
 - Each of the four resets alone in mid-traffic, in random order, with
   ``nak_req`` high during the reset so that a NAK is offered in the first
   cycle after it, and a retrain between the second and third reset.
@@ -341,20 +348,21 @@ The results below were measured by ``make JOBS=2 unit U=sbfc``.
 Seed Sideband clock  Wire       Frames     Corrupted    Generated    Result
                                                         and dropped
 ==== =============== ========== ========== ============ ============ ========
-1    125.1 MHz       4.3 ns     2,395      120          71           Pass
-2    125.0 MHz       4.8 ns     2,418      117          88           Pass
-3    124.9 MHz       0.7 ns     2,402      143          84           Pass
-4    124.9 MHz       1.5 ns     2,392      139          78           Pass
-5    125.1 MHz       3.0 ns     2,393      113          65           Pass
+1    125.1 MHz       4.3 ns     2,432      116          79           Pass
+2    125.0 MHz       4.8 ns     2,419      125          96           Pass
+3    124.9 MHz       0.7 ns     2,427      142          92           Pass
+4    124.9 MHz       1.5 ns     2,415      121          80           Pass
+5    125.1 MHz       3.0 ns     2,414      121          73           Pass
 ==== =============== ========== ========== ============ ============ ========
 
 Frames counts the frames sent by the framer. Seed 5 starts the sideband
 clock 2,777 ps after the clocks are enabled, with a half period of
 3,996 ps, as the build B acknowledge crossing test does with seed 3.
 
-Seeds 6 to 124 were also run once by hand and passed. Verilator ``-Wall``
-lint, slang and the Yosys structural checks of ``make elab`` were run on both
-modules alone. The blocks are not yet part of a shipped top, so ``make lint``
+Seeds 6 to 124 were also run once by hand and passed before the cut heads
+were added to the generator, and seeds 6 to 40 were run again after.
+Verilator ``-Wall`` lint, slang and the Yosys structural checks of ``make
+elab`` were run on both modules alone. The blocks are not yet part of a shipped top, so ``make lint``
 and ``make elab`` do not cover them.
 
 Both modules were synthesized alone with ``make synth SYN_TOP=<module>

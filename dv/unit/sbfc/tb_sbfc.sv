@@ -645,6 +645,21 @@ module tb_sbfc;
     return frame;
   endfunction
 
+  // Head of a frame cut by a framer reset and padded with zeros, drawn until
+  // its CRC-8 matches by chance
+  function automatic logic [SbFrameW-1:0] gen_cut_head();
+    logic        [SbFrameW-1:0] bits;
+    int unsigned                edges;
+    do begin
+      bits  = gen_frame(mc_sb_type_e'($urandom_range(1, 3)), 1'b1);
+      edges = $urandom_range(1, 15);
+      bits  = bits & ((SbFrameW'(1) << (4 * edges)) - 1'b1);
+    end while (ref_crc8(
+        bits[55:0]
+    ) != bits[SbFrameW-1:56]);
+    return bits;
+  endfunction
+
   task automatic gen_push(logic [SbFrameW-1:0] bits, logic drop);
     wire_q.push_back('{frame: bits, corrupt: drop, t: $time, t_nak: 0, t_cred: 0,
                      generated: 1'b1});
@@ -715,6 +730,14 @@ module tb_sbfc;
           gen_idle($urandom_range(1, 12));
         end
       endcase
+    end
+
+    // Cut heads that pass the CRC-8 are rejected by the missing sync alone
+    repeat (8) begin
+      bits = gen_cut_head();
+      gen_beats(bits, 8);
+      gen_push(bits, 1'b1);
+      gen_idle($urandom_range(1, 12));
     end
 
     // The last frame needs a sync behind it, so end on one that is dropped
