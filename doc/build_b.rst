@@ -62,6 +62,19 @@ for the credits, exactly as a received header in build A. A good training
 frame goes to ``mc_train_tx``. A frame with a bad CRC-8 or an unknown type is
 dropped and counted.
 
+A frame also counts only when the sync of the next frame follows its eighth
+cycle directly. Otherwise it is dropped and counted as a bad frame. The rule
+is needed because a reset of the sideband domain of ``mc_top_rx`` drives sync
+and data low in the middle of a frame, and the zero-padded head of the cut
+frame can carry any acknowledge or credit update. Its CRC-8 matches with a
+probability of about 1 in 256, or 1 in 16 when only the last edge is lost.
+For example, a frame of type 0x3 cut after its third edge, with the NAK flag
+clear and an acknowledge of 72 modulo 128, has a CRC-8 of zero. The framer
+starts its first frame eight sideband cycles after its reset is released, so
+a cut frame never has a direct successor. Every receiver of the frames,
+testbench monitors included, must apply this rule, or such a frame releases
+replay entries that have not been delivered or moves a credit limit back.
+
 The rules below hold for the return path.
 
 - The acknowledge crosses into the sideband domain Gray coded. It moves by at
@@ -279,7 +292,8 @@ unit.topb        ``mc_top_tx`` joined to ``mc_top_rx``, lanes straight through
 The rumur link model (``make model``) covers build A, and the sideband model
 of the Build B Sideband Model chapter covers the return path of build B at
 message level: the frame order, the order of the crossings, the epoch of the
-credit FIFO and a reset of either sideband domain. Neither models the frame
+credit FIFO, a reset of either sideband domain and the frame cut by a reset
+of ``mc_top_rx``. Neither models the frame
 cadence, the lag of the training body crossing, the settle time after
 ``link.init``, credit values or a reset of a core domain. The planned tests
 of the verification chapter (section 6) have not been written, and the build B statistics and credit-return bound

@@ -20,7 +20,7 @@ always @(sb_rx_clk) begin
     body_watch.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
     if (body_watch.frames != body_frames_seen) begin
       body_frames_seen = body_watch.frames;
-      check_training_body(body_watch.bits);
+      check_training_body(body_watch.last_frame);
     end
   end
 end

@@ -77,6 +77,7 @@ class tb_sideband_monitor;
   // Frame assembly
   int                          edge_index               = -1;
   bit              [     63:0] bits;
+  bit              [     63:0] last_frame;
   bit                          seen_frame;
 
   // Counts
@@ -119,7 +120,15 @@ class tb_sideband_monitor;
   // Edges
   // ===========================================================================
 
+  // A frame of 16 edges waits with edge_index at 16 and counts only if the
+  // next rising edge carries a sync. A frame cut by a reset of the framer is
+  // padded with zeros, and its CRC-8 can still match.
   function void edge_in(bit rising, bit sync, bit [SbWires-1:0] data);
+    if (edge_index == 16) begin
+      edge_index = -1;
+      if (rising && sync) frame_done(bits);
+      else cut++;
+    end
     if (rising && sync) begin
       if (edge_index >= 0) cut++;
       edge_index = 0;
@@ -134,11 +143,7 @@ class tb_sideband_monitor;
     end
     bits[4*edge_index+:4] = data;
     edge_index++;
-    if (edge_index == 16) begin
-      edge_index = -1;
-      seen_frame = 1;
-      frame_done(bits);
-    end
+    if (edge_index == 16) seen_frame = 1;
   endfunction
 
   // ===========================================================================
@@ -148,6 +153,7 @@ class tb_sideband_monitor;
   function void frame_done(bit [63:0] frame);
     bit [3:0] frame_type = frame[3:0];
     frames++;
+    last_frame = frame;
     last_frame_cycle = tb_cycle;
     if (tb_frame_crc(frame[55:0]) != frame[63:56]) begin
       bad_crc++;
