@@ -43,18 +43,20 @@ module mc_sched
   // ===========================================================================
 
   localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
-  localparam int unsigned CountW = $clog2(CFG.tx_cells + 1);
   localparam int unsigned QueueW = $clog2(CFG.pack_queue_depth + 1);
-  localparam int unsigned DeficitW = 18;
   localparam int unsigned RecCharge = CellBytes + RecHdrBytes;
   localparam int unsigned MaskDepth = 4;
+  localparam int unsigned BankChans = (N < 32) ? N : 32;
+  localparam int unsigned Banks = N / BankChans;
 
   localparam logic [QueueW-1:0] QueueFull = QueueW'(CFG.pack_queue_depth);
 
-  typedef logic [CountW-1:0] count_t;
   typedef logic [QueueW-1:0] qcred_t;
-  typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic [ChanIdxW-1:0] idx_t;
+
+  if (Banks * BankChans != N) begin : g_bank_size_check
+    $error("mc_sched: the channel count must be a multiple of the bank size");
+  end
 
   // ===========================================================================
   // Credit counters
@@ -96,9 +98,6 @@ module mc_sched
   // Registers
   // ===========================================================================
 
-  count_t           count_q        [        N];
-  deficit_t         deficit_q      [        N];
-  logic     [ 15:0] quantum_q      [        N];
   logic             order_valid_q  [MaskDepth];
   idx_t             order_chan_q   [MaskDepth];
   qcred_t           lat_cred_q;
@@ -154,10 +153,7 @@ module mc_sched
     end
 
     for (int c = 0; c < N; c++) begin
-      has_one[c] = count_q[c] != '0;
-      has_two[c] = |count_q[c][CountW-1:1];
-      drr_pos[c] = !deficit_q[c][DeficitW-1] && (deficit_q[c] != '0);
-      staged[c]  = stage_valid && (stage_chan == mc_chan_t'(c));
+      staged[c] = stage_valid && (stage_chan == mc_chan_t'(c));
     end
 
     lat_eff = head_lat & ~order_mask;
@@ -297,50 +293,50 @@ module mc_sched
   // restart its own channel's idle time.
   assign cred_busy = has_one | staged;
 
-  // Staged counts move by at most two either way, so each channel adds one
-  // small signed step. The sum with the quantum is formed from flops ahead of
-  // the pick, and the grant only selects it and subtracts the charge.
-  typedef logic signed [2:0] step_t;
+  // ===========================================================================
+  // Channel banks
+  // ===========================================================================
 
-  step_t    count_step  [N];
-  count_t   count_next  [N];
-  deficit_t refilled    [N];
-  deficit_t deficit_base[N];
-  deficit_t charge      [N];
-  deficit_t deficit_next[N];
+  // Staged counts, deficits and quanta sit in banks of 32 channels, written
+  // from the one-hot stage, pick and table decodes, so that synthesis maps
+  // several mid-sized modules instead of one module of every channel.
+  logic [N-1:0] grant_hit;
+  logic [N-1:0] quantum_wr;
+  logic [N-1:0] quantum_rd;
+  logic [ 15:0] quantum_wdata;
+  logic [ 15:0] bank_rdata   [Banks];
+  logic [ 15:0] quantum_rdata;
+
+  assign grant_hit = pick & {N{fire}};
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    mc_sched_bank #(
+        .CFG  (CFG),
+        .CHANS(BankChans)
+    ) u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .init         (link.init),
+        .stage_hit    (staged[b*BankChans+:BankChans]),
+        .stage_two    (stage_two),
+        .grant_hit    (grant_hit[b*BankChans+:BankChans]),
+        .grant_two    (pick_two),
+        .grant_bulk   (bulk_fire),
+        .grant_refill (bulk_fire && refill),
+        .bulk_req     (bulk_req[b*BankChans+:BankChans]),
+        .quantum_wr   (quantum_wr[b*BankChans+:BankChans]),
+        .quantum_wdata(quantum_wdata),
+        .quantum_rd   (quantum_rd[b*BankChans+:BankChans]),
+        .quantum_rdata(bank_rdata[b]),
+        .has_one      (has_one[b*BankChans+:BankChans]),
+        .has_two      (has_two[b*BankChans+:BankChans]),
+        .drr_pos      (drr_pos[b*BankChans+:BankChans])
+    );
+  end
 
   always_comb begin
-    for (int c = 0; c < N; c++) begin
-      count_step[c] = (staged[c] ? (stage_two ? step_t'(2) : step_t'(1)) : step_t'(0)) -
-          (fire && pick[c] ? (pick_two ? step_t'(2) : step_t'(1)) : step_t'(0));
-      count_next[c] = count_q[c] + count_t'(count_step[c]);
-
-      refilled[c] = deficit_q[c] + deficit_t'(quantum_q[c]);
-      deficit_base[c] = (bulk_fire && refill && bulk_req[c]) ? refilled[c] : deficit_q[c];
-      charge[c] = !(bulk_fire && pick[c]) ? '0 :
-          (pick_two ? deficit_t'(2 * RecCharge) : deficit_t'(RecCharge));
-      deficit_next[c] = has_one[c] ? deficit_base[c] - charge[c] : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < N; c++) count_q[c] <= '0;
-    end else begin
-      for (int c = 0; c < N; c++) count_q[c] <= count_next[c];
-    end
-  end
-
-  // DRR: every requesting bulk channel gains its quantum at a refill, and each
-  // granted record is charged as a full record with its header.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < N; c++) deficit_q[c] <= '0;
-    end else if (link.init) begin
-      for (int c = 0; c < N; c++) deficit_q[c] <= '0;
-    end else begin
-      for (int c = 0; c < N; c++) deficit_q[c] <= deficit_next[c];
-    end
+    quantum_rdata = '0;
+    for (int b = 0; b < Banks; b++) quantum_rdata |= bank_rdata[b];
   end
 
   // Order masks cover the txbuf read pipeline until pack raises bulk_busy.
@@ -453,42 +449,26 @@ module mc_sched
   // A smaller one lets a channel lose deficit every round until it wraps.
   localparam logic [15:0] QuantumMin = 16'(2 * RecCharge);
 
-  idx_t        tbl_idx;
-  logic        tbl_mine;
-  logic [15:0] quantum_wdata;
+  logic tbl_mine;
 
-  assign tbl_idx       = idx_t'(tbl_req.chan);
   assign tbl_mine      = (tbl_req.tbl == TBL_QUANTUM) && (int'(tbl_req.chan) < N);
   assign quantum_wdata = (tbl_req.wdata < QuantumMin) ? QuantumMin : tbl_req.wdata;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < N; c++) quantum_q[c] <= DefQuantumBytes;
-      tbl_rdata <= '0;
-    end else begin
-      for (int c = 0; c < N; c++) begin
-        if (tbl_mine && tbl_req.wr && (tbl_idx == idx_t'(c))) quantum_q[c] <= quantum_wdata;
-      end
-      if (tbl_mine && tbl_req.rd) tbl_rdata <= quantum_q[tbl_idx];
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      quantum_wr[c] = tbl_mine && tbl_req.wr && (tbl_req.chan == mc_chan_t'(c));
+      quantum_rd[c] = tbl_req.chan == mc_chan_t'(c);
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tbl_rdata <= '0;
+    else if (tbl_mine && tbl_req.rd) tbl_rdata <= quantum_rdata;
   end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-
-  logic counts_ok;
-
-  always_comb begin
-    counts_ok = 1'b1;
-    for (int c = 0; c < N; c++) begin
-      if (take_two[c] && !byp_onehot[c] && !has_two[c]) counts_ok = 1'b0;
-      if (take_one[c] && !byp_onehot[c] && !has_one[c]) counts_ok = 1'b0;
-      if (staged[c] && (count_q[c] > count_t'(CFG.tx_cells - 2))) counts_ok = 1'b0;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) counts_ok);
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
 
@@ -525,18 +505,5 @@ module mc_sched
 
   assert property (@(posedge clk) disable iff (!rst_n)
       byp_gnt |-> !order_mask[byp_idx] && !bulk_busy[byp_idx]);
-
-  // Deficit bounds that the quantum minimum guarantees
-  logic deficits_ok;
-
-  always_comb begin
-    deficits_ok = 1'b1;
-    for (int c = 0; c < N; c++) begin
-      if (quantum_q[c] < QuantumMin) deficits_ok = 1'b0;
-      if (deficit_q[c] < -deficit_t'(2 * RecCharge - 1)) deficits_ok = 1'b0;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) deficits_ok);
 
 endmodule

@@ -17,70 +17,65 @@ module mc_sched_tree #(
 
   // A request with hi set wins over every request without it, and the lower
   // index wins among equals. Each node passes up its winner's index and data
-  // bit, so the index needs no encoder behind the tree.
+  // bit, so the index needs no encoder behind the tree. The levels are
+  // unrolled in this one module, because a recursive tree becomes hundreds of
+  // small modules in a hierarchical synthesis run.
 
-  if (N == 1) begin : g_leaf
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
 
-    assign any       = req[0];
-    assign any_hi    = req[0] && hi[0];
-    assign idx       = '0;
-    assign data_pick = data[0];
+  localparam int unsigned Levels = (N > 1) ? IdxW : 0;
+  localparam int unsigned Leaves = 1 << Levels;
 
-  end else begin : g_node
+  typedef logic [IdxW-1:0] idx_t;
 
-    localparam int unsigned LowN = 1 << (IdxW - 1);
-    localparam int unsigned HighN = N - LowN;
-    localparam int unsigned LowW = (LowN > 1) ? $clog2(LowN) : 1;
-    localparam int unsigned HighW = (HighN > 1) ? $clog2(HighN) : 1;
+  // ===========================================================================
+  // Levels
+  // ===========================================================================
 
-    logic             low_any;
-    logic             low_hi;
-    // A leaf has no index bits, so a pair of leaves leaves both unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [ LowW-1:0] low_idx;
-    logic             low_data;
-    logic             high_any;
-    logic             high_hi;
-    logic [HighW-1:0] high_idx;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic             high_data;
-    logic             take_high;
+  // Level l holds Leaves >> l nodes, and level 0 the leaves padded to a power
+  // of two with idle inputs. The upper entries of each level stay unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Leaves-1:0] node_any [Levels+1];
+  logic [Leaves-1:0] node_hi  [Levels+1];
+  logic [Leaves-1:0] node_data[Levels+1];
+  idx_t              node_idx [Levels+1] [Leaves];
+  logic [Leaves-1:0] node_take[Levels+1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    mc_sched_tree #(
-        .N(LowN)
-    ) u_low (
-        .req      (req[LowN-1:0]),
-        .hi       (hi[LowN-1:0]),
-        .data     (data[LowN-1:0]),
-        .any      (low_any),
-        .any_hi   (low_hi),
-        .idx      (low_idx),
-        .data_pick(low_data)
-    );
+  always_comb begin
+    node_any[0]  = Leaves'(req);
+    node_hi[0]   = Leaves'(hi);
+    node_data[0] = Leaves'(data);
+    node_take[0] = '0;
+    for (int n = 0; n < Leaves; n++) node_idx[0][n] = '0;
 
-    mc_sched_tree #(
-        .N(HighN)
-    ) u_high (
-        .req      (req[N-1:LowN]),
-        .hi       (hi[N-1:LowN]),
-        .data     (data[N-1:LowN]),
-        .any      (high_any),
-        .any_hi   (high_hi),
-        .idx      (high_idx),
-        .data_pick(high_data)
-    );
+    for (int l = 0; l < Levels; l++) begin
+      node_any[l+1]  = '0;
+      node_hi[l+1]   = '0;
+      node_data[l+1] = '0;
+      node_take[l+1] = '0;
+      for (int n = 0; n < Leaves; n++) node_idx[l+1][n] = '0;
 
-    assign take_high = !low_hi && (high_hi || !low_any);
-    assign any       = low_any || high_any;
-    assign any_hi    = low_hi || high_hi;
-    assign data_pick = take_high ? high_data : low_data;
-
-    if (IdxW == 1) begin : g_pair
-      assign idx = take_high;
-    end else begin : g_wide
-      assign idx = {take_high, take_high ? LowW'(high_idx) : low_idx};
+      for (int n = 0; n < (Leaves >> (l + 1)); n++) begin
+        node_take[l+1][n] = !node_hi[l][2*n] && (node_hi[l][2*n+1] || !node_any[l][2*n]);
+        node_any[l+1][n] = node_any[l][2*n] || node_any[l][2*n+1];
+        node_hi[l+1][n] = node_hi[l][2*n] || node_hi[l][2*n+1];
+        node_data[l+1][n] = node_take[l+1][n] ? node_data[l][2*n+1] : node_data[l][2*n];
+        node_idx[l+1][n] = node_take[l+1][n] ? node_idx[l][2*n+1] : node_idx[l][2*n];
+        node_idx[l+1][n][l] = node_take[l+1][n];
+      end
     end
-
   end
+
+  // ===========================================================================
+  // Root
+  // ===========================================================================
+
+  assign any       = node_any[Levels][0];
+  assign any_hi    = node_hi[Levels][0];
+  assign idx       = node_idx[Levels][0];
+  assign data_pick = node_data[Levels][0];
 
 endmodule

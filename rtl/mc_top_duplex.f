@@ -13,6 +13,7 @@ rtl/mc_txbuf.sv
 rtl/mc_sched_tree.sv
 rtl/mc_sched_rr.sv
 rtl/mc_txcred.sv
+rtl/mc_sched_bank.sv
 rtl/mc_sched.sv
 rtl/mc_pack_queue.sv
 rtl/mc_pack.sv
