@@ -8,11 +8,12 @@ mc_sched Transmit Record Scheduler
 ``mc_sched`` picks one channel per cycle out of ``CFG.channels`` and grants
 it a burst of one or two staged records, a release record, or nothing. It also
 answers the bypass request of ``mc_txbuf`` in the same cycle. The unit is made
-of four modules:
+of five modules:
 
-- ``mc_sched`` holds the per-channel staged counts, the DRR deficits, the
-  order history, the pack queue credits, the quantum table and the grant
-  register.
+- ``mc_sched`` forms the request bitmaps, answers the bypass, and holds the
+  order history, the pack queue credits and the grant register.
+- ``mc_sched_bank`` holds the staged counts, the DRR deficits and the quanta
+  of 32 channels. ``mc_sched`` instantiates eight of them at 256 channels.
 - ``mc_sched_rr`` holds a round-robin pointer and picks from one or two
   request pools. It is used once for the latency class and once for the bulk
   class.
@@ -241,7 +242,9 @@ which is the request masked by the round-robin pointer. At every node the
 lower half wins when it has a high-priority request, or when it has any
 request and the upper half has no high-priority one. The node passes its
 winner's index and ``pair_ok`` bit upward, so the root gives the channel
-number and the burst size without an encoder. The bulk class runs two trees
+number and the burst size without an encoder. The levels are unrolled in one
+module, and a channel count that is not a power of two is padded with idle
+leaves. The bulk class runs two trees
 on the same pointer, one over the channels with deficit left and one over
 every bulk request, and takes the second only when the first is empty.
 The pointer is held decoded as a mask of flip-flops, and its next value is
@@ -254,21 +257,27 @@ State that the pick reads in every cycle is held per channel and updated in
 parallel. Each channel adds one small step to its staged count and to its
 available credit, and its deficit takes the sum with its quantum, formed from
 flops ahead of the pick, or its old value, less the charge of the grant. Every
-other state is written back by channel from one value computed per event. The
-placement is listed below.
+other state is written back by channel from one value computed per event.
+
+The staged counts, deficits and quanta sit in ``mc_sched_bank``. ``mc_sched``
+decodes the stage channel, the pick and the table channel into one-hot
+vectors, and each bank takes its 32-bit slice of them and returns its slice
+of the has-cells and deficit bitmaps. A table read is an AND-OR of the quanta
+with the one-hot channel in every bank, and the OR of the eight bank results
+is registered into ``tbl_rdata``. The placement is listed below.
 
 =================== ================= ==================================================
 State               Storage           Update
 =================== ================= ==================================================
-Staged count        per channel       one step of -2 to +2 from the stage event and the
+Staged count        per channel, bank one step of -2 to +2 from the stage event and the
                                       one-hot pick
-Deficit             per channel       quantum at a refill, charge from the one-hot pick
+Deficit             per channel, bank quantum at a refill, charge from the one-hot pick
 Available credit A  per channel       pending increase selected by channel, then the
                                       take from the one-hot inputs
 Release age         per channel       cleared by activity, raised by the epoch tick
 Limit L             per channel       accepted value written by channel
 Consumed count S    per channel       registered amount added by channel a cycle later
-Quantum table       per channel       register write by channel
+Quantum table       per channel, bank register write from the one-hot channel
 Order history       four channel      one entry per cycle, decoded into the mask
                     numbers
 Round-robin pointer two masks         next mask from the granted index
