@@ -312,23 +312,46 @@ mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
 
 The ``mc_txcred`` run is described in its own chapter. Its worst path runs
 from ``busy[161]`` to ``rel_valid`` through 10 cells, between two port
-budgets. The whole unit has no figures yet. Two flat runs (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
-SYN_CORES=1``) handed 312,873 and 289,872 gates to ABC, and were stopped by
-their 2,400 s limit after 19 minutes of ABC time and by hand. A hierarchical
-run of this revision (``timeout 3600 make synth SYN_TOP=mc_sched
-SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``)
-handed 183,075 gates of the ``mc_sched`` module itself to ABC, which had not
-finished after 24 minutes. It was stopped so that the ``mc_txcred`` run
-could finish in the time left. Every run shared the machine with other
-synthesis jobs at a load average between 20 and 30. The per-channel state of
-section 7.2 accounts for most of the gates: the deficit alone needs two
-18-bit adders per channel, and the staged count and the available credit one
-adder each.
+budgets. Both rows were measured before the tree was unrolled into one module
+and have not been run again.
+
+The whole unit has no figures yet. Two flat runs (``make synth
+SYN_TOP=mc_sched SYN_UNIT=sched SYN_CORES=1``) handed 312,873 and 289,872
+gates to ABC, and were stopped by their 2,400 s limit after 19 minutes of ABC
+time and by hand. A hierarchical run of the earlier revision, which held
+every channel's state in ``mc_sched`` itself and built the tree recursively,
+handed 183,075 gates of the ``mc_sched`` module to ABC, which had not
+finished after 24 minutes. The deficit alone needs two 18-bit adders per
+channel, and the staged count and the available credit one adder each.
+
+With the channel banks and the unrolled tree, Yosys keeps 15 modules of the
+unit apart: ``mc_sched``, eight ``mc_sched_bank``, two ``mc_sched_rr``, three
+``mc_sched_tree`` and ``mc_txcred``. The runs of this revision are listed
+below, both made with ``timeout 3600 make synth SYN_TOP=mc_sched
+SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``.
+
+===== ========================================================================
+Run   Result
+===== ========================================================================
+1     ABC mapped ``mc_sched``, the eight banks, both pickers and the three
+      trees in about 7 minutes, after 18 minutes of coarse synthesis. The
+      3,600 s limit then stopped it in the ABC mapping of ``mc_txcred``,
+      which had run for 36 minutes at a load average near 50.
+2     Still in coarse synthesis after 28 minutes at a load average near 55,
+      and stopped by the end of the session.
+===== ========================================================================
+
+No netlist was written, so the unit has no cell count, flop count or
+slack. The ``mc_txcred`` step took 22 minutes in its own run at a load
+average between 20 and 30, so a run on a quieter machine is expected to
+finish.
 
 The queue credit of section 3.5 places a 4-bit add of the registered pop
 count and a compare between a flip-flop of ``mc_pack`` and the request
 bitmaps, as ``bulk_busy`` already does through the order mask. This path was
-not timed, because the whole unit did not finish.
+not timed, because the whole unit did not finish. The room bits are scalars,
+so they could be applied at the roots of the trees instead of at every leaf
+if this path fails.
 
 8. Verification
 ===============
@@ -390,7 +413,13 @@ Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Ph
 ====== ======= ================================= =========================== ==============================
 
 These figures come from ``make unit U=sched``, and the totals include
-phases 8 and 9.
+phases 8 and 9. The banked revision of section 7.2 gives the same figures
+on all four seeds. It was also run against the previous revision in a
+testbench that was not kept, which drove both with the same random stimulus
+(honest credit updates, pops bounded by the queue contents, table accesses
+and ``link.init``) and compared every output in every cycle. The outputs
+matched over 600,000 cycles on three seeds, with about 176,000 grants per
+200,000 cycles.
 
 The measured DRR shares of seed 1 were 0.1003, 0.2003, 0.3991 and 0.3004
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
