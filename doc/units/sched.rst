@@ -333,17 +333,18 @@ SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``.
 ===== ========================================================================
 Run   Result
 ===== ========================================================================
-1     ABC mapped ``mc_sched``, the eight banks, both pickers and the three
-      trees in about 7 minutes, after 18 minutes of coarse synthesis. The
-      3,600 s limit then stopped it in the ABC mapping of ``mc_txcred``,
-      which had run for 36 minutes at a load average near 50.
-2     Still in coarse synthesis after 28 minutes at a load average near 55,
-      and stopped by the end of the session.
+1     Coarse synthesis and the ABC mapping of ``mc_sched``, the eight
+      banks, both pickers and the three trees took 17 minutes together. The
+      3,600 s limit then stopped the run in the ABC mapping of
+      ``mc_txcred``, which had run for 42 minutes at a load average near 50.
+2     Stopped by hand in coarse synthesis after 25 minutes at a load average
+      near 55, because ``mc_txcred`` alone had needed longer than the time
+      left for the run.
 ===== ========================================================================
 
 No netlist was written, so the unit has no cell count, flop count or
 slack. The ``mc_txcred`` step took 22 minutes in its own run at a load
-average between 20 and 30, so a run on a quieter machine is expected to
+average between 20 and 30, so a run on a quieter machine may
 finish.
 
 The queue credit of section 3.5 places a 4-bit add of the registered pop
