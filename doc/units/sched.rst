@@ -420,7 +420,8 @@ testbench that was not kept, which drove both with the same random stimulus
 (honest credit updates, pops bounded by the queue contents, table accesses
 and ``link.init``) and compared every output in every cycle. The outputs
 matched over 600,000 cycles on three seeds, with about 176,000 grants per
-200,000 cycles.
+200,000 cycles. The top-level tests, and with them the throughput figures of
+section 3.5, were not run again on the banked revision.
 
 The measured DRR shares of seed 1 were 0.1003, 0.2003, 0.3991 and 0.3004
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
