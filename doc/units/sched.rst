@@ -8,11 +8,12 @@ mc_sched Transmit Record Scheduler
 ``mc_sched`` picks one channel per cycle out of ``CFG.channels`` and grants
 it a burst of one or two staged records, a release record, or nothing. It also
 answers the bypass request of ``mc_txbuf`` in the same cycle. The unit is made
-of four modules:
+of five modules:
 
-- ``mc_sched`` holds the per-channel staged counts, the DRR deficits, the
-  order history, the pack queue credits, the quantum table and the grant
-  register.
+- ``mc_sched`` forms the request bitmaps, answers the bypass, and holds the
+  order history, the pack queue credits and the grant register.
+- ``mc_sched_bank`` holds the staged counts, the DRR deficits and the quanta
+  of 32 channels. ``mc_sched`` instantiates eight of them at 256 channels.
 - ``mc_sched_rr`` holds a round-robin pointer and picks from one or two
   request pools. It is used once for the latency class and once for the bulk
   class.
@@ -241,7 +242,9 @@ which is the request masked by the round-robin pointer. At every node the
 lower half wins when it has a high-priority request, or when it has any
 request and the upper half has no high-priority one. The node passes its
 winner's index and ``pair_ok`` bit upward, so the root gives the channel
-number and the burst size without an encoder. The bulk class runs two trees
+number and the burst size without an encoder. The levels are unrolled in one
+module, and a channel count that is not a power of two is padded with idle
+leaves. The bulk class runs two trees
 on the same pointer, one over the channels with deficit left and one over
 every bulk request, and takes the second only when the first is empty.
 The pointer is held decoded as a mask of flip-flops, and its next value is
@@ -254,21 +257,27 @@ State that the pick reads in every cycle is held per channel and updated in
 parallel. Each channel adds one small step to its staged count and to its
 available credit, and its deficit takes the sum with its quantum, formed from
 flops ahead of the pick, or its old value, less the charge of the grant. Every
-other state is written back by channel from one value computed per event. The
-placement is listed below.
+other state is written back by channel from one value computed per event.
+
+The staged counts, deficits and quanta sit in ``mc_sched_bank``. ``mc_sched``
+decodes the stage channel, the pick and the table channel into one-hot
+vectors, and each bank takes its 32-bit slice of them and returns its slice
+of the has-cells and deficit bitmaps. A table read is an AND-OR of the quanta
+with the one-hot channel in every bank, and the OR of the eight bank results
+is registered into ``tbl_rdata``. The placement is listed below.
 
 =================== ================= ==================================================
 State               Storage           Update
 =================== ================= ==================================================
-Staged count        per channel       one step of -2 to +2 from the stage event and the
+Staged count        per channel, bank one step of -2 to +2 from the stage event and the
                                       one-hot pick
-Deficit             per channel       quantum at a refill, charge from the one-hot pick
+Deficit             per channel, bank quantum at a refill, charge from the one-hot pick
 Available credit A  per channel       pending increase selected by channel, then the
                                       take from the one-hot inputs
 Release age         per channel       cleared by activity, raised by the epoch tick
 Limit L             per channel       accepted value written by channel
 Consumed count S    per channel       registered amount added by channel a cycle later
-Quantum table       per channel       register write by channel
+Quantum table       per channel, bank register write from the one-hot channel
 Order history       four channel      one entry per cycle, decoded into the mask
                     numbers
 Round-robin pointer two masks         next mask from the granted index
@@ -303,23 +312,47 @@ mask flip-flop that feeds itself, before clock tree synthesis and hold repair.
 
 The ``mc_txcred`` run is described in its own chapter. Its worst path runs
 from ``busy[161]`` to ``rel_valid`` through 10 cells, between two port
-budgets. The whole unit has no figures yet. Two flat runs (``make synth SYN_TOP=mc_sched SYN_UNIT=sched
-SYN_CORES=1``) handed 312,873 and 289,872 gates to ABC, and were stopped by
-their 2,400 s limit after 19 minutes of ABC time and by hand. A hierarchical
-run of this revision (``timeout 3600 make synth SYN_TOP=mc_sched
-SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``)
-handed 183,075 gates of the ``mc_sched`` module itself to ABC, which had not
-finished after 24 minutes. It was stopped so that the ``mc_txcred`` run
-could finish in the time left. Every run shared the machine with other
-synthesis jobs at a load average between 20 and 30. The per-channel state of
-section 7.2 accounts for most of the gates: the deficit alone needs two
-18-bit adders per channel, and the staged count and the available credit one
-adder each.
+budgets. Both rows were measured before the tree was unrolled into one module
+and have not been run again.
+
+The whole unit has no figures yet. Two flat runs (``make synth
+SYN_TOP=mc_sched SYN_UNIT=sched SYN_CORES=1``) handed 312,873 and 289,872
+gates to ABC, and were stopped by their 2,400 s limit after 19 minutes of ABC
+time and by hand. A hierarchical run of the earlier revision, which held
+every channel's state in ``mc_sched`` itself and built the tree recursively,
+handed 183,075 gates of the ``mc_sched`` module to ABC, which had not
+finished after 24 minutes. The deficit alone needs two 18-bit adders per
+channel, and the staged count and the available credit one adder each.
+
+With the channel banks and the unrolled tree, Yosys keeps 15 modules of the
+unit apart: ``mc_sched``, eight ``mc_sched_bank``, two ``mc_sched_rr``, three
+``mc_sched_tree`` and ``mc_txcred``. The runs of this revision are listed
+below, both made with ``timeout 3600 make synth SYN_TOP=mc_sched
+SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``.
+
+===== ========================================================================
+Run   Result
+===== ========================================================================
+1     Coarse synthesis and the ABC mapping of ``mc_sched``, the eight
+      banks, both pickers and the three trees took 17 minutes together. The
+      3,600 s limit then stopped the run in the ABC mapping of
+      ``mc_txcred``, which had run for 42 minutes at a load average near 50.
+2     Stopped by hand in coarse synthesis after 25 minutes at a load average
+      near 55, because ``mc_txcred`` alone had needed longer than the time
+      left for the run.
+===== ========================================================================
+
+No netlist was written, so the unit has no cell count, flop count or
+slack. The ``mc_txcred`` step took 22 minutes in its own run at a load
+average between 20 and 30, so a run on a quieter machine may
+finish.
 
 The queue credit of section 3.5 places a 4-bit add of the registered pop
 count and a compare between a flip-flop of ``mc_pack`` and the request
 bitmaps, as ``bulk_busy`` already does through the order mask. This path was
-not timed, because the whole unit did not finish.
+not timed, because the whole unit did not finish. The room bits are scalars,
+so they could be applied at the roots of the trees instead of at every leaf
+if this path fails.
 
 8. Verification
 ===============
@@ -381,7 +414,14 @@ Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Ph
 ====== ======= ================================= =========================== ==============================
 
 These figures come from ``make unit U=sched``, and the totals include
-phases 8 and 9.
+phases 8 and 9. The banked revision of section 7.2 gives the same figures
+on all four seeds. It was also run against the previous revision in a
+testbench that was not kept, which drove both with the same random stimulus
+(honest credit updates, pops bounded by the queue contents, table accesses
+and ``link.init``) and compared every output in every cycle. The outputs
+matched over 600,000 cycles on three seeds, with about 176,000 grants per
+200,000 cycles. The top-level tests, and with them the throughput figures of
+section 3.5, were not run again on the banked revision.
 
 The measured DRR shares of seed 1 were 0.1003, 0.2003, 0.3991 and 0.3004
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants
