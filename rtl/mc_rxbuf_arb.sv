@@ -45,22 +45,27 @@ module mc_rxbuf_arb
   // cycle after its events, and each update refreshes the near count of its
   // channel. A near count is never above the true count and is zero exactly
   // when the true count is zero.
-  near_t    [N-1:0] near_q;
-  count_t           count_q    [N];
-  logic     [  1:0] inc_q;
-  mc_chan_t [  1:0] inc_chan_q;
+  near_t    [      N-1:0] near_q;
+  count_t                 count_q   [N];
+  logic     [        1:0] inc_q;
+  mc_chan_t [        1:0] inc_chan_q;
 
-  logic     [N-1:0] pick_oh;
-  logic     [N-1:0] inc0_oh;
-  logic     [N-1:0] inc1_oh;
+  logic     [      N-1:0] pick_oh;
+  logic     [1:0][N-1:0] inc_oh;
 
   always_comb begin
-    for (int c = 0; c < int'(N); c++) begin
-      has_beat[c] = near_q[c] != '0;
-      inc0_oh[c]  = inc_valid[0] && inc_chan[0] == mc_chan_t'(c);
-      inc1_oh[c]  = inc_valid[1] && inc_chan[1] == mc_chan_t'(c);
-    end
+    for (int c = 0; c < int'(N); c++) has_beat[c] = near_q[c] != '0;
   end
+
+  mc_rxbuf_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(2)
+  ) u_inc_dec (
+      .valid(inc_valid),
+      .index(inc_chan),
+      .hit  (inc_oh)
+  );
 
   // ===========================================================================
   // Pick
@@ -71,6 +76,7 @@ module mc_rxbuf_arb
   logic     [N-1:0] request;
   logic     [N-1:0] masked;
   logic     [N-1:0] pool;
+  logic     [N-1:0] above;
   logic     [N-1:0] lat_mask_q;
   logic     [N-1:0] bulk_mask_q;
   logic             pick_lat;
@@ -78,14 +84,18 @@ module mc_rxbuf_arb
   mc_chan_t         pick_chan;
 
   always_comb begin
-    eligible  = chan_ready & has_beat;
-    lat_req   = eligible & head_lat;
-    pick_lat  = |lat_req;
-    request   = pick_lat ? lat_req : eligible;
-    masked    = request & (pick_lat ? lat_mask_q : bulk_mask_q);
-    pool      = (|masked) ? masked : request;
-    pick_any  = (|request) && !hold;
-    pick_oh   = pick_any ? (pool & (~pool + N'(1))) : '0;
+    eligible = chan_ready & has_beat;
+    lat_req  = eligible & head_lat;
+    pick_lat = |lat_req;
+    request  = pick_lat ? lat_req : eligible;
+    masked   = request & (pick_lat ? lat_mask_q : bulk_mask_q);
+    pool     = (|masked) ? masked : request;
+    pick_any = (|request) && !hold;
+
+    // Bits above the lowest pool bit, as a parallel prefix OR
+    above    = pool << 1;
+    for (int l = 1; l < int'(N); l = l * 2) above = above | (above << l);
+    pick_oh = pick_any ? (pool & ~above) : '0;
 
     pick      = pick_any;
     pick_chan = '0;
@@ -100,11 +110,12 @@ module mc_rxbuf_arb
 
   // Slot 0 is last cycle's grant, slots 1 and 2 last cycle's new beats. The
   // first slot naming a channel applies all of that channel's events.
-  logic     [Slots-1:0] ev_valid;
-  mc_chan_t             ev_chan  [Slots];
-  logic     [Slots-1:0] owner;
-  count_t               new_count[Slots];
-  near_t                new_near [Slots];
+  logic     [Slots-1:0]         ev_valid;
+  mc_chan_t [Slots-1:0]         ev_chan;
+  logic     [Slots-1:0]         owner;
+  count_t   [Slots-1:0]         new_count;
+  near_t    [Slots-1:0]         new_near;
+  logic     [Slots-1:0][N-1:0] upd_oh;
 
   always_comb begin
     ev_valid   = {inc_q[1], inc_q[0], grant_valid};
@@ -133,29 +144,41 @@ module mc_rxbuf_arb
   // Registers
   // ===========================================================================
 
+  mc_rxbuf_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(Slots)
+  ) u_upd_dec (
+      .valid(owner),
+      .index(ev_chan),
+      .hit  (upd_oh)
+  );
+
+  // One module for every channel, so synthesis maps its logic once
   for (genvar c = 0; c < N; c++) begin : g_chan
-    logic  [Slots-1:0] sel;
-    near_t             base;
-    logic  [  NearW:0] sum;
+    logic [Slots-1:0] sel;
+    logic [      1:0] inc;
 
-    // New beats of this cycle count at once, so a beat written into an idle
-    // channel is eligible in the next cycle.
     always_comb begin
-      for (int s = 0; s < int'(Slots); s++) sel[s] = owner[s] && ev_chan[s] == mc_chan_t'(c);
-      base = near_q[c];
-      for (int s = 0; s < int'(Slots); s++) if (sel[s]) base = new_near[s];
-      sum = (NearW + 1)'(base) + (NearW + 1)'(inc0_oh[c]) + (NearW + 1)'(inc1_oh[c]);
+      for (int s = 0; s < int'(Slots); s++) sel[s] = upd_oh[s][c];
+      inc = {inc_oh[1][c], inc_oh[0][c]};
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        near_q[c]  <= '0;
-        count_q[c] <= '0;
-      end else begin
-        near_q[c] <= clip((CntW + 1)'(sum)) - near_t'(pick_oh[c]);
-        for (int s = 0; s < int'(Slots); s++) if (sel[s]) count_q[c] <= new_count[s];
-      end
-    end
+    mc_rxbuf_arb_chan #(
+        .CntW (CntW),
+        .NearW(NearW),
+        .Slots(Slots)
+    ) u_chan (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .sel      (sel),
+        .new_near (new_near),
+        .new_count(new_count),
+        .inc      (inc),
+        .pick     (pick_oh[c]),
+        .near_q   (near_q[c]),
+        .count_q  (count_q[c])
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,8 +191,8 @@ module mc_rxbuf_arb
       inc_chan_q  <= '0;
     end else begin
       // Round robin restarts above the channel just served
-      if (pick_any && pick_lat) lat_mask_q <= ~(pick_oh | (pick_oh - N'(1)));
-      if (pick_any && !pick_lat) bulk_mask_q <= ~(pick_oh | (pick_oh - N'(1)));
+      if (pick_any && pick_lat) lat_mask_q <= above;
+      if (pick_any && !pick_lat) bulk_mask_q <= above;
 
       grant_valid <= pick_any;
       grant_chan  <= pick_chan;

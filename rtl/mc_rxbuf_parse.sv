@@ -24,13 +24,18 @@ module mc_rxbuf_parse
   // Widths and helpers
   // ===========================================================================
 
-  localparam int unsigned PosW = $clog2(PayBytes + 2 + CellBytes);
-  localparam int unsigned SlotW = $clog2(PayBytes + 1);
-  localparam int unsigned HaveW = $clog2(CellBytes);
+  localparam int unsigned PosW = $clog2(PayBytes + 1);
+  localparam int unsigned OffW = $clog2(PayBytes + RecHdrBytes + 1);
   localparam int unsigned EndPos = PayBytes;
   localparam int unsigned Slots = 3;
+  localparam int unsigned TailLo = PayBytes + 1 - CellBytes;
+  localparam int unsigned TailBytes = PayBytes - TailLo;
+  localparam int unsigned TailW = 8 * TailBytes;
+  localparam int unsigned SkipW = $clog2(CellBytes);
+  localparam int unsigned JoinW = CellW + TailW;
 
   typedef logic [PayBytes:0] pos_oh_t;
+  typedef logic [CellBytes:0] len_oh_t;
 
   function automatic mc_cell_t keep_mask(logic [4:0] len_m1, logic is_release);
     mc_cell_t mask;
@@ -44,27 +49,61 @@ module mc_rxbuf_parse
     return rec_is_release(hdr) ? 6'd0 : 6'(hdr.len_m1) + 6'd1;
   endfunction
 
+  // Bit l is set when the record carries l data bytes
+  function automatic len_oh_t data_len_oh(mc_rec_hdr_t hdr);
+    len_oh_t len_oh;
+    len_oh[0] = rec_is_release(hdr);
+    for (int l = 1; l <= int'(CellBytes); l++) begin
+      len_oh[l] = !rec_is_release(hdr) && hdr.len_m1 == 5'(l - 1);
+    end
+    return len_oh;
+  endfunction
+
+  // Cell from payload byte offset onward, one shift stage per offset bit
+  function automatic mc_cell_t pay_window(mc_payload_t payload, logic [OffW-1:0] offset);
+    mc_payload_t stage;
+    stage = payload;
+    for (int b = 0; b < int'(OffW); b++) begin
+      if (offset[b]) stage = stage >> (8 << b);
+    end
+    return stage[CellW-1:0];
+  endfunction
+
+  function automatic mc_cell_t join_window(logic [JoinW-1:0] joined, logic [SkipW-1:0] offset);
+    logic [JoinW-1:0] stage;
+    stage = joined;
+    for (int b = 0; b < int'(SkipW); b++) begin
+      if (offset[b]) stage = stage >> (8 << b);
+    end
+    return stage[CellW-1:0];
+  endfunction
+
   // ===========================================================================
   // Partial record carried from the previous flit
   // ===========================================================================
 
+  // The partial keeps the last payload bytes at fixed positions and its data
+  // offset among them, so its cell is assembled in the next flit from
+  // registers. A record that does not fit starts its data at byte TailLo or
+  // later, because its data is at most one cell long.
   logic                    part_valid_q;
   mc_rec_hdr_t             part_hdr_q;
-  logic        [HaveW-1:0] part_have_q;
-  mc_cell_t                part_data_q;
+  logic        [SkipW-1:0] part_skip_q;
+  logic        [TailW-1:0] part_tail_q;
 
   logic        [      5:0] part_rem;
   mc_cell_t                part_done;
 
-  assign part_rem = data_len(part_hdr_q) - 6'(part_have_q);
-  assign part_done = (part_data_q | (CellW'(acc_payload) << (8 * part_have_q))) & keep_mask(
-      part_hdr_q.len_m1, 1'b0
-  );
+  assign part_rem = data_len(part_hdr_q) + 6'(part_skip_q) - 6'(TailBytes);
+  assign part_done = join_window({acc_payload[CellW-1:0], part_tail_q}, part_skip_q) &
+      keep_mask(part_hdr_q.len_m1, 1'b0);
 
   // ===========================================================================
   // Per-position decode
   // ===========================================================================
 
+  // next_at[p] marks where the record at p ends, or the end of the payload
+  // for padding and for a record that runs past it
   mc_rec_hdr_t [PayBytes-1:0] hdr_at;
   logic        [PayBytes-1:0] pad_at;
   logic        [PayBytes-1:0] fits_at;
@@ -72,18 +111,27 @@ module mc_rxbuf_parse
 
   always_comb begin
     for (int p = 0; p < int'(PayBytes); p++) begin
-      logic [PosW-1:0] stop;
+      len_oh_t len_oh;
       hdr_at[p][7:0] = acc_payload[8*p+:8];
       hdr_at[p][15:8] = (p + 1 < int'(PayBytes)) ? acc_payload[8*(p+1)+:8] : 8'h00;
 
       // A lone last byte cannot hold a header, so it is always padding
       pad_at[p] = rec_is_pad(acc_payload[8*p+:8]) || (p + 1 == int'(PayBytes));
 
-      stop = PosW'(p + 2) + PosW'(data_len(hdr_at[p]));
-      fits_at[p] = stop <= PosW'(PayBytes);
+      len_oh = data_len_oh(hdr_at[p]);
+      fits_at[p] = 1'b1;
       next_at[p] = '0;
-      if (pad_at[p] || !fits_at[p]) next_at[p][EndPos] = 1'b1;
-      else next_at[p][SlotW'(stop)] = 1'b1;
+      for (int l = 0; l <= int'(CellBytes); l++) begin
+        if (p + int'(RecHdrBytes) + l <= int'(PayBytes)) begin
+          next_at[p][p+int'(RecHdrBytes)+l] = len_oh[l];
+        end else begin
+          fits_at[p] = fits_at[p] && !len_oh[l];
+        end
+      end
+      if (pad_at[p] || !fits_at[p]) begin
+        next_at[p] = '0;
+        next_at[p][EndPos] = 1'b1;
+      end
     end
   end
 
@@ -91,16 +139,18 @@ module mc_rxbuf_parse
   // Header chain
   // ===========================================================================
 
+  logic        [PosW-1:0]            first_pos;
   pos_oh_t     [Slots-1:0]           slot_oh;
   logic        [Slots-1:0]           slot_rec;
   logic        [Slots-1:0]           slot_fits;
   mc_rec_hdr_t [Slots-1:0]           slot_hdr;
   logic        [Slots-1:0][PosW-1:0] slot_pos;
-  mc_cell_t    [Slots-1:0]           slot_data;
+
+  assign first_pos = part_valid_q ? PosW'(part_rem) : '0;
 
   always_comb begin
     slot_oh[0] = '0;
-    slot_oh[0][part_valid_q?part_rem : '0] = 1'b1;
+    slot_oh[0][first_pos] = 1'b1;
 
     for (int k = 0; k < int'(Slots); k++) begin
       logic pad;
@@ -124,9 +174,27 @@ module mc_rxbuf_parse
         end
       end
       slot_rec[k] = !slot_oh[k][EndPos] && !pad;
-      slot_data[k] = CellW'(acc_payload >> (8 * (slot_pos[k] + PosW'(2)))) &
-          keep_mask(slot_hdr[k].len_m1, rec_is_release(slot_hdr[k]));
     end
+  end
+
+  // ===========================================================================
+  // Record data
+  // ===========================================================================
+
+  // Only the first two slots can complete in this flit, and the first slot
+  // starts at an offset known from registers
+  logic     [OffW-1:0] first_start;
+  logic     [OffW-1:0] second_start;
+  mc_cell_t            first_data;
+  mc_cell_t            second_data;
+
+  always_comb begin
+    first_start  = OffW'(first_pos) + OffW'(RecHdrBytes);
+    second_start = OffW'(slot_pos[1]) + OffW'(RecHdrBytes);
+    first_data   = pay_window(acc_payload, first_start) &
+        keep_mask(slot_hdr[0].len_m1, rec_is_release(slot_hdr[0]));
+    second_data  = pay_window(acc_payload, second_start) &
+        keep_mask(slot_hdr[1].len_m1, rec_is_release(slot_hdr[1]));
   end
 
   // ===========================================================================
@@ -152,7 +220,7 @@ module mc_rxbuf_parse
       out_rec[0].data = part_done;
       out_valid[1]    = slot_rec[0] && slot_fits[0];
       out_rec[1].hdr  = slot_hdr[0];
-      out_rec[1].data = slot_data[0];
+      out_rec[1].data = first_data;
       too_many        = slot_rec[0] && slot_fits[0] && slot_rec[1] && slot_fits[1];
       new_part        = slot_rec[0] ? !slot_fits[0] : 1'b0;
       if (slot_rec[0] && slot_fits[0] && slot_rec[1] && !slot_fits[1]) begin
@@ -162,10 +230,10 @@ module mc_rxbuf_parse
     end else begin
       out_valid[0]    = slot_rec[0] && slot_fits[0];
       out_rec[0].hdr  = slot_hdr[0];
-      out_rec[0].data = slot_data[0];
+      out_rec[0].data = first_data;
       out_valid[1]    = out_valid[0] && slot_rec[1] && slot_fits[1];
       out_rec[1].hdr  = slot_hdr[1];
-      out_rec[1].data = slot_data[1];
+      out_rec[1].data = second_data;
       too_many        = out_valid[1] && slot_rec[2] && slot_fits[2];
       if (slot_rec[0] && !slot_fits[0]) begin
         new_part = 1'b1;
@@ -204,8 +272,8 @@ module mc_rxbuf_parse
       rec <= out_rec;
       if (new_part) begin
         part_hdr_q  <= slot_hdr[part_slot];
-        part_have_q <= HaveW'(PosW'(PayBytes - 2) - slot_pos[part_slot]);
-        part_data_q <= slot_data[part_slot];
+        part_skip_q <= SkipW'(slot_pos[part_slot] + PosW'(RecHdrBytes) - PosW'(TailLo));
+        part_tail_q <= acc_payload[8*TailLo+:TailW];
       end
     end
   end
@@ -218,6 +286,10 @@ module mc_rxbuf_parse
   a_part_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     acc_valid && part_valid_q |-> part_rem <= 6'(PayBytes));
+
+  a_part_in_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid && new_part |-> slot_pos[part_slot] + PosW'(RecHdrBytes) >= PosW'(TailLo));
 
   a_two_ends :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !too_many);
