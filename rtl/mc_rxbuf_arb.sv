@@ -154,31 +154,29 @@ module mc_rxbuf_arb
       .hit  (upd_oh)
   );
 
-  // One module for every channel, so synthesis maps its logic once
   for (genvar c = 0; c < N; c++) begin : g_chan
     logic [Slots-1:0] sel;
-    logic [      1:0] inc;
+    near_t            base;
+    logic [  NearW:0] sum;
 
+    // New beats of this cycle count at once, so a beat written into an idle
+    // channel is eligible in the next cycle.
     always_comb begin
       for (int s = 0; s < int'(Slots); s++) sel[s] = upd_oh[s][c];
-      inc = {inc_oh[1][c], inc_oh[0][c]};
+      base = near_q[c];
+      for (int s = 0; s < int'(Slots); s++) if (sel[s]) base = new_near[s];
+      sum = (NearW + 1)'(base) + (NearW + 1)'(inc_oh[0][c]) + (NearW + 1)'(inc_oh[1][c]);
     end
 
-    mc_rxbuf_arb_chan #(
-        .CntW (CntW),
-        .NearW(NearW),
-        .Slots(Slots)
-    ) u_chan (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .sel      (sel),
-        .new_near (new_near),
-        .new_count(new_count),
-        .inc      (inc),
-        .pick     (pick_oh[c]),
-        .near_q   (near_q[c]),
-        .count_q  (count_q[c])
-    );
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        near_q[c]  <= '0;
+        count_q[c] <= '0;
+      end else begin
+        near_q[c] <= clip((CntW + 1)'(sum)) - near_t'(pick_oh[c]);
+        for (int s = 0; s < int'(Slots); s++) if (sel[s]) count_q[c] <= new_count[s];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

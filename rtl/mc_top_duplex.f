@@ -25,7 +25,6 @@ rtl/mc_train.sv
 rtl/mc_link_phy.sv
 rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv
-rtl/mc_rxbuf_arb_chan.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf_onehot.sv

@@ -12,7 +12,6 @@ rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv
-rtl/mc_rxbuf_arb_chan.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf_onehot.sv

@@ -2,7 +2,6 @@ rtl/mc_pkg.sv
 rtl/mc_ram_sp.sv
 rtl/mc_rf_1r1w.sv
 rtl/mc_rxbuf_parse.sv
-rtl/mc_rxbuf_arb_chan.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf_onehot.sv
