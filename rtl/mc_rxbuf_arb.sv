@@ -25,37 +25,13 @@ module mc_rxbuf_arb
     output logic     [N-1:0] has_beat
 );
 
-  localparam int unsigned NearW = 2;
-  localparam int unsigned NearMax = 3;
-  localparam int unsigned Slots = 3;
-
   typedef logic [CntW-1:0] count_t;
-  typedef logic [NearW-1:0] near_t;
-
-  function automatic near_t clip(logic [CntW:0] value);
-    return (value > (CntW + 1)'(NearMax)) ? near_t'(NearMax) : near_t'(value);
-  endfunction
 
   // ===========================================================================
-  // Per-channel near counts
+  // New beats
   // ===========================================================================
 
-  // The pick reads only a two-bit count per channel, the beats not yet
-  // picked saturated at three. The full count is kept by index and updated a
-  // cycle after its events, and each update refreshes the near count of its
-  // channel. A near count is never above the true count and is zero exactly
-  // when the true count is zero.
-  near_t    [      N-1:0] near_q;
-  count_t                 count_q   [N];
-  logic     [        1:0] inc_q;
-  mc_chan_t [        1:0] inc_chan_q;
-
-  logic     [      N-1:0] pick_oh;
-  logic     [1:0][N-1:0] inc_oh;
-
-  always_comb begin
-    for (int c = 0; c < int'(N); c++) has_beat[c] = near_q[c] != '0;
-  end
+  logic [1:0][N-1:0] inc_oh;
 
   mc_rxbuf_onehot #(
       .W      (ChanW),
@@ -77,6 +53,7 @@ module mc_rxbuf_arb
   logic     [N-1:0] masked;
   logic     [N-1:0] pool;
   logic     [N-1:0] above;
+  logic     [N-1:0] pick_oh;
   logic     [N-1:0] lat_mask_q;
   logic     [N-1:0] bulk_mask_q;
   logic             pick_lat;
@@ -95,7 +72,7 @@ module mc_rxbuf_arb
     // Bits above the lowest pool bit, as a parallel prefix OR
     above    = pool << 1;
     for (int l = 1; l < int'(N); l = l * 2) above = above | (above << l);
-    pick_oh = pick_any ? (pool & ~above) : '0;
+    pick_oh   = pick_any ? (pool & ~above) : '0;
 
     pick      = pick_any;
     pick_chan = '0;
@@ -105,38 +82,58 @@ module mc_rxbuf_arb
   end
 
   // ===========================================================================
-  // Count update
+  // Per-channel beat counts
   // ===========================================================================
 
-  // Slot 0 is last cycle's grant, slots 1 and 2 last cycle's new beats. The
-  // first slot naming a channel applies all of that channel's events.
-  logic     [Slots-1:0]         ev_valid;
-  mc_chan_t [Slots-1:0]         ev_chan;
-  logic     [Slots-1:0]         owner;
-  count_t   [Slots-1:0]         new_count;
-  near_t    [Slots-1:0]         new_near;
-  logic     [Slots-1:0][N-1:0] upd_oh;
+  // Each channel counts its beats not yet picked. The count moves by one
+  // step between minus one and plus two, and every outcome is prepared from
+  // registers and the new beats, so the late pick only selects among them.
+  count_t [N-1:0] count_q;
 
-  always_comb begin
-    ev_valid   = {inc_q[1], inc_q[0], grant_valid};
-    ev_chan[0] = grant_chan;
-    ev_chan[1] = inc_chan_q[0];
-    ev_chan[2] = inc_chan_q[1];
+  for (genvar c = 0; c < N; c++) begin : g_chan
+    logic   inc_one;
+    logic   inc_two;
+    count_t count_inc1;
+    count_t count_inc2;
+    count_t count_dec1;
+    count_t count_pick;
+    count_t count_keep;
+    logic   busy_pick;
+    logic   busy_keep;
 
-    for (int s = 0; s < int'(Slots); s++) begin
-      logic [CntW:0] total;
-      owner[s] = ev_valid[s];
-      for (int j = 0; j < s; j++) if (ev_valid[j] && ev_chan[j] == ev_chan[s]) owner[s] = 1'b0;
+    always_comb begin
+      inc_one    = inc_oh[0][c] ^ inc_oh[1][c];
+      inc_two    = inc_oh[0][c] & inc_oh[1][c];
+      count_inc1 = count_q[c] + count_t'(1);
+      count_inc2 = count_q[c] + count_t'(2);
+      count_dec1 = count_q[c] - count_t'(1);
 
-      total = (CntW + 1)'(count_q[ev_chan[s]]);
-      for (int j = 0; j < int'(Slots); j++) begin
-        if (ev_valid[j] && ev_chan[j] == ev_chan[s]) begin
-          if (j == 0) total = total - 1'b1;
-          else total = total + 1'b1;
-        end
+      // A beat arriving in the cycle of a pick keeps the channel busy
+      if (inc_two) begin
+        count_pick = count_inc1;
+        count_keep = count_inc2;
+      end else if (inc_one) begin
+        count_pick = count_q[c];
+        count_keep = count_inc1;
+      end else begin
+        count_pick = count_dec1;
+        count_keep = count_q[c];
       end
-      new_count[s] = count_t'(total);
-      new_near[s]  = clip(total);
+      busy_pick = inc_two || inc_one || (count_q[c] > count_t'(1));
+      busy_keep = inc_two || inc_one || has_beat[c];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[c]  <= '0;
+        has_beat[c] <= 1'b0;
+      end else if (pick_oh[c]) begin
+        count_q[c]  <= count_pick;
+        has_beat[c] <= busy_pick;
+      end else begin
+        count_q[c]  <= count_keep;
+        has_beat[c] <= busy_keep;
+      end
     end
   end
 
@@ -144,49 +141,12 @@ module mc_rxbuf_arb
   // Registers
   // ===========================================================================
 
-  mc_rxbuf_onehot #(
-      .W      (ChanW),
-      .Outputs(N),
-      .Sources(Slots)
-  ) u_upd_dec (
-      .valid(owner),
-      .index(ev_chan),
-      .hit  (upd_oh)
-  );
-
-  for (genvar c = 0; c < N; c++) begin : g_chan
-    logic [Slots-1:0] sel;
-    near_t            base;
-    logic [  NearW:0] sum;
-
-    // New beats of this cycle count at once, so a beat written into an idle
-    // channel is eligible in the next cycle.
-    always_comb begin
-      for (int s = 0; s < int'(Slots); s++) sel[s] = upd_oh[s][c];
-      base = near_q[c];
-      for (int s = 0; s < int'(Slots); s++) if (sel[s]) base = new_near[s];
-      sum = (NearW + 1)'(base) + (NearW + 1)'(inc_oh[0][c]) + (NearW + 1)'(inc_oh[1][c]);
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        near_q[c]  <= '0;
-        count_q[c] <= '0;
-      end else begin
-        near_q[c] <= clip((CntW + 1)'(sum)) - near_t'(pick_oh[c]);
-        for (int s = 0; s < int'(Slots); s++) if (sel[s]) count_q[c] <= new_count[s];
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lat_mask_q  <= '0;
       bulk_mask_q <= '0;
       grant_valid <= 1'b0;
       grant_chan  <= '0;
-      inc_q       <= '0;
-      inc_chan_q  <= '0;
     end else begin
       // Round robin restarts above the channel just served
       if (pick_any && pick_lat) lat_mask_q <= above;
@@ -194,8 +154,6 @@ module mc_rxbuf_arb
 
       grant_valid <= pick_any;
       grant_chan  <= pick_chan;
-      inc_q       <= inc_valid;
-      inc_chan_q  <= inc_chan;
     end
   end
 
@@ -209,28 +167,12 @@ module mc_rxbuf_arb
   a_grant_has_beat :
   assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> |(pick_oh & has_beat));
 
-  for (genvar s = 0; s < Slots; s++) begin : g_slot_check
-    a_count_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      owner[s] |-> new_count[s] <= count_t'(CFG.rx_cells));
-  end
-
-`ifndef SYNTHESIS
-  // The near count is never above the count of beats not yet picked, and is
-  // zero only when that count is zero
   for (genvar c = 0; c < N; c++) begin : g_check
-    int unsigned pending;
+    a_count_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[c] <= count_t'(CFG.rx_cells));
 
-    always_comb begin
-      pending = int'(count_q[c]) + int'(inc_q[0] && inc_chan_q[0] == mc_chan_t'(c)) +
-                int'(inc_q[1] && inc_chan_q[1] == mc_chan_t'(c)) -
-                int'(grant_valid && grant_chan == mc_chan_t'(c));
-    end
-
-    a_near_within_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      int'(near_q[c]) <= pending && ((near_q[c] == '0) == (pending == 0)));
+    a_busy_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) has_beat[c] == (count_q[c] != '0));
   end
-`endif
 
 endmodule

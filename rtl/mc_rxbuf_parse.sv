@@ -92,11 +92,12 @@ module mc_rxbuf_parse
   logic        [TailW-1:0] part_tail_q;
 
   logic        [      5:0] part_rem;
+  mc_cell_t                part_cell;
   mc_cell_t                part_done;
 
-  assign part_rem = data_len(part_hdr_q) + 6'(part_skip_q) - 6'(TailBytes);
-  assign part_done = join_window({acc_payload[CellW-1:0], part_tail_q}, part_skip_q) &
-      keep_mask(part_hdr_q.len_m1, 1'b0);
+  assign part_rem  = data_len(part_hdr_q) + 6'(part_skip_q) - 6'(TailBytes);
+  assign part_cell = join_window({acc_payload[CellW-1:0], part_tail_q}, part_skip_q);
+  assign part_done = part_cell & keep_mask(part_hdr_q.len_m1, 1'b0);
 
   // ===========================================================================
   // Per-position decode
@@ -139,7 +140,7 @@ module mc_rxbuf_parse
   // Header chain
   // ===========================================================================
 
-  logic        [PosW-1:0]            first_pos;
+  logic        [ PosW-1:0]           first_pos;
   pos_oh_t     [Slots-1:0]           slot_oh;
   logic        [Slots-1:0]           slot_rec;
   logic        [Slots-1:0]           slot_fits;
@@ -189,11 +190,11 @@ module mc_rxbuf_parse
   mc_cell_t            second_data;
 
   always_comb begin
-    first_start  = OffW'(first_pos) + OffW'(RecHdrBytes);
+    first_start = OffW'(first_pos) + OffW'(RecHdrBytes);
     second_start = OffW'(slot_pos[1]) + OffW'(RecHdrBytes);
-    first_data   = pay_window(acc_payload, first_start) &
+    first_data = pay_window(acc_payload, first_start) &
         keep_mask(slot_hdr[0].len_m1, rec_is_release(slot_hdr[0]));
-    second_data  = pay_window(acc_payload, second_start) &
+    second_data = pay_window(acc_payload, second_start) &
         keep_mask(slot_hdr[1].len_m1, rec_is_release(slot_hdr[1]));
   end
 

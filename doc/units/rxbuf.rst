@@ -26,8 +26,8 @@ The unit is built from the modules below.
   first cell.
 - ``mc_rxbuf_link`` links each finished beat behind its channel's last beat
   and keeps the tail pointers, the two link files and their selector.
-- ``mc_rxbuf_arb`` picks one channel per cycle from per-channel beat counts
-  saturated at three, and keeps the full counts by channel number.
+- ``mc_rxbuf_arb`` picks one channel per cycle from a busy flag per channel,
+  and keeps each channel's count of beats not yet picked.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
 - ``mc_rxbuf_onehot`` decodes channel and cell numbers into the one-hot
@@ -110,6 +110,18 @@ the partial record and completes in the next accepted flit. At most two
 records end in one flit. A third end is a protocol error, is reported by the
 assertion ``a_two_ends`` and is not handled.
 
+The parser finds the record headers with a one-hot chain. Each payload
+position decodes the record that a header there would start, into the
+position after that record or the end of the payload. The first header
+position is known from registers (zero, or the remainder of the partial
+record), and two steps of the chain select the second and third headers. The
+data of a complete record is cut from the payload by a byte shifter with one
+stage per offset bit. The first record's offset depends on registers only.
+A partial record is kept as a copy of the last 31 payload bytes, taken from
+fixed positions, and its data offset among them. Its cell is joined with the first
+bytes of the next payload by a second shifter on that registered offset, so
+the cycle that finds the partial record only selects its header and offset.
+
 4.2 Credit and packet checks
 ----------------------------
 
@@ -180,14 +192,14 @@ of the latency class are served first. Within each class the channels are
 served round robin, starting above the last channel served. Beats of different
 channels interleave freely, and one channel can be picked in every cycle.
 
-The pick reads a two-bit count per channel, the beats not yet picked
-saturated at three. A pick lowers it and a new beat raises it in the same
-cycle. The full 12-bit count of each channel is held in a table read and
-written by channel number. In the cycle after a pick or a new beat, the table
-entry of each named channel is updated once with all of that cycle's events of
-the channel, and the two-bit count of that channel is reloaded from the new
-value together with the events of the current cycle. The two-bit count is
-never above the full count and is zero exactly when the full count is zero.
+Each channel has a 12-bit count of beats not yet picked and a busy flag that
+is set exactly when the count is not zero. The pick reads only the busy
+flags. In every cycle a channel's count moves by its new beats, at most two,
+less one when it is picked. The four possible counts and flags are formed from
+registers and the new beats, and the pick only selects among them, so the
+count update adds no carry chain to the pick path. The pick finds the lowest
+request above the round-robin mask with a parallel prefix OR over the 256
+requests, and the same prefix gives the mask for the next pick.
 
 ``rx_chan_ready`` is sampled in the pick cycle. No more than 3 beats are picked
 and not yet accepted over all channels, because the output queue holds three
