@@ -358,8 +358,18 @@ Timing               Not reached
 ==================== ==========================================================
 
 The machine was shared with several other runs, so these times are long.
-No cell count, area, slack or worst path is therefore reported for this
-unit, and timing closure at 333 MHz is not shown.
+
+The parser and the output arbiter were then restructured as described in
+sections 4.1 and 4.5. The parser keeps a partial record at fixed payload
+positions and no longer shifts its data in the cycle that finds it, and the
+arbiter has no table read by channel number and no 256-bit carry chain. The
+unit synthesis above has not yet been run on the restructured design, because
+no synthesis slot of the shared machine became free for it. No cell count,
+area, slack or worst path is therefore reported for this unit, and timing
+closure at 333 MHz is not shown. Note that the unit constraints give every
+input 40% of the period as input delay, so the parse of ``acc_payload`` has
+about 1,750 ps in the unit run, less than it has behind the registered
+outputs of ``mc_rxchk``.
 
 7. Verification
 ===============
@@ -425,6 +435,10 @@ on seeds 1 to 3 and the build A tests ``throughput``, ``throughput_one``,
 ``throughput_stalled``, ``latency_idle``, ``latency_bulk``, ``credit_return``
 and ``random_traffic`` on seed 1 (``make top``) printed the same output,
 cycle counts and measured figures included.
+
+The restructured parser and arbiter were checked the same way. The unit test
+on seeds 1 to 3 (``make unit U=rxbuf``) printed the same output as the design
+before them, cycle counts included. The top-level tests were not run on them.
 
 The macro models return a scrambled word for a read of a register file entry
 written at the same edge, and after a write to a RAM, so a design that relied
