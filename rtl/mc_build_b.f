@@ -19,6 +19,8 @@ rtl/mc_pack.sv
 rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
+rtl/mc_train_fsm.sv
+rtl/mc_train_send.sv
 rtl/mc_train_tx.sv
 rtl/mc_link_phy_tx.sv
 rtl/mc_stats_bank.sv
@@ -35,6 +37,7 @@ rtl/mc_ddr_in.sv
 rtl/mc_sbfc_rx.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
+rtl/mc_train_receive.sv
 rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv

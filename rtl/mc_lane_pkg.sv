@@ -276,4 +276,29 @@ package mc_lane_pkg;
     return next;
   endfunction
 
+  // ===========================================================================
+  // Training state machine and its halves
+  // ===========================================================================
+
+  // State machine outputs that the halves read, all from flops
+  typedef struct packed {
+    mc_train_state_e state;
+    logic            quiet;
+    logic            discovered;    // peer seen in this round
+    logic            attempt_over;  // attempt timer past ctrl.train_timeout
+  } mc_train_view_t;
+
+  // Round progress and the peer message, from the receiving half
+  typedef struct packed {
+    logic search_ok;      // Wait PHY may move to Discover
+    logic found;          // peer seen in Discover
+    logic exch_enter;     // Discover moves to Exchange
+    logic round_restart;  // Discover or Exchange starts a new round
+    logic take;           // exchange message taken
+    logic peer_req;
+    logic peer_grant;
+    logic peer_ready;
+    logic peer_run_full;  // run of peer flits or frames without training
+  } mc_train_round_t;
+
 endpackage

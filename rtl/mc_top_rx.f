@@ -8,6 +8,8 @@ rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
+rtl/mc_train_fsm.sv
+rtl/mc_train_receive.sv
 rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv

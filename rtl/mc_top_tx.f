@@ -19,6 +19,8 @@ rtl/mc_pack.sv
 rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
+rtl/mc_train_fsm.sv
+rtl/mc_train_send.sv
 rtl/mc_train_tx.sv
 rtl/mc_link_phy_tx.sv
 rtl/mc_stats_bank.sv

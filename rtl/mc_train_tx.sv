@@ -49,34 +49,31 @@ module mc_train_tx
     output logic         link_down_evt
 );
 
-  // ===========================================================================
-  // Timers and thresholds
-  // ===========================================================================
-
   localparam int unsigned PeerFrames = 2;  // normal frames that show an active peer
   localparam int unsigned FramesW = $clog2(PeerFrames + 1);
 
-  mc_train_state_e               state;
-  logic            [ QuietW-1:0] quiet_count;
-  logic            [       23:0] attempt_timer;
-  logic            [  HoldW-1:0] hold_count;
-  logic                          retraining;
+  // ===========================================================================
+  // Nets between the transmit half and the state machine
+  // ===========================================================================
 
-  // Round state
-  logic                          discovered;
-  logic                          req;
-  logic                          grant;
-  logic                          peer_word;
-  logic                          peer_ready;
-  logic                          init_pending;
-  mc_seq_t                       peer_exp;
-  logic            [  Lanes-1:0] peer_rx_set;
-  logic            [FramesW-1:0] frame_run;
-  logic            [ CountW-1:0] train_count;
-  mc_tx_map_t                    tx_map;
+  // The attempt limit is read by the state machine alone here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mc_train_view_t              view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mc_train_state_e             state;
+  logic                        quiet;
+  logic                        discovered;
+  logic                        go_active;
+  mc_train_msg_t               tx_msg;
+  mc_link_state_e              link_state;
+  logic            [Lanes-1:0] peer_rx_set;
+  mc_seq_t                     peer_exp_now;
+  logic                        peer_width_ok;
+  mc_width_e                   tx_width_next;
 
-  // Transmit map from the set the peer receives
-  assign tx_map = tx_map_of(peer_rx_set);
+  assign state      = view.state;
+  assign quiet      = view.quiet;
+  assign discovered = view.discovered;
 
   // ===========================================================================
   // Received messages
@@ -85,260 +82,101 @@ module mc_train_tx
   logic msg_valid;
   logic msg_exch;
   logic msg_benign;
-  logic quiet;
+  logic take_exchange;
+  logic new_round;
 
-  assign quiet      = quiet_count != '0;
-  assign msg_valid  = sb_train_valid && !quiet;
-  assign msg_exch   = sb_train.kind == 2'(MSG_EXCHANGE);
+  assign msg_valid = sb_train_valid && !quiet;
+  assign msg_exch = sb_train.kind == 2'(MSG_EXCHANGE);
 
   // Trailing exchange frames of the round just finished are harmless
   assign msg_benign = msg_exch && sb_train.ready && !sb_train.req;
 
-  // ===========================================================================
-  // Exchange rules
-  // ===========================================================================
-
-  mc_exch_t exch;
-  mc_exch_t exch_next;
-  logic     take_exchange;
-  logic     go_active;
-  logic     new_round;
-
+  // Exchange frames count only after a training frame of the round
   assign take_exchange = msg_valid && msg_exch &&
       (state == T_EXCH || (state == T_DISC && discovered));
-
-  assign exch = '{
-          req: req,
-          grant: grant,
-          peer_word: peer_word,
-          ready: peer_ready,
-          init: init_pending
-      };
-  assign exch_next = exchange_next(
-      exch,
-      take_exchange,
-      sb_train.req,
-      sb_train.grant,
-      sb_train.ready,
-      state == T_EXCH && frame_run == FramesW'(PeerFrames)
-  );
-
-  logic [Lanes-1:0] peer_set_now;
-  logic             peer_width_ok;
-
-  assign peer_set_now = (take_exchange && !sb_train.req) ? sb_train.rx_lanes : peer_rx_set;
-  assign peer_width_ok = width_of(peer_set_now) != W_NONE;
-  assign go_active     = (state == T_EXCH || take_exchange) && !exch_next.req && exch_next.peer_word &&
-      exch_next.ready && peer_width_ok;
-
   assign new_round = state == T_EXCH && msg_valid && !msg_exch && !sb_train.seen;
 
   // ===========================================================================
-  // Retrain causes
+  // Normal frames in a row while exchanging
   // ===========================================================================
 
-  logic retrain_cause;
-  logic attempt_over;
+  logic [FramesW-1:0] frame_run;
 
-  assign retrain_cause = ctrl.retrain_req || retrain_req || (msg_valid && !msg_benign);
-  assign attempt_over  = (ctrl.train_timeout != '0) && (attempt_timer >= ctrl.train_timeout);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frame_run <= '0;
+    else if (state != T_EXCH || sb_train_valid) frame_run <= '0;
+    else if (sb_normal_valid && frame_run != FramesW'(PeerFrames)) frame_run <= frame_run + 1'b1;
+  end
 
   // ===========================================================================
   // State machine
   // ===========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state         <= T_RESET;
-      quiet_count   <= QuietW'(QuietCycles);
-      attempt_timer <= '0;
-      hold_count    <= '0;
-      retraining    <= 1'b0;
-      discovered    <= 1'b0;
-      req           <= 1'b1;
-      grant         <= 1'b0;
-      peer_word     <= 1'b0;
-      peer_ready    <= 1'b0;
-      init_pending  <= 1'b1;
-      peer_exp      <= '0;
-      peer_rx_set   <= '0;
-      tx_width      <= W_NONE;
-      tx_lane_en    <= '0;
-      tx_lane_slot  <= '0;
-      frame_run     <= '0;
-      link          <= '0;
-      retrain_evt   <= 1'b0;
-      timeout_evt   <= 1'b0;
-      link_up_evt   <= 1'b0;
-      link_down_evt <= 1'b0;
-    end else begin
-      link.init     <= 1'b0;
-      link.resume   <= 1'b0;
-      retrain_evt   <= 1'b0;
-      timeout_evt   <= 1'b0;
-      link_up_evt   <= 1'b0;
-      link_down_evt <= 1'b0;
-      if (quiet_count != '0) quiet_count <= quiet_count - 1'b1;
+  mc_train_round_t round;
 
-      // Attempt timer
-      if (state == T_WAIT || state == T_DISC || state == T_EXCH) begin
-        attempt_timer <= attempt_timer + 1'b1;
-      end else begin
-        attempt_timer <= '0;
-      end
-
-      // Normal frames in a row while exchanging
-      if (state != T_EXCH || sb_train_valid) frame_run <= '0;
-      else if (sb_normal_valid && frame_run != FramesW'(PeerFrames)) frame_run <= frame_run + 1'b1;
-
-      // Exchange rules
-      req          <= exch_next.req;
-      grant        <= exch_next.grant;
-      peer_word    <= exch_next.peer_word;
-      peer_ready   <= exch_next.ready;
-      init_pending <= exch_next.init;
-      if (take_exchange && !sb_train.req) begin
-        peer_exp    <= sb_train.exp_seq;
-        peer_rx_set <= sb_train.rx_lanes;
-      end
-
-      case (state)
-        // -----------------------------------------------------------------
-        T_RESET: begin
-          state <= ctrl.link_enable ? T_WAIT : T_DOWN;
-        end
-
-        // -----------------------------------------------------------------
-        T_WAIT: begin
-          if (!ctrl.link_enable) state <= T_DOWN;
-          else if (attempt_over) begin
-            timeout_evt <= 1'b1;
-            hold_count  <= HoldW'(DownHold);
-            state       <= T_DOWN;
-          end else if (!quiet) begin
-            state <= T_DISC;
-          end
-        end
-
-        // -----------------------------------------------------------------
-        T_DISC, T_EXCH: begin
-          if (!ctrl.link_enable) begin
-            state <= T_DOWN;
-          end else if (attempt_over) begin
-            timeout_evt <= 1'b1;
-            hold_count  <= HoldW'(DownHold);
-            state       <= T_DOWN;
-          end else if (go_active) begin
-            state         <= T_START;
-            link.init     <= exch_next.init;
-            link.resume   <= !exch_next.init;
-            link.peer_exp <= (take_exchange && !sb_train.req) ? sb_train.exp_seq : peer_exp;
-          end else if (new_round) begin
-            state <= T_DISC;
-          end else if (state == T_DISC && msg_valid) begin
-            // Exchange frames count only after a training frame of the round
-            if (!discovered) discovered <= !msg_exch;
-            else if (msg_exch || sb_train.seen) state <= T_EXCH;
-          end
-        end
-
-        // -----------------------------------------------------------------
-        T_START: begin
-          state       <= T_ACTIVE;
-          link.active <= 1'b1;
-          link_up_evt <= 1'b1;
-          retraining  <= 1'b0;
-        end
-
-        // -----------------------------------------------------------------
-        T_ACTIVE: begin
-          if (!ctrl.link_enable) begin
-            state         <= T_DOWN;
-            link.active   <= 1'b0;
-            link_down_evt <= 1'b1;
-            hold_count    <= '0;
-          end else if (retrain_cause) begin
-            state         <= T_RETRAIN;
-            link.active   <= 1'b0;
-            link_down_evt <= 1'b1;
-            retrain_evt   <= 1'b1;
-            retraining    <= 1'b1;
-          end
-        end
-
-        // -----------------------------------------------------------------
-        T_RETRAIN: begin
-          state <= T_DISC;
-        end
-
-        // -----------------------------------------------------------------
-        default: begin
-          if (hold_count != '0) hold_count <= hold_count - 1'b1;
-          else if (ctrl.link_enable) state <= T_WAIT;
-        end
-      endcase
-
-      // Round start: clear the round state, keep the request and init flags
-      if (new_round && !go_active) begin
-        discovered <= 1'b1;
-        grant      <= 1'b0;
-        peer_word  <= 1'b0;
-        peer_ready <= 1'b0;
-      end
-      if (state != T_DISC && state != T_EXCH && state != T_START) begin
-        discovered <= 1'b0;
-        grant      <= 1'b0;
-        peer_word  <= 1'b0;
-        peer_ready <= 1'b0;
-      end
-
-      // Activation
-      if (state == T_START) begin
-        tx_width      <= tx_map.width;
-        tx_lane_en    <= tx_map.lane_en;
-        tx_lane_slot  <= tx_map.lane_slot;
-        link.tx_width <= tx_map.width;
-        link.rx_width <= W_NONE;
-        init_pending  <= 1'b0;
-        discovered    <= 1'b0;
-        grant         <= 1'b0;
-        peer_word     <= 1'b0;
-        peer_ready    <= 1'b0;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Lane control
-  // ===========================================================================
-
-  assign tx_active = state == T_ACTIVE;
-
-  // ===========================================================================
-  // Training words
-  // ===========================================================================
+  // A training frame of a new round counts as the peer seen in it
+  assign round = '{
+          search_ok: !quiet,
+          found: msg_valid && !msg_exch,
+          exch_enter: msg_valid && discovered && (msg_exch || sb_train.seen),
+          round_restart: new_round,
+          take: take_exchange,
+          peer_req: sb_train.req,
+          peer_grant: sb_train.grant,
+          peer_ready: sb_train.ready,
+          peer_run_full: frame_run == FramesW'(PeerFrames)
+      };
 
   // This end receives no lanes, so rx_lanes and exp are sent as zero
-  mc_train_msg_t tx_msg;
+  mc_train_fsm u_fsm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .round        (round),
+      .round_clear  (new_round && !go_active),
+      .clear_found  (1'b1),
+      .retrain_cause(retrain_req || (msg_valid && !msg_benign)),
+      .peer_width_ok(peer_width_ok),
+      .peer_exp_now (peer_exp_now),
+      .tx_width_next(tx_width_next),
+      .rx_width_next(W_NONE),
+      .exp_seq      ('0),
+      .rx_lanes     ('0),
+      .view         (view),
+      .go_active    (go_active),
+      .msg          (tx_msg),
+      .link_state   (link_state),
+      .link         (link),
+      .retrain_evt  (retrain_evt),
+      .timeout_evt  (timeout_evt),
+      .link_up_evt  (link_up_evt),
+      .link_down_evt(link_down_evt)
+  );
 
-  always_comb begin
-    tx_msg       = '0;
-    tx_msg.kind  = (state == T_EXCH || state == T_START) ? MSG_EXCHANGE : MSG_TRAIN;
-    tx_msg.seen  = discovered && state == T_DISC;
-    tx_msg.req   = req;
-    tx_msg.grant = grant;
-    tx_msg.ready = !req && peer_word;
-    for (int p = 0; p < Lanes; p++) begin
-      train_word[p] = make_train_word(LaneIdxW'(p), train_count, tx_msg);
-    end
-  end
+  // ===========================================================================
+  // Transmit lanes
+  // ===========================================================================
 
-  assign train_valid = state != T_RESET;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) train_count <= '0;
-    else if (train_valid && train_take) train_count <= train_count + 1'b1;
-  end
+  mc_train_send u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .state        (state),
+      .msg          (tx_msg),
+      .capture      (take_exchange && !sb_train.req),
+      .peer_exp_in  (sb_train.exp_seq),
+      .peer_lanes_in(sb_train.rx_lanes),
+      .tx_active    (tx_active),
+      .tx_width     (tx_width),
+      .tx_lane_en   (tx_lane_en),
+      .tx_lane_slot (tx_lane_slot),
+      .train_valid  (train_valid),
+      .train_word   (train_word),
+      .train_take   (train_take),
+      .peer_rx_set  (peer_rx_set),
+      .peer_exp_now (peer_exp_now),
+      .peer_width_ok(peer_width_ok),
+      .tx_width_next(tx_width_next)
+  );
 
   // ===========================================================================
   // Status
@@ -346,7 +184,7 @@ module mc_train_tx
 
   always_comb begin
     status          = '0;
-    status.state    = link_state_of(state, retraining);
+    status.state    = link_state;
     status.tx_width = tx_width;
     status.tx_lanes = peer_rx_set;
   end
@@ -355,18 +193,8 @@ module mc_train_tx
   // Assertions
   // ===========================================================================
 
-  a_init_xor_resume :
-  assert property (@(posedge clk) disable iff (!rst_n) !(link.init && link.resume));
-
-  a_pulse_before_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link.init || link.resume |-> !link.active ##1 link.active);
-
   a_active_width :
   assert property (@(posedge clk) disable iff (!rst_n) link.active |-> link.tx_width != W_NONE);
-
-  a_no_active_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) state == T_START |-> !req && peer_word);
 
   a_quiet_ignored :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !take_exchange && !new_round);

@@ -19,6 +19,28 @@ lanes with training words while the link is not active and reads the
 receive lanes through their registered lane view and their deskewed training
 slots.
 
+The training logic of both builds is made of the shared modules below. Each
+of ``mc_train``, ``mc_train_tx`` and ``mc_train_rx`` instantiates the state
+machine and the halves that its build has, and adds only what differs.
+
+================== ==================================================================
+Module             Contents
+================== ==================================================================
+mc_train_fsm       States of section 4, handshake flags of section 6.2, timers of
+                   section 8, ``link`` and the events, the message sent
+mc_train_receive   ``mc_train_disc``, messages read from training slots, the peer
+                   flit run, round restarts and the lane retrain causes
+mc_train_send      Recorded peer ``exp`` and ``rx_lanes``, transmit lane map and
+                   training words
+================== ==================================================================
+
+``mc_train`` uses all three. ``mc_train_tx`` uses the state machine and the
+transmit half and reads the messages from sideband frames. ``mc_train_rx``
+uses the state machine and the receive half and sends sideband frames. The
+state machine reports its state to the halves in ``mc_train_view_t`` and takes
+the round progress and the peer message in ``mc_train_round_t``, both in
+``mc_lane_pkg``.
+
 2. Ports of mc_link_phy
 =======================
 
@@ -99,8 +121,9 @@ a lane in use loses lock or its deskew FIFO overflows.
 5. Discovery
 ============
 
-Discovery is placed in ``mc_train_disc``, which ``mc_train`` and, in build B,
-``mc_train_rx`` instantiate. It holds the qualification counts, the step of
+Discovery is placed in ``mc_train_disc``, which the receive half
+``mc_train_receive`` instantiates for ``mc_train`` and, in build B,
+``mc_train_rx``. It holds the qualification counts, the step of
 the round, the alignment request and the receive lane map. The state machine
 of its parent steers it with the three controls below, of which at most one is
 asserted in a cycle (an assertion checks it).
@@ -326,9 +349,9 @@ direction of the handshake uses its own medium. ``mc_link_phy_tx`` in
 and exchange words on the lanes and reads the receiver's messages from
 sideband training frames. ``mc_link_phy_rx`` in ``mc_top_rx`` holds
 ``mc_lane_rx`` and ``mc_train_rx``, which discovers the lanes as in section 5
-and sends its messages in sideband training frames. Both follow the states of
-section 4 with their round rules and the handshake of section 6.2.
-``mc_link_phy`` and ``mc_train`` serve build A only and are unchanged.
+and sends its messages in sideband training frames. Both run the state machine
+``mc_train_fsm`` of section 4 with their own round rules, and the handshake of
+section 6.2. ``mc_link_phy`` and ``mc_train`` serve build A only.
 
 11.2 Ports
 ----------

@@ -3,6 +3,9 @@ rtl/mc_lane_pkg.sv
 rtl/mc_lane_tx.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
+rtl/mc_train_fsm.sv
+rtl/mc_train_receive.sv
+rtl/mc_train_send.sv
 rtl/mc_train.sv
 rtl/mc_link_phy.sv
 dv/unit/lane/tb_lane_fmt.sv
