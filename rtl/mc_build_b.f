@@ -21,7 +21,6 @@ rtl/mc_replay.sv
 rtl/mc_lane_tx.sv
 rtl/mc_train_fsm.sv
 rtl/mc_train_send.sv
-rtl/mc_train_tx.sv
 rtl/mc_link_phy_tx.sv
 rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
@@ -38,7 +37,6 @@ rtl/mc_sbfc_rx.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_receive.sv
-rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// mc_link_phy.sv : lanes and link training
+// mc_link_phy.sv : build A lanes and link training
 // =============================================================================
 
 module mc_link_phy
@@ -48,154 +48,131 @@ module mc_link_phy
 );
 
   // ===========================================================================
-  // Nets between lanes and training
+  // Nets between the halves and the state machine
   // ===========================================================================
 
-  logic                                   tx_active;
-  mc_width_e                              tx_width;
-  logic      [   Lanes-1:0]               tx_lane_en;
-  logic      [   Lanes-1:0][LaneIdxW-1:0] tx_lane_slot;
-  logic                                   train_valid;
-  logic      [   Lanes-1:0][   LaneW-1:0] train_word;
-  logic                                   train_take;
+  mc_train_view_t                       view;
+  logic                                 go_active;
+  mc_train_msg_t                        tx_msg;
+  mc_link_state_e                       link_state;
 
-  logic      [   Lanes-1:0][   LaneW-1:0] lane_word;
-  logic      [   Lanes-1:0]               lane_valid;
-  logic      [   Lanes-1:0]               lane_train;
-  logic      [   Lanes-1:0]               lane_lock;
-  logic                                   align_start;
-  logic      [  CountW-1:0]               align_count;
-  logic      [   Lanes-1:0]               lanes_used;
-  logic                                   aligned;
-  logic                                   align_err;
-  mc_width_e                              rx_width;
-  logic      [   Lanes-1:0][LaneIdxW-1:0] lane_phys;
-  logic                                   flit_en;
-  logic                                   rx_active;
-  // The stream flag is watched by the lane testbench only
+  // Only the handshake fields of a received message are read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   stream;
+  mc_train_msg_t                        rx_msg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   train_col;
-  logic      [   LaneW-1:0]               train_slot_word;
-  logic                                   lane_marker_err;
-  logic      [LaneIdxW-1:0]               lane_marker_lane;
-  logic                                   marker_fail;
-  logic                                   slot_valid;
-  flit_t                                  slot_flit;
+  mc_train_round_t                      round;
+  logic                                 lane_cause;
+  mc_width_e                            rx_width;
+  logic            [         Lanes-1:0] rx_good;
+  logic            [         Lanes-1:0] rx_peer_set;
+  logic            [Lanes*LaneIdxW-1:0] rx_lane_map;
+
+  mc_width_e                            tx_width;
+  logic            [         Lanes-1:0] peer_rx_set;
+  mc_seq_t                              peer_exp_now;
+  logic                                 peer_width_ok;
+  mc_width_e                            tx_width_next;
 
   // ===========================================================================
-  // Transmit lanes
+  // Training state machine
   // ===========================================================================
 
-  mc_lane_tx #(
-      .CFG   (CFG),
-      .flit_t(flit_t)
-  ) u_lane_tx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .active      (tx_active),
-      .width       (tx_width),
-      .lane_en     (tx_lane_en),
-      .lane_slot   (tx_lane_slot),
-      .train_valid (train_valid),
-      .train_word  (train_word),
-      .train_take  (train_take),
-      .flit_valid  (flit_valid),
-      .flit_ready  (flit_ready),
-      .flit        (flit),
-      .phy_tx_data (phy_tx_data),
-      .phy_tx_valid(phy_tx_valid),
-      .phy_tx_ready(phy_tx_ready)
+  mc_train_fsm u_fsm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .round        (round),
+      .round_clear  (round.round_restart),
+      .clear_found  (1'b0),
+      .retrain_cause(retrain_req || lane_cause),
+      .peer_width_ok(peer_width_ok),
+      .peer_exp_now (peer_exp_now),
+      .tx_width_next(tx_width_next),
+      .rx_width_next(rx_width),
+      .exp_seq      (exp_seq),
+      .rx_lanes     (rx_peer_set),
+      .view         (view),
+      .go_active    (go_active),
+      .msg          (tx_msg),
+      .link_state   (link_state),
+      .link         (link),
+      .retrain_evt  (retrain_evt),
+      .timeout_evt  (timeout_evt),
+      .link_up_evt  (link_up_evt),
+      .link_down_evt(link_down_evt)
   );
 
   // ===========================================================================
   // Receive lanes
   // ===========================================================================
 
-  mc_lane_rx #(
+  mc_train_receive #(
       .CFG   (CFG),
       .flit_t(flit_t)
-  ) u_lane_rx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .phy_rx_data     (phy_rx_data),
-      .phy_rx_valid    (phy_rx_valid),
-      .phy_rx_lock     (phy_rx_lock),
-      .lane_word       (lane_word),
-      .lane_valid      (lane_valid),
-      .lane_train      (lane_train),
-      .lane_lock       (lane_lock),
-      .align_start     (align_start),
-      .align_count     (align_count),
-      .lanes_used      (lanes_used),
-      .aligned         (aligned),
-      .align_err       (align_err),
-      .width           (rx_width),
-      .lane_phys       (lane_phys),
-      .flit_en         (flit_en),
-      .marker_err_limit(ctrl.marker_err_limit),
-      .stream          (stream),
-      .train_col       (train_col),
-      .train_slot_word (train_slot_word),
-      .marker_err_evt  (lane_marker_err),
-      .marker_err_lane (lane_marker_lane),
-      .marker_fail     (marker_fail),
-      .rx_flit_valid   (slot_valid),
-      .rx_flit         (slot_flit)
-  );
-
-  // Flits reach the checker only while active
-  assign rx_flit_valid   = slot_valid && rx_active;
-  assign rx_flit         = slot_flit;
-  assign marker_err_evt  = lane_marker_err && rx_active;
-  assign marker_err_lane = lane_marker_lane;
-
-  // ===========================================================================
-  // Training
-  // ===========================================================================
-
-  mc_train #(
-      .CFG(CFG)
-  ) u_train (
+  ) u_receive (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctrl           (ctrl),
-      .exp_seq        (exp_seq),
-      .retrain_req    (retrain_req),
+      .phy_rx_data    (phy_rx_data),
+      .phy_rx_valid   (phy_rx_valid),
+      .phy_rx_lock    (phy_rx_lock),
       .phy_rx_ready   (phy_rx_ready),
-      .tx_active      (tx_active),
-      .tx_width       (tx_width),
-      .tx_lane_en     (tx_lane_en),
-      .tx_lane_slot   (tx_lane_slot),
-      .train_valid    (train_valid),
-      .train_word     (train_word),
-      .train_take     (train_take),
-      .lane_word      (lane_word),
-      .lane_valid     (lane_valid),
-      .lane_train     (lane_train),
-      .lane_lock      (lane_lock),
-      .align_start    (align_start),
-      .align_count    (align_count),
-      .lanes_used     (lanes_used),
-      .aligned        (aligned),
-      .align_err      (align_err),
+      .rx_flit_valid  (rx_flit_valid),
+      .rx_flit        (rx_flit),
+      .marker_err_evt (marker_err_evt),
+      .marker_err_lane(marker_err_lane),
+      .view           (view),
+      .go_active      (go_active),
+      .msg            (rx_msg),
+      .round          (round),
+      .lane_cause     (lane_cause),
       .rx_width       (rx_width),
-      .lane_phys      (lane_phys),
-      .flit_en        (flit_en),
-      .rx_active      (rx_active),
-      .train_col      (train_col),
-      .train_slot_word(train_slot_word),
-      .marker_fail    (marker_fail && rx_active),
-      .slot_valid     (slot_valid),
-      .slot_type      (mc_ftype_e'(slot_flit[3:0])),
-      .link           (link),
-      .status         (status),
-      .retrain_evt    (retrain_evt),
-      .timeout_evt    (timeout_evt),
-      .link_up_evt    (link_up_evt),
-      .link_down_evt  (link_down_evt)
+      .rx_good        (rx_good),
+      .rx_peer_set    (rx_peer_set),
+      .rx_lane_map    (rx_lane_map)
   );
+
+  // ===========================================================================
+  // Transmit lanes
+  // ===========================================================================
+
+  mc_train_send #(
+      .CFG   (CFG),
+      .flit_t(flit_t)
+  ) u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .state        (view.state),
+      .msg          (tx_msg),
+      .capture      (round.take && !rx_msg.req),
+      .peer_exp_in  (rx_msg.exp_seq),
+      .peer_lanes_in(rx_msg.rx_lanes),
+      .flit_valid   (flit_valid),
+      .flit_ready   (flit_ready),
+      .flit         (flit),
+      .phy_tx_data  (phy_tx_data),
+      .phy_tx_valid (phy_tx_valid),
+      .phy_tx_ready (phy_tx_ready),
+      .peer_rx_set  (peer_rx_set),
+      .peer_exp_now (peer_exp_now),
+      .peer_width_ok(peer_width_ok),
+      .tx_width_next(tx_width_next),
+      .tx_width     (tx_width)
+  );
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  always_comb begin
+    status             = '0;
+    status.state       = link_state;
+    status.tx_width    = tx_width;
+    status.rx_width    = rx_width;
+    status.tx_lanes    = peer_rx_set;
+    status.rx_lanes    = rx_good;
+    status.rx_lane_map = rx_lane_map;
+  end
 
   // ===========================================================================
   // Assertions
@@ -206,5 +183,9 @@ module mc_link_phy
 
   a_ready_only_active :
   assert property (@(posedge clk) disable iff (!rst_n) flit_ready |-> link.active);
+
+  a_active_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link.active |-> link.tx_width != W_NONE && link.rx_width != W_NONE);
 
 endmodule

@@ -10,9 +10,15 @@ module mc_link_phy_rx
     parameter type flit_t = mc_flit_t
 ) (
     input logic clk,
+    // The assertions' disable iff reads as a synchronous use of the reset
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // Only the link fields of the shared settings are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input mc_ctrl_t ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // PHY receive
     input logic [Lanes*LaneW-1:0] phy_rx_data,
@@ -40,116 +46,135 @@ module mc_link_phy_rx
     output logic                        link_down_evt
 );
 
+  localparam int unsigned AckSettle = 32;  // training frames kept after activation
+  localparam int unsigned SettleAckW = $clog2(AckSettle + 1);
+
   // ===========================================================================
-  // Nets between lanes and training
+  // Nets between the receive half and the state machine
   // ===========================================================================
 
-  logic      [   Lanes-1:0][   LaneW-1:0] lane_word;
-  logic      [   Lanes-1:0]               lane_valid;
-  logic      [   Lanes-1:0]               lane_train;
-  logic      [   Lanes-1:0]               lane_lock;
-  logic                                   align_start;
-  logic      [  CountW-1:0]               align_count;
-  logic      [   Lanes-1:0]               lanes_used;
-  logic                                   aligned;
-  logic                                   align_err;
-  mc_width_e                              rx_width;
-  logic      [   Lanes-1:0][LaneIdxW-1:0] lane_phys;
-  logic                                   flit_en;
-  logic                                   rx_active;
-  // The stream flag is watched by the lane testbench only
+  mc_train_view_t                       view;
+  logic                                 go_active;
+  mc_link_state_e                       link_state;
+
+  // Only the handshake fields of the messages are read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   stream;
+  mc_train_msg_t                        tx_msg;
+  mc_train_msg_t                        rx_msg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   train_col;
-  logic      [   LaneW-1:0]               train_slot_word;
-  logic                                   lane_marker_err;
-  logic      [LaneIdxW-1:0]               lane_marker_lane;
-  logic                                   marker_fail;
-  logic                                   slot_valid;
-  flit_t                                  slot_flit;
+  mc_train_round_t                      round;
+  logic                                 lane_cause;
+  logic            [         Lanes-1:0] rx_good;
+  logic            [         Lanes-1:0] rx_peer_set;
+  mc_width_e                            rx_width;
+  logic            [Lanes*LaneIdxW-1:0] rx_lane_map;
+
+  // ===========================================================================
+  // State machine
+  // ===========================================================================
+
+  // The transmitting end reports no lanes, its width is chosen here
+  mc_train_fsm u_fsm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .round        (round),
+      .round_clear  (round.round_restart),
+      .clear_found  (1'b0),
+      .retrain_cause(lane_cause),
+      .peer_width_ok(1'b1),
+      .peer_exp_now ('0),
+      .tx_width_next(W_NONE),
+      .rx_width_next(rx_width),
+      .exp_seq      (exp_seq),
+      .rx_lanes     (rx_peer_set),
+      .view         (view),
+      .go_active    (go_active),
+      .msg          (tx_msg),
+      .link_state   (link_state),
+      .link         (link),
+      .retrain_evt  (retrain_evt),
+      .timeout_evt  (timeout_evt),
+      .link_up_evt  (link_up_evt),
+      .link_down_evt(link_down_evt)
+  );
 
   // ===========================================================================
   // Receive lanes
   // ===========================================================================
 
-  mc_lane_rx #(
+  mc_train_receive #(
       .CFG   (CFG),
       .flit_t(flit_t)
-  ) u_lane_rx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .phy_rx_data     (phy_rx_data),
-      .phy_rx_valid    (phy_rx_valid),
-      .phy_rx_lock     (phy_rx_lock),
-      .lane_word       (lane_word),
-      .lane_valid      (lane_valid),
-      .lane_train      (lane_train),
-      .lane_lock       (lane_lock),
-      .align_start     (align_start),
-      .align_count     (align_count),
-      .lanes_used      (lanes_used),
-      .aligned         (aligned),
-      .align_err       (align_err),
-      .width           (rx_width),
-      .lane_phys       (lane_phys),
-      .flit_en         (flit_en),
-      .marker_err_limit(ctrl.marker_err_limit),
-      .stream          (stream),
-      .train_col       (train_col),
-      .train_slot_word (train_slot_word),
-      .marker_err_evt  (lane_marker_err),
-      .marker_err_lane (lane_marker_lane),
-      .marker_fail     (marker_fail),
-      .rx_flit_valid   (slot_valid),
-      .rx_flit         (slot_flit)
-  );
-
-  // Flits reach the checker only while active
-  assign rx_flit_valid   = slot_valid && rx_active;
-  assign rx_flit         = slot_flit;
-  assign marker_err_evt  = lane_marker_err && rx_active;
-  assign marker_err_lane = lane_marker_lane;
-
-  // ===========================================================================
-  // Training
-  // ===========================================================================
-
-  mc_train_rx #(
-      .CFG(CFG)
-  ) u_train (
+  ) u_receive (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctrl           (ctrl),
-      .exp_seq        (exp_seq),
+      .phy_rx_data    (phy_rx_data),
+      .phy_rx_valid   (phy_rx_valid),
+      .phy_rx_lock    (phy_rx_lock),
       .phy_rx_ready   (phy_rx_ready),
-      .lane_word      (lane_word),
-      .lane_valid     (lane_valid),
-      .lane_train     (lane_train),
-      .lane_lock      (lane_lock),
-      .align_start    (align_start),
-      .align_count    (align_count),
-      .lanes_used     (lanes_used),
-      .aligned        (aligned),
-      .align_err      (align_err),
+      .rx_flit_valid  (rx_flit_valid),
+      .rx_flit        (rx_flit),
+      .marker_err_evt (marker_err_evt),
+      .marker_err_lane(marker_err_lane),
+      .view           (view),
+      .go_active      (go_active),
+      .msg            (rx_msg),
+      .round          (round),
+      .lane_cause     (lane_cause),
       .rx_width       (rx_width),
-      .lane_phys      (lane_phys),
-      .flit_en        (flit_en),
-      .rx_active      (rx_active),
-      .train_col      (train_col),
-      .train_slot_word(train_slot_word),
-      .marker_fail    (marker_fail && rx_active),
-      .slot_valid     (slot_valid),
-      .slot_type      (mc_ftype_e'(slot_flit[3:0])),
-      .sb_train_en    (sb_train_en),
-      .sb_train       (sb_train),
-      .link           (link),
-      .status         (status),
-      .retrain_evt    (retrain_evt),
-      .timeout_evt    (timeout_evt),
-      .link_up_evt    (link_up_evt),
-      .link_down_evt  (link_down_evt)
+      .rx_good        (rx_good),
+      .rx_peer_set    (rx_peer_set),
+      .rx_lane_map    (rx_lane_map)
   );
+
+  // ===========================================================================
+  // Sideband training frames
+  // ===========================================================================
+
+  logic [SettleAckW-1:0] ack_settle;
+
+  // Training frames continue while the acknowledge synchronizer of the
+  // sideband loads E, which jumps to zero at link.init.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ack_settle <= '0;
+    else if (view.state == T_START) ack_settle <= SettleAckW'(AckSettle);
+    else if (ack_settle != '0) ack_settle <= ack_settle - 1'b1;
+  end
+
+  // While the acknowledge settles the frames repeat the last exchange
+  // message, which an active peer ignores.
+  always_comb begin
+    sb_train          = '0;
+    sb_train.rx_lanes = rx_peer_set;
+    if (view.state == T_ACTIVE) begin
+      sb_train.kind    = 2'(MSG_EXCHANGE);
+      sb_train.ready   = 1'b1;
+      sb_train.exp_seq = exp_seq;
+    end else begin
+      sb_train.kind    = 2'(tx_msg.kind);
+      sb_train.seen    = tx_msg.seen;
+      sb_train.req     = tx_msg.req;
+      sb_train.grant   = tx_msg.grant;
+      sb_train.ready   = tx_msg.ready;
+      sb_train.exp_seq = tx_msg.exp_seq;
+    end
+  end
+
+  assign sb_train_en = view.state != T_ACTIVE || ack_settle != '0;
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  always_comb begin
+    status             = '0;
+    status.state       = link_state;
+    status.rx_width    = rx_width;
+    status.rx_lanes    = rx_good;
+    status.rx_lane_map = rx_lane_map;
+  end
 
   // ===========================================================================
   // Assertions
@@ -157,5 +182,11 @@ module mc_link_phy_rx
 
   a_flit_only_active :
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link.active);
+
+  a_active_width :
+  assert property (@(posedge clk) disable iff (!rst_n) link.active |-> link.rx_width != W_NONE);
+
+  a_frames_until_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !link.active |-> sb_train_en);
 
 endmodule

@@ -10,9 +10,15 @@ module mc_link_phy_tx
     parameter type flit_t = mc_flit_t
 ) (
     input logic clk,
+    // The assertions' disable iff reads as a synchronous use of the reset
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
+    // Only the link fields of the shared settings are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input mc_ctrl_t ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Flits from the framer
     input  logic  flit_valid,
@@ -26,10 +32,13 @@ module mc_link_phy_tx
 
     // Sideband frames from the receiving end
     input logic         sb_train_valid,
+    // Only the message fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input mc_sb_train_t sb_train,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         sb_normal_valid,
 
-    // Link control
+    // Link control and status
     input  logic         retrain_req,
     output mc_link_ctl_t link,
     output mc_status_t   status,
@@ -39,71 +48,149 @@ module mc_link_phy_tx
     output logic         link_down_evt
 );
 
+  localparam int unsigned PeerFrames = 2;  // normal frames that show an active peer
+  localparam int unsigned FramesW = $clog2(PeerFrames + 1);
+
   // ===========================================================================
-  // Nets between lanes and training
+  // Nets between the transmit half and the state machine
   // ===========================================================================
 
-  logic                                tx_active;
-  mc_width_e                           tx_width;
-  logic      [Lanes-1:0]               tx_lane_en;
-  logic      [Lanes-1:0][LaneIdxW-1:0] tx_lane_slot;
-  logic                                train_valid;
-  logic      [Lanes-1:0][   LaneW-1:0] train_word;
-  logic                                train_take;
+  // The attempt limit is read by the state machine alone here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mc_train_view_t              view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mc_train_state_e             state;
+  logic                        quiet;
+  logic                        discovered;
+  logic                        go_active;
+  mc_train_msg_t               tx_msg;
+  mc_link_state_e              link_state;
+  logic            [Lanes-1:0] peer_rx_set;
+  mc_seq_t                     peer_exp_now;
+  logic                        peer_width_ok;
+  mc_width_e                   tx_width_next;
+  mc_width_e                   tx_width;
+
+  assign state      = view.state;
+  assign quiet      = view.quiet;
+  assign discovered = view.discovered;
+
+  // ===========================================================================
+  // Received messages
+  // ===========================================================================
+
+  logic msg_valid;
+  logic msg_exch;
+  logic msg_benign;
+  logic take_exchange;
+  logic new_round;
+
+  assign msg_valid = sb_train_valid && !quiet;
+  assign msg_exch = sb_train.kind == 2'(MSG_EXCHANGE);
+
+  // Trailing exchange frames of the round just finished are harmless
+  assign msg_benign = msg_exch && sb_train.ready && !sb_train.req;
+
+  // Exchange frames count only after a training frame of the round
+  assign take_exchange = msg_valid && msg_exch &&
+      (state == T_EXCH || (state == T_DISC && discovered));
+  assign new_round = state == T_EXCH && msg_valid && !msg_exch && !sb_train.seen;
+
+  // ===========================================================================
+  // Normal frames in a row while exchanging
+  // ===========================================================================
+
+  logic [FramesW-1:0] frame_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frame_run <= '0;
+    else if (state != T_EXCH || sb_train_valid) frame_run <= '0;
+    else if (sb_normal_valid && frame_run != FramesW'(PeerFrames)) frame_run <= frame_run + 1'b1;
+  end
+
+  // ===========================================================================
+  // State machine
+  // ===========================================================================
+
+  mc_train_round_t round;
+
+  // A training frame of a new round counts as the peer seen in it
+  assign round = '{
+          search_ok: !quiet,
+          found: msg_valid && !msg_exch,
+          exch_enter: msg_valid && discovered && (msg_exch || sb_train.seen),
+          round_restart: new_round,
+          take: take_exchange,
+          peer_req: sb_train.req,
+          peer_grant: sb_train.grant,
+          peer_ready: sb_train.ready,
+          peer_run_full: frame_run == FramesW'(PeerFrames)
+      };
+
+  // This end receives no lanes, so rx_lanes and exp are sent as zero
+  mc_train_fsm u_fsm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .round        (round),
+      .round_clear  (new_round && !go_active),
+      .clear_found  (1'b1),
+      .retrain_cause(retrain_req || (msg_valid && !msg_benign)),
+      .peer_width_ok(peer_width_ok),
+      .peer_exp_now (peer_exp_now),
+      .tx_width_next(tx_width_next),
+      .rx_width_next(W_NONE),
+      .exp_seq      ('0),
+      .rx_lanes     ('0),
+      .view         (view),
+      .go_active    (go_active),
+      .msg          (tx_msg),
+      .link_state   (link_state),
+      .link         (link),
+      .retrain_evt  (retrain_evt),
+      .timeout_evt  (timeout_evt),
+      .link_up_evt  (link_up_evt),
+      .link_down_evt(link_down_evt)
+  );
 
   // ===========================================================================
   // Transmit lanes
   // ===========================================================================
 
-  mc_lane_tx #(
+  mc_train_send #(
       .CFG   (CFG),
       .flit_t(flit_t)
-  ) u_lane_tx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .active      (tx_active),
-      .width       (tx_width),
-      .lane_en     (tx_lane_en),
-      .lane_slot   (tx_lane_slot),
-      .train_valid (train_valid),
-      .train_word  (train_word),
-      .train_take  (train_take),
-      .flit_valid  (flit_valid),
-      .flit_ready  (flit_ready),
-      .flit        (flit),
-      .phy_tx_data (phy_tx_data),
-      .phy_tx_valid(phy_tx_valid),
-      .phy_tx_ready(phy_tx_ready)
+  ) u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .state        (state),
+      .msg          (tx_msg),
+      .capture      (take_exchange && !sb_train.req),
+      .peer_exp_in  (sb_train.exp_seq),
+      .peer_lanes_in(sb_train.rx_lanes),
+      .flit_valid   (flit_valid),
+      .flit_ready   (flit_ready),
+      .flit         (flit),
+      .phy_tx_data  (phy_tx_data),
+      .phy_tx_valid (phy_tx_valid),
+      .phy_tx_ready (phy_tx_ready),
+      .peer_rx_set  (peer_rx_set),
+      .peer_exp_now (peer_exp_now),
+      .peer_width_ok(peer_width_ok),
+      .tx_width_next(tx_width_next),
+      .tx_width     (tx_width)
   );
 
   // ===========================================================================
-  // Training
+  // Status
   // ===========================================================================
 
-  mc_train_tx #(
-      .CFG(CFG)
-  ) u_train (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctrl           (ctrl),
-      .retrain_req    (retrain_req),
-      .tx_active      (tx_active),
-      .tx_width       (tx_width),
-      .tx_lane_en     (tx_lane_en),
-      .tx_lane_slot   (tx_lane_slot),
-      .train_valid    (train_valid),
-      .train_word     (train_word),
-      .train_take     (train_take),
-      .sb_train_valid (sb_train_valid),
-      .sb_train       (sb_train),
-      .sb_normal_valid(sb_normal_valid),
-      .link           (link),
-      .status         (status),
-      .retrain_evt    (retrain_evt),
-      .timeout_evt    (timeout_evt),
-      .link_up_evt    (link_up_evt),
-      .link_down_evt  (link_down_evt)
-  );
+  always_comb begin
+    status          = '0;
+    status.state    = link_state;
+    status.tx_width = tx_width;
+    status.tx_lanes = peer_rx_set;
+  end
 
   // ===========================================================================
   // Assertions
@@ -111,5 +198,11 @@ module mc_link_phy_tx
 
   a_ready_only_active :
   assert property (@(posedge clk) disable iff (!rst_n) flit_ready |-> link.active);
+
+  a_active_width :
+  assert property (@(posedge clk) disable iff (!rst_n) link.active |-> link.tx_width != W_NONE);
+
+  a_quiet_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !take_exchange && !new_round);
 
 endmodule

@@ -24,7 +24,6 @@ rtl/mc_train_disc.sv
 rtl/mc_train_fsm.sv
 rtl/mc_train_receive.sv
 rtl/mc_train_send.sv
-rtl/mc_train.sv
 rtl/mc_link_phy.sv
 rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv

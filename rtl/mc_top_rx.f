@@ -10,7 +10,6 @@ rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_fsm.sv
 rtl/mc_train_receive.sv
-rtl/mc_train_rx.sv
 rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv

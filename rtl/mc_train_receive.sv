@@ -1,11 +1,14 @@
 // =============================================================================
-// mc_train_receive.sv : receive lane discovery and slot messages
+// mc_train_receive.sv : receive lanes, discovery and slot messages
 // =============================================================================
 
 module mc_train_receive
   import mc_pkg::*;
   import mc_lane_pkg::*;
-(
+#(
+    parameter mc_cfg_t CFG = CFG_A,
+    parameter type flit_t = mc_flit_t
+) (
     input logic clk,
     // The assertions' disable iff reads as a synchronous use of the reset
     /* verilator lint_off SYNCASYNCNET */
@@ -16,38 +19,31 @@ module mc_train_receive
     /* verilator lint_off UNUSEDSIGNAL */
     input mc_ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     phy_rx_ready,
+
+    // PHY receive
+    input logic [Lanes*LaneW-1:0] phy_rx_data,
+    input logic [      Lanes-1:0] phy_rx_valid,
+    input logic [      Lanes-1:0] phy_rx_lock,
+    input logic                   phy_rx_ready,
+
+    // Flits to the checker
+    output logic                 rx_flit_valid,
+    output flit_t                rx_flit,
+    output logic                 marker_err_evt,
+    output logic  [LaneIdxW-1:0] marker_err_lane,
 
     // From the state machine
     input mc_train_view_t view,
     input logic           go_active,
 
-    // Receive lanes
-    input  logic      [ Lanes-1:0][   LaneW-1:0] lane_word,
-    input  logic      [ Lanes-1:0]               lane_valid,
-    input  logic      [ Lanes-1:0]               lane_train,
-    input  logic      [ Lanes-1:0]               lane_lock,
-    output logic                                 align_start,
-    output logic      [CountW-1:0]               align_count,
-    output logic      [ Lanes-1:0]               lanes_used,
-    input  logic                                 aligned,
-    input  logic                                 align_err,
+    // To the state machine and status
+    output mc_train_msg_t                        msg,
+    output mc_train_round_t                      round,
+    output logic                                 lane_cause,
     output mc_width_e                            rx_width,
-    output logic      [ Lanes-1:0][LaneIdxW-1:0] lane_phys,
-    output logic                                 flit_en,
-    output logic                                 rx_active,
-    input  logic                                 train_col,
-    input  logic      [ LaneW-1:0]               train_slot_word,
-    input  logic                                 marker_fail,
-    input  logic                                 slot_valid,
-    input  mc_ftype_e                            slot_type,
-
-    // To the state machine
-    output mc_train_msg_t               msg,
-    output mc_train_round_t             round,
-    output logic                        lane_cause,
-    output logic            [Lanes-1:0] rx_good,
-    output logic            [Lanes-1:0] rx_peer_set
+    output logic            [         Lanes-1:0] rx_good,
+    output logic            [         Lanes-1:0] rx_peer_set,
+    output logic            [Lanes*LaneIdxW-1:0] rx_lane_map
 );
 
   localparam int unsigned PeerFlits = 8;  // flit slots that show an active peer
@@ -67,6 +63,73 @@ module mc_train_receive
   assign quiet        = view.quiet;
   assign discovered   = view.discovered;
   assign attempt_over = view.attempt_over;
+
+  // ===========================================================================
+  // Receive lanes
+  // ===========================================================================
+
+  logic      [ Lanes-1:0][   LaneW-1:0] lane_word;
+  logic      [ Lanes-1:0]               lane_valid;
+  logic      [ Lanes-1:0]               lane_train;
+  logic      [ Lanes-1:0]               lane_lock;
+  logic                                 align_start;
+  logic      [CountW-1:0]               align_count;
+  logic      [ Lanes-1:0]               lanes_used;
+  logic                                 aligned;
+  logic                                 align_err;
+  logic      [ Lanes-1:0][LaneIdxW-1:0] lane_phys;
+  logic                                 flit_en;
+  logic                                 rx_active;
+  // The stream flag is watched by the lane testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 stream;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 train_col;
+  logic      [ LaneW-1:0]               train_slot_word;
+  logic                                 lane_marker_err;
+  logic                                 marker_fail;
+  logic                                 slot_valid;
+  flit_t                                slot_flit;
+  mc_ftype_e                            slot_type;
+
+  mc_lane_rx #(
+      .CFG   (CFG),
+      .flit_t(flit_t)
+  ) u_lane_rx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phy_rx_data     (phy_rx_data),
+      .phy_rx_valid    (phy_rx_valid),
+      .phy_rx_lock     (phy_rx_lock),
+      .lane_word       (lane_word),
+      .lane_valid      (lane_valid),
+      .lane_train      (lane_train),
+      .lane_lock       (lane_lock),
+      .align_start     (align_start),
+      .align_count     (align_count),
+      .lanes_used      (lanes_used),
+      .aligned         (aligned),
+      .align_err       (align_err),
+      .width           (rx_width),
+      .lane_phys       (lane_phys),
+      .flit_en         (flit_en),
+      .marker_err_limit(ctrl.marker_err_limit),
+      .stream          (stream),
+      .train_col       (train_col),
+      .train_slot_word (train_slot_word),
+      .marker_err_evt  (lane_marker_err),
+      .marker_err_lane (marker_err_lane),
+      .marker_fail     (marker_fail),
+      .rx_flit_valid   (slot_valid),
+      .rx_flit         (slot_flit)
+  );
+
+  // Flits reach the checker only while active
+  assign rx_flit_valid  = slot_valid && rx_active;
+  assign rx_flit        = slot_flit;
+  assign marker_err_evt = lane_marker_err && rx_active;
+  assign slot_type      = mc_ftype_e'(slot_flit[3:0]);
+  assign rx_lane_map    = lane_map_of(rx_width, lane_phys);
 
   // ===========================================================================
   // Lane discovery
@@ -143,7 +206,7 @@ module mc_train_receive
   // Round control
   // ===========================================================================
 
-  assign lane_cause = marker_fail || align_err || lane_lost || !phy_rx_ready ||
+  assign lane_cause = (marker_fail && rx_active) || align_err || lane_lost || !phy_rx_ready ||
       (train_col && !slot_benign);
   assign round_restart = (state == T_DISC || state == T_EXCH) &&
       (new_round || (disc_done && (lane_lost || align_err)));

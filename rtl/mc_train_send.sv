@@ -1,11 +1,14 @@
 // =============================================================================
-// mc_train_send.sv : transmit lane map and training words
+// mc_train_send.sv : transmit lanes, lane map and training words
 // =============================================================================
 
 module mc_train_send
   import mc_pkg::*;
   import mc_lane_pkg::*;
-(
+#(
+    parameter mc_cfg_t CFG = CFG_A,
+    parameter type flit_t = mc_flit_t
+) (
     input logic clk,
     // The assertions' disable iff reads as a synchronous use of the reset
     /* verilator lint_off SYNCASYNCNET */
@@ -21,30 +24,39 @@ module mc_train_send
     input mc_seq_t             peer_exp_in,
     input logic    [Lanes-1:0] peer_lanes_in,
 
-    // Transmit lanes
-    output logic                                tx_active,
-    output mc_width_e                           tx_width,
-    output logic      [Lanes-1:0]               tx_lane_en,
-    output logic      [Lanes-1:0][LaneIdxW-1:0] tx_lane_slot,
-    output logic                                train_valid,
-    output logic      [Lanes-1:0][   LaneW-1:0] train_word,
-    input  logic                                train_take,
+    // Flits from the framer
+    input  logic  flit_valid,
+    output logic  flit_ready,
+    input  flit_t flit,
+
+    // PHY transmit
+    output logic [Lanes*LaneW-1:0] phy_tx_data,
+    output logic                   phy_tx_valid,
+    input  logic                   phy_tx_ready,
 
     // To the state machine and status
     output logic      [Lanes-1:0] peer_rx_set,
     output mc_seq_t               peer_exp_now,
     output logic                  peer_width_ok,
-    output mc_width_e             tx_width_next
+    output mc_width_e             tx_width_next,
+    output mc_width_e             tx_width
 );
 
   // ===========================================================================
   // Peer receive set
   // ===========================================================================
 
-  mc_seq_t                 peer_exp;
-  logic       [ Lanes-1:0] peer_set_now;
-  logic       [CountW-1:0] train_count;
-  mc_tx_map_t              tx_map;
+  logic                                  tx_active;
+  logic       [ Lanes-1:0]               tx_lane_en;
+  logic       [ Lanes-1:0][LaneIdxW-1:0] tx_lane_slot;
+  logic                                  train_valid;
+  logic       [ Lanes-1:0][   LaneW-1:0] train_word;
+  logic                                  train_take;
+
+  mc_seq_t                               peer_exp;
+  logic       [ Lanes-1:0]               peer_set_now;
+  logic       [CountW-1:0]               train_count;
+  mc_tx_map_t                            tx_map;
 
   // Transmit map from the set the peer receives
   assign tx_map = tx_map_of(peer_rx_set);
@@ -79,6 +91,31 @@ module mc_train_send
   assign tx_active = state == T_ACTIVE;
 
   // ===========================================================================
+  // Transmit lanes
+  // ===========================================================================
+
+  mc_lane_tx #(
+      .CFG   (CFG),
+      .flit_t(flit_t)
+  ) u_lane_tx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active      (tx_active),
+      .width       (tx_width),
+      .lane_en     (tx_lane_en),
+      .lane_slot   (tx_lane_slot),
+      .train_valid (train_valid),
+      .train_word  (train_word),
+      .train_take  (train_take),
+      .flit_valid  (flit_valid),
+      .flit_ready  (flit_ready),
+      .flit        (flit),
+      .phy_tx_data (phy_tx_data),
+      .phy_tx_valid(phy_tx_valid),
+      .phy_tx_ready(phy_tx_ready)
+  );
+
+  // ===========================================================================
   // Training words
   // ===========================================================================
 
@@ -98,6 +135,9 @@ module mc_train_send
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  a_ready_only_active :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_ready |-> tx_active);
 
   a_active_width :
   assert property (@(posedge clk) disable iff (!rst_n) tx_active |-> tx_width != W_NONE);

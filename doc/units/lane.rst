@@ -11,10 +11,10 @@ alignment markers and sends training words while the link is not active.
 ``mc_lane_rx`` registers each receive lane, removes skew in per-lane FIFOs,
 maps physical to logical lanes through an 8 x 8 word crossbar, removes markers
 and reassembles flits. The two halves share no state, so a transmit-only or
-receive-only top can use one of them. In build A ``mc_train`` controls both
-halves through the ports in section 2. In build B ``mc_train_tx`` controls
-``mc_lane_tx`` in ``mc_top_tx`` and ``mc_train_rx`` controls ``mc_lane_rx`` in
-``mc_top_rx``, through the same ports. The shared formats are in package
+receive-only top can use one of them. The training unit (``mc_train``)
+controls them through the ports in section 2. Its transmit half
+``mc_train_send`` holds ``mc_lane_tx`` and its receive half
+``mc_train_receive`` holds ``mc_lane_rx``, in build A and in build B alike. The shared formats are in package
 ``mc_lane_pkg``.
 
 At x8 logical lane n carries flit bits 64n+63:64n, and every cycle moves one

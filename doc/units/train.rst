@@ -12,34 +12,31 @@ the link active until a retrain cause appears. A retrain keeps the protocol
 state of every other unit, and the link comes back with ``link.resume``. After
 a reset of either side both sides come back with ``link.init``.
 
-``mc_link_phy`` wraps ``mc_lane_tx``, ``mc_lane_rx`` and ``mc_train`` in
-build A. Build B uses a transmit half and a receive half, given in section 11.
-The lanes are described in the chapter Lanes. ``mc_train`` drives the transmit
-lanes with training words while the link is not active and reads the
-receive lanes through their registered lane view and their deskewed training
-slots.
-
-The training logic of both builds is made of the shared modules below. Each
-of ``mc_train``, ``mc_train_tx`` and ``mc_train_rx`` instantiates the state
-machine and the halves that its build has, and adds only what differs.
+The training logic of both builds is made of the shared modules below, and
+the lanes are described in the chapter Lanes. The transmit half drives the
+transmit lanes with training words while the link is not active. The receive
+half reads the receive lanes through their registered lane view and their
+deskewed training slots.
 
 ================== ==================================================================
 Module             Contents
 ================== ==================================================================
 mc_train_fsm       States of section 4, handshake flags of section 6.2, timers of
                    section 8, ``link`` and the events, the message sent
-mc_train_receive   ``mc_train_disc``, messages read from training slots, the peer
-                   flit run, round restarts and the lane retrain causes
-mc_train_send      Recorded peer ``exp`` and ``rx_lanes``, transmit lane map and
-                   training words
+mc_train_receive   ``mc_lane_rx``, ``mc_train_disc``, messages read from training
+                   slots, the peer flit run, round restarts and the lane retrain
+                   causes
+mc_train_send      ``mc_lane_tx``, recorded peer ``exp`` and ``rx_lanes``, transmit
+                   lane map and training words
 ================== ==================================================================
 
-``mc_train`` uses all three. ``mc_train_tx`` uses the state machine and the
-transmit half and reads the messages from sideband frames. ``mc_train_rx``
-uses the state machine and the receive half and sends sideband frames. The
-state machine reports its state to the halves in ``mc_train_view_t`` and takes
-the round progress and the peer message in ``mc_train_round_t``, both in
-``mc_lane_pkg``.
+``mc_link_phy`` holds all three in build A. In build B, given in section 11,
+``mc_link_phy_tx`` holds the state machine and the transmit half and reads the
+messages from sideband frames, while ``mc_link_phy_rx`` holds the state
+machine and the receive half and sends sideband frames. Each wrapper adds only
+the rules in which its build differs. The state machine reports its state to
+the halves in ``mc_train_view_t`` and takes the round progress and the peer
+message in ``mc_train_round_t``, both in ``mc_lane_pkg``.
 
 2. Ports of mc_link_phy
 =======================
@@ -122,8 +119,8 @@ a lane in use loses lock or its deskew FIFO overflows.
 ============
 
 Discovery is placed in ``mc_train_disc``, which the receive half
-``mc_train_receive`` instantiates for ``mc_train`` and, in build B,
-``mc_train_rx``. It holds the qualification counts, the step of
+``mc_train_receive`` instantiates in ``mc_link_phy`` and, in build B,
+``mc_link_phy_rx``. It holds the qualification counts, the step of
 the round, the alignment request and the receive lane map. The state machine
 of its parent steers it with the three controls below, of which at most one is
 asserted in a cycle (an assertion checks it).
@@ -143,8 +140,7 @@ advance        The steps below may proceed: Discover with no transition of
 
 The lane-set count, the width rule of section 5.3, the transmit lane map, the
 handshake update of section 6.2 and the state encoding are functions and types
-of ``mc_lane_pkg``, shared by ``mc_train``, ``mc_train_rx`` and
-``mc_train_tx``.
+of ``mc_lane_pkg``, shared by every training module.
 
 5.1 Lane qualification
 ----------------------
@@ -345,13 +341,11 @@ handshake rules) are covered by the protocol model alone.
 
 In build B the two ends of the handshake sit in different tops, and each
 direction of the handshake uses its own medium. ``mc_link_phy_tx`` in
-``mc_top_tx`` holds ``mc_lane_tx`` and ``mc_train_tx``, which sends training
-and exchange words on the lanes and reads the receiver's messages from
-sideband training frames. ``mc_link_phy_rx`` in ``mc_top_rx`` holds
-``mc_lane_rx`` and ``mc_train_rx``, which discovers the lanes as in section 5
-and sends its messages in sideband training frames. Both run the state machine
-``mc_train_fsm`` of section 4 with their own round rules, and the handshake of
-section 6.2. ``mc_link_phy`` and ``mc_train`` serve build A only.
+``mc_top_tx`` sends training and exchange words on the lanes and reads the
+receiver's messages from sideband training frames. ``mc_link_phy_rx`` in
+``mc_top_rx`` discovers the lanes as in section 5 and sends its messages in
+sideband training frames. Both run the state machine ``mc_train_fsm`` of
+section 4 with their own round rules, and the handshake of section 6.2.
 
 11.2 Ports
 ----------
@@ -428,9 +422,9 @@ handshake.
 11.4 Transmitting end
 ---------------------
 
-``mc_train_tx`` sends training and exchange words on every lane as in build A,
-with ``rx_lanes`` and ``exp`` zero, because it receives no lanes. The receiving
-end ignores those two fields. Its states differ from section 4 as below.
+The transmitting end sends training and exchange words on every lane as in
+build A, with ``rx_lanes`` and ``exp`` zero, because it receives no lanes. The
+receiving end ignores those two fields. Its states differ from section 4 as below.
 
 - Wait PHY ends when the quiet time is over. The transmitting end has no
   receive lanes to wait for.
@@ -459,7 +453,7 @@ exchange frame without request, and mc_replay resumes with go-back-N from it.
 11.5 Receiving end
 ------------------
 
-``mc_train_rx`` qualifies, aligns and identifies the lanes as in section 5 and
+The receiving end qualifies, aligns and identifies the lanes as in section 5 and
 reads the transmitter's messages from the deskewed training slots as in
 section 6.1. It sends its own message in training frames. ``sb_train_en`` is
 high in every state but Active, and stays high for 32 cycles after the side

@@ -6,7 +6,6 @@ rtl/mc_train_disc.sv
 rtl/mc_train_fsm.sv
 rtl/mc_train_receive.sv
 rtl/mc_train_send.sv
-rtl/mc_train.sv
 rtl/mc_link_phy.sv
 dv/unit/lane/tb_lane_fmt.sv
 dv/unit/train/tb_train_wire.sv

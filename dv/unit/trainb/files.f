@@ -4,10 +4,8 @@ rtl/mc_lane_tx.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_fsm.sv
 rtl/mc_train_send.sv
-rtl/mc_train_tx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_receive.sv
-rtl/mc_train_rx.sv
 rtl/mc_link_phy_tx.sv
 rtl/mc_link_phy_rx.sv
 dv/unit/lane/tb_lane_fmt.sv
