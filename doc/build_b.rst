@@ -59,7 +59,7 @@ deframer in full.
 ``mc_top_tx``. A good normal frame becomes one ``mc_ret_t`` with ``valid`` set,
 which ``mc_replay`` reads for the acknowledge and NAK and ``mc_txcred`` reads
 for the credits, exactly as a received header in build A. A good training
-frame goes to ``mc_train_tx``. A frame with a bad CRC-8 or an unknown type is
+frame goes to ``mc_link_phy_tx``. A frame with a bad CRC-8 or an unknown type is
 dropped and counted.
 
 A frame also counts only when the sync of the next frame follows its eighth
