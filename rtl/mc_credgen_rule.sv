@@ -8,12 +8,10 @@ module mc_credgen_rule
     parameter  mc_cfg_t     CFG   = CFG_A,
     localparam int unsigned CW    = CFG.cred_bits,
     localparam int unsigned PoolW = $clog2(CFG.rx_cells + 1),
-    localparam int unsigned RelW  = 6
+    localparam int unsigned RelW  = 6,
+    localparam int unsigned StepW = RelW + 3
 ) (
     // Registers of the channel
-    input  logic [   CW-1:0] limit,
-    input  logic [   CW-1:0] unused,
-    input  logic [   CW-1:0] room,
     input  logic [   CW-1:0] window,
     input  logic [   CW-1:0] borrow,
     input  logic [   CW-1:0] cap,
@@ -33,9 +31,9 @@ module mc_credgen_rule
     input  logic [ RelW-1:0] rel_count,
     input  logic             adj,
     // Results
-    output logic [   CW-1:0] limit_next,
-    output logic [   CW-1:0] unused_next,
-    output logic [   CW-1:0] room_next,
+    output logic [StepW-1:0] limit_step,
+    output logic [StepW-1:0] unused_step,
+    output logic [StepW-1:0] room_step,
     output logic [   CW-1:0] window_next,
     output logic [   CW-1:0] borrow_next,
     output logic [      1:0] grown,
@@ -48,15 +46,14 @@ module mc_credgen_rule
 );
 
   localparam int unsigned WideW = CW + 1;
-  localparam int unsigned DeltaW = RelW + 3;
   localparam int unsigned WindowMax = (1 << (CW - 1)) - 1;
   localparam int unsigned SmallW = RelW + 1;
 
   typedef logic [WideW-1:0] wide_t;
-  typedef logic signed [DeltaW-1:0] delta_t;
+  typedef logic signed [StepW-1:0] delta_t;
 
   function automatic logic [CW-1:0] widen(delta_t value);
-    return {{(CW - DeltaW) {value[DeltaW-1]}}, value};
+    return {{(CW - StepW) {value[StepW-1]}}, value};
   endfunction
 
   // ===========================================================================
@@ -151,9 +148,9 @@ module mc_credgen_rule
     d_room      = d_window - received + freed;
     d_borrow    = delta_t'(grown) - delta_t'(returned) - delta_t'(fall) + delta_t'(down);
 
-    limit_next  = limit + widen(raised);
-    unused_next = unused + widen(d_unused);
-    room_next   = room + widen(d_room);
+    limit_step  = raised;
+    unused_step = d_unused;
+    room_step   = d_room;
     window_next = window + widen(d_window);
     borrow_next = borrow + widen(d_borrow);
     changed     = raised != '0;

@@ -35,10 +35,13 @@ module mc_credgen_state
   localparam int unsigned BufCells = CFG.rx_cells;
   localparam int unsigned PoolW = $clog2(BufCells + 1);
   localparam int unsigned RelW = 6;
+  localparam int unsigned StepW = RelW + 3;
   localparam int unsigned WideW = CW + 1;
   localparam int unsigned WindowMax = (1 << (CW - 1)) - 1;
   localparam int unsigned PoolReset = BufCells - N * int'(DefResvCells);
   localparam int unsigned Early = 3;
+  localparam int unsigned BankChans = 32;
+  localparam int unsigned Banks = N / BankChans;
 
   // Slot order is the order in which growth and returns are granted
   localparam int unsigned SlotRx0 = 0;
@@ -62,14 +65,24 @@ module mc_credgen_state
   // L is the advertised limit, U the unused credit L - R, D the room T less
   // the occupied cells, T the window and B the borrowed cells. R and F are
   // not kept, because every rule and the initialization need only U and D.
-  count_t               limit_q      [N];
-  count_t               unused_q     [N];
-  count_t               room_q       [N];
-  count_t               window_q     [N];
-  count_t               borrow_q     [N];
-  count_t               resv_q       [N];
-  count_t               cap_q        [N];
-  logic     [PoolW-1:0] pool_q;
+  // The registers sit in the banks below.
+  logic     [N-1:0][   CW-1:0] limit_q;
+  logic     [N-1:0][   CW-1:0] unused_q;
+  logic     [N-1:0][   CW-1:0] room_q;
+  logic     [N-1:0][   CW-1:0] window_q;
+  logic     [N-1:0][   CW-1:0] borrow_q;
+  logic     [N-1:0][   CW-1:0] resv_q;
+  logic     [N-1:0][   CW-1:0] cap_q;
+  logic     [N-1:0][ 2*CW-1:0] growth_q;
+  logic     [N-1:0][ 2*CW-1:0] table_q;
+  logic     [PoolW-1:0]        pool_q;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      growth_q[c] = {window_q[c], borrow_q[c]};
+      table_q[c]  = {resv_q[c], cap_q[c]};
+    end
+  end
 
   // ===========================================================================
   // Event register
@@ -165,46 +178,63 @@ module mc_credgen_state
   // Update stage
   // ===========================================================================
 
-  count_t                       rd_unused     [Slots];
-  count_t                       new_limit     [Slots];
-  count_t                       new_unused    [Slots];
-  count_t                       new_room      [Slots];
-  count_t                       new_window    [Slots];
-  count_t                       new_borrow    [Slots];
-  logic   [Slots-1:0]           rule_add;
-  logic   [Slots-1:0]           rule_down;
-  logic   [Slots-1:0]           rule_stop;
-  logic   [Slots-1:0][     1:0] rule_grown;
-  logic   [Slots-1:0][     1:0] rule_returned;
-  logic   [Slots-1:0][RelW-1:0] rule_fall;
-  logic   [Slots-1:0][     1:0] new_avail;
-  count_t                       adj_resv;
+  // The rules see only T, B and the tables. L, U and D change by the steps
+  // that the rules return, which the banks add to their own registers.
+  logic   [Slots-1:0][StepW-1:0] limit_step;
+  logic   [Slots-1:0][StepW-1:0] unused_step;
+  logic   [Slots-1:0][StepW-1:0] room_step;
+  logic   [Slots-1:0][   CW-1:0] new_window;
+  logic   [Slots-1:0][   CW-1:0] new_borrow;
+  logic   [Slots-1:0]            rule_add;
+  logic   [Slots-1:0]            rule_down;
+  logic   [Slots-1:0]            rule_stop;
+  logic   [Slots-1:0][      1:0] rule_grown;
+  logic   [Slots-1:0][      1:0] rule_returned;
+  logic   [Slots-1:0][ RelW-1:0] rule_fall;
+  count_t                        adj_resv;
 
-  assign adj_resv = resv_q[adj_chan_q];
+  mc_credgen_read #(
+      .Entries(N),
+      .Width  (CW)
+  ) u_read_resv (
+      .entries(resv_q),
+      .index  (adj_chan_q),
+      .data   (adj_resv)
+  );
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
-    mc_chan_t chan;
-    count_t   cap;
+    count_t cap;
+    count_t window;
+    count_t borrow;
 
-    assign chan = ev_chan[s];
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  (2 * CW)
+    ) u_read_growth (
+        .entries(growth_q),
+        .index  (ev_chan[s]),
+        .data   ({window, borrow})
+    );
 
     // Only the two receive slots can own a receive
     if (s <= SlotRx1) begin : g_cap
-      assign cap = cap_q[chan];
+      mc_credgen_read #(
+          .Entries(N),
+          .Width  (CW)
+      ) u_read_cap (
+          .entries(cap_q),
+          .index  (ev_chan[s]),
+          .data   (cap)
+      );
     end else begin : g_no_cap
       assign cap = '0;
     end
 
-    assign rd_unused[s] = unused_q[chan];
-
     mc_credgen_rule #(
         .CFG(CFG)
     ) u_rule (
-        .limit      (limit_q[chan]),
-        .unused     (unused_q[chan]),
-        .room       (room_q[chan]),
-        .window     (window_q[chan]),
-        .borrow     (borrow_q[chan]),
+        .window     (window),
+        .borrow     (borrow),
         .cap        (cap),
         .resv       (adj_resv),
         .share      (share),
@@ -219,9 +249,9 @@ module mc_credgen_state
         .rel        (hit[s][SlotRel]),
         .rel_count  (evt_q.rel_count),
         .adj        (hit[s][SlotAdj]),
-        .limit_next (new_limit[s]),
-        .unused_next(new_unused[s]),
-        .room_next  (new_room[s]),
+        .limit_step (limit_step[s]),
+        .unused_step(unused_step[s]),
+        .room_step  (room_step[s]),
         .window_next(new_window[s]),
         .borrow_next(new_borrow[s]),
         .grown      (rule_grown[s]),
@@ -233,8 +263,7 @@ module mc_credgen_state
         .changed    (upd_changed[s])
     );
 
-    assign new_avail[s] = at_least(new_unused[s]);
-    assign upd_chan[s]  = chan;
+    assign upd_chan[s] = ev_chan[s];
   end
 
   assign upd_valid = owner;
@@ -252,6 +281,7 @@ module mc_credgen_state
   mc_chan_t                       early_chan  [Early];
   logic     [Early-1:0][RelW+1:0] early_dec;
   logic     [Slots-1:0][RelW+1:0] slot_dec;
+  logic     [Early-1:0][  CW-1:0] early_unused;
   logic     [Early-1:0][     1:0] early_avail;
 
   always_comb begin
@@ -278,17 +308,29 @@ module mc_credgen_state
                      ((evt.rel_valid && same0r) ? (RelW + 2)'(evt.rel_count) : '0);
     early_dec[1] = (RelW + 2)'(1) + ((evt.rel_valid && same1r) ? (RelW + 2)'(evt.rel_count) : '0);
     early_dec[2] = (RelW + 2)'(evt.rel_count);
+  end
 
-    for (int e = 0; e < Early; e++) begin
-      signed_t base;
-      signed_t left;
-      base = signed_t'(unused_q[early_chan[e]]);
+  // A channel owned in the update stage still holds its U of the last cycle,
+  // so the decrements of the owning slot are taken off here.
+  for (genvar e = 0; e < Early; e++) begin : g_early
+    logic [RelW+1:0] flight;
+    signed_t         left;
+
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  (CW)
+    ) u_read_unused (
+        .entries(unused_q),
+        .index  (early_chan[e]),
+        .data   (early_unused[e])
+    );
+
+    always_comb begin
+      flight = '0;
       for (int s = 0; s < Slots; s++) begin
-        if (owner[s] && ev_chan[s] == early_chan[e]) begin
-          base = signed_t'(rd_unused[s]) - signed_t'(slot_dec[s]);
-        end
+        flight |= (owner[s] && ev_chan[s] == early_chan[e]) ? slot_dec[s] : '0;
       end
-      left = base - signed_t'(early_dec[e]);
+      left = signed_t'(early_unused[e]) - signed_t'(flight) - signed_t'(early_dec[e]);
       early_avail[e] = init_q ? 2'b00 : {left > signed_t'(1), left > signed_t'(0)};
     end
   end
@@ -308,79 +350,7 @@ module mc_credgen_state
   end
 
   // ===========================================================================
-  // Write back by channel
-  // ===========================================================================
-
-  for (genvar c = 0; c < N; c++) begin : g_chan
-    logic   [Slots-1:0] sel;
-    logic   [Early-1:0] early_sel;
-    count_t             limit_w;
-    count_t             unused_w;
-    count_t             room_w;
-    count_t             window_w;
-    count_t             borrow_w;
-    logic   [      1:0] avail_w;
-    logic   [      1:0] early_w;
-
-    always_comb begin
-      for (int s = 0; s < Slots; s++) sel[s] = owner[s] && ev_chan[s] == mc_chan_t'(c);
-      for (int e = 0; e < Early; e++)
-      early_sel[e] = early_valid[e] && early_chan[e] == mc_chan_t'(c);
-
-      limit_w  = '0;
-      unused_w = '0;
-      room_w   = '0;
-      window_w = '0;
-      borrow_w = '0;
-      avail_w  = '0;
-      early_w  = '0;
-      for (int s = 0; s < Slots; s++) begin
-        limit_w |= sel[s] ? new_limit[s] : '0;
-        unused_w |= sel[s] ? new_unused[s] : '0;
-        room_w |= sel[s] ? new_room[s] : '0;
-        window_w |= sel[s] ? new_window[s] : '0;
-        borrow_w |= sel[s] ? new_borrow[s] : '0;
-        avail_w |= sel[s] ? new_avail[s] : '0;
-      end
-      for (int e = 0; e < Early; e++) early_w |= early_sel[e] ? early_avail[e] : '0;
-      if (sel == '0) room_w = room_q[c];
-    end
-
-    // Initialization keeps T and the occupied cells, so L and U restart at D
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        limit_q[c]   <= count_t'(DefResvCells);
-        unused_q[c]  <= count_t'(DefResvCells);
-        room_q[c]    <= count_t'(DefResvCells);
-        window_q[c]  <= count_t'(DefResvCells);
-        borrow_q[c]  <= '0;
-        avail_ge1[c] <= DefResvCells >= 16'd1;
-        avail_ge2[c] <= DefResvCells >= 16'd2;
-      end else begin
-        if (init_q) begin
-          limit_q[c]  <= room_w;
-          unused_q[c] <= room_w;
-        end else if (sel != '0) begin
-          limit_q[c]  <= limit_w;
-          unused_q[c] <= unused_w;
-        end
-        if (sel != '0) begin
-          room_q[c]   <= room_w;
-          window_q[c] <= window_w;
-          borrow_q[c] <= borrow_w;
-        end
-
-        if (early_sel != '0) {avail_ge2[c], avail_ge1[c]} <= early_w;
-        else if (init_q) {avail_ge2[c], avail_ge1[c]} <= at_least(room_w);
-        else if (sel != '0) {avail_ge2[c], avail_ge1[c]} <= avail_w;
-      end
-    end
-  end
-
-  always_comb for (int c = 0; c < N; c++) limit[c] = limit_q[c];
-
-  // ===========================================================================
-  // Pool, tables and reservation change
+  // Reservation change and table writes
   // ===========================================================================
 
   logic   [Slots-1:0] adj_stop;
@@ -403,15 +373,8 @@ module mc_credgen_state
       adj_on_q     <= 1'b0;
       adj_chan_q   <= '0;
       adj_target_q <= '0;
-      for (int c = 0; c < N; c++) begin
-        resv_q[c] <= count_t'(DefResvCells);
-        cap_q[c]  <= count_t'(DefCapCells);
-      end
     end else begin
       pool_q <= pool_d;
-      if (adj_on_q) resv_q[adj_chan_q] <= adj_resv_next;
-      if (cap_wr_q) cap_q[tbl_chan_q] <= tbl_wdata_q[CW-1:0];
-
       if (resv_wr_q) begin
         adj_on_q     <= 1'b1;
         adj_chan_q   <= tbl_chan_q;
@@ -422,9 +385,88 @@ module mc_credgen_state
     end
   end
 
+  // ===========================================================================
+  // Write selects
+  // ===========================================================================
+
+  logic [Slots-1:0][N-1:0] slot_sel;
+  logic [Early-1:0][N-1:0] early_sel;
+  logic [      N-1:0]      resv_we;
+  logic [      N-1:0]      cap_we;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) slot_sel[s] = owner[s] ? N'(1) << ev_chan[s] : '0;
+    for (int e = 0; e < Early; e++) early_sel[e] = early_valid[e] ? N'(1) << early_chan[e] : '0;
+    resv_we = adj_on_q ? N'(1) << adj_chan_q : '0;
+    cap_we  = cap_wr_q ? N'(1) << tbl_chan_q : '0;
+  end
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    localparam int unsigned Base = b * BankChans;
+
+    logic [Slots-1:0][BankChans-1:0] bank_sel;
+    logic [Early-1:0][BankChans-1:0] bank_early;
+
+    always_comb begin
+      for (int s = 0; s < Slots; s++) bank_sel[s] = slot_sel[s][Base+:BankChans];
+      for (int e = 0; e < Early; e++) bank_early[e] = early_sel[e][Base+:BankChans];
+    end
+
+    mc_credgen_bank #(
+        .CFG  (CFG),
+        .Chans(BankChans)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .init       (init_q),
+        .slot_sel   (bank_sel),
+        .limit_step (limit_step),
+        .unused_step(unused_step),
+        .room_step  (room_step),
+        .window_next(new_window),
+        .borrow_next(new_borrow),
+        .early_sel  (bank_early),
+        .early_avail(early_avail),
+        .resv_we    (resv_we[Base+:BankChans]),
+        .resv_wdata (adj_resv_next),
+        .cap_we     (cap_we[Base+:BankChans]),
+        .cap_wdata  (tbl_wdata_q[CW-1:0]),
+        .limit      (limit_q[Base+:BankChans]),
+        .unused     (unused_q[Base+:BankChans]),
+        .room       (room_q[Base+:BankChans]),
+        .window     (window_q[Base+:BankChans]),
+        .borrow     (borrow_q[Base+:BankChans]),
+        .resv       (resv_q[Base+:BankChans]),
+        .cap        (cap_q[Base+:BankChans]),
+        .avail_ge1  (avail_ge1[Base+:BankChans]),
+        .avail_ge2  (avail_ge2[Base+:BankChans])
+    );
+  end
+
+  always_comb for (int c = 0; c < N; c++) limit[c] = limit_q[c];
+
+  // ===========================================================================
+  // Table read
+  // ===========================================================================
+
   // Reads see the table write and the reservation step still in the update
   // stage, so a read returns every change of the cycles before it.
+  count_t      tbl_resv;
+  count_t      tbl_cap;
   logic [15:0] rdata_q;
+
+  mc_credgen_read #(
+      .Entries(N),
+      .Width  (2 * CW)
+  ) u_read_table (
+      .entries(table_q),
+      .index  (tbl_req.chan),
+      .data   ({tbl_resv, tbl_cap})
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,11 +475,11 @@ module mc_credgen_state
       case (tbl_req.tbl)
         TBL_RESV: begin
           if (adj_on_q && adj_chan_q == tbl_req.chan) rdata_q <= 16'(adj_resv_next);
-          else rdata_q <= 16'(resv_q[tbl_req.chan]);
+          else rdata_q <= 16'(tbl_resv);
         end
         TBL_CAP: begin
           if (cap_wr_q && tbl_chan_q == tbl_req.chan) rdata_q <= 16'(tbl_wdata_q[CW-1:0]);
-          else rdata_q <= 16'(cap_q[tbl_req.chan]);
+          else rdata_q <= 16'(tbl_cap);
         end
         default: rdata_q <= '0;
       endcase
@@ -493,7 +535,7 @@ module mc_credgen_state
 
     always_comb begin
       flight_dec = '0;
-      for (int s = 0; s < Slots; s++) flight_dec |= g_chan[c].sel[s] ? slot_dec[s] : '0;
+      for (int s = 0; s < Slots; s++) flight_dec |= slot_sel[s][c] ? slot_dec[s] : '0;
     end
 
     a_avail_within_unused :

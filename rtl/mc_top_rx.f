@@ -18,7 +18,9 @@ rtl/mc_rxbuf_onehot.sv
 rtl/mc_rxbuf_place.sv
 rtl/mc_rxbuf_link.sv
 rtl/mc_rxbuf.sv
+rtl/mc_credgen_read.sv
 rtl/mc_credgen_rule.sv
+rtl/mc_credgen_bank.sv
 rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
