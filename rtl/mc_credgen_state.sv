@@ -52,7 +52,6 @@ module mc_credgen_state
   localparam int unsigned SlotAdj = 5;
 
   typedef logic [CW-1:0] count_t;
-  typedef logic signed [WideW:0] signed_t;
 
   function automatic logic [1:0] at_least(count_t value);
     return {!value[CW-1] && (value[CW-2:1] != '0), !value[CW-1] && (value != '0)};
@@ -311,10 +310,11 @@ module mc_credgen_state
   end
 
   // A channel owned in the update stage still holds its U of the last cycle,
-  // so the decrements of the owning slot are taken off here.
+  // so the decrements of the owning slot are taken off here. U is compared
+  // with the sum of the decrements, to keep the adder off the read path.
   for (genvar e = 0; e < Early; e++) begin : g_early
     logic [RelW+1:0] flight;
-    signed_t         left;
+    logic [  CW-1:0] taken;
 
     mc_credgen_read #(
         .Entries(N),
@@ -330,8 +330,8 @@ module mc_credgen_state
       for (int s = 0; s < Slots; s++) begin
         flight |= (owner[s] && ev_chan[s] == early_chan[e]) ? slot_dec[s] : '0;
       end
-      left = signed_t'(early_unused[e]) - signed_t'(flight) - signed_t'(early_dec[e]);
-      early_avail[e] = init_q ? 2'b00 : {left > signed_t'(1), left > signed_t'(0)};
+      taken = CW'(flight) + CW'(early_dec[e]);
+      early_avail[e] = init_q ? 2'b00 : {early_unused[e] > taken + 1'b1, early_unused[e] > taken};
     end
   end
 

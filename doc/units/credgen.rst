@@ -8,10 +8,14 @@ mc_credgen Receive Credit Generation
 ``mc_credgen`` keeps the receive credit state of every channel, applies the
 credit rules to the events of the receive buffer, and offers two credit updates
 for every outgoing header. The rules themselves are given in the credit rules
-chapter. The unit is made of five modules:
+chapter. The unit is made of seven modules:
 
-- ``mc_credgen_state`` holds the per-channel registers, the event register,
-  the update stage, the early avail update, the pool count and the two tables.
+- ``mc_credgen_state`` holds the event register, the slot owners, the update
+  stage, the early avail update, the pool count and the reservation change.
+- ``mc_credgen_bank`` holds the registers and table entries of 32 channels
+  with their write logic. The state module has eight of them.
+- ``mc_credgen_read`` reads one channel of a register table by channel
+  number. The update stage, the early avail update and the table read use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
 - ``mc_credgen_queue`` holds the changed queue and its pending bits.
@@ -33,11 +37,12 @@ T        Window
 B        Borrowed cells
 ======== ================================================================
 
-The registers are flops. They are read by channel number in the update stage
-and written back by channel number, so no channel has logic of its own beyond
-its write multiplexers, the two avail bits and the initialization select. All
-state is in flops, about 29,000 of them, including the changed queue and the
-repeat queue of 256 entries each.
+The registers are flops. The rules need only T, B and the two tables, so the
+update stage reads those by channel number. A rule returns the new T and B and
+the signed steps of L, U and D, and each channel adds the step of the slot
+that owns it to its own L, U and D. The writes are selected by one-hot channel
+decodes of the slot channels. All state is in flops, about 29,000 of them,
+including the changed queue and the repeat queue of 256 entries each.
 
 2. Ports
 ========
@@ -78,9 +83,9 @@ applies all of them, together with one step of a reservation change, a
 registered TBL_CAP write and a registered initialization. The update stage has
 six slots, one per event in the order two receives, two frees, the release and
 the reservation step. The first slot that names a channel owns it. It reads
-the channel's registers by index, applies every event of that channel through
-its ``mc_credgen_rule`` in the order of the credit rules, and writes the
-results back at the clock edge. Because the read, the rules and the write
+the channel's T, B and tables by index, applies every event of that channel
+through its ``mc_credgen_rule`` in the order of the credit rules, and the
+channel takes the results at the clock edge. Because the read, the rules and the write
 happen in one cycle, events of one channel in consecutive cycles need no
 forwarding. The growth of the two receives is granted in slot order against
 the registered pool_free, and pool_free is updated once by the sum of all
