@@ -423,32 +423,54 @@ killed by ``unit.credgen``. With the build B rules in place, M26 (the due
 repeat of slot 0) was run again and is killed on seed 1 by
 ``a_repeat_pop_in_order``. M25 and M27 were not run again.
 
-9. Limitations
-==============
+9. Synthesis
+============
 
-The timing at 333 MHz is estimated only. ``make synth SYN_TOP=mc_credgen
-SYN_UNIT=credgen`` was run twice on the slot design, and both runs were stopped
-by their 40-minute limit during ABC technology mapping. The per-module run
-below was then made once, under a limit of 3,600 seconds.
+The unit is synthesized with per-module ABC, as below.
 
 ::
 
    make synth SYN_TOP=mc_credgen SYN_UNIT=credgen SYN_CORES=1 \
         SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
-ABC mapped ``mc_credgen``, ``mc_credgen_queue``, ``mc_credgen_slot`` and the
-six ``mc_credgen_rule`` instances within 19 minutes, and was still mapping
-``mc_credgen_state`` 41 minutes later when the limit stopped the run. There is
-therefore still no cell, flop or slack figure. ``mc_credgen_state`` holds the
-registers of all 256 channels, their write multiplexers and the 256-to-1 reads
-of the update stage in one module, which per-module mapping cannot split. A
-module for the write-back of one channel would give ABC pieces of a size it
-maps quickly, and has not been written. The longest path expected is the update stage: a 256-to-1
-read of the registers by a registered channel number, the share compare, the
-fall and the 12-bit add of the rule, and the write multiplexer of the channel.
-The early avail path starts at the ``evt`` port and reads U by the incoming
-channel number. Each channel still has a 12-bit select between its room and
-the update result for the initialization, but no adder.
+The state module was split so that no module hands ABC more than about 50,000
+gates. The generic gate counts below come from Yosys (``synth -run :fine``,
+then ``techmap``, read through slang as ``syn/config.mk`` reads the sources).
+Before the split, ``mc_credgen_state`` was one module, and ABC did not finish
+it within 41 minutes at 5.5 GB.
+
+=================== ========= ============ ======================================
+Module              Instances Gates each   Content
+=================== ========= ============ ======================================
+mc_credgen_bank     8         30,306       32 channels, 2,752 flops
+mc_credgen_read     13        3,060-6,120  256-to-1 read of 12 or 24 bits
+mc_credgen_state    1         10,708       Owners, early avail, pool, decodes
+mc_credgen_rule     6         1,178        Credit rules of one slot
+mc_credgen_queue    1         46,803       Changed queue
+mc_credgen_slot     1         42,723       Repeat queue, calendar, slot choice
+mc_credgen          1         6,144        Limit reads of the offered pair
+=================== ========= ============ ======================================
+
+One bank, synthesized and mapped alone with the flow's ABC script and the
+slow-corner libraries, took 28 s in ABC and gave 22,316 cells with an
+estimated delay of 644 ps. No table uses ``mc_rf_1r1w``, because every table
+is read at up to six channels and written at up to six in one cycle.
+
+The unit run of the make target above was started on the split design and had
+not finished its coarse Yosys passes after 35 minutes on a machine at a load
+average near 60, with memory exhausted. There is therefore still no cell, flop
+or slack figure for ``mc_credgen``.
+
+The longest path expected is the update stage: the 256-to-1 read of T and B
+by a registered channel number, the share compare, the fall, the steps of the
+rule, the one-hot write select and the 12-bit adder of the channel. The early
+avail path starts at the ``evt`` port, reads U by the incoming channel number
+and compares it with the summed decrements, so no adder follows the read.
+
+10. Limitations
+===============
+
+The timing at 333 MHz is not shown, as section 9 states.
 
 The testbench checks the credit bound only under the conditions above, and it
 does not identify which slot source carried an update, so the slot priorities
