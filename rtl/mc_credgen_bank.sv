@@ -13,37 +13,37 @@ module mc_credgen_bank
     localparam int unsigned Slots = 6,
     localparam int unsigned Early = 3
 ) (
-    input  logic                              clk,
+    input  logic                        clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_n,
+    input  logic                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              init,
+    input  logic                        init,
     // Update stage, one-hot per slot
-    input  logic [Slots-1:0][      Chans-1:0] slot_sel,
-    input  logic [Slots-1:0][      StepW-1:0] limit_step,
-    input  logic [Slots-1:0][      StepW-1:0] unused_step,
-    input  logic [Slots-1:0][      StepW-1:0] room_step,
-    input  logic [Slots-1:0][         CW-1:0] window_next,
-    input  logic [Slots-1:0][         CW-1:0] borrow_next,
+    input  logic [Slots-1:0][Chans-1:0] slot_sel,
+    input  logic [Slots-1:0][StepW-1:0] limit_step,
+    input  logic [Slots-1:0][StepW-1:0] unused_step,
+    input  logic [Slots-1:0][StepW-1:0] room_step,
+    input  logic [Slots-1:0][   CW-1:0] window_next,
+    input  logic [Slots-1:0][   CW-1:0] borrow_next,
     // Early avail, one-hot per event
-    input  logic [Early-1:0][      Chans-1:0] early_sel,
-    input  logic [Early-1:0][            1:0] early_avail,
+    input  logic [Early-1:0][Chans-1:0] early_sel,
+    input  logic [Early-1:0][      1:0] early_avail,
     // Tables
-    input  logic [Chans-1:0]                  resv_we,
-    input  logic [   CW-1:0]                  resv_wdata,
-    input  logic [Chans-1:0]                  cap_we,
-    input  logic [   CW-1:0]                  cap_wdata,
+    input  logic [Chans-1:0]            resv_we,
+    input  logic [   CW-1:0]            resv_wdata,
+    input  logic [Chans-1:0]            cap_we,
+    input  logic [   CW-1:0]            cap_wdata,
     // Registers
-    output logic [Chans-1:0][         CW-1:0] limit,
-    output logic [Chans-1:0][         CW-1:0] unused,
-    output logic [Chans-1:0][         CW-1:0] room,
-    output logic [Chans-1:0][         CW-1:0] window,
-    output logic [Chans-1:0][         CW-1:0] borrow,
-    output logic [Chans-1:0][         CW-1:0] resv,
-    output logic [Chans-1:0][         CW-1:0] cap,
-    output logic [Chans-1:0]                  avail_ge1,
-    output logic [Chans-1:0]                  avail_ge2
+    output logic [Chans-1:0][   CW-1:0] limit,
+    output logic [Chans-1:0][   CW-1:0] unused,
+    output logic [Chans-1:0][   CW-1:0] room,
+    output logic [Chans-1:0][   CW-1:0] window,
+    output logic [Chans-1:0][   CW-1:0] borrow,
+    output logic [Chans-1:0][   CW-1:0] resv,
+    output logic [Chans-1:0][   CW-1:0] cap,
+    output logic [Chans-1:0]            avail_ge1,
+    output logic [Chans-1:0]            avail_ge2
 );
 
   typedef logic [CW-1:0] count_t;

@@ -65,16 +65,16 @@ module mc_credgen_state
   // the occupied cells, T the window and B the borrowed cells. R and F are
   // not kept, because every rule and the initialization need only U and D.
   // The registers sit in the banks below.
-  logic     [N-1:0][   CW-1:0] limit_q;
-  logic     [N-1:0][   CW-1:0] unused_q;
-  logic     [N-1:0][   CW-1:0] room_q;
-  logic     [N-1:0][   CW-1:0] window_q;
-  logic     [N-1:0][   CW-1:0] borrow_q;
-  logic     [N-1:0][   CW-1:0] resv_q;
-  logic     [N-1:0][   CW-1:0] cap_q;
-  logic     [N-1:0][ 2*CW-1:0] growth_q;
-  logic     [N-1:0][ 2*CW-1:0] table_q;
-  logic     [PoolW-1:0]        pool_q;
+  logic [    N-1:0][  CW-1:0] limit_q;
+  logic [    N-1:0][  CW-1:0] unused_q;
+  logic [    N-1:0][  CW-1:0] room_q;
+  logic [    N-1:0][  CW-1:0] window_q;
+  logic [    N-1:0][  CW-1:0] borrow_q;
+  logic [    N-1:0][  CW-1:0] resv_q;
+  logic [    N-1:0][  CW-1:0] cap_q;
+  logic [    N-1:0][2*CW-1:0] growth_q;
+  logic [    N-1:0][2*CW-1:0] table_q;
+  logic [PoolW-1:0]           pool_q;
 
   always_comb begin
     for (int c = 0; c < N; c++) begin
@@ -87,16 +87,16 @@ module mc_credgen_state
   // Event register
   // ===========================================================================
 
-  evt_t                 evt_q;
-  logic                 init_q;
-  logic     [      3:0] shift_q;
-  logic                 cap_wr_q;
-  logic                 resv_wr_q;
-  mc_chan_t             tbl_chan_q;
-  logic     [     15:0] tbl_wdata_q;
-  logic                 adj_on_q;
-  mc_chan_t             adj_chan_q;
-  count_t               adj_target_q;
+  evt_t            evt_q;
+  logic            init_q;
+  logic     [ 3:0] shift_q;
+  logic            cap_wr_q;
+  logic            resv_wr_q;
+  mc_chan_t        tbl_chan_q;
+  logic     [15:0] tbl_wdata_q;
+  logic            adj_on_q;
+  mc_chan_t        adj_chan_q;
+  count_t          adj_target_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,7 +277,7 @@ module mc_credgen_state
   // bitmaps a cycle later. No record can depend on them that early, because
   // they first have to travel to the peer in a header.
   logic     [Early-1:0]           early_valid;
-  mc_chan_t                       early_chan  [Early];
+  mc_chan_t                       early_chan   [Early];
   logic     [Early-1:0][RelW+1:0] early_dec;
   logic     [Slots-1:0][RelW+1:0] slot_dec;
   logic     [Early-1:0][  CW-1:0] early_unused;
@@ -391,8 +391,8 @@ module mc_credgen_state
 
   logic [Slots-1:0][N-1:0] slot_sel;
   logic [Early-1:0][N-1:0] early_sel;
-  logic [      N-1:0]      resv_we;
-  logic [      N-1:0]      cap_we;
+  logic [    N-1:0]        resv_we;
+  logic [    N-1:0]        cap_we;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) slot_sel[s] = owner[s] ? N'(1) << ev_chan[s] : '0;
@@ -455,9 +455,9 @@ module mc_credgen_state
 
   // Reads see the table write and the reservation step still in the update
   // stage, so a read returns every change of the cycles before it.
-  count_t      tbl_resv;
-  count_t      tbl_cap;
-  logic [15:0] rdata_q;
+  count_t        tbl_resv;
+  count_t        tbl_cap;
+  logic   [15:0] rdata_q;
 
   mc_credgen_read #(
       .Entries(N),
