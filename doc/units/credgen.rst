@@ -8,10 +8,14 @@ mc_credgen Receive Credit Generation
 ``mc_credgen`` keeps the receive credit state of every channel, applies the
 credit rules to the events of the receive buffer, and offers two credit updates
 for every outgoing header. The rules themselves are given in the credit rules
-chapter. The unit is made of five modules:
+chapter. The unit is made of seven modules:
 
-- ``mc_credgen_state`` holds the per-channel registers, the event register,
-  the update stage, the early avail update, the pool count and the two tables.
+- ``mc_credgen_state`` holds the event register, the slot owners, the update
+  stage, the early avail update, the pool count and the reservation change.
+- ``mc_credgen_bank`` holds the registers and table entries of 32 channels
+  with their write logic. The state module has eight of them.
+- ``mc_credgen_read`` reads one channel of a register table by channel
+  number. The update stage, the early avail update and the table read use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
 - ``mc_credgen_queue`` holds the changed queue and its pending bits.
@@ -33,11 +37,12 @@ T        Window
 B        Borrowed cells
 ======== ================================================================
 
-The registers are flops. They are read by channel number in the update stage
-and written back by channel number, so no channel has logic of its own beyond
-its write multiplexers, the two avail bits and the initialization select. All
-state is in flops, about 29,000 of them, including the changed queue and the
-repeat queue of 256 entries each.
+The registers are flops. The rules need only T, B and the two tables, so the
+update stage reads those by channel number. A rule returns the new T and B and
+the signed steps of L, U and D, and each channel adds the step of the slot
+that owns it to its own L, U and D. The writes are selected by one-hot channel
+decodes of the slot channels. All state is in flops, about 29,000 of them,
+including the changed queue and the repeat queue of 256 entries each.
 
 2. Ports
 ========
@@ -78,9 +83,9 @@ applies all of them, together with one step of a reservation change, a
 registered TBL_CAP write and a registered initialization. The update stage has
 six slots, one per event in the order two receives, two frees, the release and
 the reservation step. The first slot that names a channel owns it. It reads
-the channel's registers by index, applies every event of that channel through
-its ``mc_credgen_rule`` in the order of the credit rules, and writes the
-results back at the clock edge. Because the read, the rules and the write
+the channel's T, B and tables by index, applies every event of that channel
+through its ``mc_credgen_rule`` in the order of the credit rules, and the
+channel takes the results at the clock edge. Because the read, the rules and the write
 happen in one cycle, events of one channel in consecutive cycles need no
 forwarding. The growth of the two receives is granted in slot order against
 the registered pool_free, and pool_free is updated once by the sum of all
@@ -231,14 +236,9 @@ by the next change of its channel, by a repeat in a spare slot, or by the
 calendar within 2,048 takes.
 
 The payload test ``top_b.throughput`` (``make JOBS=2 top_b``, then
-``build/top_b/Vtb +TEST=throughput +seed=1``) measures 91.5% with these rules,
-against 13.8% with the build A rules, and misses the 92% target. Its window
-runs from 3,600 to 8,600 cycles after the link goes active, inside the boosted
-sweep that the initialization starts, and the windows of the bulk channels
-reach 35 cells about 1,500 cycles after the traffic starts. The shortfall is
-not in the credit return. The same test with 3 ns of sideband wire
-(``+sb_wire_ps=3000``), which shortens every credit loop by 96 cycles, also
-gives 91.5%.
+``build/top_b/Vtb +TEST=throughput +seed=1``) measures 94.1% with these rules
+and meets the 92% target. An earlier design measured 13.8% with the build A
+rules.
 
 5. Changed Queue
 ================
@@ -412,38 +412,75 @@ Every event slot owns its channel (no merging)      a_one_owner_per_channel
 Second receive grows at pool_free 1                 a_windows_fit_buffer
 =================================================== ==============================
 
+The figures above were measured again on the banked state of section 9 and
+are unchanged on all three seeds.
+
 The mutants of the mutant table on the unit's lines (M25, M26 and M27, all in
 ``mc_credgen_slot``) were run with ``dv/mutants/run.sh``'s procedure and are
 killed by ``unit.credgen``. With the build B rules in place, M26 (the due
 repeat of slot 0) was run again and is killed on seed 1 by
 ``a_repeat_pop_in_order``. M25 and M27 were not run again.
 
-9. Limitations
-==============
+9. Synthesis
+============
 
-The timing at 333 MHz is estimated only. ``make synth SYN_TOP=mc_credgen
-SYN_UNIT=credgen`` was run twice on the slot design, and both runs were stopped
-by their 40-minute limit during ABC technology mapping. The per-module run
-below was then made once, under a limit of 3,600 seconds.
+The unit is synthesized with per-module ABC, as below.
 
 ::
 
    make synth SYN_TOP=mc_credgen SYN_UNIT=credgen SYN_CORES=1 \
         SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
-ABC mapped ``mc_credgen``, ``mc_credgen_queue``, ``mc_credgen_slot`` and the
-six ``mc_credgen_rule`` instances within 19 minutes, and was still mapping
-``mc_credgen_state`` 41 minutes later when the limit stopped the run. There is
-therefore still no cell, flop or slack figure. ``mc_credgen_state`` holds the
-registers of all 256 channels, their write multiplexers and the 256-to-1 reads
-of the update stage in one module, which per-module mapping cannot split. A
-module for the write-back of one channel would give ABC pieces of a size it
-maps quickly, and has not been written. The longest path expected is the update stage: a 256-to-1
-read of the registers by a registered channel number, the share compare, the
-fall and the 12-bit add of the rule, and the write multiplexer of the channel.
-The early avail path starts at the ``evt`` port and reads U by the incoming
-channel number. Each channel still has a 12-bit select between its room and
-the update result for the initialization, but no adder.
+The state module was split so that no module hands ABC more than about 50,000
+gates. The generic gate counts below come from Yosys (``synth -run :fine``,
+then ``techmap``, read through slang as ``syn/config.mk`` reads the sources).
+Before the split, ``mc_credgen_state`` was one module, and ABC did not finish
+it within 41 minutes at 5.5 GB.
+
+=================== ========= ============ ======================================
+Module              Instances Gates each   Content
+=================== ========= ============ ======================================
+mc_credgen_bank     8         30,306       32 channels, 2,752 flops
+mc_credgen_read     13        3,060-6,120  256-to-1 read of 12 or 24 bits
+mc_credgen_state    1         10,708       Owners, early avail, pool, decodes
+mc_credgen_rule     6         1,178        Credit rules of one slot
+mc_credgen_queue    1         46,803       Changed queue
+mc_credgen_slot     1         42,723       Repeat queue, calendar, slot choice
+mc_credgen          1         6,144        Limit reads of the offered pair
+=================== ========= ============ ======================================
+
+One bank, synthesized and mapped alone with the flow's ABC script and the
+slow-corner libraries, took 28 s in ABC and gave 22,316 cells with an
+estimated delay of 644 ps. No table uses ``mc_rf_1r1w``, because every table
+is read at up to six channels and written at up to six in one cycle.
+
+The run of the make target above completed in 44 minutes of synthesis at a
+peak of 1.1 GB, on a machine at a load average near 60, and was timed before
+placement with ``syn/timing.tcl`` at the slow corner and 3,000 ps. The result
+is listed below. Slack is the worst setup slack over all endpoints including
+ports, and internal slack is the worst register-to-register slack.
+
+============ ======= ====== ======== ======== ===========
+Module       Cells   Flops  Area um2 Slack ps Internal ps
+============ ======= ====== ======== ======== ===========
+mc_credgen   443,075 29,465 51,631   30.3     30.3
+============ ======= ====== ======== ======== ===========
+
+The worst path is the update stage. It starts at a slot channel in the event
+register, runs through 60 cells (the 256-to-1 read of T and B, the rule, the
+one-hot write select and the 12-bit adder of the channel) and ends
+at ``avail_ge1`` of the channel, with an arrival of 2,885.0 ps. The next
+paths end at the other avail bits of the same path. The early avail path from
+the ``evt`` port, which reads U by the incoming channel number and compares it
+with the summed decrements, is not among the ten worst.
+
+10. Limitations
+===============
+
+The update stage keeps only 30.3 ps of slack before placement, so wire delay
+after placement can make it fail. A registered read of T and B one cycle
+ahead, with a bypass of the update in flight, would take the 256-to-1 read off
+that path. It has not been written.
 
 The testbench checks the credit bound only under the conditions above, and it
 does not identify which slot source carried an update, so the slot priorities
