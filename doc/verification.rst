@@ -767,6 +767,12 @@ must equal the sideband frames hit, ``nak_rx`` the good NAK frames at its
 pins and ``nak_tx`` at ``mc_top_rx`` the NAK frames it sent. The seq_err bound
 of build B is 1,024 per bit error.
 
+Build B applies lane bit errors (one per 2,000 columns on average) and
+sideband CRC errors (one frame in 100) during the 18,000 cycles of traffic.
+Because a run that short can hit only a few frames, both sources then stay on
+until at least 10 bit errors and 5 hit frames have been applied, for at most
+200,000 more cycles, after which the test fails.
+
 7.3 Error log
 -------------
 

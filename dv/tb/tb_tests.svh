@@ -2,80 +2,18 @@
 // tb_tests.svh : top-level tests, selected by +TEST=<name>
 // =============================================================================
 
-// =============================================================================
-// Register map
-// =============================================================================
-
-localparam bit [11:0] RegId          = 12'h000;
-localparam bit [11:0] RegVersion     = 12'h004;
-localparam bit [11:0] RegCtrl        = 12'h008;
-localparam bit [11:0] RegStatus      = 12'h00C;
-localparam bit [11:0] RegIntStatus   = 12'h014;
-localparam bit [11:0] RegIntEnable   = 12'h018;
-localparam bit [11:0] RegErrLog      = 12'h01C;
-localparam bit [11:0] RegReplayTimer = 12'h020;
-localparam bit [11:0] RegReplayLimit = 12'h028;
-localparam bit [11:0] RegShareShift  = 12'h030;
-localparam bit [11:0] RegMarkerLimit = 12'h03C;
-localparam bit [11:0] RegCount       = 12'h040;
-localparam bit [11:0] RegChanSel     = 12'h080;
-localparam bit [11:0] RegChanResv    = 12'h084;
-localparam bit [11:0] RegChanCap     = 12'h088;
-localparam bit [11:0] RegUnmapped    = 12'hFFC;
-
-localparam bit [31:0] IdValue      = 32'h4D43_3243;
-localparam bit [31:0] VersionValue = 32'h0001_0000;
-
-localparam int unsigned EvCrcErr  = 3;
-localparam int unsigned EvNakTx   = 5;
-localparam int unsigned EvReplay  = 7;
-localparam int unsigned EvRetrain = 9;
-localparam int unsigned EvRecDrop = 10;
-localparam int unsigned EvReplayLimit = 8;
-localparam int unsigned EvMarkerErr   = 11;
-
-localparam int unsigned StateActive   = 4;
-localparam int unsigned StateExchange = 3;
-localparam int unsigned WidthX8       = 3;
-localparam int unsigned WidthX4       = 2;
-localparam int unsigned WidthX2       = 1;
+`include "tb_regs.svh"
 
 string       test_name;
 int unsigned seed;
 int unsigned reset_access_delay;
 string       deferred_failure;
 
+`include "tb_steps.svh"
+
 // =============================================================================
-// Basic steps
+// Link steps
 // =============================================================================
-
-task automatic cycles(int unsigned n);
-  repeat (n) @(negedge clk);
-endtask
-
-task automatic apb_wait(tb_apb_req r);
-  while (!r.done) @(negedge clk);
-endtask
-
-task automatic apb_read(int unsigned inst, bit [11:0] addr, output bit [31:0] data);
-  tb_apb_req r = env.apb[inst].post(0, addr);
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d APB read of %h answered PSLVERR", inst, addr));
-  data = r.rdata;
-endtask
-
-task automatic read_count(int unsigned inst, int unsigned event_index, output bit [31:0] data);
-  apb_read(inst, RegCount + 12'(4 * event_index), data);
-endtask
-
-task automatic read_status(int unsigned inst, output int unsigned state,
-                           output int unsigned tx_width, output int unsigned rx_width);
-  bit [31:0] status;
-  apb_read(inst, RegStatus, status);
-  state    = status[2:0];
-  tx_width = status[5:4];
-  rx_width = status[7:6];
-endtask
 
 // Both directions carry flits of a new epoch
 task automatic wait_link_up(int unsigned timeout);
@@ -93,13 +31,18 @@ task automatic wait_link_up(int unsigned timeout);
   cycles(64);
 endtask
 
-task automatic bring_up();
+// Both instances held in reset for 20 cycles, with the lanes locking anew
+task automatic reset_both();
   for (int i = 0; i < 2; i++) begin
     env.rst_n[i] = 0;
     env.lane[i].restart_lock(tb_cycle);
   end
   cycles(20);
   for (int i = 0; i < 2; i++) env.rst_n[i] = 1;
+endtask
+
+task automatic bring_up();
+  reset_both();
   wait_link_up(200000);
 
   // Initial credit updates cross the link once
@@ -107,41 +50,18 @@ task automatic bring_up();
   model_progress();
 endtask
 
-function automatic void model_progress();
-  env.model.last_progress = tb_cycle;
+// B counted a CRC error of A to B and A replayed
+task automatic check_crc_replayed();
+  check_count_min(1, EvCrcErr, 1, "crc_err");
+  check_count_min(0, EvReplay, 1, "replay");
+endtask
+
+// Wire counts of both directions, when traffic does not drain
+function automatic void report_wires();
+  for (int d = 0; d < 2; d++)
+    $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d, env.monitor[d].flits,
+             env.monitor[d].data_flits, env.monitor[d].replayed_flits, env.monitor[d].records);
 endfunction
-
-task automatic drain(int unsigned timeout);
-  longint start = tb_cycle;
-  model_progress();
-  while (env.busy()) begin
-    if (tb_cycle - start > timeout) begin
-      env.model.report();
-      for (int d = 0; d < 2; d++)
-        $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d,
-                 env.monitor[d].flits, env.monitor[d].data_flits, env.monitor[d].replayed_flits,
-                 env.monitor[d].records);
-      tb_fail($sformatf("traffic not drained after %0d cycles", timeout));
-    end
-    cycles(64);
-  end
-endtask
-
-task automatic check_count(int unsigned inst, int unsigned event_index, bit [31:0] expected,
-                           string what);
-  bit [31:0] value;
-  read_count(inst, event_index, value);
-  if (value != expected)
-    tb_fail($sformatf("inst %0d %s count %0d, expected %0d", inst, what, value, expected));
-endtask
-
-task automatic check_count_min(int unsigned inst, int unsigned event_index, bit [31:0] minimum,
-                               string what);
-  bit [31:0] value;
-  read_count(inst, event_index, value);
-  if (value < minimum)
-    tb_fail($sformatf("inst %0d %s count %0d, expected at least %0d", inst, what, value, minimum));
-endtask
 
 task automatic finish_test();
   drain(400000);
@@ -163,10 +83,23 @@ task automatic finish_test();
   $finish;
 endtask
 
-function automatic void measure(string name, real value, string unit, real target, bit at_most);
-  $display("MEASURE %s %0.1f %s target %0.1f", name, value, unit, target);
-  if (at_most ? value > target : value < target)
-    tb_fail($sformatf("%s %0.1f %s misses the target %0.1f", name, value, unit, target));
+// Payload bytes both ways since a mark, as a share of the flit payload
+// capacity of the cycles since then
+typedef struct {
+  longint unsigned bytes[2];
+  longint          cycle;
+} tb_mark_t;
+
+function automatic tb_mark_t payload_mark();
+  tb_mark_t mark;
+  for (int d = 0; d < 2; d++) mark.bytes[d] = env.monitor[d].user_bytes;
+  mark.cycle = tb_cycle;
+  return mark;
+endfunction
+
+function automatic real payload_percent(tb_mark_t mark, int unsigned dir);
+  return 100.0 * real'(env.monitor[dir].user_bytes - mark.bytes[dir]) /
+         (real'(PayBytes) * real'(tb_cycle - mark.cycle));
 endfunction
 
 // =============================================================================
@@ -489,8 +422,7 @@ task automatic test_crc_first();
   drain(50000);
   if (env.lane[0].corrupt_done != 1) tb_fail("first data flit was not corrupted");
   if (env.monitor[0].replayed_flits == 0) tb_fail("no flit replayed after the corrupted flit");
-  check_count_min(1, EvCrcErr, 1, "crc_err");
-  check_count_min(0, EvReplay, 1, "replay");
+  check_crc_replayed();
   finish_test();
 endtask
 
@@ -506,8 +438,7 @@ task automatic test_crc_wrap();
   drain(100000);
   if (env.lane[0].corrupt_done != 1) tb_fail("first flit after the wrap was not corrupted");
   if (env.monitor[0].seq_wraps == 0) tb_fail("sequence did not wrap");
-  check_count_min(1, EvCrcErr, 1, "crc_err");
-  check_count_min(0, EvReplay, 1, "replay");
+  check_crc_replayed();
   finish_test();
 endtask
 
@@ -564,8 +495,8 @@ task automatic test_latency_idle();
 endtask
 
 task automatic test_latency_bulk();
-  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0, bulk_start;
-  longint unsigned bulk_bytes;
+  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0;
+  tb_mark_t mark;
   bring_up();
   for (int k = 0; k < 3; k++) begin
     latency_probe(0, 8'd200, tx_lat, rx_lat);
@@ -574,8 +505,7 @@ task automatic test_latency_bulk();
   end
   for (int k = 0; k < 3000; k++) env.source[0].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
   cycles(2000);
-  bulk_bytes = env.monitor[0].user_bytes;
-  bulk_start = tb_cycle;
+  mark = payload_mark();
   for (int k = 0; k < 10; k++) begin
     latency_probe(0, 8'd200, tx_lat, rx_lat);
     if (tx_lat > bulk_max) bulk_max = tx_lat;
@@ -583,8 +513,7 @@ task automatic test_latency_bulk();
     cycles(150 + $urandom % 50);
   end
   $display("latency packet: idle %0d cycles, behind bulk %0d cycles", idle_max, bulk_max);
-  $display("bulk load during the probes: %0.1f %% of payload", 100.0 *
-           real'(env.monitor[0].user_bytes - bulk_bytes) / (real'(PayBytes) * real'(tb_cycle - bulk_start)));
+  $display("bulk load during the probes: %0.1f %% of payload", payload_percent(mark, 0));
   measure("latency_extra_behind_bulk", real'(bulk_max - idle_max), "cycles", 2.0, 1);
   finish_test();
 endtask
@@ -644,8 +573,7 @@ task automatic test_credit_return();
 endtask
 
 task automatic test_throughput();
-  longint unsigned bytes_start[2];
-  longint start;
+  tb_mark_t mark;
   int unsigned window = 5000;
   real ratio[2];
   bring_up();
@@ -654,13 +582,11 @@ task automatic test_throughput();
     env.source[1].push(tb_packet::make(8'(64 + k % 32), 1'b0, 256));
   end
   cycles(3000);
-  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
-  start = tb_cycle;
+  mark = payload_mark();
   cycles(window);
   for (int d = 0; d < 2; d++) begin
     if (env.source[d].pending_count < 32) tb_fail("offered load ran out in the window");
-    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
-               (real'(PayBytes) * real'(tb_cycle - start));
+    ratio[d] = payload_percent(mark, d);
   end
   measure("throughput_a_to_b", ratio[0], "percent", 92.0, 0);
   measure("throughput_b_to_a", ratio[1], "percent", 92.0, 0);
@@ -769,8 +695,7 @@ task automatic test_crc_stall();
   measure("corrupted_flit_stall", real'(stall), "cycles", stall_target, 1);
   measure("round_trip_wire_phy", real'(round_trip), "cycles", 192.0, 1);
 
-  check_count_min(1, EvCrcErr, 1, "crc_err");
-  check_count_min(0, EvReplay, 1, "replay");
+  check_crc_replayed();
   finish_test();
 endtask
 
@@ -792,8 +717,7 @@ endfunction
 
 // Same load and window as the throughput test, on channels 64 to 95
 task automatic bulk_throughput(string label);
-  longint unsigned bytes_start[2];
-  longint start;
+  tb_mark_t mark;
   int unsigned window = 5000;
   real ratio[2];
   longint unused_sum[2] = '{0, 0};
@@ -802,8 +726,7 @@ task automatic bulk_throughput(string label);
     for (int i = 0; i < 2; i++)
       env.source[i].push(tb_packet::make(8'(BulkFirstChan + k % BulkChans), 1'b0, 256));
   cycles(3000);
-  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
-  start = tb_cycle;
+  mark = payload_mark();
 
   // Unused credit and staging room of the bulk channels, for triage
   for (int t = 0; t < window / 100; t++) begin
@@ -817,8 +740,7 @@ task automatic bulk_throughput(string label);
 
   for (int d = 0; d < 2; d++) begin
     if (bulk_pending(d) < BulkChans) tb_fail("offered load ran out in the window");
-    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
-               (real'(PayBytes) * real'(tb_cycle - start));
+    ratio[d] = payload_percent(mark, d);
     $display("bulk dir %0d: mean unused credit %0.1f cells, tx_chan_ready low in %0.1f %% of samples",
              d, real'(unused_sum[d]) / real'(window / 100),
              100.0 * real'(not_ready[d]) / real'(BulkChans * (window / 100)));
@@ -834,21 +756,18 @@ endfunction
 
 // One channel runs alone at full rate, then idles past RELEASE_IDLE
 task automatic test_throughput_after_burst();
-  longint unsigned bytes_start[2];
-  longint start;
+  tb_mark_t mark;
   bring_up();
 
   // Burst
   for (int k = 0; k < 800; k++)
     for (int i = 0; i < 2; i++) env.source[i].push(tb_packet::make(8'(BurstChan), 1'b0, 256));
   cycles(2000);
-  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
-  start = tb_cycle;
+  mark = payload_mark();
   cycles(2000);
   for (int d = 0; d < 2; d++)
     $display("burst dir %0d: %0.1f %% of payload from cycle %0d to %0d, chan %0d unused %0d",
-             d, 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
-             (real'(PayBytes) * real'(tb_cycle - start)), start, tb_cycle, BurstChan,
+             d, payload_percent(mark, d), mark.cycle, tb_cycle, BurstChan,
              unused_credit(d, BurstChan));
   drain(100000);
 

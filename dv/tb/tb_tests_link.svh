@@ -6,12 +6,6 @@
 // Helpers
 // =============================================================================
 
-task automatic apb_write(int unsigned inst, bit [11:0] addr, bit [31:0] data);
-  tb_apb_req r = env.apb[inst].post(1, addr, data);
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d APB write of %h to %h answered PSLVERR", inst, data, addr));
-endtask
-
 function automatic void report_figure(string name, real value, string unit);
   $display("MEASURE %s %0.1f %s target none", name, value, unit);
 endfunction
@@ -322,12 +316,7 @@ task automatic test_nak_last_credit(bit follow);
   longint corrupt_cycle, resume_cycle, lag, max_lag = 0, clean_max = 0;
   longint unsigned consumed;
   int unsigned rounds = 8;
-  for (int i = 0; i < 2; i++) begin
-    env.rst_n[i] = 0;
-    env.lane[i].restart_lock(tb_cycle);
-  end
-  cycles(20);
-  for (int i = 0; i < 2; i++) env.rst_n[i] = 1;
+  reset_both();
   cycles(2);
   apb_write(1, RegChanSel, LastCreditChan);
   apb_write(1, RegChanResv, 1);
@@ -396,29 +385,20 @@ endtask
 // Replay limit
 // =============================================================================
 
-// Error log detail, the counters of the six logged errors (crc_err, seq_err,
-// rec_drop, marker_err, tkeep_err, train_timeout), and interrupt sources
-localparam bit [11:0]   RegErrInfo      = 12'h094;
-localparam int unsigned LoggedCounts[6] = '{3, 4, 10, 11, 12, 13};
-localparam int unsigned KindCrcErr      = 0;
-localparam int unsigned KindSeqErr      = 1;
-localparam int unsigned IntRetrain      = 8;
-localparam int unsigned IntReplayLimit  = 10;
-
 // Clears the error log, INT_STATUS and the counters that the test reads
 task automatic clear_error_state(int unsigned inst);
   apb_write(inst, RegErrLog, 0);
-  apb_write(inst, RegIntStatus, 32'h7FF);
-  foreach (LoggedCounts[k]) apb_write(inst, RegCount + 12'(4 * LoggedCounts[k]), 0);
-  for (int k = EvReplay; k <= EvRetrain; k++) apb_write(inst, RegCount + 12'(4 * k), 0);
+  apb_write(inst, RegIntStatus, IntAll);
+  foreach (LoggedCounters[k]) apb_write(inst, count_addr(LoggedCounters[k]), 0);
+  for (int k = EvReplay; k <= EvRetrain; k++) apb_write(inst, count_addr(k), 0);
 endtask
 
 // Logged errors since the last clear, summed over their counters
 task automatic logged_errors(int unsigned inst, output longint unsigned total);
   bit [31:0] value;
   total = 0;
-  foreach (LoggedCounts[k]) begin
-    read_count(inst, LoggedCounts[k], value);
+  foreach (LoggedCounters[k]) begin
+    read_count(inst, LoggedCounters[k], value);
     total += value;
   end
 endtask
@@ -519,14 +499,14 @@ task automatic test_replay_limit();
   apb_read(0, RegIntStatus, value);
   if (value[IntReplayLimit] || !value[IntRetrain])
     tb_fail($sformatf("A INT_STATUS %h after clearing replay_limit alone", value));
-  check_err_log(1, 1, KindCrcErr, env.lane[0].corrupt_hdrs[0].seq);
+  check_err_log(1, 1, IntCrcErr, env.lane[0].corrupt_hdrs[0].seq);
   if (!env.monitor[1].resume_seen) tb_fail("B to A did not resume");
   $display("B's first flit after the resume: type %h seq %0d", env.monitor[1].resume_hdr.ftype,
            env.monitor[1].resume_hdr.seq);
   if (env.monitor[1].resume_hdr.ftype[FtDataBit])
     tb_fail("B's first flit after the resume is not an idle flit naming the go-back point");
   check_count(0, EvCrcErr, 0, "crc_err");
-  check_err_log(0, 1, KindSeqErr, env.monitor[1].resume_hdr.seq);
+  check_err_log(0, 1, IntSeqErr, env.monitor[1].resume_hdr.seq);
 
   // A clear empties the log and its detail for good on a clean link
   apb_write(0, RegErrLog, 0);
@@ -541,8 +521,6 @@ endtask
 // =============================================================================
 // Release of the flit held in the replay output during a PHY stall
 // =============================================================================
-
-localparam bit [11:0] RegDataRx = 12'h0A0;
 
 // A flit at A's transmit pins, taken by the PHY in the cycle after the scan
 typedef struct {
@@ -560,11 +538,21 @@ task automatic scan_first_ack(ref longint ack_cycle, ref bit [SeqW-1:0] ack_valu
   ack_value = hdr.ack;
 endtask
 
-// PHY ready of A, set on both sides of the step so that the wire monitor and
-// the DUT see the same handshake
+// PHY ready of A, held by the test and set in the lane model as well, so that
+// the wire monitor and the DUT see the same handshake. The port follows
+// through a continuous assignment, so a read in the same time step still
+// returns the old value.
 task automatic set_phy_ready_a(bit ready);
   env.phy_tx_ready[0] = ready;
-  phy_tx_ready[0] = ready;
+  phy_ready_test[0]   = ready;
+  phy_ready_held[0]   = 1'b1;
+endtask
+
+// The model's registered copy takes over once it holds the same value
+task automatic release_phy_ready_a();
+  set_phy_ready_a(1);
+  while (phy_ready_model[0] !== 1'b1) cycles(1);
+  phy_ready_held[0] = 1'b0;
 endtask
 
 // A's replay timer resends flits that B already holds while every flit of B
@@ -597,8 +585,8 @@ task automatic test_replay_release_stall();
   bring_up();
   apb_write(0, RegReplayLimit, 255);
   apb_write(0, RegReplayTimer, 300);
-  for (int k = 3; k <= 5; k++) apb_write(1, RegCount + 12'(4 * k), 0);
-  apb_write(1, RegDataRx, 0);
+  for (int k = EvCrcErr; k <= EvNakTx; k++) apb_write(1, count_addr(k), 0);
+  apb_write(1, count_addr(EvDataRx), 0);
   data_rx = env.monitor[0].data_flits;
 
   for (int offset = first_offset; offset <= last_offset; offset++) begin
@@ -620,16 +608,16 @@ task automatic test_replay_release_stall();
 
     // Stall, then the flits that leave after it
     while (after.size() < 6) begin
+      bit ready = !(tb_cycle >= stall_start && tb_cycle < stall_end);
       if (tb_cycle > stall_end + 200) tb_fail("A sent no flits after the stall");
       if (tb_cycle == stall_start) in_replay = env.monitor[0].last_data_replayed;
-      set_phy_ready_a(!(tb_cycle >= stall_start && tb_cycle < stall_end));
+      set_phy_ready_a(ready);
       scan_first_ack(ack_cycle, ack_value);
-      if (tb_cycle >= stall_end && phy_tx_valid[0] && phy_tx_ready[0] &&
-          phy_tx_data[0][3:0] != FT_TRAIN)
+      if (tb_cycle >= stall_end && phy_tx_valid[0] && ready && phy_tx_data[0][3:0] != FT_TRAIN)
         after.push_back('{tb_cycle, mc_link_hdr_t'(phy_tx_data[0][63:0])});
       cycles(1);
     end
-    set_phy_ready_a(1);
+    release_phy_ready_a();
     if (ack_cycle < 0) tb_fail("no good flit of B reached A after the hits");
 
     // Released resends at the head of the flits after the stall
@@ -669,8 +657,10 @@ task automatic test_replay_release_stall();
     if (env.monitor[0].data_flits == sent) break;
   end
   if (env.monitor[0].data_flits != sent) tb_fail("A still sends new data flits after the drain");
-  for (int k = 3; k <= 5; k++) check_count(1, k, 0, k == 3 ? "crc_err" : k == 4 ? "seq_err" : "nak_tx");
-  apb_read(1, RegDataRx, value);
+  check_count(1, EvCrcErr, 0, "crc_err");
+  check_count(1, EvSeqErr, 0, "seq_err");
+  check_count(1, EvNakTx, 0, "nak_tx");
+  read_count(1, EvDataRx, value);
   $display("B data_rx %0d, new data flits sent %0d", value, sent - data_rx);
   if (longint'(value) != sent - data_rx)
     tb_fail($sformatf("B accepted %0d data flits, A sent %0d new ones", value, sent - data_rx));

@@ -2,35 +2,7 @@
 // tb_tests_stats.svh : statistics, error log and reset access tests
 // =============================================================================
 
-// =============================================================================
-// Registers and fields
-// =============================================================================
-
-localparam bit [11:0] NakTimerAddr     = 12'h024;
-localparam bit [11:0] TrainTimeoutAddr = 12'h02C;
-localparam bit [11:0] ErrInfoAddr      = 12'h094;
-localparam bit [11:0] CountHiAddr      = 12'h098;
-localparam bit [11:0] StatSelAddr      = 12'h0C0;
-localparam bit [11:0] StatLoAddr       = 12'h0C4;
-localparam bit [11:0] StatHiAddr       = 12'h0C8;
-localparam bit [11:0] StatClearAddr    = 12'h0CC;
-
-localparam int unsigned LinkCounters  = 18;
-localparam int unsigned StatCounterN  = 5;
-localparam bit [31:0]   IntAll        = 32'h0000_07FF;
-localparam longint      ClockPs       = 3000;
-
-// Interrupt sources and ERR_LOG kinds
-localparam int unsigned IntCrcErr       = 0;
-localparam int unsigned IntMarkerErr    = 3;
-localparam int unsigned IntTkeepErr     = 4;
-localparam int unsigned IntTrainTimeout = 5;
-localparam int unsigned IntLinkUp       = 6;
-localparam int unsigned IntLinkDown     = 7;
-localparam int unsigned IntDegrade      = 9;
-
-// Link counters of the logged errors, in KIND order
-localparam int unsigned LoggedCounters[6] = '{3, 4, 10, 11, 12, 13};
+localparam longint ClockPs = 3000;
 
 // =============================================================================
 // Port taps
@@ -84,114 +56,14 @@ always @(negedge clk) begin
   end
 end
 
-// =============================================================================
-// Register access
-// =============================================================================
+`include "tb_stat_access.svh"
 
-function automatic bit [11:0] stat_count_addr(int unsigned index);
-  return index < 16 ? RegCount + 12'(4 * index) : 12'h0A0 + 12'(4 * (index - 16));
+// Every channel counter of an instance of build A
+function automatic bit stat_has_channel_counter(int unsigned inst, int unsigned counter);
+  return counter < StatCounterN;
 endfunction
 
-// A link counter as one value: the low word, then COUNT_HI for a traffic
-// counter, which the low word's read loaded
-task automatic stat_read_link(int unsigned inst, int unsigned index, output longint unsigned value);
-  bit [31:0] low, high;
-  apb_read(inst, stat_count_addr(index), low);
-  apb_read(inst, CountHiAddr, high);
-  if (!(index inside {0, 1, 2, 16}) && high != 0)
-    tb_fail($sformatf("inst %0d COUNT_HI reads %h after 32-bit counter %0d", inst, high, index));
-  if (high[31:16] != 0) tb_fail($sformatf("inst %0d COUNT_HI %h beyond bit 15", inst, high));
-  value = {high[15:0], low};
-endtask
-
-// One channel counter through STAT_SEL, STAT_LO and STAT_HI. The cycle in
-// which STAT_LO completed is returned with it.
-task automatic stat_read_channel(int unsigned inst, int unsigned chan, int unsigned counter,
-                                 bit clear_on_read, output longint unsigned value,
-                                 output longint done_cycle);
-  tb_apb_req sel, low, high;
-  sel  = env.apb[inst].post(1, StatSelAddr, {15'd0, clear_on_read, 5'd0, 3'(counter), 8'(chan)});
-  low  = env.apb[inst].post(0, StatLoAddr);
-  high = env.apb[inst].post(0, StatHiAddr);
-  apb_wait(high);
-  if (sel.err || low.err || high.err)
-    tb_fail($sformatf("inst %0d chan %0d counter %0d: PSLVERR %0d %0d %0d", inst, chan, counter,
-                      sel.err, low.err, high.err));
-  if (low.end_cycle - low.start_cycle < 5 || low.end_cycle - low.start_cycle > 6)
-    tb_fail($sformatf("inst %0d STAT_LO read took %0d cycles, three or four wait states expected",
-                      inst, low.end_cycle - low.start_cycle));
-  value      = {high.rdata, low.rdata};
-  done_cycle = low.end_cycle;
-endtask
-
-// A read compared with the beats of cycle P-6 and earlier, P being the cycle
-// STAT_LO completed in
-task automatic stat_check_channel(int unsigned inst, int unsigned chan, int unsigned counter,
-                                  bit clear_on_read);
-  longint unsigned value, expected;
-  longint done_cycle;
-  stat_read_channel(inst, chan, counter, clear_on_read, value, done_cycle);
-  expected = stat_model.expected(inst, counter, chan, done_cycle - 6);
-  if (value != expected)
-    tb_fail($sformatf("inst %0d chan %0d counter %0d read in cycle %0d: %0d, model %0d", inst,
-                      chan, counter, done_cycle, value, expected));
-  if (clear_on_read) stat_model.clear(inst, counter, chan, done_cycle - 6);
-endtask
-
-// STAT_CLEAR of one channel or of all, effective for beats of cycle A-2 and
-// earlier, A being the access cycle
-task automatic stat_clear(int unsigned inst, int chan);
-  tb_apb_req r;
-  r = env.apb[inst].post(1, StatClearAddr, chan < 0 ? 32'h100 : 32'(chan));
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d STAT_CLEAR answered PSLVERR", inst));
-  if (chan < 0) for (int c = 0; c < 256; c++) stat_model.clear_channel(inst, c, r.end_cycle - 2);
-  else stat_model.clear_channel(inst, chan, r.end_cycle - 2);
-endtask
-
-// COUNTER 5 to 7 answer PSLVERR and zero without wait states
-task automatic stat_check_bad_counter(int unsigned inst, int unsigned counter);
-  tb_apb_req sel, low;
-  sel = env.apb[inst].post(1, StatSelAddr, {21'd0, 3'(counter), 8'd1});
-  low = env.apb[inst].post(0, StatLoAddr);
-  apb_wait(low);
-  if (sel.err || !low.err || low.rdata != 0 || low.end_cycle - low.start_cycle != 2)
-    tb_fail($sformatf("inst %0d STAT_LO of COUNTER %0d: err %0d data %h in %0d cycles", inst,
-                      counter, low.err, low.rdata, low.end_cycle - low.start_cycle));
-endtask
-
-// Random reads, clear-on-read reads and clears while traffic runs
-bit stat_reader_stop;
-bit stat_reader_done;
-longint unsigned stat_reads_checked;
-
-task automatic stat_reader(int unsigned first_chan, int unsigned chans);
-  int unsigned round = 0;
-  stat_reader_done = 0;
-  while (!stat_reader_stop) begin
-    int unsigned inst = $urandom % 2;
-    int unsigned chan = first_chan + $urandom % chans;
-    round++;
-    if (round % 40 == 0) stat_clear(inst, round % 400 == 0 ? -1 : int'(chan));
-    else begin
-      stat_check_channel(inst, chan, $urandom % StatCounterN, ($urandom % 4) == 0);
-      stat_reads_checked++;
-    end
-    cycles($urandom % 40);
-  end
-  stat_reader_done = 1;
-endtask
-
-// Every counter of every channel on both instances, checked against the beats
-// and against the link model's packet counts
-task automatic stat_check_instance(int unsigned inst);
-  for (int c = 0; c < 256; c++)
-    for (int k = 0; k < StatCounterN; k++) begin
-      stat_check_channel(inst, c, k, 0);
-      stat_reads_checked++;
-    end
-endtask
-
+// Both instances, then the port record against the link model's packet counts
 task automatic stat_check_all_channels();
   fork
     stat_check_instance(0);
@@ -216,38 +88,6 @@ endtask
 // Link counters
 // =============================================================================
 
-typedef struct {
-  longint unsigned low;
-  longint unsigned high;
-  string           reason;
-} stat_bound_t;
-
-task automatic stat_check_link(int unsigned inst, int unsigned index, stat_bound_t bound);
-  longint unsigned value;
-  stat_read_link(inst, index, value);
-  $display("inst %0d COUNT[%0d] %0d, expected %0d to %0d%s", inst, index, value, bound.low,
-           bound.high, bound.reason == "" ? "" : {" (", bound.reason, ")"});
-  if (value < bound.low || value > bound.high)
-    tb_fail($sformatf("inst %0d COUNT[%0d] %0d outside %0d to %0d", inst, index, value, bound.low,
-                      bound.high));
-endtask
-
-function automatic stat_bound_t stat_exact(longint unsigned value);
-  stat_bound_t b;
-  b.low  = value;
-  b.high = value;
-  return b;
-endfunction
-
-function automatic stat_bound_t stat_range(longint unsigned low, longint unsigned high,
-                                           string reason);
-  stat_bound_t b;
-  b.low    = low;
-  b.high   = high;
-  b.reason = reason;
-  return b;
-endfunction
-
 // A bad flit, or a lost NAK, stops acceptance for at most the NAK timer (512
 // cycles, when the first resent flit is hit again or the NAK is lost) plus the
 // corrupted-flit stall (224 cycles), and at x8 every cycle of it carries one
@@ -264,28 +104,28 @@ task automatic stat_check_link_counters();
     int unsigned peer = 1 - i;
     tb_wire_monitor tx_mon = env.monitor[i];
     tb_wire_monitor rx_mon = env.monitor[peer];
-    expect_count[i][0]  = stat_exact(tx_mon.flits);
-    expect_count[i][1]  = stat_exact(tx_mon.data_flits + tx_mon.replayed_flits);
-    expect_count[i][2]  = i == 1 ? stat_exact(rx_mon.flits) :
+    expect_count[i][EvFlitTx]       = stat_exact(tx_mon.flits);
+    expect_count[i][EvDataTx]       = stat_exact(tx_mon.data_flits + tx_mon.replayed_flits);
+    expect_count[i][EvFlitRx]       = i == 1 ? stat_exact(rx_mon.flits) :
         stat_range(rx_mon.flits > 400 ? rx_mon.flits - 400 : 0, rx_mon.flits,
                    "B flits on the wire when A stopped are dropped");
-    expect_count[i][3]  = stat_exact(env.lane[peer].random_errors);
-    expect_count[i][4]  = stat_range(0, SeqErrPerBadFlit * (env.lane[peer].random_errors +
-                                                            stat_hit_naks[i]),
-                                     "gaps behind a bad flit depend on pipeline timing");
-    expect_count[i][5]  = stat_exact(tx_mon.nak_flits);
-    expect_count[i][6]  = stat_exact(rx_mon.nak_flits - stat_hit_naks[peer]);
-    expect_count[i][7]  = stat_exact(stat_go_backs[i]);
-    expect_count[i][8]  = stat_exact(0);
-    expect_count[i][9]  = stat_exact(i == 1);
-    expect_count[i][10] = stat_exact(0);
-    expect_count[i][11] = stat_exact(0);
-    expect_count[i][12] = stat_exact(0);
-    expect_count[i][13] = stat_exact(0);
-    expect_count[i][14] = stat_exact(1);
-    expect_count[i][15] = stat_exact(1);
-    expect_count[i][16] = stat_exact(rx_mon.data_flits);
-    expect_count[i][17] = stat_exact(0);
+    expect_count[i][EvCrcErr]       = stat_exact(env.lane[peer].random_errors);
+    expect_count[i][EvSeqErr]       = stat_range(
+        0, SeqErrPerBadFlit * (env.lane[peer].random_errors + stat_hit_naks[i]),
+        "gaps behind a bad flit depend on pipeline timing");
+    expect_count[i][EvNakTx]        = stat_exact(tx_mon.nak_flits);
+    expect_count[i][EvNakRx]        = stat_exact(rx_mon.nak_flits - stat_hit_naks[peer]);
+    expect_count[i][EvReplay]       = stat_exact(stat_go_backs[i]);
+    expect_count[i][EvReplayLimit]  = stat_exact(0);
+    expect_count[i][EvRetrain]      = stat_exact(i == 1);
+    expect_count[i][EvRecDrop]      = stat_exact(0);
+    expect_count[i][EvMarkerErr]    = stat_exact(0);
+    expect_count[i][EvTkeepErr]     = stat_exact(0);
+    expect_count[i][EvTrainTimeout] = stat_exact(0);
+    expect_count[i][EvLinkUp]       = stat_exact(1);
+    expect_count[i][EvLinkDown]     = stat_exact(1);
+    expect_count[i][EvDataRx]       = stat_exact(rx_mon.data_flits);
+    expect_count[i][EvDegrade]      = stat_exact(0);
   end
   for (int i = 0; i < 2; i++)
     for (int k = 0; k < LinkCounters; k++) stat_check_link(i, k, expect_count[i][k]);
@@ -404,7 +244,7 @@ task automatic stat_log_arm(int unsigned inst, int unsigned source);
     stat_read_logged(i, stat_log_base[i]);
     apb_read(i, RegErrLog, value);
     if (value != 0) tb_fail($sformatf("inst %0d ERR_LOG %h after a clear on a quiet link", i, value));
-    apb_read(i, ErrInfoAddr, value);
+    apb_read(i, RegErrInfo, value);
     if (value != 0) tb_fail($sformatf("inst %0d ERR_INFO %h after ERR_LOG was cleared", i, value));
   end
   cycles(2);
@@ -432,7 +272,7 @@ task automatic stat_log_check(int unsigned inst, int unsigned kind, int channel,
   longint unsigned delta[6], sum, more;
   stat_logged_since(inst, delta, sum);
   apb_read(inst, RegErrLog, log_value);
-  apb_read(inst, ErrInfoAddr, info);
+  apb_read(inst, RegErrInfo, info);
   $display("inst %0d ERR_LOG %h ERR_INFO %h", inst, log_value, info);
   if (delta[kind] == 0) tb_fail($sformatf("inst %0d: no error of KIND %0d counted", inst, kind));
   more = sum - 1 > 16'hFFFF ? 16'hFFFF : sum - 1;
@@ -450,7 +290,7 @@ task automatic stat_log_empty(int unsigned inst);
   longint unsigned delta[6], sum;
   stat_logged_since(inst, delta, sum);
   apb_read(inst, RegErrLog, log_value);
-  apb_read(inst, ErrInfoAddr, info);
+  apb_read(inst, RegErrInfo, info);
   if (sum != 0 || log_value != 0 || info != 0)
     tb_fail($sformatf("inst %0d: %0d logged errors, ERR_LOG %h, ERR_INFO %h, where none is expected",
                       inst, sum, log_value, info));
@@ -606,7 +446,7 @@ task automatic test_err_log_sources();
   stat_log_empty(0);
   stat_log_check(1, IntCrcErr, -1, int'(env.lane[0].corrupt_hdrs[hits_before].seq));
   stat_irq_check(1, IntCrcErr);
-  apb_write(0, RegReplayLimit, 8);
+  apb_write(0, RegReplayLimit, ReplayLimitReset);
 
   // Loss of lane 2 of A to B: a retrain and a degrade to x4, with no logged
   // error on either side
@@ -632,16 +472,16 @@ task automatic test_err_log_sources();
   // Training time-out at B while A is held down
   $display("[%0d] phase: training time-out", tb_cycle);
   stat_log_arm(1, IntTrainTimeout);
-  apb_write(1, TrainTimeoutAddr, 3000);
+  apb_write(1, RegTrainTimeout, 3000);
   prior = env.monitor[0].activations;
   apb_write(0, RegCtrl, 0);
   start = tb_cycle;
   do begin
     if (tb_cycle - start > 30000) tb_fail("B did not time out twice with A held down");
     cycles(200);
-    read_count(1, 13, value);
+    read_count(1, EvTrainTimeout, value);
   end while (value < stat_log_base[1][5] + 2);
-  apb_write(1, TrainTimeoutAddr, 65536);
+  apb_write(1, RegTrainTimeout, TrainTimeoutReset);
   apb_write(0, RegCtrl, 1);
   wait_relink(0, prior, 200000);
   cycles(500);
@@ -658,37 +498,18 @@ endtask
 // reg_after_reset
 // =============================================================================
 
-// Both instances reset together, and reads of two registers are queued so that
-// the first has its setup phase in the first cycle after rst_n rises
+// Both instances reset together, then released with reads of the same two
+// registers queued on each
 task automatic stat_reset_and_read(bit [11:0] first_addr, bit [31:0] first_value,
                                    bit [11:0] second_addr, bit [31:0] second_value);
-  tb_apb_req first[2], second[2];
   for (int i = 0; i < 2; i++) begin
     env.rst_n[i] = 0;
     env.lane[i].restart_lock(tb_cycle);
     env.monitor[i].expect_init = 1;
   end
   cycles(20);
-  for (int i = 0; i < 2; i++) begin
-    env.rst_n[i] = 1;
-    first[i]  = env.apb[i].post(0, first_addr);
-    second[i] = env.apb[i].post(0, second_addr);
-  end
-  cycles(1);
-  for (int i = 0; i < 2; i++)
-    if (!env.apb[i].psel || env.apb[i].penable || !rst_n[i])
-      tb_fail($sformatf("inst %0d: read not in its setup phase in the first cycle after reset", i));
-  for (int i = 0; i < 2; i++) begin
-    apb_wait(second[i]);
-    $display("inst %0d: read of %h after reset returned %h in %0d cycles", i, first_addr,
-             first[i].rdata, first[i].end_cycle - first[i].start_cycle);
-    if (first[i].err || first[i].rdata != first_value)
-      tb_fail($sformatf("inst %0d: first read of %h after reset returned %h err %0d, expected %h", i,
-                        first_addr, first[i].rdata, first[i].err, first_value));
-    if (second[i].err || second[i].rdata != second_value)
-      tb_fail($sformatf("inst %0d: read of %h after reset returned %h err %0d, expected %h", i,
-                        second_addr, second[i].rdata, second[i].err, second_value));
-  end
+  release_and_read('{first_addr, first_addr}, '{first_value, first_value},
+                   '{second_addr, second_addr}, '{second_value, second_value});
   wait_link_up(200000);
   cycles(600);
   model_progress();
@@ -698,19 +519,19 @@ task automatic test_reg_after_reset();
   bring_up();
   for (int i = 0; i < 2; i++) begin
     apb_write(i, RegReplayTimer, 32'h1234);
-    apb_write(i, NakTimerAddr, 32'h0321);
+    apb_write(i, RegNakTimer, 32'h0321);
   end
-  stat_reset_and_read(RegId, IdValue, RegReplayTimer, 32'd640);
+  stat_reset_and_read(RegId, IdValue, RegReplayTimer, ReplayTimerReset);
   for (int i = 0; i < 2; i++) begin
     apb_write(i, RegReplayTimer, 32'h1234);
-    apb_write(i, NakTimerAddr, 32'h0321);
+    apb_write(i, RegNakTimer, 32'h0321);
   end
-  stat_reset_and_read(RegReplayTimer, 32'd640, RegVersion, VersionValue);
+  stat_reset_and_read(RegReplayTimer, ReplayTimerReset, RegVersion, VersionValue);
   for (int i = 0; i < 2; i++) begin
-    apb_write(i, NakTimerAddr, 32'h0321);
+    apb_write(i, RegNakTimer, 32'h0321);
     apb_write(i, RegCtrl, 32'h0);
   end
-  stat_reset_and_read(NakTimerAddr, 32'd512, RegCtrl, 32'h1);
+  stat_reset_and_read(RegNakTimer, NakTimerReset, RegCtrl, CtrlReset);
   send_random(0, 40, 0, 16, 1, 600, 20);
   send_random(1, 40, 0, 16, 1, 600, 20);
   finish_test();

@@ -103,6 +103,21 @@ module tb_top;
   end
 
   // ===========================================================================
+  // PHY transmit ready
+  // ===========================================================================
+
+  // The port takes the lane model's value one rising edge after the model set
+  // it. A test that holds the port sets it at the falling edge instead, so that
+  // the DUT and the wire monitor see a change at the same rising edge.
+  logic phy_ready_model [2];
+  logic phy_ready_test  [2];
+  logic phy_ready_held  [2];
+
+  for (genvar i = 0; i < 2; i++) begin : g_phy_ready
+    assign phy_tx_ready[i] = phy_ready_held[i] ? phy_ready_test[i] : phy_ready_model[i];
+  end
+
+  // ===========================================================================
   // Cycle step
   // ===========================================================================
 
@@ -129,27 +144,29 @@ module tb_top;
   // an edge from its random initial state
   initial begin
     for (int i = 0; i < 2; i++) begin
-      rst_n[i]         = 1'b1;
-      s_tvalid[i]      = 1'b0;
-      s_tdata[i]       = '0;
-      s_tkeep[i]       = '0;
-      s_tlast[i]       = 1'b0;
-      s_tdest[i]       = '0;
-      s_tuser[i]       = '0;
-      m_tready[i]      = 1'b0;
-      rx_chan_ready[i] = '1;
-      phy_tx_ready[i]  = 1'b0;
-      phy_rx_data[i]   = '0;
-      phy_rx_valid[i]  = '0;
-      phy_rx_lock[i]   = '0;
-      phy_rx_ready[i]  = 1'b0;
-      psel[i]          = 1'b0;
-      penable[i]       = 1'b0;
-      pwrite[i]        = 1'b0;
-      paddr[i]         = '0;
-      pwdata[i]        = '0;
-      pstrb[i]         = '0;
-      pprot[i]         = '0;
+      rst_n[i]           = 1'b1;
+      s_tvalid[i]        = 1'b0;
+      s_tdata[i]         = '0;
+      s_tkeep[i]         = '0;
+      s_tlast[i]         = 1'b0;
+      s_tdest[i]         = '0;
+      s_tuser[i]         = '0;
+      m_tready[i]        = 1'b0;
+      rx_chan_ready[i]   = '1;
+      phy_ready_model[i] = 1'b0;
+      phy_ready_test[i]  = 1'b0;
+      phy_ready_held[i]  = 1'b0;
+      phy_rx_data[i]     = '0;
+      phy_rx_valid[i]    = '0;
+      phy_rx_lock[i]     = '0;
+      phy_rx_ready[i]    = 1'b0;
+      psel[i]            = 1'b0;
+      penable[i]         = 1'b0;
+      pwrite[i]          = 1'b0;
+      paddr[i]           = '0;
+      pwdata[i]          = '0;
+      pstrb[i]           = '0;
+      pprot[i]           = '0;
     end
     #100;
     for (int i = 0; i < 2; i++) rst_n[i] = 1'b0;
@@ -159,22 +176,22 @@ module tb_top;
     tb_cycle = tb_cycle + 1;
     env.step(tb_cycle, sample(0), sample(1), {!rst_n[1], !rst_n[0]});
     for (int i = 0; i < 2; i++) begin
-      rst_n[i]         <= env.rst_n[i];
-      s_tvalid[i]      <= env.source[i].tvalid;
-      s_tdata[i]       <= env.source[i].tdata;
-      s_tkeep[i]       <= env.source[i].tkeep;
-      s_tlast[i]       <= env.source[i].tlast;
-      s_tdest[i]       <= env.source[i].tdest;
-      s_tuser[i]       <= env.source[i].tuser;
-      m_tready[i]      <= env.sink[i].tready;
-      rx_chan_ready[i] <= env.sink[i].chan_ready;
-      phy_tx_ready[i]  <= env.phy_tx_ready[i];
-      psel[i]          <= env.apb[i].psel;
-      penable[i]       <= env.apb[i].penable;
-      pwrite[i]        <= env.apb[i].pwrite;
-      paddr[i]         <= env.apb[i].paddr;
-      pwdata[i]        <= env.apb[i].pwdata;
-      pstrb[i]         <= env.apb[i].pstrb;
+      rst_n[i]           <= env.rst_n[i];
+      s_tvalid[i]        <= env.source[i].tvalid;
+      s_tdata[i]         <= env.source[i].tdata;
+      s_tkeep[i]         <= env.source[i].tkeep;
+      s_tlast[i]         <= env.source[i].tlast;
+      s_tdest[i]         <= env.source[i].tdest;
+      s_tuser[i]         <= env.source[i].tuser;
+      m_tready[i]        <= env.sink[i].tready;
+      rx_chan_ready[i]   <= env.sink[i].chan_ready;
+      phy_ready_model[i] <= env.phy_tx_ready[i];
+      psel[i]            <= env.apb[i].psel;
+      penable[i]         <= env.apb[i].penable;
+      pwrite[i]          <= env.apb[i].pwrite;
+      paddr[i]           <= env.apb[i].paddr;
+      pwdata[i]          <= env.apb[i].pwdata;
+      pstrb[i]           <= env.apb[i].pstrb;
     end
 
     // Lane 0 model carries A to B, lane 1 model carries B to A

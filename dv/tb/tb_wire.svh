@@ -250,11 +250,9 @@ class tb_wire_monitor;
     end
   endfunction
 
-  function void parse_payload(longint cycle, bit [PayW-1:0] payload);
-    int unsigned pos = 0;
-    int unsigned ends = 0;
-
-    // Record continued from the previous flit
+  // Bytes of the open record from pos on, up to its end or the flit's end
+  function void take_record_bytes(longint cycle, bit [PayW-1:0] payload, ref int unsigned pos,
+                                  ref int unsigned ends);
     while (rec_open && pos < PayBytes) begin
       rec_data.push_back(payload[8*pos+:8]);
       pos++;
@@ -264,6 +262,14 @@ class tb_wire_monitor;
         ends++;
       end
     end
+  endfunction
+
+  function void parse_payload(longint cycle, bit [PayW-1:0] payload);
+    int unsigned pos = 0;
+    int unsigned ends = 0;
+
+    // Record continued from the previous flit
+    take_record_bytes(cycle, payload, pos, ends);
 
     // New records
     while (pos < PayBytes) begin
@@ -295,15 +301,7 @@ class tb_wire_monitor;
       rec_cls  = hdr.cls;
       rec_len  = hdr.len_m1 + 1;
       rec_data.delete();
-      while (rec_open && pos < PayBytes) begin
-        rec_data.push_back(payload[8*pos+:8]);
-        pos++;
-        if (rec_data.size() == rec_len) begin
-          record_end(cycle);
-          rec_open = 0;
-          ends++;
-        end
-      end
+      take_record_bytes(cycle, payload, pos, ends);
     end
     if (ends > 2) tb_fail($sformatf("dir %0d: %0d records end in one flit", dir, ends));
   endfunction

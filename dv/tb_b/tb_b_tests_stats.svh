@@ -3,23 +3,6 @@
 // =============================================================================
 
 // =============================================================================
-// Registers
-// =============================================================================
-
-localparam bit [11:0] CtrlAddr       = 12'h008;
-localparam bit [11:0] VersionAddr    = 12'h004;
-localparam bit [11:0] NakTimerAddr   = 12'h024;
-localparam bit [11:0] CountHiAddr    = 12'h098;
-localparam bit [11:0] StatSelAddr    = 12'h0C0;
-localparam bit [11:0] StatLoAddr     = 12'h0C4;
-localparam bit [11:0] StatHiAddr     = 12'h0C8;
-localparam bit [11:0] StatClearAddr  = 12'h0CC;
-localparam bit [31:0] VersionValue   = 32'h0001_0000;
-
-localparam int unsigned LinkCounters = 18;
-localparam int unsigned StatCounterN = 5;
-
-// =============================================================================
 // Port taps
 // =============================================================================
 
@@ -56,121 +39,32 @@ always @(negedge clk) begin
   stat_replayed_seen = mon.replayed_flits;
 end
 
-// =============================================================================
-// Register access
-// =============================================================================
+`include "tb_stat_access.svh"
 
-function automatic bit [11:0] stat_count_addr(int unsigned index);
-  return index < 16 ? RegCount + 12'(4 * index) : 12'h0A0 + 12'(4 * (index - 16));
-endfunction
+// =============================================================================
+// Registers of each top
+// =============================================================================
 
 // Counters of each top, section 2.4 of the interface specification
 function automatic bit stat_has_counter(int unsigned inst, int unsigned index);
-  if (index inside {0, 1, 6, 7, 8, 12}) return inst == InstTx;
-  if (index inside {2, 4, 5, 10, 11, 16}) return inst == InstRx;
+  if (index inside {EvFlitTx, EvDataTx, EvNakRx, EvReplay, EvReplayLimit, EvTkeepErr})
+    return inst == InstTx;
+  if (index inside {EvFlitRx, EvSeqErr, EvNakTx, EvRecDrop, EvMarkerErr, EvDataRx})
+    return inst == InstRx;
   return 1;
 endfunction
 
 function automatic bit stat_has_channel_counter(int unsigned inst, int unsigned counter);
+  if (counter >= StatCounterN) return 0;
   return counter < 2 ? inst == InstTx : inst == InstRx;
 endfunction
 
-task automatic stat_read_link(int unsigned inst, int unsigned index, output longint unsigned value);
-  bit [31:0] low, high;
-  apb_read(inst, stat_count_addr(index), low);
-  apb_read(inst, CountHiAddr, high);
-  if (!(index inside {0, 1, 2, 16}) && high != 0)
-    tb_fail($sformatf("inst %0d COUNT_HI reads %h after 32-bit counter %0d", inst, high, index));
-  value = {high[15:0], low};
-endtask
-
 task automatic stat_check_absent_link(int unsigned inst, int unsigned index);
-  tb_apb_req r = env.apb[inst].post(0, stat_count_addr(index));
+  tb_apb_req r = env.apb[inst].post(0, count_addr(index));
   apb_wait(r);
   if (!r.err || r.rdata != 0)
     tb_fail($sformatf("inst %0d COUNT[%0d], absent at this top: err %0d data %h", inst, index,
                       r.err, r.rdata));
-endtask
-
-task automatic stat_read_channel(int unsigned inst, int unsigned chan, int unsigned counter,
-                                 bit clear_on_read, output longint unsigned value,
-                                 output longint done_cycle);
-  tb_apb_req sel, low, high;
-  sel  = env.apb[inst].post(1, StatSelAddr, {15'd0, clear_on_read, 5'd0, 3'(counter), 8'(chan)});
-  low  = env.apb[inst].post(0, StatLoAddr);
-  high = env.apb[inst].post(0, StatHiAddr);
-  apb_wait(high);
-  if (sel.err || low.err || high.err)
-    tb_fail($sformatf("inst %0d chan %0d counter %0d: PSLVERR %0d %0d %0d", inst, chan, counter,
-                      sel.err, low.err, high.err));
-  if (low.end_cycle - low.start_cycle < 5 || low.end_cycle - low.start_cycle > 6)
-    tb_fail($sformatf("inst %0d STAT_LO read took %0d cycles, three or four wait states expected",
-                      inst, low.end_cycle - low.start_cycle));
-  value      = {high.rdata, low.rdata};
-  done_cycle = low.end_cycle;
-endtask
-
-task automatic stat_check_channel(int unsigned inst, int unsigned chan, int unsigned counter,
-                                  bit clear_on_read);
-  longint unsigned value, expected;
-  longint done_cycle;
-  stat_read_channel(inst, chan, counter, clear_on_read, value, done_cycle);
-  expected = stat_model.expected(inst, counter, chan, done_cycle - 6);
-  if (value != expected)
-    tb_fail($sformatf("inst %0d chan %0d counter %0d read in cycle %0d: %0d, model %0d", inst,
-                      chan, counter, done_cycle, value, expected));
-  if (clear_on_read) stat_model.clear(inst, counter, chan, done_cycle - 6);
-endtask
-
-// A counter that the top lacks answers as a COUNTER of 5 to 7
-task automatic stat_check_absent_channel(int unsigned inst, int unsigned counter);
-  tb_apb_req sel, low;
-  sel = env.apb[inst].post(1, StatSelAddr, {21'd0, 3'(counter), 8'd1});
-  low = env.apb[inst].post(0, StatLoAddr);
-  apb_wait(low);
-  if (sel.err || !low.err || low.rdata != 0 || low.end_cycle - low.start_cycle != 2)
-    tb_fail($sformatf("inst %0d STAT_LO of COUNTER %0d: err %0d data %h in %0d cycles", inst,
-                      counter, low.err, low.rdata, low.end_cycle - low.start_cycle));
-endtask
-
-task automatic stat_clear(int unsigned inst, int chan);
-  tb_apb_req r;
-  r = env.apb[inst].post(1, StatClearAddr, chan < 0 ? 32'h100 : 32'(chan));
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d STAT_CLEAR answered PSLVERR", inst));
-  if (chan < 0) for (int c = 0; c < 256; c++) stat_model.clear_channel(inst, c, r.end_cycle - 2);
-  else stat_model.clear_channel(inst, chan, r.end_cycle - 2);
-endtask
-
-bit stat_reader_stop;
-bit stat_reader_done;
-longint unsigned stat_reads_checked;
-
-task automatic stat_reader(int unsigned first_chan, int unsigned chans);
-  int unsigned round = 0;
-  stat_reader_done = 0;
-  while (!stat_reader_stop) begin
-    int unsigned inst = $urandom % 2;
-    int unsigned chan = first_chan + $urandom % chans;
-    round++;
-    if (round % 40 == 0) stat_clear(inst, round % 400 == 0 ? -1 : int'(chan));
-    else begin
-      stat_check_channel(inst, chan, inst == InstTx ? $urandom % 2 : 2 + $urandom % 3,
-                         ($urandom % 4) == 0);
-      stat_reads_checked++;
-    end
-    cycles($urandom % 40);
-  end
-  stat_reader_done = 1;
-endtask
-
-task automatic stat_check_instance(int unsigned inst);
-  for (int c = 0; c < 256; c++)
-    for (int k = 0; k < StatCounterN; k++)
-      if (stat_has_channel_counter(inst, k)) begin
-        stat_check_channel(inst, c, k, 0);
-        stat_reads_checked++;
-      end
 endtask
 
 // Every counter of every channel on both tops, against the beats and the link
@@ -195,8 +89,8 @@ task automatic stat_check_all_channels();
     end
   end
   for (int k = 0; k < 8; k++) begin
-    if (k >= StatCounterN || !stat_has_channel_counter(InstTx, k)) stat_check_absent_channel(InstTx, k);
-    if (k >= StatCounterN || !stat_has_channel_counter(InstRx, k)) stat_check_absent_channel(InstRx, k);
+    if (!stat_has_channel_counter(InstTx, k)) stat_check_bad_counter(InstTx, k);
+    if (!stat_has_channel_counter(InstRx, k)) stat_check_bad_counter(InstRx, k);
   end
 endtask
 
@@ -204,52 +98,48 @@ endtask
 // Link counters
 // =============================================================================
 
-task automatic stat_check_link(int unsigned inst, int unsigned index, longint unsigned low,
-                               longint unsigned high, string reason);
-  longint unsigned value;
-  stat_read_link(inst, index, value);
-  $display("%s COUNT[%0d] %0d, expected %0d to %0d%s", inst == InstTx ? "mc_top_tx" : "mc_top_rx",
-           index, value, low, high, reason == "" ? "" : {" (", reason, ")"});
-  if (value < low || value > high)
-    tb_fail($sformatf("inst %0d COUNT[%0d] %0d outside %0d to %0d", inst, index, value, low, high));
-endtask
-
 // After mc_top_tx, then mc_top_rx, left the active state through LINK_EN with
 // no traffic or error pending. Every flit sent reached mc_top_rx before it saw
 // the training words.
 task automatic stat_check_link_counters(longint unsigned sideband_hits);
   tb_wire_monitor mon = env.monitor[0];
-  longint unsigned expected[2][LinkCounters];
-  expected[InstTx][0]  = mon.flits;
-  expected[InstTx][1]  = mon.data_flits + mon.replayed_flits;
-  expected[InstTx][3]  = sideband_hits;
-  expected[InstTx][6]  = sb_seen.nak_cycles.size();
-  expected[InstTx][7]  = stat_go_backs;
-  expected[InstRx][2]  = mon.flits;
-  expected[InstRx][3]  = env.lane[0].random_errors;
-  expected[InstRx][5]  = sb_sent.nak_cycles.size();
-  expected[InstRx][16] = mon.data_flits;
+  stat_bound_t expect_count[2][LinkCounters];
+  for (int i = 0; i < 2; i++)
+    for (int k = 0; k < LinkCounters; k++) expect_count[i][k] = stat_exact(0);
+  expect_count[InstTx][EvFlitTx] = stat_exact(mon.flits);
+  expect_count[InstTx][EvDataTx] = stat_exact(mon.data_flits + mon.replayed_flits);
+  expect_count[InstTx][EvCrcErr] = stat_exact(sideband_hits);
+  expect_count[InstTx][EvNakRx]  = stat_exact(sb_seen.nak_cycles.size());
+  expect_count[InstTx][EvReplay] = stat_exact(stat_go_backs);
+  expect_count[InstRx][EvFlitRx] = stat_exact(mon.flits);
+  expect_count[InstRx][EvCrcErr] = stat_exact(env.lane[0].random_errors);
+  expect_count[InstRx][EvSeqErr] = stat_range(0, 1024 * env.lane[0].random_errors,
+                                              "gaps behind a bad flit depend on pipeline timing");
+  expect_count[InstRx][EvNakTx]  = stat_exact(sb_sent.nak_cycles.size());
+  expect_count[InstRx][EvDataRx] = stat_exact(mon.data_flits);
   for (int i = 0; i < 2; i++) begin
-    expected[i][9]  = i == InstRx;
-    expected[i][14] = 1;
-    expected[i][15] = 1;
+    expect_count[i][EvRetrain]  = stat_exact(i == InstRx);
+    expect_count[i][EvLinkUp]   = stat_exact(1);
+    expect_count[i][EvLinkDown] = stat_exact(1);
   end
   for (int i = 0; i < 2; i++)
-    for (int k = 0; k < LinkCounters; k++) begin
-      if (!stat_has_counter(i, k)) stat_check_absent_link(i, k);
-      else if (i == InstRx && k == 4)
-        stat_check_link(i, k, 0, 1024 * env.lane[0].random_errors,
-                        "gaps behind a bad flit depend on pipeline timing");
-      else stat_check_link(i, k, expected[i][k], expected[i][k], "");
-    end
+    for (int k = 0; k < LinkCounters; k++)
+      if (stat_has_counter(i, k)) stat_check_link(i, k, expect_count[i][k]);
+      else stat_check_absent_link(i, k);
 endtask
 
 // =============================================================================
 // stats_compare
 // =============================================================================
 
+// Errors that a run must apply, and the cycles it may take beyond its traffic
+// phase to reach them
+localparam int unsigned MinLaneErrors   = 10;
+localparam int unsigned MinSidebandHits = 5;
+localparam longint      ErrorRunLimit   = 200000;
+
 task automatic test_stats_compare();
-  bit [31:0] value;
+  int unsigned state, tx_width, rx_width;
   longint start;
   longint unsigned sideband_hits;
   env.lane[0].randomize_skew(8);
@@ -276,6 +166,16 @@ task automatic test_stats_compare();
   cycles(15000);
   env.sink[1].all_ready();
   cycles(3000);
+
+  // Both error sources stay on until each has reached its minimum, traffic or
+  // not, because the hits of a short run vary widely with the seed
+  start = tb_cycle;
+  while (env.lane[0].random_errors < MinLaneErrors || sb_errors.frames_hit < MinSidebandHits) begin
+    if (tb_cycle - start > ErrorRunLimit)
+      tb_fail($sformatf("%0d lane bit errors and %0d sideband frames hit after %0d more cycles",
+                        env.lane[0].random_errors, sb_errors.frames_hit, ErrorRunLimit));
+    cycles(100);
+  end
   env.lane[0].error_interval = 0;
   sb_errors.frame_pct = 0;
   drain(400000);
@@ -284,24 +184,25 @@ task automatic test_stats_compare();
   sideband_hits = sb_errors.frames_hit;
   $display("[%0d] %0d reads during traffic, %0d lane bit errors, %0d sideband frames hit",
            tb_cycle, stat_reads_checked, env.lane[0].random_errors, sideband_hits);
-  if (env.lane[0].random_errors < 5 || sideband_hits < 5) tb_fail("too few errors applied");
+  if (env.lane[0].random_errors < MinLaneErrors || sideband_hits < MinSidebandHits)
+    tb_fail("too few errors applied");
   cycles(2000);
 
   // Widths of each top's own direction, then both tops stopped
-  apb_read(InstTx, RegStatus, value);
-  if (value[2:0] != StateActive || value[5:4] != WidthX8)
-    tb_fail($sformatf("mc_top_tx STATUS %h", value));
-  apb_read(InstRx, RegStatus, value);
-  if (value[2:0] != StateActive || value[7:6] != WidthX8)
-    tb_fail($sformatf("mc_top_rx STATUS %h", value));
-  apb_write(InstTx, CtrlAddr, 0);
+  read_status(InstTx, state, tx_width, rx_width);
+  if (state != StateActive || tx_width != WidthX8)
+    tb_fail($sformatf("mc_top_tx STATE %0d TX_WIDTH %0d", state, tx_width));
+  read_status(InstRx, state, tx_width, rx_width);
+  if (state != StateActive || rx_width != WidthX8)
+    tb_fail($sformatf("mc_top_rx STATE %0d RX_WIDTH %0d", state, rx_width));
+  apb_write(InstTx, RegCtrl, 0);
   start = tb_cycle;
   do begin
     if (tb_cycle - start > 5000) tb_fail("mc_top_rx still active after mc_top_tx left the link");
-    apb_read(InstRx, RegStatus, value);
-  end while (value[2:0] == StateActive);
+    read_status(InstRx, state, tx_width, rx_width);
+  end while (state == StateActive);
   cycles(400);
-  apb_write(InstRx, CtrlAddr, 0);
+  apb_write(InstRx, RegCtrl, 0);
   cycles(400);
   if (env.monitor[0].active) tb_fail("flits still flow with LINK_EN low");
   stat_check_link_counters(sideband_hits);
@@ -312,8 +213,8 @@ task automatic test_stats_compare();
            stat_go_backs);
 
   // The link comes back and carries traffic
-  apb_write(InstTx, CtrlAddr, 1);
-  apb_write(InstRx, CtrlAddr, 1);
+  apb_write(InstTx, RegCtrl, 1);
+  apb_write(InstRx, RegCtrl, 1);
   start = env.monitor[0].activations;
   while (env.monitor[0].activations == start) cycles(8);
   wait_link_up(200000);
@@ -325,11 +226,10 @@ endtask
 // reg_after_reset
 // =============================================================================
 
-// Every domain of both tops reset, and two reads queued on each top so that
-// the first has its setup phase in the first cycle after rst_n rises
+// Every domain of both tops reset, then the cores released with two reads
+// queued on each top
 task automatic stat_reset_and_read(bit [11:0] first_addr[2], bit [31:0] first_value[2],
                                    bit [11:0] second_addr[2], bit [31:0] second_value[2]);
-  tb_apb_req first[2], second[2];
   env.rst_n[InstTx] = 0;
   env.rst_n[InstRx] = 0;
   sb_rst_n    = 1'b0;
@@ -339,26 +239,7 @@ task automatic stat_reset_and_read(bit [11:0] first_addr[2], bit [31:0] first_va
   cycles(20);
   sb_rst_n    = 1'b1;
   sb_rx_rst_n = 1'b1;
-  for (int i = 0; i < 2; i++) begin
-    env.rst_n[i] = 1;
-    first[i]  = env.apb[i].post(0, first_addr[i]);
-    second[i] = env.apb[i].post(0, second_addr[i]);
-  end
-  cycles(1);
-  for (int i = 0; i < 2; i++)
-    if (!env.apb[i].psel || env.apb[i].penable || !rst_n[i])
-      tb_fail($sformatf("inst %0d: read not in its setup phase in the first cycle after reset", i));
-  for (int i = 0; i < 2; i++) begin
-    apb_wait(second[i]);
-    $display("inst %0d: read of %h after reset returned %h in %0d cycles", i, first_addr[i],
-             first[i].rdata, first[i].end_cycle - first[i].start_cycle);
-    if (first[i].err || first[i].rdata != first_value[i])
-      tb_fail($sformatf("inst %0d: first read of %h after reset returned %h err %0d, expected %h", i,
-                        first_addr[i], first[i].rdata, first[i].err, first_value[i]));
-    if (second[i].err || second[i].rdata != second_value[i])
-      tb_fail($sformatf("inst %0d: read of %h after reset returned %h err %0d, expected %h", i,
-                        second_addr[i], second[i].rdata, second[i].err, second_value[i]));
-  end
+  release_and_read(first_addr, first_value, second_addr, second_value);
   wait_link_up(200000);
   cycles(600);
   model_progress();
@@ -368,20 +249,20 @@ endtask
 // mc_top_rx, set away from its reset value
 task automatic stat_set_timers();
   apb_write(InstTx, RegReplayTimer, 32'h1234);
-  apb_write(InstRx, NakTimerAddr, 32'h0321);
+  apb_write(InstRx, RegNakTimer, 32'h0321);
 endtask
 
 task automatic test_reg_after_reset();
   bring_up();
   stat_set_timers();
-  stat_reset_and_read('{RegId, RegId}, '{IdValue, IdValue}, '{RegReplayTimer, NakTimerAddr},
-                      '{32'd640, 32'd512});
+  stat_reset_and_read('{RegId, RegId}, '{IdValue, IdValue}, '{RegReplayTimer, RegNakTimer},
+                      '{ReplayTimerReset, NakTimerReset});
   stat_set_timers();
-  stat_reset_and_read('{RegReplayTimer, NakTimerAddr}, '{32'd640, 32'd512},
-                      '{VersionAddr, VersionAddr}, '{VersionValue, VersionValue});
-  apb_write(InstTx, CtrlAddr, 0);
-  apb_write(InstRx, CtrlAddr, 0);
-  stat_reset_and_read('{CtrlAddr, CtrlAddr}, '{32'h1, 32'h1}, '{RegId, RegId},
+  stat_reset_and_read('{RegReplayTimer, RegNakTimer}, '{ReplayTimerReset, NakTimerReset},
+                      '{RegVersion, RegVersion}, '{VersionValue, VersionValue});
+  apb_write(InstTx, RegCtrl, 0);
+  apb_write(InstRx, RegCtrl, 0);
+  stat_reset_and_read('{RegCtrl, RegCtrl}, '{CtrlReset, CtrlReset}, '{RegId, RegId},
                       '{IdValue, IdValue});
   send_random(40, 0, 16, 1, 600, 20);
   finish_test();

@@ -2,78 +2,19 @@
 // tb_tests_b.svh : build B top-level tests, selected by +TEST=<name>
 // =============================================================================
 
-// =============================================================================
-// Register map and events
-// =============================================================================
-
-localparam bit [11:0] RegId = 12'h000;
-localparam bit [11:0] RegStatus = 12'h00C;
-localparam bit [11:0] RegReplayTimer = 12'h020;
-localparam bit [11:0] RegCount = 12'h040;
-localparam bit [31:0] IdValue = 32'h4D43_3243;
-
-localparam int unsigned EvCrcErr = 3;
-localparam int unsigned EvNakTx = 5;
-localparam int unsigned EvNakRx = 6;
-localparam int unsigned EvReplay = 7;
-localparam int unsigned EvRetrain = 9;
-localparam int unsigned EvRecDrop = 10;
+`include "tb_regs.svh"
 
 localparam int unsigned InstTx = 0;
 localparam int unsigned InstRx = 1;
 
-localparam int unsigned StateActive = 4;
-localparam int unsigned WidthX8 = 3;
-
 string test_name;
 int unsigned seed;
 
+`include "tb_steps.svh"
+
 // =============================================================================
-// Basic steps
+// Link steps
 // =============================================================================
-
-task automatic cycles(int unsigned n);
-  repeat (n) @(negedge clk);
-endtask
-
-task automatic apb_wait(tb_apb_req r);
-  while (!r.done) @(negedge clk);
-endtask
-
-task automatic apb_read(int unsigned inst, bit [11:0] addr, output bit [31:0] data);
-  tb_apb_req r = env.apb[inst].post(0, addr);
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d APB read of %h answered PSLVERR", inst, addr));
-  data = r.rdata;
-endtask
-
-task automatic apb_write(int unsigned inst, bit [11:0] addr, bit [31:0] data);
-  tb_apb_req r = env.apb[inst].post(1, addr, data);
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d APB write of %h answered PSLVERR", inst, addr));
-endtask
-
-task automatic read_count(int unsigned inst, int unsigned event_index, output bit [31:0] data);
-  apb_read(inst, RegCount + 12'(4 * event_index), data);
-endtask
-
-task automatic check_count(int unsigned inst, int unsigned event_index, bit [31:0] expected,
-                           string what);
-  bit [31:0] value;
-  read_count(inst, event_index, value);
-  if (value != expected)
-    tb_fail($sformatf("inst %0d %s count %0d, expected %0d", inst, what, value, expected));
-endtask
-
-function automatic void measure(string name, real value, string unit, real target, bit at_most);
-  $display("MEASURE %s %0.1f %s target %0.1f", name, value, unit, target);
-  if (at_most ? value > target : value < target)
-    tb_fail($sformatf("%s %0.1f %s misses the target %0.1f", name, value, unit, target));
-endfunction
-
-function automatic void model_progress();
-  env.model.last_progress = tb_cycle;
-endfunction
 
 function automatic longint sb_wire_cycles();
   return longint'((sb_wire_ps + 2999) / 3000);
@@ -112,20 +53,12 @@ task automatic bring_up();
   model_progress();
 endtask
 
-task automatic drain(int unsigned timeout);
-  longint start = tb_cycle;
-  model_progress();
-  while (env.busy()) begin
-    if (tb_cycle - start > timeout) begin
-      env.model.report();
-      sb_seen.report();
-      $display("wire: flits %0d data %0d replayed %0d records %0d", env.monitor[0].flits,
-               env.monitor[0].data_flits, env.monitor[0].replayed_flits, env.monitor[0].records);
-      tb_fail($sformatf("traffic not drained after %0d cycles", timeout));
-    end
-    cycles(64);
-  end
-endtask
+// Sideband and wire counts, when traffic does not drain
+function automatic void report_wires();
+  sb_seen.report();
+  $display("wire: flits %0d data %0d replayed %0d records %0d", env.monitor[0].flits,
+           env.monitor[0].data_flits, env.monitor[0].replayed_flits, env.monitor[0].records);
+endfunction
 
 task automatic finish_test();
   drain(400000);
