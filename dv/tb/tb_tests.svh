@@ -83,25 +83,6 @@ task automatic finish_test();
   $finish;
 endtask
 
-// Payload bytes both ways since a mark, as a share of the flit payload
-// capacity of the cycles since then
-typedef struct {
-  longint unsigned bytes[2];
-  longint          cycle;
-} tb_mark_t;
-
-function automatic tb_mark_t payload_mark();
-  tb_mark_t mark;
-  for (int d = 0; d < 2; d++) mark.bytes[d] = env.monitor[d].user_bytes;
-  mark.cycle = tb_cycle;
-  return mark;
-endfunction
-
-function automatic real payload_percent(tb_mark_t mark, int unsigned dir);
-  return 100.0 * real'(env.monitor[dir].user_bytes - mark.bytes[dir]) /
-         (real'(PayBytes) * real'(tb_cycle - mark.cycle));
-endfunction
-
 // =============================================================================
 // Traffic
 // =============================================================================
@@ -495,8 +476,8 @@ task automatic test_latency_idle();
 endtask
 
 task automatic test_latency_bulk();
-  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0;
-  tb_mark_t mark;
+  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0, bulk_start;
+  longint unsigned bulk_bytes;
   bring_up();
   for (int k = 0; k < 3; k++) begin
     latency_probe(0, 8'd200, tx_lat, rx_lat);
@@ -505,7 +486,8 @@ task automatic test_latency_bulk();
   end
   for (int k = 0; k < 3000; k++) env.source[0].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
   cycles(2000);
-  mark = payload_mark();
+  bulk_bytes = env.monitor[0].user_bytes;
+  bulk_start = tb_cycle;
   for (int k = 0; k < 10; k++) begin
     latency_probe(0, 8'd200, tx_lat, rx_lat);
     if (tx_lat > bulk_max) bulk_max = tx_lat;
@@ -513,7 +495,8 @@ task automatic test_latency_bulk();
     cycles(150 + $urandom % 50);
   end
   $display("latency packet: idle %0d cycles, behind bulk %0d cycles", idle_max, bulk_max);
-  $display("bulk load during the probes: %0.1f %% of payload", payload_percent(mark, 0));
+  $display("bulk load during the probes: %0.1f %% of payload", 100.0 *
+           real'(env.monitor[0].user_bytes - bulk_bytes) / (real'(PayBytes) * real'(tb_cycle - bulk_start)));
   measure("latency_extra_behind_bulk", real'(bulk_max - idle_max), "cycles", 2.0, 1);
   finish_test();
 endtask
@@ -573,7 +556,8 @@ task automatic test_credit_return();
 endtask
 
 task automatic test_throughput();
-  tb_mark_t mark;
+  longint unsigned bytes_start[2];
+  longint start;
   int unsigned window = 5000;
   real ratio[2];
   bring_up();
@@ -582,11 +566,13 @@ task automatic test_throughput();
     env.source[1].push(tb_packet::make(8'(64 + k % 32), 1'b0, 256));
   end
   cycles(3000);
-  mark = payload_mark();
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
   cycles(window);
   for (int d = 0; d < 2; d++) begin
     if (env.source[d].pending_count < 32) tb_fail("offered load ran out in the window");
-    ratio[d] = payload_percent(mark, d);
+    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+               (real'(PayBytes) * real'(tb_cycle - start));
   end
   measure("throughput_a_to_b", ratio[0], "percent", 92.0, 0);
   measure("throughput_b_to_a", ratio[1], "percent", 92.0, 0);
@@ -717,7 +703,8 @@ endfunction
 
 // Same load and window as the throughput test, on channels 64 to 95
 task automatic bulk_throughput(string label);
-  tb_mark_t mark;
+  longint unsigned bytes_start[2];
+  longint start;
   int unsigned window = 5000;
   real ratio[2];
   longint unused_sum[2] = '{0, 0};
@@ -726,7 +713,8 @@ task automatic bulk_throughput(string label);
     for (int i = 0; i < 2; i++)
       env.source[i].push(tb_packet::make(8'(BulkFirstChan + k % BulkChans), 1'b0, 256));
   cycles(3000);
-  mark = payload_mark();
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
 
   // Unused credit and staging room of the bulk channels, for triage
   for (int t = 0; t < window / 100; t++) begin
@@ -740,7 +728,8 @@ task automatic bulk_throughput(string label);
 
   for (int d = 0; d < 2; d++) begin
     if (bulk_pending(d) < BulkChans) tb_fail("offered load ran out in the window");
-    ratio[d] = payload_percent(mark, d);
+    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+               (real'(PayBytes) * real'(tb_cycle - start));
     $display("bulk dir %0d: mean unused credit %0.1f cells, tx_chan_ready low in %0.1f %% of samples",
              d, real'(unused_sum[d]) / real'(window / 100),
              100.0 * real'(not_ready[d]) / real'(BulkChans * (window / 100)));
@@ -756,18 +745,21 @@ endfunction
 
 // One channel runs alone at full rate, then idles past RELEASE_IDLE
 task automatic test_throughput_after_burst();
-  tb_mark_t mark;
+  longint unsigned bytes_start[2];
+  longint start;
   bring_up();
 
   // Burst
   for (int k = 0; k < 800; k++)
     for (int i = 0; i < 2; i++) env.source[i].push(tb_packet::make(8'(BurstChan), 1'b0, 256));
   cycles(2000);
-  mark = payload_mark();
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
   cycles(2000);
   for (int d = 0; d < 2; d++)
     $display("burst dir %0d: %0.1f %% of payload from cycle %0d to %0d, chan %0d unused %0d",
-             d, payload_percent(mark, d), mark.cycle, tb_cycle, BurstChan,
+             d, 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+             (real'(PayBytes) * real'(tb_cycle - start)), start, tb_cycle, BurstChan,
              unused_credit(d, BurstChan));
   drain(100000);
 

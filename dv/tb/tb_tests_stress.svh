@@ -31,7 +31,8 @@ endtask
 // 32 bulk channels of 256-byte packets, as the x8 throughput test, against
 // the payload capacity of the width
 task automatic run_throughput_at(int unsigned width);
-  tb_mark_t mark;
+  longint unsigned bytes_start[2];
+  longint start;
   int unsigned window = 5000;
   real ratio[2];
   bring_up_at(width);
@@ -39,11 +40,13 @@ task automatic run_throughput_at(int unsigned width);
     for (int i = 0; i < 2; i++)
       env.source[i].push(tb_packet::make(8'(BulkFirstChan + k % BulkChans), 1'b0, 256));
   cycles(3000);
-  mark = payload_mark();
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
   cycles(window);
   for (int d = 0; d < 2; d++) begin
     if (bulk_pending(d) < BulkChans) tb_fail("offered load ran out in the window");
-    ratio[d] = payload_percent(mark, d) * real'(8 / width);
+    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) * real'(8 / width) /
+               (real'(PayBytes) * real'(tb_cycle - start));
   end
   report_figure($sformatf("throughput_x%0d_a_to_b", width), ratio[0], "percent");
   report_figure($sformatf("throughput_x%0d_b_to_a", width), ratio[1], "percent");
@@ -89,18 +92,21 @@ endtask
 // =============================================================================
 
 task automatic test_throughput_one();
-  tb_mark_t mark;
+  longint unsigned bytes_start[2];
+  longint start;
   int unsigned window = 5000;
   real ratio[2];
   bring_up();
   for (int k = 0; k < 1800; k++)
     for (int i = 0; i < 2; i++) env.source[i].push(tb_packet::make(8'(BurstChan), 1'b0, 256));
   cycles(3000);
-  mark = payload_mark();
+  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  start = tb_cycle;
   cycles(window);
   for (int d = 0; d < 2; d++) begin
     if (env.source[d].pending[BurstChan].size() == 0) tb_fail("offered load ran out in the window");
-    ratio[d] = payload_percent(mark, d);
+    ratio[d] = 100.0 * real'(env.monitor[d].user_bytes - bytes_start[d]) /
+               (real'(PayBytes) * real'(tb_cycle - start));
     $display("dir %0d: chan %0d unused credit %0d cells at the end of the window", d, BurstChan,
              unused_credit(d, BurstChan));
   end
