@@ -863,12 +863,13 @@ top.err_log_sources   1, 2  Every phase of section 7.3. In the replay limit phas
                             of seed 1, B counted 449 CRC and 1,305 sequence errors,
                             so MORE read 1,753
 top.reg_after_reset   1, 2  First read completed 4 cycles after its setup phase      Pass
-top_b.stats_compare   1     1,656 reads during traffic, 2,936 in all. Lane bit       Pass
-                            errors 6, sideband frames hit 9, NAK frames 6 sent and
-                            received, go-backs 5
-top_b.stats_compare   2     1,611 reads during traffic, 2,891 in all. Lane bit       Pass
-                            errors 7, sideband frames hit 7, NAK frames 7 sent and
-                            6 received (one hit), go-backs 4
+top_b.stats_compare   1     900 reads during traffic, 2,180 in all. Lane bit errors  Pass
+                            10, sideband frames hit 11, go-backs 8
+top_b.stats_compare   2     1,013 reads during traffic, 2,293 in all. Lane bit       Pass
+                            errors 10, sideband frames hit 8, go-backs 10
+top_b.stats_compare   3-6   Lane bit errors 10, 11, 10 and 10, sideband frames hit   Pass
+                            9, 8, 8 and 12, go-backs 10, 11, 10 and 10. These
+                            seeds are not in the test list
 top_b.reg_after_reset 1, 2  Both tops, all three resets                              Pass
 ===================== ===== ======================================================== ======
 
