@@ -2,80 +2,18 @@
 // tb_tests.svh : top-level tests, selected by +TEST=<name>
 // =============================================================================
 
-// =============================================================================
-// Register map
-// =============================================================================
-
-localparam bit [11:0] RegId          = 12'h000;
-localparam bit [11:0] RegVersion     = 12'h004;
-localparam bit [11:0] RegCtrl        = 12'h008;
-localparam bit [11:0] RegStatus      = 12'h00C;
-localparam bit [11:0] RegIntStatus   = 12'h014;
-localparam bit [11:0] RegIntEnable   = 12'h018;
-localparam bit [11:0] RegErrLog      = 12'h01C;
-localparam bit [11:0] RegReplayTimer = 12'h020;
-localparam bit [11:0] RegReplayLimit = 12'h028;
-localparam bit [11:0] RegShareShift  = 12'h030;
-localparam bit [11:0] RegMarkerLimit = 12'h03C;
-localparam bit [11:0] RegCount       = 12'h040;
-localparam bit [11:0] RegChanSel     = 12'h080;
-localparam bit [11:0] RegChanResv    = 12'h084;
-localparam bit [11:0] RegChanCap     = 12'h088;
-localparam bit [11:0] RegUnmapped    = 12'hFFC;
-
-localparam bit [31:0] IdValue      = 32'h4D43_3243;
-localparam bit [31:0] VersionValue = 32'h0001_0000;
-
-localparam int unsigned EvCrcErr  = 3;
-localparam int unsigned EvNakTx   = 5;
-localparam int unsigned EvReplay  = 7;
-localparam int unsigned EvRetrain = 9;
-localparam int unsigned EvRecDrop = 10;
-localparam int unsigned EvReplayLimit = 8;
-localparam int unsigned EvMarkerErr   = 11;
-
-localparam int unsigned StateActive   = 4;
-localparam int unsigned StateExchange = 3;
-localparam int unsigned WidthX8       = 3;
-localparam int unsigned WidthX4       = 2;
-localparam int unsigned WidthX2       = 1;
+`include "tb_regs.svh"
 
 string       test_name;
 int unsigned seed;
 int unsigned reset_access_delay;
 string       deferred_failure;
 
+`include "tb_steps.svh"
+
 // =============================================================================
-// Basic steps
+// Link steps
 // =============================================================================
-
-task automatic cycles(int unsigned n);
-  repeat (n) @(negedge clk);
-endtask
-
-task automatic apb_wait(tb_apb_req r);
-  while (!r.done) @(negedge clk);
-endtask
-
-task automatic apb_read(int unsigned inst, bit [11:0] addr, output bit [31:0] data);
-  tb_apb_req r = env.apb[inst].post(0, addr);
-  apb_wait(r);
-  if (r.err) tb_fail($sformatf("inst %0d APB read of %h answered PSLVERR", inst, addr));
-  data = r.rdata;
-endtask
-
-task automatic read_count(int unsigned inst, int unsigned event_index, output bit [31:0] data);
-  apb_read(inst, RegCount + 12'(4 * event_index), data);
-endtask
-
-task automatic read_status(int unsigned inst, output int unsigned state,
-                           output int unsigned tx_width, output int unsigned rx_width);
-  bit [31:0] status;
-  apb_read(inst, RegStatus, status);
-  state    = status[2:0];
-  tx_width = status[5:4];
-  rx_width = status[7:6];
-endtask
 
 // Both directions carry flits of a new epoch
 task automatic wait_link_up(int unsigned timeout);
@@ -93,13 +31,18 @@ task automatic wait_link_up(int unsigned timeout);
   cycles(64);
 endtask
 
-task automatic bring_up();
+// Both instances held in reset for 20 cycles, with the lanes locking anew
+task automatic reset_both();
   for (int i = 0; i < 2; i++) begin
     env.rst_n[i] = 0;
     env.lane[i].restart_lock(tb_cycle);
   end
   cycles(20);
   for (int i = 0; i < 2; i++) env.rst_n[i] = 1;
+endtask
+
+task automatic bring_up();
+  reset_both();
   wait_link_up(200000);
 
   // Initial credit updates cross the link once
@@ -107,41 +50,18 @@ task automatic bring_up();
   model_progress();
 endtask
 
-function automatic void model_progress();
-  env.model.last_progress = tb_cycle;
+// B counted a CRC error of A to B and A replayed
+task automatic check_crc_replayed();
+  check_count_min(1, EvCrcErr, 1, "crc_err");
+  check_count_min(0, EvReplay, 1, "replay");
+endtask
+
+// Wire counts of both directions, when traffic does not drain
+function automatic void report_wires();
+  for (int d = 0; d < 2; d++)
+    $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d, env.monitor[d].flits,
+             env.monitor[d].data_flits, env.monitor[d].replayed_flits, env.monitor[d].records);
 endfunction
-
-task automatic drain(int unsigned timeout);
-  longint start = tb_cycle;
-  model_progress();
-  while (env.busy()) begin
-    if (tb_cycle - start > timeout) begin
-      env.model.report();
-      for (int d = 0; d < 2; d++)
-        $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d,
-                 env.monitor[d].flits, env.monitor[d].data_flits, env.monitor[d].replayed_flits,
-                 env.monitor[d].records);
-      tb_fail($sformatf("traffic not drained after %0d cycles", timeout));
-    end
-    cycles(64);
-  end
-endtask
-
-task automatic check_count(int unsigned inst, int unsigned event_index, bit [31:0] expected,
-                           string what);
-  bit [31:0] value;
-  read_count(inst, event_index, value);
-  if (value != expected)
-    tb_fail($sformatf("inst %0d %s count %0d, expected %0d", inst, what, value, expected));
-endtask
-
-task automatic check_count_min(int unsigned inst, int unsigned event_index, bit [31:0] minimum,
-                               string what);
-  bit [31:0] value;
-  read_count(inst, event_index, value);
-  if (value < minimum)
-    tb_fail($sformatf("inst %0d %s count %0d, expected at least %0d", inst, what, value, minimum));
-endtask
 
 task automatic finish_test();
   drain(400000);
@@ -162,12 +82,6 @@ task automatic finish_test();
   $display("TEST PASSED %s seed %0d cycles %0d", test_name, seed, tb_cycle);
   $finish;
 endtask
-
-function automatic void measure(string name, real value, string unit, real target, bit at_most);
-  $display("MEASURE %s %0.1f %s target %0.1f", name, value, unit, target);
-  if (at_most ? value > target : value < target)
-    tb_fail($sformatf("%s %0.1f %s misses the target %0.1f", name, value, unit, target));
-endfunction
 
 // =============================================================================
 // Traffic
@@ -489,8 +403,7 @@ task automatic test_crc_first();
   drain(50000);
   if (env.lane[0].corrupt_done != 1) tb_fail("first data flit was not corrupted");
   if (env.monitor[0].replayed_flits == 0) tb_fail("no flit replayed after the corrupted flit");
-  check_count_min(1, EvCrcErr, 1, "crc_err");
-  check_count_min(0, EvReplay, 1, "replay");
+  check_crc_replayed();
   finish_test();
 endtask
 
@@ -506,8 +419,7 @@ task automatic test_crc_wrap();
   drain(100000);
   if (env.lane[0].corrupt_done != 1) tb_fail("first flit after the wrap was not corrupted");
   if (env.monitor[0].seq_wraps == 0) tb_fail("sequence did not wrap");
-  check_count_min(1, EvCrcErr, 1, "crc_err");
-  check_count_min(0, EvReplay, 1, "replay");
+  check_crc_replayed();
   finish_test();
 endtask
 
@@ -769,8 +681,7 @@ task automatic test_crc_stall();
   measure("corrupted_flit_stall", real'(stall), "cycles", stall_target, 1);
   measure("round_trip_wire_phy", real'(round_trip), "cycles", 192.0, 1);
 
-  check_count_min(1, EvCrcErr, 1, "crc_err");
-  check_count_min(0, EvReplay, 1, "replay");
+  check_crc_replayed();
   finish_test();
 endtask
 
