@@ -7,7 +7,12 @@ rtl/mc_sync_reset.sv
 rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
 rtl/mc_txbuf_free.sv
+rtl/mc_txbuf_bank.sv
 rtl/mc_txbuf_link.sv
+rtl/mc_txbuf_list.sv
+rtl/mc_txbuf_alloc.sv
+rtl/mc_txbuf_ingress.sv
+rtl/mc_txbuf_out.sv
 rtl/mc_txbuf_quota.sv
 rtl/mc_txbuf.sv
 rtl/mc_sched_tree.sv

@@ -28,34 +28,38 @@
 // word. The staging buffer reads only links written in earlier cycles.
 
 module mc_txbuf_link #(
-    parameter  int unsigned CELLS     = 1024,
-    parameter  int unsigned BANKS     = 8,
-    localparam int unsigned Depth     = CELLS / BANKS,
-    localparam int unsigned BankW     = $clog2(BANKS),
-    localparam int unsigned IndexW    = $clog2(Depth),
-    localparam int unsigned AddrW     = BankW + IndexW
+    parameter  int unsigned CELLS  = 1024,
+    parameter  int unsigned BANKS  = 8,
+    localparam int unsigned Depth  = CELLS / BANKS,
+    localparam int unsigned BankW  = $clog2(BANKS),
+    localparam int unsigned IndexW = $clog2(Depth),
+    localparam int unsigned AddrW  = BankW + IndexW
 ) (
-    input  logic             clk,
+    input  logic              clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_n,
+    input  logic              rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Read of the links of one cell
-    input  logic             rd_en,
-    input  logic [AddrW-1:0] rd_addr,
-    output logic [AddrW-1:0] next1,
-    output logic             next1_cls,
-    output logic [AddrW-1:0] next2,
-    output logic             self_cls,
+    input  logic              rd_en,
+    input  logic [ AddrW-1:0] rd_addr,
+    output logic [ AddrW-1:0] next1,
+    output logic              next1_cls,
+    output logic [ AddrW-1:0] next2,
+    output logic              self_cls,
     // Append of one or two cells behind the tail
-    input  logic [      1:0] append,
-    input  logic [AddrW-1:0] new0,
-    input  logic [AddrW-1:0] new1,
-    input  logic             cls,
-    input  logic             link_tail,
-    input  logic [AddrW-1:0] tail,
-    input  logic             link_prev,
-    input  logic [AddrW-1:0] tail_prev
+    input  logic [       1:0] append,
+    input  logic [ AddrW-1:0] new0,
+    input  logic [ AddrW-1:0] new1,
+    // Banks of the new cells, and the cell each bank hands out next
+    input  logic [ BANKS-1:0] new0_hot,
+    input  logic [ BANKS-1:0] new1_hot,
+    input  logic [IndexW-1:0] free_index[BANKS],
+    input  logic              cls,
+    input  logic              link_tail,
+    input  logic [ AddrW-1:0] tail,
+    input  logic              link_prev,
+    input  logic [ AddrW-1:0] tail_prev
 );
 
   typedef logic [AddrW-1:0] addr_t;
@@ -79,13 +83,20 @@ module mc_txbuf_link #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic bank_t encode(logic [BANKS-1:0] hot);
+    bank_t idx;
+    idx = '0;
+    for (int b = 0; b < BANKS; b++) if (hot[b]) idx = idx | bank_t'(b);
+    return idx;
+  endfunction
+
   // ===========================================================================
   // Register files per bank
   // ===========================================================================
 
   logic  [BANKS-1:0] rd_cls;
-  near_t             rd_near[BANKS];
-  addr_t             rd_far [BANKS];
+  near_t             rd_near   [BANKS];
+  addr_t             rd_far    [BANKS];
   bank_t             rd_bank_q;
   logic              pair;
 
@@ -109,16 +120,16 @@ module mc_txbuf_link #(
     index_t far_waddr;
     addr_t  far_wdata;
 
-    assign at_new0    = append != 2'd0 && bank_of(new0) == bank_t'(b);
-    assign at_new1    = pair && bank_of(new1) == bank_t'(b);
+    assign at_new0    = new0_hot[b];
+    assign at_new1    = new1_hot[b];
     assign at_tail    = link_tail && bank_of(tail) == bank_t'(b);
     assign at_prev    = link_prev && bank_of(tail_prev) == bank_t'(b);
 
     assign cls_we     = at_new0 || at_new1;
-    assign cls_waddr  = at_new0 ? index_of(new0) : index_of(new1);
+    assign cls_waddr  = free_index[b];
 
     assign near_we    = at_tail || (pair && at_new0);
-    assign near_waddr = at_tail ? index_of(tail) : index_of(new0);
+    assign near_waddr = at_tail ? index_of(tail) : free_index[b];
     assign near_wdata = '{next1: at_tail ? new0 : new1, next1_cls: cls};
 
     assign far_we     = at_prev || (pair && at_tail);
@@ -182,16 +193,34 @@ module mc_txbuf_link #(
   // ===========================================================================
 
   a_near_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    link_tail && pair |-> bank_of(tail) != bank_of(new0));
+  assert property (@(posedge clk) disable iff (!rst_n) link_tail && pair |-> bank_of(
+      tail
+  ) != bank_of(
+      new0
+  ));
 
   a_far_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    link_tail && link_prev && pair |-> bank_of(tail) != bank_of(tail_prev));
+  assert property (@(posedge clk) disable iff (!rst_n) link_tail && link_prev && pair |-> bank_of(
+      tail
+  ) != bank_of(
+      tail_prev
+  ));
 
   a_cls_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) pair |-> bank_of(new0) != bank_of(new1));
+
+  a_new_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pair |-> bank_of(new0) != bank_of(new1));
+    (new0_hot != '0) == (append != 2'd0) && (new1_hot != '0) == pair &&
+        (append == 2'd0 || new0 == {bank_t'(encode(
+      new0_hot
+  )), free_index[bank_of(
+      new0
+  )]}) && (!pair || new1 == {bank_t'(encode(
+      new1_hot
+  )), free_index[bank_of(
+      new1
+  )]}));
 
   a_link_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)

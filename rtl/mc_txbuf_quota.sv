@@ -9,41 +9,43 @@ module mc_txbuf_quota
     parameter type tbl_req_t = mc_tbl_req_t,
     localparam int unsigned N = CFG.channels,
     localparam int unsigned CountW = $clog2(CFG.tx_cells + 1),
-    localparam int unsigned Held = 3
+    localparam int unsigned Held = 3,
+    localparam int unsigned Carried = Held - 1
 ) (
-    input  logic                              clk,
+    input logic clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  tbl_req_t                          tbl_req,
-    output logic     [      15:0]             tbl_rdata,
-    input  logic     [     N-1:0][CountW-1:0] count,
-    input  logic     [CountW-1:0]             shared_used,
-    input  logic     [  Held-1:0]             held_valid,
-    input  mc_chan_t [  Held-1:0]             held_chan,
-    input  logic     [  Held-1:0][       1:0] held_cells,
-    // Count and quota of each held beat's channel, carried with the beat
-    // (index 0 is the beat being placed, index 2 the beat at the port)
-    input  logic     [  Held-1:0][CountW-1:0] held_count,
-    input  logic     [  Held-1:0][      15:0] held_quota,
-    output logic     [      15:0]             port_quota,
-    input  logic     [       1:0]             place_need,
-    output logic                              place_ok,
+    input tbl_req_t tbl_req,
+    output logic [15:0] tbl_rdata,
+    input logic [N-1:0][CountW-1:0] count,
+    input logic [CountW-1:0] shared_used,
+    input logic [Held-1:0] held_valid,
+    input mc_chan_t [Held-1:0] held_chan,
+    input logic [Held-1:0][1:0] held_cells,
+    // Count and quota of the channel of each beat in the input and skid
+    // registers, carried with the beat. Index 0 is the beat being placed and
+    // index 2 (valid, channel and cells only) the beat at the port.
+    input logic [Carried-1:0][CountW-1:0] held_count,
+    input logic [Carried-1:0][15:0] held_quota,
+    output logic [15:0] port_quota,
+    input logic [1:0] place_need,
+    output logic place_ok,
     // Count changes of this cycle. The grant gives its channel's count after
     // the grant alone. The append gives its channel's count before this cycle,
     // the cells the grant takes from it in the same cycle and the cells added,
     // so that its count after both is the grant's when they name one channel.
-    input  logic                              grant_ev,
-    input  mc_chan_t                          grant_chan,
-    input  logic     [CountW-1:0]             grant_count,
-    input  logic                              append_ev,
-    input  logic     [CountW-1:0]             append_base,
-    input  logic     [       1:0]             append_sub,
-    input  logic     [       1:0]             append_add,
-    input  logic     [     N-1:0]             grant_hot,   // grant_ev at grant_chan
-    input  logic     [     N-1:0]             append_hot,  // append_ev at the placed beat's channel
-    output logic     [     N-1:0]             tx_chan_ready
+    input logic grant_ev,
+    input mc_chan_t grant_chan,
+    input logic [CountW-1:0] grant_count,
+    input logic append_ev,
+    input logic [CountW-1:0] append_base,
+    input logic [1:0] append_sub,
+    input logic [1:0] append_add,
+    input logic [N-1:0] grant_hot,  // grant_ev at grant_chan
+    input logic [N-1:0] append_hot,  // append_ev at the placed beat's channel
+    output logic [N-1:0] tx_chan_ready
 );
 
   localparam int unsigned Resv = CFG.tx_resv_cells;
@@ -84,7 +86,7 @@ module mc_txbuf_quota
   function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
     logic [(1 << HotLoW)-1:0] lo;
     logic [(1 << HotHiW)-1:0] hi;
-    logic [       N-1:0] hot;
+    logic [            N-1:0] hot;
     for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
     for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
     for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
@@ -99,7 +101,7 @@ module mc_txbuf_quota
   // Quota table
   // ===========================================================================
 
-  logic [QuotaW-1:0] quota  [N];
+  logic [QuotaW-1:0] quota     [N];
   logic              tbl_write;
   idx_t              tbl_idx;
   logic [     N-1:0] tbl_hot;
@@ -132,22 +134,26 @@ module mc_txbuf_quota
   // Quota room per channel
   // ===========================================================================
 
-  // room[c] tells that channel c, with the cells it holds, takes a full beat
-  // under its quota. It changes only with the channel's count or quota, so it
-  // is computed for the channels named by the events of the cycle and written
+  // room[c][k] tells that channel c, holding k cells more than it does, takes
+  // a full beat under its quota. The extra cells stand for the beat at the
+  // port. The bits change only with the channel's count or quota, so they are
+  // computed for the channels named by the events of the cycle and written
   // back by channel, instead of once per channel in every cycle.
-  logic [N-1:0] room;
-  logic [  2:0] append_delta;     // count after, less the count before, plus two
-  logic [  4:0] append_room;      // by append_delta
-  logic [  4:0] append_room_new;  // the same under the quota being written
-  logic         grant_room;
-  logic         append_room_sel;
-  logic         tbl_room;
+  localparam int unsigned Spare = 2;
+  localparam int unsigned Deltas = 5 + Spare;
+
+  logic [   Spare:0] room                                                          [N];
+  logic [       2:0] append_delta;  // count after, less the count before, plus two
+  logic [Deltas-1:0] append_room;  // by append_delta plus the extra cells
+  logic [Deltas-1:0] append_room_new;  // the same under the quota being written
+  logic [   Spare:0] grant_room;
+  logic [   Spare:0] append_room_sel;
+  logic [   Spare:0] tbl_room;
 
   assign append_delta = 3'd2 - 3'(append_sub) + 3'(append_add);
 
   always_comb begin
-    for (int d = 0; d < 5; d++) begin
+    for (int d = 0; d < Deltas; d++) begin
       append_room[d] = quota_room(WideW'(append_base) + WideW'(d), held_quota[0]);
       append_room_new[d] = quota_room(WideW'(append_base) + WideW'(d), tbl_req.wdata);
     end
@@ -162,20 +168,24 @@ module mc_txbuf_quota
     for (int c = 0; c < N; c++) grant_quota = grant_quota | (quota[c] & {QuotaW{grant_hot[c]}});
   end
 
-  assign grant_room = quota_room(WideW'(grant_count) + WideW'(2), grant_quota);
-  assign append_room_sel = append_room[append_delta];
-
   // A table write takes the count its channel has after this cycle's events
   always_comb begin
-    if (append_ev && chan_idx(held_chan[0]) == tbl_idx) tbl_room = append_room_new[append_delta];
-    else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
-      tbl_room = quota_room(WideW'(grant_count) + WideW'(2), tbl_req.wdata);
-    else tbl_room = quota_room(WideW'(count[tbl_idx]) + WideW'(2), tbl_req.wdata);
+    for (int k = 0; k <= Spare; k++) begin
+      grant_room[k] = quota_room(WideW'(grant_count) + WideW'(2 + k), grant_quota);
+      append_room_sel[k] = append_room[32'(append_delta)+k];
+      if (append_ev && chan_idx(held_chan[0]) == tbl_idx)
+        tbl_room[k] = append_room_new[32'(append_delta)+k];
+      else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
+        tbl_room[k] = quota_room(WideW'(grant_count) + WideW'(2 + k), tbl_req.wdata);
+      else tbl_room[k] = quota_room(WideW'(count[tbl_idx]) + WideW'(2 + k), tbl_req.wdata);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room <= {N{quota_room(WideW'(2), DefQuotaCells)}};
+      for (int c = 0; c < N; c++) begin
+        for (int k = 0; k <= Spare; k++) room[c][k] <= quota_room(WideW'(2 + k), DefQuotaCells);
+      end
     end else begin
       for (int c = 0; c < N; c++) begin
         if (tbl_hot[c]) room[c] <= tbl_room;
@@ -191,15 +201,18 @@ module mc_txbuf_quota
 
   // Beats held in the input stage, and the beat accepted in this cycle, are
   // charged to their channels before they are placed. A beat sent while its
-  // ready bit is high then always passes the placement check.
-  count_t held_base[Held];
-  wide_t  held_extra;
-  wide_t  charged_used;
-  wide_t  charged_free;
+  // ready bit is high then always passes the placement check. The beat at the
+  // port is charged to the shared space with all its cells, whatever its
+  // channel holds, because its channel's count is not read in this cycle.
+  // The charge is exact from the next cycle on, when the beat is held.
+  count_t held_base[Carried];
+  wide_t held_extra;
+  wide_t charged_used;
+  wide_t charged_free;
 
   always_comb begin
     held_extra = '0;
-    for (int k = 0; k < Held; k++) begin
+    for (int k = 0; k < Carried; k++) begin
       held_base[k] = held_count[k];
       for (int j = 0; j < k; j++) begin
         if (held_valid[j] && held_chan[j] == held_chan[k])
@@ -210,48 +223,57 @@ module mc_txbuf_quota
             over_resv(WideW'(held_base[k]));
       end
     end
+    if (held_valid[Carried]) held_extra = held_extra + WideW'(held_cells[Carried]);
     charged_used = WideW'(shared_used) + held_extra;
     charged_free = (charged_used >= WideW'(Shared)) ? '0 : WideW'(Shared) - charged_used;
   end
 
-  // A channel with a held beat is checked in full with all its held cells
-  count_t       held_total [Held];
-  logic         held_fit   [Held];
-  logic [N-1:0] held_hot   [Held];
+  // A channel with a beat in the input or skid register is checked in full
+  // with all its held cells
+  count_t         held_total[Carried];
+  logic           held_fit  [Carried];
+  logic   [N-1:0] held_hot  [   Held];
 
   always_comb begin
-    for (int k = 0; k < Held; k++) begin
+    for (int k = 0; k < Carried; k++) begin
       held_total[k] = held_count[k];
       for (int j = 0; j < Held; j++) begin
         if (held_valid[j] && held_chan[j] == held_chan[k])
           held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
       held_fit[k] = fits(held_total[k], held_quota[k], charged_free, 2'd2);
-      held_hot[k] = chan_hot(chan_idx(held_chan[k]), held_valid[k]);
     end
+    for (int k = 0; k < Held; k++) held_hot[k] = chan_hot(chan_idx(held_chan[k]), held_valid[k]);
   end
 
-  // Any other channel holds its stored count. Its shared use grows by 0, 1
-  // or 2 cells with a full beat, as the count is at most Resv - 2, equal to
-  // Resv - 1 or more.
-  logic         free_ge1;
-  logic         free_ge2;
-  logic [N-1:0] grow0;
-  logic [N-1:0] grow1;
+  // Any other channel holds its stored count, plus the cells of the beat at
+  // the port when it names the channel. Its shared use grows by 0, 1 or 2
+  // cells with a full beat, as the cells it holds are at most Resv - 2,
+  // equal to Resv - 1 or more.
+  logic             free_ge1;
+  logic             free_ge2;
+  logic [  Spare:0] grow0      [N];
+  logic [  Spare:0] grow1      [N];
+  logic [  Spare:0] fit_at     [N];
+  logic [Spare-1:0] port_extra;
 
-  assign free_ge1 = charged_free >= WideW'(1);
-  assign free_ge2 = charged_free >= WideW'(2);
+  assign free_ge1   = charged_free >= WideW'(1);
+  assign free_ge2   = charged_free >= WideW'(2);
+  assign port_extra = held_cells[Carried];
 
   for (genvar c = 0; c < N; c++) begin : g_grow
-    if (Resv >= 2) begin : g_resv2
-      assign grow0[c] = count[c] <= CountW'(Resv - 2);
-      assign grow1[c] = count[c] == CountW'(Resv - 1);
-    end else if (Resv == 1) begin : g_resv1
-      assign grow0[c] = 1'b0;
-      assign grow1[c] = count[c] == '0;
-    end else begin : g_resv0
-      assign grow0[c] = 1'b0;
-      assign grow1[c] = 1'b0;
+    for (genvar k = 0; k <= Spare; k++) begin : g_extra
+      if (Resv >= k + 2) begin : g_grow0
+        assign grow0[c][k] = count[c] <= CountW'(Resv - k - 2);
+      end else begin : g_no_grow0
+        assign grow0[c][k] = 1'b0;
+      end
+      if (Resv >= k + 1) begin : g_grow1
+        assign grow1[c][k] = count[c] == CountW'(Resv - k - 1);
+      end else begin : g_no_grow1
+        assign grow1[c][k] = 1'b0;
+      end
+      assign fit_at[c][k] = room[c][k] && (grow0[c][k] || (grow1[c][k] && free_ge1) || free_ge2);
     end
   end
 
@@ -262,9 +284,8 @@ module mc_txbuf_quota
       for (int c = 0; c < N; c++) begin
         if (held_hot[0][c]) tx_chan_ready[c] <= held_fit[0];
         else if (held_hot[1][c]) tx_chan_ready[c] <= held_fit[1];
-        else if (held_hot[2][c]) tx_chan_ready[c] <= held_fit[2];
-        else
-          tx_chan_ready[c] <= room[c] && (grow0[c] || (grow1[c] && free_ge1) || free_ge2);
+        else if (held_hot[2][c]) tx_chan_ready[c] <= fit_at[c][port_extra];
+        else tx_chan_ready[c] <= fit_at[c][0];
       end
     end
   end
@@ -276,16 +297,24 @@ module mc_txbuf_quota
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) WideW'(shared_used) <= WideW'(Shared));
 
-  // The stored room matches the quota rule for every channel
+  // The stored room bits match the quota rule for every channel
   a_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    room == room_ref());
+  assert property (@(posedge clk) disable iff (!rst_n) room_ok());
 
-  function automatic logic [N-1:0] room_ref();
-    logic [N-1:0] ref_bits;
-    for (int c = 0; c < N; c++) ref_bits[c] = quota_room(WideW'(count[c]) + WideW'(2), quota[c]);
-    return ref_bits;
+  function automatic logic room_ok();
+    logic ok;
+    ok = 1'b1;
+    for (int c = 0; c < N; c++) begin
+      for (int k = 0; k <= Spare; k++) begin
+        if (room[c][k] != quota_room(WideW'(count[c]) + WideW'(2 + k), quota[c])) ok = 1'b0;
+      end
+    end
+    return ok;
   endfunction
+
+  a_port_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_valid[Carried] |-> held_cells[Carried] != 2'd0);
 
   if (Resv >= 2) begin : g_reserve
     a_reserve_ready :

@@ -29,7 +29,11 @@ granted channel twice, as the index ``grant.chan`` and as one flop per channel
 ``grant_onehot``, so each select flop drives only its own channel's fields.
 The index serves the few compares with other channels. The write allocator then
 places the cells of the beat in banks that are not being read and that have a
-free cell, starting from a rotating pointer. The first cell avoids the bank of
+free cell, starting from a rotating pointer. Because a cycle reads at most two
+banks, the allocator prepares its choice from the state at the start of the
+cycle (the first three candidate banks for the first cell, the channel's
+last bank as the fallback, and for each candidate the next three banks for
+the second cell), and the banks of the grant only select among them. The first cell avoids the bank of
 the channel's last cell whenever another bank is available. The two cells of
 one beat always go to two banks in one cycle. When only one bank is
 available, the first cell is written alone and the second follows in a later
@@ -119,12 +123,36 @@ every write to the tables that names its channel, so it always equals the
 table entry, and the input register's copy serves the allocator, the link
 writes, the bypass request and the quota check without a 256-way read.
 
-Per channel, the quota unit keeps a flag telling that a full beat fits the
-channel's quota with the cells it holds. The flag is recomputed for the
-channels named by the events of a cycle (grant, append and table write),
-with events of one channel merged, and written back by channel. Channels
-with a held beat are checked in full from the carried values, every other
-channel from its flag and its count.
+Per channel, the quota unit keeps three flags telling that a full beat fits
+the channel's quota with the cells it holds, with one more and with two
+more. The flags are recomputed for the channels named by the events of a
+cycle (grant, append and table write), with events of one channel merged,
+and written back by channel. Channels with a beat in the skid or input
+register are checked in full from the carried values. Every other channel is
+checked from its flags and its count, and the channel of a beat at the port
+takes the flag for the beat's cells, so that ``tx_chan_ready`` needs no read
+indexed by ``s_tdest``.
+
+1.4 Modules
+-----------
+
+The unit is split by function into the modules listed below, one per file.
+
+===================== =========================================================
+Module                Function
+===================== =========================================================
+``mc_txbuf``          Wiring between the modules, bypass request
+``mc_txbuf_ingress``  Skid and input registers, TKEEP check, beat decode, the
+                      channel state carried with each held beat, packet state
+``mc_txbuf_list``     Channel lists, grant read and fill register, shared use,
+                      stage events, ``head_lat`` and ``head_two_ok``
+``mc_txbuf_alloc``    Bank and cell choice of the write, placement, bypass hold
+``mc_txbuf_link``     Cell links in three register files per bank
+``mc_txbuf_bank``     One data bank with its header file and free set
+``mc_txbuf_free``     Free set of one bank
+``mc_txbuf_out``      Read pipeline and ``rec_out`` register
+``mc_txbuf_quota``    Quota table, placement check and ``tx_chan_ready``
+===================== =========================================================
 
 2. Ports
 ========
@@ -277,7 +305,11 @@ behind it.
 ``tx_chan_ready[c]`` is a register. In cycle t+1 it is high when a beat of two
 cells would pass both conditions for channel c, taking as the cells of each
 channel its cells in the buffer at the start of cycle t plus the cells of its
-beats in the holding and skid registers and of a beat accepted in cycle t. A
+beats in the holding and skid registers and of a beat accepted in cycle t.
+The beat accepted in cycle t adds its full cell count (one or two) to S,
+whatever its channel holds, so a bit can be low for one cycle where the
+exact shared use would allow the beat. From cycle t+2 the beat is held and
+adds its exact increase. A
 beat accepted while its channel's bit is high therefore never waits for
 quota, unless software lowers a quota in between. It can still wait briefly
 when no bank is free for its cells. A source that ignores the bit is still
@@ -314,6 +346,10 @@ a_grant_staged             A grant names no more cells than the channel holds
 a_two_banks                The two cells of a burst are in different banks
 a_release_len              A release count is at most 31
 a_bank_port                No bank is read and written in one cycle
+a_pick_ref                 The prepared bank choice equals the rotating pick of the
+                           banks free of reads
+a_write_onehot             Each new cell is written to one bank
+a_shared_sum               The shared use formed per append size equals the update
 a_cells_conserved          Free cells plus listed cells equal ``CFG.tx_cells``
 a_skid_order               The skid register is used only behind a full holding register
 a_half_held                The split-beat flag is set only with a beat in the holding register
@@ -321,7 +357,8 @@ a_tvalid_held              ``s_tvalid`` stays high until the beat is accepted
 a_out_one_source           A RAM read and a bypass never load ``rec_out`` together
 a_shared_bound             Shared use never exceeds the shared space
 a_reserve_ready            An empty channel with no held beat is ready
-a_room                     The stored quota flag of every channel matches its count and quota
+a_room                     The stored quota flags of every channel match its count and quota
+a_port_cells               A beat at the port carries one or two cells
 a_no_underflow             No pop from an empty free set
 a_no_overflow              No push into a full free set
 a_nonempty                 The free set's empty flag matches its count
@@ -333,6 +370,7 @@ a_near_one_write           The tail and the first cell of a two-cell append diff
 a_far_one_write            The tail and the cell before it differ in bank on a two-cell append
 a_cls_one_write            The two cells of a beat differ in bank
 a_link_distinct            The tail and the cell before it are different cells
+a_new_cells                The bank masks of the new cells match their addresses
 ========================== ===========================================================
 
 8. Verification
