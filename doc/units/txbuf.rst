@@ -569,8 +569,39 @@ cells) continues from that read through the held-beat charge of
 ``mc_txbuf_quota`` into the shared-space compare of every channel's
 ``tx_chan_ready`` flop, and spends about 220 ps in the buffer chain of
 ``s_tdest[0]``. ``s_tdest`` comes from the user side, so no register of
-another unit can stand in for it. The fix left open is to take that read out
-of the acceptance cycle, for example by reading the channel state of a beat in
-the cycle after it is accepted. This moves the cycle in which
-``tx_chan_ready`` counts an accepted beat (section 5), so the rule and its
-test change with it.
+another unit can stand in for it.
+
+9.3 Changes for the failing paths
+---------------------------------
+
+The unit was then split into the modules of section 1.4 and changed as
+below for the two failing groups of paths. Both changes keep the port timing
+of section 4 and the ``tx_chan_ready`` cycle of section 5.
+
+============================== =================================================
+Path                           Change
+============================== =================================================
+``s_tdest`` to                 The beat at the port is charged to the shared
+``tx_chan_ready``              space with its full cell count, and its
+                               channel's bit is taken from three quota flags
+                               per channel (section 1.3). The 256-way read by
+                               ``s_tdest`` now feeds only the carried state in
+                               the skid and input registers.
+Grant to the write enables     The allocator prepares three candidate banks
+                               for the first cell, the fallback bank and three
+                               candidates after each for the second cell from
+                               the registers of the cycle. The grant's banks
+                               only pick among them. The write enables are
+                               one-hot per bank, and every register file of a
+                               bank writes the cell that bank hands out next
+                               (``free_head``), so no address is muxed after
+                               the pick.
+============================== =================================================
+
+The unit synthesis of this revision (``make synth SYN_TOP=mc_txbuf
+SYN_UNIT=txbuf SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``
+under ``timeout 3600``) was started and stopped by the 3,600 s limit during
+ABC mapping of ``mc_txbuf_quota``, on a shared machine with a load average
+near 50. It therefore gave no cell count and no timing, and the figures of
+section 9.2 are those of the revision before the split. The fix of the two
+paths is not yet measured.
