@@ -605,3 +605,10 @@ ABC mapping of ``mc_txbuf_quota``, on a shared machine with a load average
 near 50. It therefore gave no cell count and no timing, and the figures of
 section 9.2 are those of the revision before the split. The fix of the two
 paths is not yet measured.
+
+The allocation choices are unchanged, and ``make unit U=txbuf`` passes seeds 1
+to 5 with the record counts of section 8. With the build B top built by
+``make top_b``, ``top_b.throughput`` seed 1 measured 94.1 % (target 92 %),
+``top_b.latency_idle`` seed 1 measured 8.0 and 12.0 cycles (targets 8 and
+12), and ``top_b.random_traffic`` seed 1 passed. The mutants of the unit
+(M01, M02, M03, M40, M41 and M42) build and are killed by seed 1.
