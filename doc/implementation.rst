@@ -152,12 +152,13 @@ mc_sbfc_tx       ``make synth SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``           1,550
 mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228    511    1,361.8  2,394.3
 mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
 mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
+mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
 mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            350,464  51,140 -187.8   760.8
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
 
-The four large units in the table were run with ``SYNTH_HIERARCHICAL=1
+The five large units in the table were run with ``SYNTH_HIERARCHICAL=1
 SYNTH_MINIMUM_KEEP_SIZE=0`` added to the make target, so that ABC maps each
 module on its own. Flat ABC mapping of these units did not finish within 40
 minutes. ``mc_csr`` includes ``mc_stats``, and both carry the statistics RAM
@@ -180,16 +181,34 @@ listed as known issues. The one-hot grant register that ``mc_sched`` now
 drives removed the buffer chain on the grant channel, which gave -557.2 ps
 before.
 
-Three units did not finish mapping with per-module ABC. In ``mc_sched`` ABC
-was given 183,075 gates of the ``mc_sched`` module itself and had not finished
-after 24 minutes. In ``mc_credgen`` every module mapped except
-``mc_credgen_state``, still running after 41 minutes. In ``mc_rxbuf`` the
-split units mapped (``mc_rxbuf`` within 10 minutes, ``mc_rxbuf_arb`` in about
-30) and the one-hour limit stopped the run in ``mc_rxbuf_parse``, before
-``mc_rxbuf_place`` and the timing step. These units have no figure, and their
-timing at 333 MHz is not shown. Before mapping, ``mc_rxbuf`` holds 40 macros
-and 28,424 register bits, against about 160,000 with its link files in
-flip-flops.
+The ``mc_credgen`` figure is for its banked credit state: eight
+``mc_credgen_bank`` modules of 32 channels each hold the registers and tables,
+the update rules return steps that each channel adds to its own registers, and
+every 256-way read sits in its own ``mc_credgen_read`` module. The run took 44
+minutes at a 1.1 GB peak. The worst path, 60 cells deep, runs from a
+registered update channel through the window read, the rule and the channel's
+12-bit adder to the unused-credit compare. Its 30.3 ps of slack before
+placement is thin.
+
+The ``mc_txbuf`` figures above are for the unsplit unit. The unit is now split
+into ingress, list, allocator, bank and output modules, the bank choice for a
+write is prepared from registers before the grant read, and ``tx_chan_ready``
+no longer depends on the read indexed by ``s_tdest``. A run of the split unit
+was stopped by the one-hour limit in ABC of ``mc_txbuf_quota`` on a heavily
+loaded machine, so the fix of both failing paths is not yet measured.
+
+Two units have no figure. ``mc_sched`` now keeps the per-channel counts,
+deficits and quanta in eight ``mc_sched_bank`` modules and builds its pick
+trees in one module each. With per-module ABC its own modules, the banks, the
+pickers and the trees mapped in 17 minutes, and the one-hour limit then
+stopped the run in ABC of ``mc_txcred``, which the unit includes. In
+``mc_rxbuf`` the earlier run was stopped by the one-hour limit in
+``mc_rxbuf_parse``. The parser now extracts partial records from fixed
+payload bytes and the output arbiter counts beats per channel, which cut
+their generic gate counts (23,579 and 33,432 in a plain Yosys ``synth``), but
+the reworked unit has not been through the flow. Before mapping, ``mc_rxbuf``
+holds 40 macros and 28,424 register bits, against about 160,000 with its link
+files in flip-flops.
 
 4.1 Worst paths
 ---------------
@@ -228,7 +247,11 @@ The following steps were not run:
   ``mc_credgen_state`` (5.5 GB peak, with other jobs running). A run of
   ``make synth SYN_TOP=mc_top_tx`` with per-module ABC was stopped after 100
   minutes, with ABC still mapping the scheduler's pick trees, and
-  ``mc_top_rx`` was not run.
+  ``mc_top_rx`` was not run. A fourth run of ``make synth
+  SYN_TOP=mc_top_duplex`` with per-module ABC, on the RTL before the split
+  scheduler, credit, receive and staging buffer units, was stopped after 16
+  minutes, still in coarse synthesis at 4.2 GB, to free memory for the unit
+  runs and test builds.
 - Layout (``make pnr``), and with it setup after routing, hold at the fast
   corner after clock tree synthesis and routing, and the router checks.
 - Gate-level simulation of the synthesized netlist.

@@ -552,7 +552,9 @@ Decoder as received   Frames at the pins of ``mc_top_tx`` after the errors, held
 ===================== ============================================================
 
 Both decoders assemble frames from the sync wire and the edge order of the
-interface specification (section 4.3) and check the CRC-8 themselves. The
+interface specification (section 4.3) and check the CRC-8 themselves. A
+complete frame counts only when the next rising edge carries the sync of the
+following frame, as ``mc_sbfc_rx`` requires, and is otherwise counted as cut. The
 received decoder feeds every good normal frame to the checks below.
 
 - The acknowledge must lie within 511 flits behind the next sequence sent, must
@@ -689,29 +691,32 @@ Bad lane word to the NAK                         76       51       4 NAKs
 Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 
-Every test and seed passes except the four listed in
-``dv/tests/known_issues.txt``. throughput misses its target by far. In its
-window the lanes carry mostly idle flits while ``tx_chan_ready`` is low on the
-bulk channels, which are waiting for credit. window_full sees 526 flits sent
-beyond the last good acknowledge, where at most 511 are allowed, so its NAK
-check is not reached. In random_traffic seed 3 and ack_crossing seed 3 the RTL
-assertion ``a_type_known`` of ``mc_sbfc_tx`` fires in mid-traffic. ack_crossing
-passes at the other four sideband clocks, with 1,266 to 1,282 acknowledges
-checked and exactly five NAK frames, ``nak_rx`` events and go-back-Ns each. In
-rx_sb_reset_crc, seeds 1 and 2, the second data flit after a six-frame
-sideband reset of ``mc_top_rx`` left about 4,630 cycles after the reset
-ended. The build B chapter sets no bound on that gap.
+On a build of the design with every unit split of this revision except the
+staging buffer split, every build B test and seed of the list passed except
+stats_compare seed 1, whose stimulus has since been extended (section 7.5).
+ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
+and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
+left about 4,630 cycles after the reset ended. The build B chapter sets no
+bound on that gap.
 
-sb_reset_no_retrain passed on seeds 1 to 3 and its 124.9 and 125.1 MHz
-variants on seed 1 before the last credit and staging buffer changes were
-merged, each with 40 resets, no retrain at either top and no training frame
-with a zero body. On the merged design seeds 1 and 2 fail (a credit limit
-moving back, and an acknowledge ahead of the sent sequence, both right after a
-reset) and are listed in ``dv/tests/known_issues.txt``. The first normal frame was seen 55 to 64
-cycles after the release, polled every 8 cycles. Only one or two training
-frames per run reached an active ``mc_top_tx``, because the first frame after
-a reset is normally already a normal frame, so the window in which a zero
-body can be sent was entered rarely.
+sb_reset_no_retrain passes on seeds 1 to 3, 5 to 8 and its 124.9 and
+125.1 MHz variants, each with 40 resets, no retrain at either top and no
+training frame with a zero body. Seed 4 never sees a good training frame at
+an active ``mc_top_tx`` and fails the test's own stimulus check, so it is
+listed in ``dv/tests/known_issues.txt``. The first normal frame was seen 55 to
+64 cycles after the release, polled every 8 cycles. Only one or two training
+frames per run reach an active ``mc_top_tx``, because the first frame after a
+reset is normally already a normal frame, so the window in which a zero body
+can be sent is entered rarely.
+
+Seeds 1 and 2 of sb_reset_no_retrain failed before the frame decoders of the
+testbench followed the next-sync rule of the build B chapter (section 2.2).
+A reset of ``mc_top_rx`` cut a frame after its third edge, the rest went out as
+zeros, and the zero-padded head had a CRC-8 of zero, so the decoder took a
+credit limit of 0 (seed 1) or an acknowledge of 72 (seed 2) that
+``mc_sbfc_rx`` had dropped. Both decoders now keep a complete frame until the
+next rising edge and count it only when that edge carries a sync, and a frame
+without one is counted as cut.
 
 6.4 Limits
 ----------

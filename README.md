@@ -86,7 +86,8 @@ make lint && make -j4 JOBS=2 test && make elab mutants formal
 | `make elab` | Yosys reads each of the three tops and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
 | `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
-| `make coverage` | The `make test` suite built with line and user coverage; sums the line and branch points of `rtl/` and the testbench cover points, and fails under 90% or on a cover point never hit (outside CI, not yet run) |
+| `make coverage` | The `make test` suite built with line, branch and user coverage in `build/cov`, then `make coverage_report`; exits with the test status, or fails when the report fails (outside CI, not yet completed) |
+| `make coverage_report` | Sums the coverage data of the passing runs of a build folder per source line of `rtl/`, applies `dv/coverage_exclude.txt` (every entry with a reason) and fails under 90% of lines or branches, on a cover point never hit, or on missing or unreadable data |
 | `make model` | The three rumur protocol models in `dv/model/`: credits, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
 
@@ -122,37 +123,34 @@ of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 Synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
 SYN_UNIT=<unit>`, per-module ABC for the large units) gave positive slack at
 333 MHz for mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx,
-mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_stats and mc_csr, and -187.8 ps for
-mc_txbuf. `doc/implementation.rst` has the figures and the units that did not
-finish.
+mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_credgen (+30.3 ps), mc_stats and
+mc_csr, and -187.8 ps for mc_txbuf before its split. `doc/implementation.rst`
+has the figures and the units that did not finish.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design. mc_txbuf misses
-  3,000 ps by 187.8 ps on the path from `s_tdest` through the channel state
-  read to `tx_chan_ready`, and by 144.2 ps from the one-hot grant through the
-  cell allocator. Per-module synthesis of mc_sched, mc_credgen and mc_rxbuf
-  did not finish mapping within the time limits, and three runs of the whole
-  build A top did not finish (the last ran out of memory on the shared
-  machine). The build B tops have no figure. Layout (`make pnr`) and the
-  gate-level check from X have not been run.
-- Coverage (`make coverage`) has not been run, and it is not part of CI. The
-  testbench cover points of `doc/verification.rst` have not yet been seen hit.
+- Timing closure at 333 MHz is not shown for the whole design. The split
+  mc_txbuf, whose rework targets its two failing paths (-187.8 ps from
+  `s_tdest` to `tx_chan_ready` and -144.2 ps from the one-hot grant through the
+  cell allocator before the split), has not finished a synthesis run. The
+  banked mc_sched mapped its own modules but the run was stopped in
+  mc_txcred by the one-hour limit, and the reworked mc_rxbuf has not been
+  synthesized. No run of a whole top has finished, so the build B tops have
+  no figure. Layout (`make pnr`) and the gate-level check from X have not
+  been run.
+- Coverage has not been measured. A run of `make coverage` was stopped when
+  the build A coverage build ran out of memory on the shared machine, so the
+  90% target is not shown, no cover point has been seen hit, and coverage is
+  not part of CI. Verilator 5.052 does not count an `if` or `case` arm whose
+  statement is a `return` inside a function, which the report lists as
+  missed.
 - Every retrain with data flits arriving back to back logs one sequence
   error at the side that leaves the active state, on a link that lost
   nothing, because a flit still in its receive pipeline is not accepted
   (`rxchk.retrain_seq_err` in `dv/tests/known_issues.txt`).
-- Repeated sideband-only resets of mc_top_rx in mid-traffic fail two seeds of
-  `top_b.sb_reset_no_retrain` on the merged design: on seed 1 a credit limit
-  moves back at the wire, and on seed 2 an acknowledge ahead of the sent
-  sequence reaches mc_top_tx, which could release replay entries before
-  delivery. Both passed before the last credit and staging buffer
-  changes were merged. The suspected cause, not confirmed, is a frame cut by
-  the reset: the resetting framer drives zeros into the rest of the frame,
-  and when only the last edges are lost the zeroed CRC-8 bits can match by
-  chance, so the deframer takes a partial frame as good.
-- `top_b.stats_compare` seed 1 applies fewer errors than its own stimulus
-  minimum on the merged design and fails on that check.
+- `top_b.sb_reset_no_retrain` seed 4 never puts a good training frame on the
+  wire while mc_top_tx is active, so it fails its own stimulus check. The
+  test reaches that window in one or two frames per run on its other seeds.
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
   up to 256 cycles, and a second initialization within that time is not
   supported.
