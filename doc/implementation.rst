@@ -153,12 +153,14 @@ mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228
 mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
 mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
 mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
-mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            350,464  51,140 -187.8   760.8
+mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            221,589  19,369 -775.1   655.8
+mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            363,217  51,675 -364.2   458.6
+mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            289,909  28,285 -1,691.2 -685.4
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
 
-The five large units in the table were run with ``SYNTH_HIERARCHICAL=1
+The seven large units in the table were run with ``SYNTH_HIERARCHICAL=1
 SYNTH_MINIMUM_KEEP_SIZE=0`` added to the make target, so that ABC maps each
 module on its own. Flat ABC mapping of these units did not finish within 40
 minutes. ``mc_csr`` includes ``mc_stats``, and both carry the statistics RAM
@@ -190,25 +192,36 @@ registered update channel through the window read, the rule and the channel's
 12-bit adder to the unused-credit compare. Its 30.3 ps of slack before
 placement is thin.
 
-The ``mc_txbuf`` figures above are for the unsplit unit. The unit is now split
-into ingress, list, allocator, bank and output modules, the bank choice for a
-write is prepared from registers before the grant read, and ``tx_chan_ready``
-no longer depends on the read indexed by ``s_tdest``. A run of the split unit
-was stopped by the one-hour limit in ABC of ``mc_txbuf_quota`` on a heavily
-loaded machine, so the fix of both failing paths is not yet measured.
+The ``mc_txbuf`` figures are for the split unit (ingress, list, allocator,
+bank and output modules), in which the bank choice for a write is prepared
+from registers before the grant read and ``tx_chan_ready`` no longer depends
+on the read indexed by ``s_tdest``. The ``s_tdest`` path is gone from the
+worst paths, and every register-to-register path meets 3,000 ps with 458.6 ps
+to spare. The worst path, -364.2 ps and 48 cells, now runs from the
+``grant_onehot`` port through the list update into the link files of
+``mc_txbuf_link``. At the top ``grant_onehot`` comes straight from a register
+of ``mc_sched``, so the 1,200 ps input budget of the unit run overstates the
+path, but it is not shown to meet timing there. The unsplit unit gave
+-187.8 ps from ``s_tdest`` and -144.2 ps from ``grant_onehot``.
 
-Two units have no figure. ``mc_sched`` now keeps the per-channel counts,
-deficits and quanta in eight ``mc_sched_bank`` modules and builds its pick
-trees in one module each. With per-module ABC its own modules, the banks, the
-pickers and the trees mapped in 17 minutes, and the one-hour limit then
-stopped the run in ABC of ``mc_txcred``, which the unit includes. In
-``mc_rxbuf`` the earlier run was stopped by the one-hour limit in
-``mc_rxbuf_parse``. The parser now extracts partial records from fixed
-payload bytes and the output arbiter counts beats per channel, which cut
-their generic gate counts (23,579 and 33,432 in a plain Yosys ``synth``), but
-the reworked unit has not been through the flow. Before mapping, ``mc_rxbuf``
-holds 40 macros and 28,424 register bits, against about 160,000 with its link
-files in flip-flops.
+``mc_sched`` now keeps the per-channel counts, deficits and quanta in eight
+``mc_sched_bank`` modules and builds its pick trees in one module each, and it
+maps in 34 minutes (it includes ``mc_txcred``). Its register-to-register paths
+meet 3,000 ps with 655.8 ps to spare. The failing paths start at the ``link``
+port: -775.1 ps from ``link`` to ``byp_gnt``, a path that is combinational at
+both ends and carries both port budgets, and -574.5 ps from ``link`` into the
+deficit registers of every bank. At the top ``link`` comes from a register of
+the training unit.
+
+``mc_rxbuf`` with its reworked parser and output arbiter maps in 31 minutes
+and fails by far. Its worst register-to-register path, -685.4 ps and 78 cells,
+runs from the record register of ``mc_rxbuf_parse`` to the forward hit
+register of ``mc_rxbuf_out``, and the worst path overall, -1,691.2 ps, runs from
+the ``avail_ge1`` port through the output arbiter to the same register. Both
+need a pipeline stage between placement and the output arbiter, which the
+receive latency target of 12 cycles leaves no room for as the unit stands.
+The three runs used ``SYN_CORES=1`` on a machine that was running the
+regression at the same time.
 
 4.1 Worst paths
 ---------------

@@ -363,13 +363,15 @@ The parser and the output arbiter were then restructured as described in
 sections 4.1 and 4.5. The parser keeps a partial record at fixed payload
 positions and no longer shifts its data in the cycle that finds it, and the
 arbiter has no table read by channel number and no 256-bit carry chain. The
-unit synthesis above has not yet been run on the restructured design, because
-no synthesis slot of the shared machine became free for it. No cell count,
-area, slack or worst path is therefore reported for this unit, and timing
-closure at 333 MHz is not shown. Note that the unit constraints give every
-input 40% of the period as input delay, so the parse of ``acc_payload`` has
-about 1,750 ps in the unit run, less than it has behind the registered
-outputs of ``mc_rxchk``.
+same unit synthesis run on the restructured design under ``timeout 4800``
+finished in 31 minutes: 289,909 cells, 28,285 flops and 40 macros. The unit
+fails 3,000 ps. Its worst register-to-register path, -685.4 ps and 78 cells,
+runs from the record register of ``mc_rxbuf_parse`` to the forward hit register
+of ``mc_rxbuf_out``, and the worst path overall, -1,691.2 ps, runs from the
+``avail_ge1`` port through the output arbiter to the same register. Note
+that the unit constraints give every input 40% of the period as input delay,
+so the parse of ``acc_payload`` has about 1,750 ps in the unit run, less than
+it has behind the registered outputs of ``mc_rxchk``.
 
 7. Verification
 ===============

@@ -340,17 +340,20 @@ Run   Result
 2     Stopped by hand in coarse synthesis after 25 minutes at a load average
       near 55, because ``mc_txcred`` alone had needed longer than the time
       left for the run.
+3     Finished in 34 minutes with ``timeout 4800``: 221,589 cells, 19,369
+      flops, worst slack -775.1 ps from the ``link`` port to ``byp_gnt``,
+      -574.5 ps from ``link`` into the deficit registers, and 655.8 ps of
+      register-to-register slack.
 ===== ========================================================================
 
-No netlist was written, so the unit has no cell count, flop count or
-slack. The ``mc_txcred`` step took 22 minutes in its own run at a load
-average between 20 and 30, so a run on a quieter machine may
-finish.
+The failing paths of run 3 start at the ``link`` port, which the unit run
+gives a 1,200 ps input budget. At the top ``link`` comes from a register of
+the training unit.
 
 The queue credit of section 3.5 places a 4-bit add of the registered pop
 count and a compare between a flip-flop of ``mc_pack`` and the request
-bitmaps, as ``bulk_busy`` already does through the order mask. This path was
-not timed, because the whole unit did not finish. The room bits are scalars,
+bitmaps, as ``bulk_busy`` already does through the order mask. This path does
+not appear among the worst paths of run 3. The room bits are scalars,
 so they could be applied at the roots of the trees instead of at every leaf
 if this path fails.
 

@@ -603,8 +603,11 @@ SYN_UNIT=txbuf SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``
 under ``timeout 3600``) was started and stopped by the 3,600 s limit during
 ABC mapping of ``mc_txbuf_quota``, on a shared machine with a load average
 near 50. It therefore gave no cell count and no timing, and the figures of
-section 9.2 are those of the revision before the split. The fix of the two
-paths is not yet measured.
+section 9.2 are those of the revision before the split. A second run of the
+same target finished on a quieter machine: 363,217 cells, 51,675 flops, 16
+macros, worst slack -364.2 ps from the ``grant_onehot`` port through the list
+update into the link files, and 458.6 ps of register-to-register slack. The
+``s_tdest`` path no longer appears among the worst paths.
 
 The allocation choices are unchanged, and ``make unit U=txbuf`` passes seeds 1
 to 5 with the record counts of section 8. With the build B top built by

@@ -124,20 +124,21 @@ Synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
 SYN_UNIT=<unit>`, per-module ABC for the large units) gave positive slack at
 333 MHz for mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx,
 mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_credgen (+30.3 ps), mc_stats and
-mc_csr, and -187.8 ps for mc_txbuf before its split. `doc/implementation.rst`
-has the figures and the units that did not finish.
+mc_csr. mc_txbuf (-364.2 ps) and mc_sched (-775.1 ps) fail only on paths from
+input ports and meet 3,000 ps register to register. mc_rxbuf fails by
+685.4 ps register to register. `doc/implementation.rst` has the figures.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design. The split
-  mc_txbuf, whose rework targets its two failing paths (-187.8 ps from
-  `s_tdest` to `tx_chan_ready` and -144.2 ps from the one-hot grant through the
-  cell allocator before the split), has not finished a synthesis run. The
-  banked mc_sched mapped its own modules but the run was stopped in
-  mc_txcred by the one-hour limit, and the reworked mc_rxbuf has not been
-  synthesized. No run of a whole top has finished, so the build B tops have
-  no figure. Layout (`make pnr`) and the gate-level check from X have not
-  been run.
+- Timing closure at 333 MHz is not shown for the whole design. mc_rxbuf
+  misses 3,000 ps by 685.4 ps from the record register of its parser to the
+  forward hit register of its output stage, and by 1,691.2 ps from the
+  `avail_ge1` port. mc_txbuf misses by 364.2 ps from the `grant_onehot` port
+  and mc_sched by 775.1 ps from the `link` port, paths that start at
+  registers of other units at the top. mc_credgen meets with only 30.3 ps
+  before placement. No run of a whole top has finished, so no top, and
+  neither build B top, has a figure. Layout (`make pnr`) and the gate-level
+  check from X have not been run.
 - Coverage has not been measured. A run of `make coverage` was stopped when
   the build A coverage build ran out of memory on the shared machine, so the
   90% target is not shown, no cover point has been seen hit, and coverage is
