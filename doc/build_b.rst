@@ -243,7 +243,7 @@ above (70 cycles), and the corrupted-flit stall is held to that round trip
 plus 32 cycles. The stall is the NAK path from the bad lane word (76 cycles),
 the replay start of ``mc_replay`` (12 cycles) and D, so D + 88 cycles against
 a target of D + 102. With D at 96 cycles the test ``top_b.crc_stall`` measures
-162 cycles against its target of 180 (verification chapter, section 6.3), and
+158 cycles against its target of 189 (verification chapter, section 6.3), and
 ``top_b.latency_idle`` measures the latency targets at 8 and 12 cycles.
 
 The payload target of 92% is met in the throughput test (``top_b.throughput``,

@@ -49,9 +49,9 @@ No.  Failing case                           Severity Fix                        
                                                                                                 top_b.stats_compare (every counter
                                                                                                 of every channel against the model,
                                                                                                 reads and clears during traffic)
-11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched did not
-     consumed at the grant cannot close at           from the one-hot grant                     finish mapping (implementation chapter),
-     3.0 ns                                                                                     so closure is not shown
+11   The one-cycle pick with credit         Medium   Per-channel registers updated in parallel  make synth SYN_TOP=mc_sched meets
+     consumed at the grant cannot close at           from the one-hot grant                     3.0 ns register to register (655.8 ps)
+     3.0 ns                                                                                     and fails from the link port (-775.1 ps)
 12   The corrupted-flit stall of build B    Medium   Each build measured against its own round  top.crc_stall for build A (213
      cannot fit the build A budget                   trip                                       cycles), top_b.crc_stall for build B
 13   The credit bound breaks during the     Medium   One calendar slot in every second header   unit.credgen (boosted sweep),

@@ -666,16 +666,14 @@ Figure                     Test                       Target      Measured Resul
 ========================== ========================== =========== ======== ========
 Transmit latency           latency_idle, seed 1       8 cycles    8        met
 Receive latency            latency_idle, seed 1       12 cycles   12       met
-Corrupted-flit stall       crc_stall, seeds 1 and 2   180 cycles  162      met
+Corrupted-flit stall       crc_stall, seeds 1 and 2   189 cycles  158      met
 Payload share, 32 channels throughput, seed 1         92 %        94.1     met
 ========================== ========================== =========== ======== ========
 
-In crc_stall the round trip was the lane delay of 96 cycles plus an
-acknowledge path of 52 cycles (with 1 cycle of sideband wire), so the target
-was 148 + 32 = 180 cycles. The chapter's computed form, D + 102 cycles plus
-the wire, gives 199 cycles. The stall was made of 48 cycles from the bad lane
-word to the NAK frame at the pins of ``mc_top_tx``, 18 cycles from there to the
-first replayed lane word, and the 96-cycle lane delay.
+In crc_stall the target is the run's own round trip, the lane delay of 96
+cycles plus the acknowledge path over the sideband, plus 32 cycles. On seed 1
+that gave 189 cycles against a stall of 158, and on seed 2 a stall of 156.
+The chapter's computed form, D + 102 cycles plus the wire, gives 199 cycles.
 
 The return times were measured by return_times, seed 1, with no sideband wire,
 and are compared in the table below with the bounds of the build B chapter
@@ -686,8 +684,8 @@ acknowledge figure starts at the lane word rather than at the change of E.
 ================================================ ======== ======== =====================
 Path at the pins                                 Bound    Measured Samples
 ================================================ ======== ======== =====================
-Lane word of an accepted flit to its acknowledge 76       58       8,149 flits
-Bad lane word to the NAK                         76       51       4 NAKs
+Lane word of an accepted flit to its acknowledge 76       60       7,046 flits
+Bad lane word to the NAK                         76       56       4 NAKs
 Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 

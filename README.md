@@ -107,9 +107,9 @@ as `doc/build_b.rst` defines it.
 | TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 | top.latency_idle | 8 | top_b.latency_idle |
 | First lane word to TLAST, same packet, zero skew | 12 cycles | 12 | top.latency_idle | 12 | top_b.latency_idle |
 | Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | not measured | |
-| Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 119 at the sideband pins (bound 181) | top_b.return_times |
+| Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
 | Same, right after a NAK | 12 cycles | 5 | top.credit_return | not measured | |
-| Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 162 (target 180) | top_b.crc_stall |
+| Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 158 (target 189) | top_b.crc_stall |
 | Payload, 256-byte packets, 32 bulk channels, each way | 92% | 94.1% | top.throughput | 94.1% | top_b.throughput |
 | Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | | |
 | Same, one channel alone | 92% | 94.1% | top.throughput_one | | |
