@@ -689,10 +689,8 @@ Bad lane word to the NAK                         76       56       4 NAKs
 Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 
-On a build of the design with every unit split of this revision except the
-staging buffer split, every build B test and seed of the list passed except
-stats_compare seed 1, whose stimulus has since been extended (section 7.5).
-ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
+In ``make test`` every build B test and seed of the list passes except
+sb_reset_no_retrain seed 4, described below. ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
 left about 4,630 cycles after the reset ended. The build B chapter sets no
 bound on that gap.
