@@ -98,44 +98,49 @@ module mc_sched
   // Registers
   // ===========================================================================
 
-  logic             order_valid_q  [MaskDepth];
-  idx_t             order_chan_q   [MaskDepth];
-  qcred_t           lat_cred_q;
-  qcred_t           bulk_cred_q;
-  logic             grant_valid_q;
-  logic             grant_prev_q;
-  mc_chan_t         grant_chan_q;
-  logic             grant_two_q;
-  logic             grant_lat_q;
-  logic             grant_rel_q;
-  logic     [  4:0] grant_rel_m1_q;
+  logic     [MaskDepth-1:0] order_valid_q;
+  idx_t     [MaskDepth-1:0] order_chan_q;
+
+  qcred_t                   lat_cred_q;
+  qcred_t                   bulk_cred_q;
+  logic                     grant_valid_q;
+  logic                     grant_prev_q;
+  mc_chan_t                 grant_chan_q;
+  logic                     grant_two_q;
+  logic                     grant_lat_q;
+  logic                     grant_rel_q;
+  logic     [          4:0] grant_rel_m1_q;
 
   // ===========================================================================
   // Request bitmaps
   // ===========================================================================
 
-  logic     [N-1:0] has_one;
-  logic     [N-1:0] has_two;
-  logic     [N-1:0] staged;
-  logic     [N-1:0] order_mask;
-  logic     [N-1:0] lat_eff;
-  logic     [N-1:0] ready;
-  logic     [N-1:0] lat_req;
-  logic     [N-1:0] bulk_req;
-  logic     [N-1:0] pair_ok;
-  logic     [N-1:0] drr_pos;
-  logic     [N-1:0] drr_req;
-  qcred_t           lat_cred;
-  qcred_t           bulk_cred;
-  logic             lat_room1;
-  logic             lat_room2;
-  logic             bulk_room1;
-  logic             bulk_room2;
-  logic             enable;
+  logic     [        N-1:0] has_one;
+  logic     [        N-1:0] has_two;
+  logic     [        N-1:0] staged;
+  logic     [        N-1:0] order_mask;
+  logic     [        N-1:0] lat_eff;
+  logic     [        N-1:0] ready;
+  logic     [        N-1:0] lat_req;
+  logic     [        N-1:0] bulk_req;
+  logic     [        N-1:0] pair_ok;
+  logic     [        N-1:0] drr_pos;
+  logic     [        N-1:0] drr_req;
+  qcred_t                   lat_cred;
+  qcred_t                   bulk_cred;
+  logic                     lat_room1;
+  logic                     lat_room2;
+  logic                     bulk_room1;
+  logic                     bulk_room2;
+  logic                     enable;
 
   // Pops count in the cycle they arrive, because mc_pack registers them and
   // their places are already free. Counted a cycle later, eight places carry
   // only 1.5 records a cycle, below the packer's rate.
+  //
+  // The link enable and the one-record queue room are scalars. They are
+  // applied at the roots of the pick trees, not at every leaf, to keep the
+  // link and pop ports off the tree paths.
   assign enable     = link.active && !link.init;
   assign lat_cred   = lat_cred_q + qcred_t'(lat_pop);
   assign bulk_cred  = bulk_cred_q + qcred_t'(bulk_pop);
@@ -144,22 +149,35 @@ module mc_sched
   assign bulk_room1 = bulk_cred != '0;
   assign bulk_room2 = bulk_cred > qcred_t'(1);
 
+  logic [MaskDepth-1:0][N-1:0] order_hit;
+
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N),
+      .Sources(MaskDepth)
+  ) u_order_hot (
+      .valid(order_valid_q),
+      .index(order_chan_q),
+      .hit  (order_hit)
+  );
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N)
+  ) u_stage_hot (
+      .valid(stage_valid),
+      .index(stage_chan),
+      .hit  (staged)
+  );
+
   always_comb begin
     order_mask = bulk_busy;
-    for (int d = 0; d < MaskDepth; d++) begin
-      for (int c = 0; c < N; c++) begin
-        if (order_valid_q[d] && (order_chan_q[d] == idx_t'(c))) order_mask[c] = 1'b1;
-      end
-    end
-
-    for (int c = 0; c < N; c++) begin
-      staged[c] = stage_valid && (stage_chan == mc_chan_t'(c));
-    end
+    for (int d = 0; d < MaskDepth; d++) order_mask = order_mask | order_hit[d];
 
     lat_eff = head_lat & ~order_mask;
-    ready = has_one & ge1 & {N{enable}};
-    lat_req = ready & lat_eff & {N{lat_room1}};
-    bulk_req = ready & ~lat_eff & {N{bulk_room1}};
+    ready = has_one & ge1;
+    lat_req = ready & lat_eff;
+    bulk_req = ready & ~lat_eff;
     pair_ok  = has_two & ge2 & head_two_ok &
         ((lat_eff & {N{lat_room2}}) | (~lat_eff & {N{bulk_room2}}));
     drr_req = bulk_req & drr_pos;
@@ -169,23 +187,24 @@ module mc_sched
   // Pick
   // ===========================================================================
 
-  idx_t         lat_idx;
-  logic         lat_nonempty;
-  idx_t         bulk_idx;
-  idx_t         pick_idx;
-  logic         lat_two;
-  logic         bulk_two;
-  logic [N-1:0] pick;
-  logic         lat_any;
-  logic         drr_any;
-  logic         bulk_any;
-  logic         refill;
-  logic         pick_any;
-  logic         pick_two;
-  logic         fire;
-  logic         lat_fire;
-  logic         bulk_fire;
-  logic         byp_ok;
+  idx_t lat_idx;
+  logic lat_found;
+  logic lat_nonempty;
+  idx_t bulk_idx;
+  idx_t pick_idx;
+  logic lat_two;
+  logic bulk_two;
+  logic lat_any;
+  logic drr_any;
+  logic bulk_found;
+  logic bulk_any;
+  logic refill;
+  logic pick_any;
+  logic pick_two;
+  logic fire;
+  logic lat_fire;
+  logic bulk_fire;
+  logic byp_ok;
 
   mc_sched_rr #(
       .N        (N),
@@ -199,7 +218,7 @@ module mc_sched
       .req_second('0),
       .data      (pair_ok),
       .advance   (lat_fire),
-      .any_first (lat_any),
+      .any_first (lat_found),
       .any       (lat_nonempty),
       .idx       (lat_idx),
       .data_pick (lat_two)
@@ -220,16 +239,18 @@ module mc_sched
       .data      (pair_ok),
       .advance   (bulk_fire),
       .any_first (drr_any),
-      .any       (bulk_any),
+      .any       (bulk_found),
       .idx       (bulk_idx),
       .data_pick (bulk_two)
   );
 
+  assign lat_any   = lat_found && lat_room1;
+  assign bulk_any  = bulk_found && bulk_room1;
   assign refill    = !drr_any;
   assign pick_idx  = lat_any ? lat_idx : bulk_idx;
   assign pick_any  = lat_any || bulk_any;
   assign pick_two  = lat_any ? lat_two : bulk_two;
-  assign fire      = pick_any && !byp_ok;
+  assign fire      = pick_any && enable && !byp_ok;
   assign lat_fire  = fire && lat_any;
   assign bulk_fire = fire && !lat_any;
 
@@ -251,15 +272,13 @@ module mc_sched
   logic byp_room;
   logic byp_first;
   logic slot_free;
-  logic bulk_wait;
 
   assign byp_idx = idx_t'(byp_req.chan);
   assign byp_in_range = int'(byp_req.chan) < N;
   assign byp_credit = byp_req.two ? ge2[byp_idx] : ge1[byp_idx];
   assign byp_room     = byp_req.lat ? (byp_req.two ? lat_room2 : lat_room1) :
       (byp_req.two ? bulk_room2 : bulk_room1);
-  assign bulk_wait = bulk_req != '0;
-  assign byp_first = byp_req.lat ? !lat_any : !(lat_any || bulk_wait);
+  assign byp_first = byp_req.lat ? !lat_any : !pick_any;
   assign slot_free = !grant_valid_q && !grant_prev_q;
 
   assign byp_ok = byp_valid && enable && byp_in_range && byp_first && !order_mask[byp_idx] &&
@@ -276,18 +295,31 @@ module mc_sched
   // Per-channel updates from the one-hot grant
   // ===========================================================================
 
-  logic [N-1:0] byp_onehot;
+  logic [N-1:0] grant_hit;
+  logic [N-1:0] byp_hit;
   logic         order_push;
   idx_t         order_chan;
 
-  always_comb begin
-    for (int c = 0; c < N; c++) begin
-      pick[c] = pick_any && (pick_idx == idx_t'(c));
-      byp_onehot[c] = byp_gnt && (byp_idx == idx_t'(c));
-      take_one[c] = (fire && pick[c] && !pick_two) || (byp_onehot[c] && !byp_req.two);
-      take_two[c] = (fire && pick[c] && pick_two) || (byp_onehot[c] && byp_req.two);
-    end
-  end
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N)
+  ) u_grant_hot (
+      .valid(fire),
+      .index(pick_idx),
+      .hit  (grant_hit)
+  );
+
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N)
+  ) u_byp_hot (
+      .valid(byp_gnt),
+      .index(byp_idx),
+      .hit  (byp_hit)
+  );
+
+  assign take_one  = (grant_hit & {N{!pick_two}}) | (byp_hit & {N{!byp_req.two}});
+  assign take_two  = (grant_hit & {N{pick_two}}) | (byp_hit & {N{byp_req.two}});
 
   // Records in flight do not hold off a release, or a release record would
   // restart its own channel's idle time.
@@ -300,14 +332,11 @@ module mc_sched
   // Staged counts, deficits and quanta sit in banks of 32 channels, written
   // from the one-hot stage, pick and table decodes, so that synthesis maps
   // several mid-sized modules instead of one module of every channel.
-  logic [N-1:0] grant_hit;
   logic [N-1:0] quantum_wr;
   logic [N-1:0] quantum_rd;
   logic [ 15:0] quantum_wdata;
   logic [ 15:0] bank_rdata   [Banks];
   logic [ 15:0] quantum_rdata;
-
-  assign grant_hit = pick & {N{fire}};
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     mc_sched_bank #(
@@ -426,7 +455,7 @@ module mc_sched
   // to select the granted channel's state without a 256-way multiplexer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) grant_onehot <= '0;
-    else if (fire) grant_onehot <= pick;
+    else if (fire) grant_onehot <= grant_hit;
     else if (rel_fire) grant_onehot <= rel_onehot;
   end
 
@@ -454,12 +483,16 @@ module mc_sched
   assign tbl_mine      = (tbl_req.tbl == TBL_QUANTUM) && (int'(tbl_req.chan) < N);
   assign quantum_wdata = (tbl_req.wdata < QuantumMin) ? QuantumMin : tbl_req.wdata;
 
-  always_comb begin
-    for (int c = 0; c < N; c++) begin
-      quantum_wr[c] = tbl_mine && tbl_req.wr && (tbl_req.chan == mc_chan_t'(c));
-      quantum_rd[c] = tbl_req.chan == mc_chan_t'(c);
-    end
-  end
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N)
+  ) u_table_hot (
+      .valid(1'b1),
+      .index(tbl_req.chan),
+      .hit  (quantum_rd)
+  );
+
+  assign quantum_wr = quantum_rd & {N{tbl_mine && tbl_req.wr}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tbl_rdata <= '0;
@@ -470,10 +503,10 @@ module mc_sched
   // Assertions
   // ===========================================================================
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_hit));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lat_nonempty == (lat_req != '0)) && (bulk_any == bulk_wait));
+      (lat_nonempty == (lat_req != '0)) && (bulk_found == (bulk_req != '0)));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid |-> rel_onehot == (N'(1) << idx_t'(rel_chan)));
@@ -501,7 +534,7 @@ module mc_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       (qcred_t'(lat_used) <= lat_cred) && (qcred_t'(bulk_used) <= bulk_cred));
 
-  assert property (@(posedge clk) disable iff (!rst_n) lat_fire |-> (pick & order_mask) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) lat_fire |-> (grant_hit & order_mask) == '0);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       byp_gnt |-> !order_mask[byp_idx] && !bulk_busy[byp_idx]);

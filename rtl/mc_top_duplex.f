@@ -6,7 +6,9 @@ rtl/mc_sync_bit.sv
 rtl/mc_sync_reset.sv
 rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
+rtl/mc_onehot.sv
 rtl/mc_txbuf_free.sv
+rtl/mc_txbuf_rf.sv
 rtl/mc_txbuf_bank.sv
 rtl/mc_txbuf_link.sv
 rtl/mc_txbuf_list.sv
@@ -24,6 +26,7 @@ rtl/mc_pack_queue.sv
 rtl/mc_pack.sv
 rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
+rtl/mc_tx_path.sv
 rtl/mc_lane_tx.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
@@ -35,7 +38,6 @@ rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
-rtl/mc_rxbuf_onehot.sv
 rtl/mc_rxbuf_place.sv
 rtl/mc_rxbuf_link.sv
 rtl/mc_rxbuf.sv
@@ -46,6 +48,7 @@ rtl/mc_credgen_state.sv
 rtl/mc_credgen_queue.sv
 rtl/mc_credgen_slot.sv
 rtl/mc_credgen.sv
+rtl/mc_rx_path.sv
 rtl/mc_stats_bank.sv
 rtl/mc_stats.sv
 rtl/mc_csr_events.sv

@@ -6,7 +6,9 @@ rtl/mc_sync_bit.sv
 rtl/mc_sync_reset.sv
 rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
+rtl/mc_onehot.sv
 rtl/mc_txbuf_free.sv
+rtl/mc_txbuf_rf.sv
 rtl/mc_txbuf_bank.sv
 rtl/mc_txbuf_link.sv
 rtl/mc_txbuf_list.sv
@@ -24,6 +26,7 @@ rtl/mc_pack_queue.sv
 rtl/mc_pack.sv
 rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
+rtl/mc_tx_path.sv
 rtl/mc_lane_tx.sv
 rtl/mc_train_fsm.sv
 rtl/mc_train_send.sv

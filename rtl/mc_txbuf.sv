@@ -156,11 +156,14 @@ module mc_txbuf
   logic                     link_next1_cls;
   addr_t                    link_next2;
   logic                     link_self_cls;
+  logic                     tail_kept;
+  logic                     prev_kept;
   logic                     link_tail;
   logic                     link_prev;
   count_t                   g_new_count;
   count_t                   a_new_count;
   count_t                   a_new_bad;
+  logic                     same_grant;
   logic                     same_chan;
   logic                     fill_valid;
   logic      [ChanIdxW-1:0] fill_chan;
@@ -271,12 +274,13 @@ module mc_txbuf
       .new0          (new0),
       .new1          (new1),
       .new0_hot      (new0_hot),
-      .link_tail     (link_tail),
-      .link_prev     (link_prev),
+      .tail_kept     (tail_kept),
+      .prev_kept     (prev_kept),
       .append_hot    (append_hot),
       .g_new_count   (g_new_count),
       .a_new_count   (a_new_count),
       .a_new_bad     (a_new_bad),
+      .same_grant    (same_grant),
       .same_chan     (same_chan),
       .fill_valid    (fill_valid),
       .fill_chan     (fill_chan),
@@ -345,6 +349,11 @@ module mc_txbuf
 
   // Links of the appended cells. A link is written only while its cell stays
   // listed, because a consumed cell can be reallocated to another channel.
+  // The append is taken here straight from the allocator, to keep the link
+  // writes off the wide fanout of the append inside the list module.
+  assign link_tail = append != 2'd0 && tail_kept;
+  assign link_prev = append != 2'd0 && prev_kept;
+
   mc_txbuf_link #(
       .CELLS(Cells),
       .BANKS(Banks)
@@ -485,7 +494,7 @@ module mc_txbuf
       .grant_count  (g_rem),
       .append_ev    (place),
       .append_base  (in_st.count),
-      .append_sub   (same_chan ? consume : 2'd0),
+      .append_sub   (same_grant ? consume : 2'd0),
       .append_add   (append),
       .grant_hot    (grant_hot),
       .append_hot   (append_hot),

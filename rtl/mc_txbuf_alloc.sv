@@ -138,6 +138,7 @@ module mc_txbuf_alloc
 
   logic  [Cand:0] cand_ok;
   logic  [Cand:0] cand_sel;
+  logic  [Cand:0] second_ok;
   mask_t [Cand:0] second;
   mask_t          pick1_hot;
   logic           pick0_valid;
@@ -146,9 +147,13 @@ module mc_txbuf_alloc
   always_comb begin
     for (int k = 0; k <= Cand; k++) begin
       cand_ok[k] = (cand[k] & ~read_mask) != '0;
-      second[k]  = '0;
+      second[k] = '0;
+      second_ok[k] = 1'b0;
       for (int j = Cand - 1; j >= 0; j--) begin
-        if ((after[k][j] & ~read_mask) != '0) second[k] = after[k][j];
+        if ((after[k][j] & ~read_mask) != '0) begin
+          second[k] = after[k][j];
+          second_ok[k] = 1'b1;
+        end
       end
     end
     cand_sel = '0;
@@ -164,7 +169,8 @@ module mc_txbuf_alloc
   end
 
   assign pick0_valid = cand_ok != '0;
-  assign pick1_valid = pick1_hot != '0;
+  // Taken from the candidates, not from pick1_hot, which settles later
+  assign pick1_valid = (cand_sel & second_ok) != '0;
 
   always_comb begin
     new0 = '0;

@@ -74,11 +74,12 @@ module mc_txbuf_bank
       .rdata(rdata)
   );
 
-  mc_rf_1r1w #(
+  mc_txbuf_rf #(
       .DEPTH(DEPTH),
       .WIDTH($bits(cell_flags_t))
   ) u_hdr (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (write_en),
       .waddr(free_head),
       .wdata(w_flags),

@@ -77,23 +77,7 @@ module mc_txbuf_ingress
     logic                 user;
   } beat_t;
 
-  function automatic logic [ChanIdxW-1:0] chan_idx(mc_chan_t chan);
-    return chan[ChanIdxW-1:0];
-  endfunction
-
-  // One-hot channel decode, from two predecoded halves of the index
-  localparam int unsigned HotLoW = ChanIdxW / 2;
-  localparam int unsigned HotHiW = ChanIdxW - HotLoW;
-
-  function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
-    logic [(1 << HotLoW)-1:0] lo;
-    logic [(1 << HotHiW)-1:0] hi;
-    logic [            N-1:0] hot;
-    for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
-    for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
-    for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
-    return hot;
-  endfunction
+  typedef logic [ChanIdxW-1:0] idx_t;
 
   // The carried state of a channel after this cycle's writes, which name the
   // channel as the hit bits tell: grant (g), append (a), link fill (f), table
@@ -236,23 +220,23 @@ module mc_txbuf_ingress
   // taking every write to the tables that names its channel. Only these
   // registers take the read, so it is timed against them alone.
 
-  logic  [ChanIdxW-1:0] pi;
-  logic  [ChanIdxW-1:0] si;
-  logic  [ChanIdxW-1:0] ai;
-  logic  [ChanIdxW-1:0] gi;
-  logic  [ChanIdxW-1:0] wi;
-  logic  [       N-1:0] open;
-  logic  [       N-1:0] open_cls;
-  held_t                port_st;
-  held_t                port_next;
-  held_t                skid_next_st;
-  held_t                in_next_st;
+  idx_t          pi;
+  idx_t          si;
+  idx_t          ai;
+  idx_t          gi;
+  idx_t          wi;
+  logic  [N-1:0] open;
+  logic  [N-1:0] open_cls;
+  held_t         port_st;
+  held_t         port_next;
+  held_t         skid_next_st;
+  held_t         in_next_st;
 
-  assign pi = chan_idx(s_tdest);
-  assign si = chan_idx(skid_beat.chan);
-  assign ai = chan_idx(in_beat.chan);
-  assign gi = chan_idx(grant_chan);
-  assign wi = chan_idx(tbl_chan);
+  assign pi = idx_t'(s_tdest);
+  assign si = idx_t'(skid_beat.chan);
+  assign ai = idx_t'(in_beat.chan);
+  assign gi = idx_t'(grant_chan);
+  assign wi = idx_t'(tbl_chan);
 
   assign port_st = '{
           count: chan_count[pi],
@@ -305,7 +289,14 @@ module mc_txbuf_ingress
 
   logic [N-1:0] take_hot;
 
-  assign take_hot = chan_hot(ai, in_take);
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N)
+  ) u_take_hot (
+      .valid(in_take),
+      .index(ai),
+      .hit  (take_hot)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -54,13 +54,15 @@ module mc_txbuf_list
     input  logic     [   AddrW-1:0] new0,
     input  logic     [   AddrW-1:0] new1,
     input  logic     [   Banks-1:0] new0_hot,
-    output logic                    link_tail,
-    output logic                    link_prev,
+    // The tail and the cell before it stay listed after this cycle's grant
+    output logic                    tail_kept,
+    output logic                    prev_kept,
     output logic     [       N-1:0] append_hot,
     // New list state, for the carried copies of the held beats
     output logic     [  CountW-1:0] g_new_count,
     output logic     [  CountW-1:0] a_new_count,
     output logic     [  CountW-1:0] a_new_bad,
+    output logic                    same_grant,
     output logic                    same_chan,
     output logic                    fill_valid,
     output logic     [ChanIdxW-1:0] fill_chan,
@@ -106,20 +108,6 @@ module mc_txbuf_list
 
   function automatic logic [ChanIdxW-1:0] chan_idx(mc_chan_t chan);
     return chan[ChanIdxW-1:0];
-  endfunction
-
-  // One-hot channel decode, from two predecoded halves of the index
-  localparam int unsigned HotLoW = ChanIdxW / 2;
-  localparam int unsigned HotHiW = ChanIdxW - HotLoW;
-
-  function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
-    logic [(1 << HotLoW)-1:0] lo;
-    logic [(1 << HotHiW)-1:0] hi;
-    logic [            N-1:0] hot;
-    for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
-    for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
-    for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
-    return hot;
   endfunction
 
   // Shared cells charged to a channel holding the given count
@@ -243,7 +231,6 @@ module mc_txbuf_list
 
   logic   [ChanIdxW-1:0] ai;
   logic                  a_fwd;
-  logic                  same_pre;
   count_t                a_count;
   addr_t                 a_tail;
   count_t                a_bad;
@@ -255,28 +242,53 @@ module mc_txbuf_list
   logic                  a_head_we;
   logic                  a_head2_we;
   logic   [       N-1:0] fill_hot;
+  logic                  lat_direct;
+  logic                  lat_fill;
+  logic   [       N-1:0] lat_fill_hot;
+  logic   [       N-1:0] lat_direct_hot;
 
-  assign ai        = chan_idx(ac);
-  assign a_fwd     = fill_valid && fill_chan == ai;
-  assign a_count   = in_st.count;
-  assign a_tail    = in_st.tail;
-  assign a_bad     = a_fwd ? fill_bad : in_st.bad;
+  assign ai         = chan_idx(ac);
+  assign a_fwd      = fill_valid && fill_chan == ai;
+  assign a_count    = in_st.count;
+  assign a_tail     = in_st.tail;
+  assign a_bad      = a_fwd ? fill_bad : in_st.bad;
 
   // The grant's share of an append to its own channel. Every use of a_rem
   // is gated by the append, so the compare is made without the placement.
-  assign same_pre  = read_go && gi == ai;
-  assign same_chan = same_pre && place;
-  assign a_rem     = a_count - (same_pre ? count_t'(consume) : '0);
-  assign link_tail = append != 2'd0 && a_rem >= count_t'(1);
-  assign link_prev = append != 2'd0 && a_rem >= count_t'(2);
+  assign same_grant = read_go && gi == ai;
+  assign same_chan  = same_grant && place;
+  assign a_rem      = a_count - (same_grant ? count_t'(consume) : '0);
+  assign tail_kept  = a_rem >= count_t'(1);
+  assign prev_kept  = a_rem >= count_t'(2);
 
   // A cell appended behind a cell of its own bank adds a same-bank pair
-  assign link_inc  = link_tail && (new0_hot & (Banks'(1) << bank_of(a_tail))) != '0;
+  assign link_inc   = tail_kept && (new0_hot & (Banks'(1) << bank_of(a_tail))) != '0;
+
+  // The append and link_inc settle late, after the allocator. Every count
+  // they change is formed for each of their values from the reads, and they
+  // only pick the result.
+  count_t g_count_by_add[3];
+  count_t a_count_by_add[3];
+  logic   g_pair_left;
+  count_t g_bad_less;
+  count_t g_bad_more;
+  count_t a_bad_more;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      g_count_by_add[k] = g_rem + count_t'(k);
+      a_count_by_add[k] = a_count + count_t'(k);
+    end
+    g_pair_left = g_count >= count_t'(2) && bank_of(g_head) == bank_of(g_head2);
+    g_bad_less  = g_bad - 1'b1;
+    g_bad_more  = g_bad + 1'b1;
+    a_bad_more  = a_bad + 1'b1;
+  end
 
   // Grant, with the append of its own channel. A head position that comes
   // from the links keeps its old value here and is filled in the next cycle.
   always_comb begin
-    g_new_count = g_rem + (same_chan ? count_t'(append) : '0);
+    g_new_count = same_chan ? g_count_by_add[append] : g_rem;
     if (g_rem == '0) g_new_head = new0;
     else if (consume == 2'd1) g_new_head = g_head2;
     else g_new_head = g_head;
@@ -284,8 +296,8 @@ module mc_txbuf_list
     else if (g_rem == count_t'(1)) g_new_head2 = new0;
     else g_new_head2 = g_head2;
     g_new_bad = g_bad;
-    if (g_count >= count_t'(2) && bank_of(g_head) == bank_of(g_head2)) g_new_bad = g_new_bad - 1'b1;
-    if (same_chan && link_inc) g_new_bad = g_new_bad + 1'b1;
+    if (g_pair_left && !(same_chan && link_inc)) g_new_bad = g_bad_less;
+    if (!g_pair_left && same_chan && link_inc) g_new_bad = g_bad_more;
   end
 
   // The grant's head fields wait in the fill register for the link read
@@ -296,14 +308,34 @@ module mc_txbuf_list
   end
 
   // Append to a channel not granted in this cycle
-  assign a_new_count = a_count + count_t'(append);
-  assign a_new_bad = a_bad + (link_inc ? count_t'(1) : '0);
-  assign a_head_we = a_count == '0;
-  assign a_head2_we = a_count <= count_t'(1);
+  assign a_new_count = a_count_by_add[append];
+  assign a_new_bad   = link_inc ? a_bad_more : a_bad;
+  assign a_head_we   = a_count == '0;
+  assign a_head2_we  = a_count <= count_t'(1);
 
-  assign grant_hot = grant_onehot & {N{read_go}};
-  assign append_hot = chan_hot(ai, place);
-  assign fill_hot = chan_hot(fill_chan, fill_valid);
+  assign grant_hot   = grant_onehot & {N{read_go}};
+
+  // The fill channel is decoded on its own. head_two_ok reads its hits, and
+  // sched answers the bypass from head_two_ok, so sharing one hit vector with
+  // the placement decodes would make a false combinational loop.
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N)
+  ) u_fill_hot (
+      .valid(fill_valid),
+      .index(fill_chan),
+      .hit  (fill_hot)
+  );
+
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N),
+      .Sources(3)
+  ) u_event_hot (
+      .valid({lat_fill, lat_direct, place}),
+      .index({fill_chan, ai, ai}),
+      .hit  ({lat_fill_hot, lat_direct_hot, append_hot})
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,9 +389,9 @@ module mc_txbuf_list
       shared_by_add[k] = WideW'(shared_used);
       if (read_go) begin
         shared_by_add[k] = shared_by_add[k] - over_resv(WideW'(g_count)) +
-            over_resv(WideW'(g_rem) + (same_pre ? WideW'(k) : '0));
+            over_resv(WideW'(g_rem) + (same_grant ? WideW'(k) : '0));
       end
-      if (k != 0 && !same_pre) begin
+      if (k != 0 && !same_grant) begin
         shared_by_add[k] = shared_by_add[k] - over_resv(WideW'(a_count)) +
             over_resv(WideW'(a_count) + WideW'(k));
       end
@@ -381,19 +413,13 @@ module mc_txbuf_list
   // Stage events and head state
   // ===========================================================================
 
-  logic         lat_direct;
-  logic         lat_fill;
-  logic         lat_fill_cls;
-  logic [N-1:0] lat_fill_hot;
-  logic [N-1:0] lat_direct_hot;
+  logic lat_fill_cls;
 
   // A cell appended to an empty list sets its class at once. The class of a
   // head reached through a grant comes with the link read in the next cycle.
   assign lat_direct = place && a_rem == '0;
   assign lat_fill = fill_valid && fill_q.lat && !(lat_direct && chan_idx(ac) == fill_chan);
   assign lat_fill_cls = fill_q.lat_next1 ? link_next1_cls : link_self_cls;
-  assign lat_fill_hot = chan_hot(fill_chan, lat_fill);
-  assign lat_direct_hot = chan_hot(ai, lat_direct);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

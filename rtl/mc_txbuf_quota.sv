@@ -36,6 +36,7 @@ module mc_txbuf_quota
     // the grant alone. The append gives its channel's count before this cycle,
     // the cells the grant takes from it in the same cycle and the cells added,
     // so that its count after both is the grant's when they name one channel.
+    // The cells added settle last.
     input logic grant_ev,
     input mc_chan_t grant_chan,
     input logic [CountW-1:0] grant_count,
@@ -52,6 +53,8 @@ module mc_txbuf_quota
   localparam int unsigned Shared = CFG.tx_cells - N * Resv;
   localparam int unsigned QuotaW = 16;
   localparam int unsigned WideW = QuotaW + 2;
+  localparam int unsigned Spare = 2;  // cells of a beat at the port
+  localparam int unsigned Steps = 2 * Spare + 1;
   localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
 
   typedef logic [CountW-1:0] count_t;
@@ -79,22 +82,17 @@ module mc_txbuf_quota
     return plus <= WideW'(quota) + WideW'(Resv);
   endfunction
 
-  // One-hot channel decode, from two predecoded halves of the index
-  localparam int unsigned HotLoW = ChanIdxW / 2;
-  localparam int unsigned HotHiW = ChanIdxW - HotLoW;
-
-  function automatic logic [N-1:0] chan_hot(logic [ChanIdxW-1:0] idx, logic en);
-    logic [(1 << HotLoW)-1:0] lo;
-    logic [(1 << HotHiW)-1:0] hi;
-    logic [            N-1:0] hot;
-    for (int j = 0; j < (1 << HotLoW); j++) lo[j] = en && idx[HotLoW-1:0] == HotLoW'(j);
-    for (int j = 0; j < (1 << HotHiW); j++) hi[j] = idx[ChanIdxW-1:HotLoW] == HotHiW'(j);
-    for (int c = 0; c < N; c++) hot[c] = lo[c%(1<<HotLoW)] && hi[c>>HotLoW];
-    return hot;
-  endfunction
-
-  function automatic idx_t chan_idx(mc_chan_t chan);
-    return chan[ChanIdxW-1:0];
+  // fits() for a full beat against the shared space left after the beat at
+  // the port, given as compares of the space before it
+  function automatic logic fits_after(count_t used, logic [QuotaW-1:0] quota,
+                                      logic [Steps-1:0] free_from, logic [1:0] charge);
+    wide_t over_now;
+    wide_t over_new;
+    wide_t grow;
+    over_now = over_resv(WideW'(used));
+    over_new = over_resv(WideW'(used) + WideW'(2));
+    grow = over_new - over_now;
+    return (over_new <= WideW'(quota)) && (grow == '0 || free_from[32'(grow)+32'(charge)]);
   endfunction
 
   // ===========================================================================
@@ -107,8 +105,16 @@ module mc_txbuf_quota
   logic [     N-1:0] tbl_hot;
 
   assign tbl_write = tbl_req.wr && tbl_req.tbl == TBL_QUOTA;
-  assign tbl_idx   = chan_idx(tbl_req.chan);
-  assign tbl_hot   = chan_hot(tbl_idx, tbl_write);
+  assign tbl_idx   = idx_t'(tbl_req.chan);
+
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N)
+  ) u_table_hot (
+      .valid(tbl_write),
+      .index(tbl_idx),
+      .hit  (tbl_hot)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +134,7 @@ module mc_txbuf_quota
 
   assign shared_free = WideW'(Shared) - WideW'(shared_used);
   assign place_ok    = fits(held_count[0], held_quota[0], shared_free, place_need);
-  assign port_quota  = quota[chan_idx(held_chan[2])];
+  assign port_quota  = quota[idx_t'(held_chan[2])];
 
   // ===========================================================================
   // Quota room per channel
@@ -139,23 +145,32 @@ module mc_txbuf_quota
   // port. The bits change only with the channel's count or quota, so they are
   // computed for the channels named by the events of the cycle and written
   // back by channel, instead of once per channel in every cycle.
-  localparam int unsigned Spare = 2;
   localparam int unsigned Deltas = 5 + Spare;
 
-  logic [   Spare:0] room                                                          [N];
-  logic [       2:0] append_delta;  // count after, less the count before, plus two
+  logic [Spare:0] room[N];
+  logic [2:0] append_delta;  // count after, less the count before, plus two
   logic [Deltas-1:0] append_room;  // by append_delta plus the extra cells
   logic [Deltas-1:0] append_room_new;  // the same under the quota being written
-  logic [   Spare:0] grant_room;
-  logic [   Spare:0] append_room_sel;
-  logic [   Spare:0] tbl_room;
+  logic [Spare:0] room_by_add[3];  // by the cells added
+  logic [Spare:0] room_new_by_add[3];
+  logic [Spare:0] grant_room;
+  logic [Spare:0] append_room_sel;
+  logic [Spare:0] tbl_room;
 
-  assign append_delta = 3'd2 - 3'(append_sub) + 3'(append_add);
+  // The cells added settle late, so the room bits are selected for each
+  // number of cells added and the append only picks among them
+  assign append_delta = 3'd2 - 3'(append_sub);
 
   always_comb begin
     for (int d = 0; d < Deltas; d++) begin
       append_room[d] = quota_room(WideW'(append_base) + WideW'(d), held_quota[0]);
       append_room_new[d] = quota_room(WideW'(append_base) + WideW'(d), tbl_req.wdata);
+    end
+    for (int a = 0; a < 3; a++) begin
+      for (int k = 0; k <= Spare; k++) begin
+        room_by_add[a][k] = append_room[32'(append_delta)+a+k];
+        room_new_by_add[a][k] = append_room_new[32'(append_delta)+a+k];
+      end
     end
   end
 
@@ -172,10 +187,10 @@ module mc_txbuf_quota
   always_comb begin
     for (int k = 0; k <= Spare; k++) begin
       grant_room[k] = quota_room(WideW'(grant_count) + WideW'(2 + k), grant_quota);
-      append_room_sel[k] = append_room[32'(append_delta)+k];
-      if (append_ev && chan_idx(held_chan[0]) == tbl_idx)
-        tbl_room[k] = append_room_new[32'(append_delta)+k];
-      else if (grant_ev && chan_idx(grant_chan) == tbl_idx)
+      append_room_sel[k] = room_by_add[32'(append_add)][k];
+      if (append_ev && idx_t'(held_chan[0]) == tbl_idx)
+        tbl_room[k] = room_new_by_add[32'(append_add)][k];
+      else if (grant_ev && idx_t'(grant_chan) == tbl_idx)
         tbl_room[k] = quota_room(WideW'(grant_count) + WideW'(2 + k), tbl_req.wdata);
       else tbl_room[k] = quota_room(WideW'(count[tbl_idx]) + WideW'(2 + k), tbl_req.wdata);
     end
@@ -201,10 +216,7 @@ module mc_txbuf_quota
 
   // Beats held in the input stage, and the beat accepted in this cycle, are
   // charged to their channels before they are placed. A beat sent while its
-  // ready bit is high then always passes the placement check. The beat at the
-  // port is charged to the shared space with all its cells, whatever its
-  // channel holds, because its channel's count is not read in this cycle.
-  // The charge is exact from the next cycle on, when the beat is held.
+  // ready bit is high then always passes the placement check.
   count_t held_base[Carried];
   wide_t held_extra;
   wide_t charged_used;
@@ -223,16 +235,64 @@ module mc_txbuf_quota
             over_resv(WideW'(held_base[k]));
       end
     end
-    if (held_valid[Carried]) held_extra = held_extra + WideW'(held_cells[Carried]);
     charged_used = WideW'(shared_used) + held_extra;
     charged_free = (charged_used >= WideW'(Shared)) ? '0 : WideW'(Shared) - charged_used;
   end
 
+  // Channels of the held beats and of the beat at the port
+  logic [Held-1:0][N-1:0] held_hot;
+  idx_t [Held-1:0]        held_idx;
+
+  for (genvar k = 0; k < Held; k++) begin : g_held_idx
+    assign held_idx[k] = idx_t'(held_chan[k]);
+  end
+
+  mc_onehot #(
+      .W      (ChanIdxW),
+      .Outputs(N),
+      .Sources(Held)
+  ) u_held_hot (
+      .valid(held_valid),
+      .index(held_idx),
+      .hit  (held_hot)
+  );
+
+  // The channel of the beat at the port is known only late in the cycle. Its
+  // shared increase depends on the reserved cells its channel already uses,
+  // which are read through the one-hot port channel as a few bits per
+  // channel, and it only selects among compares made ahead of it.
+  localparam int unsigned ResvW = $clog2(Resv + 1);
+
+  logic  [ResvW-1:0] resv_used   [N];
+  logic  [ResvW-1:0] port_resv;
+  wide_t             port_base;
+  logic  [      1:0] port_charge;
+  logic  [Steps-1:0] free_from;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      resv_used[c] = (count[c] >= CountW'(Resv)) ? ResvW'(Resv) : ResvW'(count[c]);
+    end
+    port_resv = '0;
+    for (int c = 0; c < N; c++) begin
+      if (held_hot[Carried][c]) port_resv = port_resv | resv_used[c];
+    end
+    port_base = WideW'(port_resv);
+    for (int j = 0; j < Carried; j++) begin
+      if (held_valid[j] && held_chan[j] == held_chan[Carried])
+        port_base = port_base + WideW'(held_cells[j]);
+    end
+    port_charge = '0;
+    if (held_valid[Carried]) begin
+      port_charge = 2'(over_resv(port_base + WideW'(held_cells[Carried])) - over_resv(port_base));
+    end
+    for (int t = 0; t < Steps; t++) free_from[t] = charged_free >= WideW'(t);
+  end
+
   // A channel with a beat in the input or skid register is checked in full
   // with all its held cells
-  count_t         held_total[Carried];
-  logic           held_fit  [Carried];
-  logic   [N-1:0] held_hot  [   Held];
+  count_t held_total[Carried];
+  logic   held_fit  [Carried];
 
   always_comb begin
     for (int k = 0; k < Carried; k++) begin
@@ -241,9 +301,8 @@ module mc_txbuf_quota
         if (held_valid[j] && held_chan[j] == held_chan[k])
           held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
-      held_fit[k] = fits(held_total[k], held_quota[k], charged_free, 2'd2);
+      held_fit[k] = fits_after(held_total[k], held_quota[k], free_from, port_charge);
     end
-    for (int k = 0; k < Held; k++) held_hot[k] = chan_hot(chan_idx(held_chan[k]), held_valid[k]);
   end
 
   // Any other channel holds its stored count, plus the cells of the beat at
@@ -257,8 +316,8 @@ module mc_txbuf_quota
   logic [  Spare:0] fit_at     [N];
   logic [Spare-1:0] port_extra;
 
-  assign free_ge1   = charged_free >= WideW'(1);
-  assign free_ge2   = charged_free >= WideW'(2);
+  assign free_ge1   = free_from[32'(port_charge)+1];
+  assign free_ge2   = free_from[32'(port_charge)+2];
   assign port_extra = held_cells[Carried];
 
   for (genvar c = 0; c < N; c++) begin : g_grow

@@ -161,7 +161,9 @@ that is written to the RAM instead is served through the staging path.
 The eligibility terms are the request bitmaps reduced by OR gates and the
 credit and order bits of the requesting channel. The 256-way pick is kept out
 of ``byp_gnt``, because ``mc_txbuf`` gates its RAM write with it in the same
-cycle.
+cycle. The link enable and the one-record queue room are applied after the OR
+reductions, so ``link`` and the pop ports reach ``byp_gnt`` through a few
+gates.
 
 3.7 Release grants
 ------------------
@@ -250,6 +252,16 @@ every bulk request, and takes the second only when the first is empty.
 The pointer is held decoded as a mask of flip-flops, and its next value is
 formed from two half-width thermometers of the granted index.
 
+The leaves of both trees carry the staged, credit and class terms only. The
+link enable and the one-record room of each pack queue are scalars, so they
+are applied at the roots: a class is picked when its tree has a request and
+its queue has room, and the pick fires only while the link is enabled. The
+result is the same as with the terms at every leaf, because no grant,
+release or bypass is issued without them. The link and pop ports then reach
+the grant register and the deficit registers through a few gates instead of
+the whole tree. The two-record room stays in the leaf data bit, where it
+selects the burst size of the winner.
+
 7.2 State
 ---------
 
@@ -260,9 +272,10 @@ flops ahead of the pick, or its old value, less the charge of the grant. Every
 other state is written back by channel from one value computed per event.
 
 The staged counts, deficits and quanta sit in ``mc_sched_bank``. ``mc_sched``
-decodes the stage channel, the pick and the table channel into one-hot
-vectors, and each bank takes its 32-bit slice of them and returns its slice
-of the has-cells and deficit bitmaps. A table read is an AND-OR of the quanta
+decodes the stage channel, the pick, the bypass channel, the table channel and
+the four order history entries into one-hot vectors with the block's shared
+decoder ``mc_onehot``, and each bank takes its 32-bit slice of them and
+returns its slice of the has-cells and deficit bitmaps. A table read is an AND-OR of the quanta
 with the one-hot channel in every bank, and the OR of the eight bank results
 is registered into ``tbl_rdata``. The placement is listed below.
 
@@ -315,7 +328,7 @@ from ``busy[161]`` to ``rel_valid`` through 10 cells, between two port
 budgets. Both rows were measured before the tree was unrolled into one module
 and have not been run again.
 
-The whole unit has no figures yet. Two flat runs (``make synth
+The first runs of the whole unit gave no figures. Two flat runs (``make synth
 SYN_TOP=mc_sched SYN_UNIT=sched SYN_CORES=1``) handed 312,873 and 289,872
 gates to ABC, and were stopped by their 2,400 s limit after 19 minutes of ABC
 time and by hand. A hierarchical run of the earlier revision, which held
@@ -326,7 +339,8 @@ channel, and the staged count and the available credit one adder each.
 
 With the channel banks and the unrolled tree, Yosys keeps 15 modules of the
 unit apart: ``mc_sched``, eight ``mc_sched_bank``, two ``mc_sched_rr``, three
-``mc_sched_tree`` and ``mc_txcred``. The runs of this revision are listed
+``mc_sched_tree`` and ``mc_txcred``. Run 4 also keeps the five ``mc_onehot``
+decoders apart. The runs of this revision are listed
 below, both made with ``timeout 3600 make synth SYN_TOP=mc_sched
 SYN_UNIT=sched SYN_CORES=1 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``.
 
@@ -348,14 +362,55 @@ Run   Result
 
 The failing paths of run 3 start at the ``link`` port, which the unit run
 gives a 1,200 ps input budget. At the top ``link`` comes from a register of
-the training unit.
+the training unit, but the unit run does not show that. In run 3 the link
+enable and the one-record queue room gated every leaf of both pick trees, so
+``link`` reached ``byp_gnt`` and the deficits through the whole tree. They
+are now applied at the roots (section 7.1), and run 4 below was made on that
+revision with the same command and ``timeout 3600``. It took 53 minutes,
+with 867 MB at its peak, at a load average near 17.
 
-The queue credit of section 3.5 places a 4-bit add of the registered pop
-count and a compare between a flip-flop of ``mc_pack`` and the request
-bitmaps, as ``bulk_busy`` already does through the order mask. This path does
-not appear among the worst paths of run 3. The room bits are scalars,
-so they could be applied at the roots of the trees instead of at every leaf
-if this path fails.
+===== ========================================================================
+Run   Result
+===== ========================================================================
+4     225,830 cells, 19,369 flops, 27,889.7 um2, worst slack -369.1 ps from
+      ``bulk_busy`` to ``byp_gnt``, and 646.4 ps of register-to-register
+      slack
+===== ========================================================================
+
+The worst path of run 4 from each group of input ports is listed below,
+separately to the output ``byp_gnt`` and to the registers. These figures
+come from a timing query of the run 4 netlist, made with the flow's
+``openroad`` on ``1_synth.odb`` and not part of ``syn/timing.tcl``. Ports
+with no path to an output are marked with a dash.
+
+================ ================ ================ =========================================
+Input port       To ``byp_gnt``   To registers     Register end of the worst path
+================ ================ ================ =========================================
+``link``         134.4            223.9            deficit (was -775.1 and -574.5 in run 3)
+``bulk_busy``    -369.1           -247.1           deficit
+``head_lat``     -290.3           -168.4           deficit
+``bulk_pop``     101.3            -103.7           deficit
+``lat_pop``      150.4            -31.9            deficit
+``byp_req``      -3.7             108.6            deficit
+``byp_valid``    337.6            453.5            deficit
+``head_two_ok``  ``-``            249.2            deficit
+``stage_chan``   ``-``            576.6            available credit
+``ret``          ``-``            399.8            credit limit
+================ ================ ================ =========================================
+
+The ``link`` paths now meet their budgets. The paths that still fail start
+at ports that select a class at every leaf of the trees. ``head_lat`` and
+``bulk_busy`` decide whether a channel requests as latency or bulk, so they
+pass through the OR reduction of a whole tree to ``byp_gnt`` (a latency
+request blocks every bypass) and through the full pick to the deficits. At
+the top ``head_lat`` is a register of ``mc_txbuf`` and ``bulk_busy`` is a
+decode of the queue registers of ``mc_pack``, so both arrive well inside the
+1,200 ps that the unit run allows, but no top-level timing shows it. The pop
+ports still reach the leaves through the two-record room in ``pair_ok``.
+That room can be applied at the roots like the one-record room, which would
+take the pops off the tree. The class ports cannot be moved off the tree in
+the same cycle, so closing their unit budget needs them registered, with the
+order masks one cycle deeper, and the unit and top tests run again.
 
 8. Verification
 ===============
@@ -406,15 +461,15 @@ Phase Content and check
 
 The results of the runs are given below.
 
-====== ======= ================================= =========================== ==============================
+====== ======= ================================= ============================ ==============================
 Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Phase 8 consumed, back to back,
                release)                          0, 1 and 2 refusals          update and pending with grant
-====== ======= ================================= =========================== ==============================
-1      pass    8,323, 48,238, 539, 259           6, 0, 219                   8,588, 5,690, 419, 404
-2      pass    8,248, 48,363, 538, 250           6, 0, 219                   8,521, 5,672, 411, 401
-3      pass    8,190, 48,444, 502, 259           6, 0, 216                   8,687, 5,661, 432, 415
-4      pass    8,346, 48,146, 559, 252           6, 0, 218                   8,482, 5,677, 432, 426
-====== ======= ================================= =========================== ==============================
+====== ======= ================================= ============================ ==============================
+1      pass    8,323, 48,238, 539, 259           6, 0, 219                    8,588, 5,690, 419, 404
+2      pass    8,248, 48,363, 538, 250           6, 0, 219                    8,521, 5,672, 411, 401
+3      pass    8,190, 48,444, 502, 259           6, 0, 216                    8,687, 5,661, 432, 415
+4      pass    8,346, 48,146, 559, 252           6, 0, 218                    8,482, 5,677, 432, 426
+====== ======= ================================= ============================ ==============================
 
 These figures come from ``make unit U=sched``, and the totals include
 phases 8 and 9. The banked revision of section 7.2 gives the same figures
@@ -425,6 +480,22 @@ and ``link.init``) and compared every output in every cycle. The outputs
 matched over 600,000 cycles on three seeds, with about 176,000 grants per
 200,000 cycles. The top-level tests, and with them the throughput figures of
 section 3.5, were not run again on the banked revision.
+
+The revision with the shared decoder and the enables at the tree roots
+(section 7.1) gives the same figures on all four seeds. It was compared with
+the banked revision in the same way, in a testbench that was not kept and
+that drives random stage events, head bits, bypass requests, pops bounded by
+the queue contents, credit updates with some stale and random limits, table
+accesses, ``link.active`` drops and ``link.init`` pulses. It ran with the
+assertions off, because the random limits break the peer rule that the
+credit assertions rely on. Every output
+(``byp_gnt``, ``grant_valid``, ``grant``, ``grant_onehot`` and ``tbl_rdata``)
+matched in every cycle over 200,000 cycles on each of seeds 1, 2 and 3. Each
+run had about 141,000 grants (53,000 to 54,000 of two records), 8,500 to
+9,400 release grants and 1,240 to 1,311 bypass grants. The build A top
+tests of this revision, including the throughput figures of section 3.5, are
+listed in section 9.4 of the staging buffer chapter and equal the earlier
+ones.
 
 The measured DRR shares of seed 1 were 0.1003, 0.2003, 0.3991 and 0.3004
 against 0.1, 0.2, 0.4 and 0.3, and the four latency channels got 1,500 grants

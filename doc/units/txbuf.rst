@@ -44,8 +44,12 @@ appends when its channel's last two cells share a bank (see 1.2).
 --------------------------------------
 
 The links are held per data bank in three register files of 128 entries
-(``mc_txbuf_link``), each behind the wrapper ``mc_rf_1r1w``, so that no file
-takes more than one write in a cycle:
+(``mc_txbuf_link``), so that no file takes more than one write in a cycle.
+Each file is an ``mc_txbuf_rf``, which holds its write in a register for one
+cycle and applies it in the next, so that the late write enable from the
+allocator ends at one flop. A read of the held entry takes the held word, so
+a read sees every write of earlier cycles, as a plain file would. The files
+are listed below.
 
 ========= ======= ============================================================
 File      Bits    Written
@@ -111,8 +115,8 @@ only after banks ran short.
 1.3 Other state
 ---------------
 
-Each cell's header is held beside its bank in a 128 x 4 register file: a
-flag for a full cell, class, eop and sop. A cell shorter than 32 bytes keeps
+Each cell's header is held beside its bank in a 128 x 4 register file
+(``mc_txbuf_rf``): a flag for a full cell, class, eop and sop. A cell shorter than 32 bytes keeps
 ``len_m1`` in its last data byte, which is beyond the record, and the header
 is rebuilt from both when the cell is read.
 
@@ -131,7 +135,12 @@ and written back by channel. Channels with a beat in the skid or input
 register are checked in full from the carried values. Every other channel is
 checked from its flags and its count, and the channel of a beat at the port
 takes the flag for the beat's cells, so that ``tx_chan_ready`` needs no read
-indexed by ``s_tdest``.
+of the channel tables indexed by ``s_tdest``. The shared increase of the beat
+at the port depends only on how many of its two reserved cells its channel
+already uses. That number (0 to 2) is formed from each channel's count,
+read as two bits through the one-hot port channel and added to the held
+cells of the same channel, and the resulting increase of 0 to 2 cells picks among
+compares of the free shared space made ahead of it.
 
 1.4 Modules
 -----------
@@ -148,6 +157,7 @@ Module                Function
                       stage events, ``head_lat`` and ``head_two_ok``
 ``mc_txbuf_alloc``    Bank and cell choice of the write, placement, bypass hold
 ``mc_txbuf_link``     Cell links in three register files per bank
+``mc_txbuf_rf``       Register file with the write held one cycle
 ``mc_txbuf_bank``     One data bank with its header file and free set
 ``mc_txbuf_free``     Free set of one bank
 ``mc_txbuf_out``      Read pipeline and ``rec_out`` register
@@ -306,11 +316,8 @@ behind it.
 cells would pass both conditions for channel c, taking as the cells of each
 channel its cells in the buffer at the start of cycle t plus the cells of its
 beats in the holding and skid registers and of a beat accepted in cycle t.
-The beat accepted in cycle t adds its full cell count (one or two) to S,
-whatever its channel holds, so a bit can be low for one cycle where the
-exact shared use would allow the beat. From cycle t+2 the beat is held and
-adds its exact increase. A
-beat accepted while its channel's bit is high therefore never waits for
+Each of these beats adds its exact increase of its channel's shared use to
+S. A beat accepted while its channel's bit is high therefore never waits for
 quota, unless software lowers a quota in between. It can still wait briefly
 when no bank is free for its cells. A source that ignores the bit is still
 served in order, and its beat waits at ``s_tready`` until the channel's cells
@@ -371,6 +378,7 @@ a_far_one_write            The tail and the cell before it differ in bank on a t
 a_cls_one_write            The two cells of a beat differ in bank
 a_link_distinct            The tail and the cell before it are different cells
 a_new_cells                The bank masks of the new cells match their addresses
+a_held_known               A held register file write has a known address
 ========================== ===========================================================
 
 8. Verification
@@ -462,6 +470,13 @@ Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
 5      Pass   14,254           582            591          284        366
 ====== ====== ================ ============== ============ ========== ===========
 
+The counts are the same for the revision with the exact charge of the beat
+at the port (section 5), the shared decoder and the held register file
+writes. The model's ready check follows the exact rule, and the previous
+``mc_txbuf_quota``, which charged the beat at the port with all its cells,
+fails it on seed 1 at cycle 90 of ``cfg_small`` (a ready bit low with 13
+shared cells in use).
+
 In ``cfg_a`` no cell joined the bank of the cell before it, because 1,024
 cells in eight banks never ran short under this traffic. Those paths are
 covered by ``cfg_formal`` (and rarely ``cfg_small``).
@@ -526,15 +541,17 @@ Measured with ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYN_CORES=1`` (ASAP7,
 ========================== =============== ========= ======= ================ =========== =============
 Run                        Cells (mapped)  Flops     Macros  Area (um^2)      Worst slack Internal
 ========================== =============== ========= ======= ================ =========== =============
-Before, flat (as issued)   not mapped: ABC stopped by the 2,400 s limit (423,862 generic cells,
-                           59,910 flops before mapping)
-After, flat (as issued)    not mapped: ABC stopped by the 2,400 s limit after 35 CPU minutes
-                           (198,490 generic cells, 50,595 flops before mapping)
+Before, flat (as issued)   not mapped      \-        \-      \-                \-          \-
+After, flat (as issued)    not mapped      \-        \-      \-                \-          \-
 After, per module ABC      362,550         51,140    16      70,626           -557.2 ps   +525.6 ps
 One-hot reads, per module  320,352         51,140    16      67,966           -657.9 ps   +742.9 ps
 One-hot grant register,    350,464         51,140    16      69,585           -187.8 ps   +760.8 ps
 per module
 ========================== =============== ========= ======= ================ =========== =============
+
+The two flat runs were stopped in ABC by the 2,400 s limit. Before mapping
+the first held 423,862 generic cells and 59,910 flops, and the second, stopped
+after 35 CPU minutes, held 198,490 generic cells and 50,595 flops.
 
 The per-module runs add ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0`` to
 the same command, so ABC maps each module on its own (18 to 30 minutes for the
@@ -615,3 +632,129 @@ to 5 with the record counts of section 8. With the build B top built by
 ``top_b.latency_idle`` seed 1 measured 8.0 and 12.0 cycles (targets 8 and
 12), and ``top_b.random_traffic`` seed 1 passed. The mutants of the unit
 (M01, M02, M03, M40, M41 and M42) build and are killed by seed 1.
+
+9.4 Grant paths
+---------------
+
+The netlist of the run above was timed again with one worst path per
+endpoint group from the grant ports (``grant_onehot``, ``grant`` and
+``grant_valid``), a report that ``syn/timing.tcl`` does not print. Every
+failing group, listed below, runs from the 256-way read of the granted
+channel through the bank mask and the allocator, and then through the append
+into wide fanouts or adders.
+
+============================== ========== =========================================
+Endpoint group                 Slack ps   Last logic before the endpoint
+============================== ========== =========================================
+Far and near link files        -364.2     Link write enables, decoded per entry
+Carried state of the holding   -263.0     11-bit increment of the pair count by
+register (``in_st``)                      the append
+Carried state of the skid      -226.7     The same
+register (``skid_st``)
+Pair counts (``chan_bad``)     -164.5     The same
+Quota flags (``room``)         -148.7     Room bit index formed from the append
+List counts (``chan_count``)   -133.8     Count plus the append
+Fill register pair count       -52.3      Pair count plus the append
+Cell count (``cells_used``)    -49.5      Count plus the append
+List tails (``chan_tail``)     -5.7       Append fanout
+============================== ========== =========================================
+
+The changes below remove logic from those paths without moving any cycle at
+the ports.
+
+================================ ==============================================
+Change                           Effect on the grant paths
+================================ ==============================================
+Register files behind            The write enable, address and data end at the
+``mc_txbuf_rf``                  held-write register, not at the enables of
+                                 128 entries
+Second-cell check from the       ``pick1_valid`` is formed from the candidate
+candidates                       checks instead of from the one-hot pick
+Link writes from the allocator   ``link_tail`` and ``link_prev`` are formed in
+                                 ``mc_txbuf`` from the append and the kept
+                                 tail flags of the list, away from the fanout
+                                 of the append inside the list module
+Counts formed per append size    Counts, pair counts and quota flags are formed
+                                 for each value of the append and of the pair
+                                 increment, which only pick the result
+================================ ==============================================
+
+The unit of this revision was synthesized with the same command (``make
+synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYN_CORES=1 SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0`` under ``timeout 3600``) in 15 minutes, with 873 MB
+at its peak. The result is compared with the previous run below.
+
+=================== ============ ============ ======== ======== ========== ===========
+Run                 Cells        Flops        Area um2 Slack ps TNS ns     Internal ps
+=================== ============ ============ ======== ======== ========== ===========
+Previous revision   363,217      51,675       69,585   -364.2   -5,071.5   458.6
+This revision       367,780      52,379       71,596   -249.9   -116.5     653.8
+=================== ============ ============ ======== ======== ========== ===========
+
+The worst path per endpoint group from the grant ports, taken from the new
+netlist with the same query as above, is listed below. The link files now
+end at the held-write registers of ``mc_txbuf_rf``.
+
+=================================== ========== ==========
+Endpoint group                      Before ps  After ps
+=================================== ========== ==========
+Link files (held write registers)   -364.2     -3.7
+``in_st``                           -263.0     -249.9
+``skid_st``                         -226.7     -141.0
+``chan_bad``                        -164.5     -92.2
+``cells_used``                      -49.5      -90.0
+``chan_count``                      -133.8     -78.2
+Free counts of the banks            over 116.9 -32.1
+``chan_prev``                       -2.9       -29.2
+=================================== ========== ==========
+
+The grant paths therefore still fail the unit budget by up to 249.9 ps, and
+the paths through the first cell of the allocator (free counts, ``chan_prev``
+and ``cells_used``) fail by more than before, because that choice was not
+shortened and the synthesis of the wide fanouts after it differs from run to
+run. The
+worst one runs from the 256-way read (about 450 ps) through the bank mask
+and the allocator, which now gives its first cell at about 2,390 ps, then
+forms ``link_inc`` and adds it to the pair count, and fans out into the
+pair count of the carried state of the holding register. The pair count is
+written in the RTL as a pick between the count and the count plus one, but
+synthesis folds the pick back into an adder with ``link_inc`` as its carry
+in (the netlist has a carry chain after the ``link_inc`` gates). Forming
+the incremented count from each source of the pair count before their
+multiplexer, so that no pick stands between one value and that value plus
+one, is the next step. The held-state update of ``mc_txbuf_ingress`` adds
+about 200 ps after the fanout. The ``cells_used`` count serves only an
+assertion, but it is a port of ``mc_txbuf_list`` and is kept. The
+``s_tdest`` paths meet with 658.6 ps (to ``tx_chan_ready``), the ``link``
+paths with 450.1 ps, and ``byp_gnt`` with 691.9 ps. At the top
+``grant_onehot`` comes from one register per channel in ``mc_sched``, so the
+1,200 ps input budget of the unit run overstates these paths, but no top
+timing shows it.
+
+The same revision charges the beat at the port with its exact shared increase
+(sections 1.3 and 5) instead of its full cell count. This adds a read of two
+bits per channel through the one-hot ``s_tdest`` decode, and the increase of
+0 to 2 cells then only picks among compares of the free shared space, so the
+``s_tdest`` path to ``tx_chan_ready`` gains a 256-way AND-OR of two bits and
+a small add.
+
+The build A top of this revision, with the scheduler of the same revision,
+was built with ``make JOBS=2 top`` and run with ``build/top/Vtb
++TEST=<name> +seed=<n>``. Every figure equals the one measured before, as
+listed below, and no cycle at the ports of either unit moved.
+
+========================== ==== ===================================== ========
+Test                       Seed Figure                                Result
+========================== ==== ===================================== ========
+``latency_idle``           1    TVALID to last lane word, lane word   8, 12
+                                to TLAST (cycles)
+``latency_bulk``           1    Extra wait behind bulk (cycles)       2
+``credit_return``          1    Freed cell to header, 8 pending, and  5, 5
+                                after a NAK (cycles)
+``throughput``             1    Payload each way                      94.1 %
+``throughput_one``         1    Payload each way                      94.1 %
+``throughput_after_burst`` 1    Payload each way                      94.1 %
+``throughput_stalled``     1    Payload each way                      94.0 %
+``random_traffic``         1, 2 Scoreboard                            pass
+========================== ==== ===================================== ========
+

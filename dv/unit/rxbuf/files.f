@@ -4,7 +4,7 @@ rtl/mc_rf_1r1w.sv
 rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
-rtl/mc_rxbuf_onehot.sv
+rtl/mc_onehot.sv
 rtl/mc_rxbuf_place.sv
 rtl/mc_rxbuf_link.sv
 rtl/mc_rxbuf.sv

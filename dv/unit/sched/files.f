@@ -1,4 +1,5 @@
 rtl/mc_pkg.sv
+rtl/mc_onehot.sv
 rtl/mc_sched_tree.sv
 rtl/mc_sched_rr.sv
 rtl/mc_txcred.sv

@@ -10,4 +10,5 @@ rtl/mc_link_phy.sv
 dv/unit/lane/tb_lane_fmt.sv
 dv/unit/train/tb_train_wire.sv
 dv/unit/train/tb_train_side.sv
+dv/unit/train/tb_train_fsm.sv
 dv/unit/train/tb_train.sv

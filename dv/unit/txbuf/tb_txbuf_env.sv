@@ -155,7 +155,6 @@ module tb_txbuf_env
   int          consumed_prev_count;
   int          bypass_prev_chan;
   int          bypass_prev_count;
-  int          port_overcharge;      // shared cells the accepted beat is charged beyond its increase
   bit          expect_keep_err;
   bit          first_after_reset;
   bit          rdata_expect_valid;
@@ -280,7 +279,6 @@ module tb_txbuf_env
     consumed_prev_count = 0;
     bypass_prev_chan    = 0;
     bypass_prev_count   = 0;
-    port_overcharge     = 0;
     expect_keep_err     = 0;
     rdata_expect_valid  = 0;
     hold_left           = 0;
@@ -555,9 +553,8 @@ module tb_txbuf_env
     if (rdata_expect_valid && int'(tbl_rdata) != rdata_expect) fail("quota table read");
     rdata_expect_valid = 0;
 
-    // channel ready from the previous cycle's charged cells, with the beat
-    // accepted in that cycle charged to the shared space with all its cells
-    shared_prev = shared_of(charged_prev) + port_overcharge;
+    // channel ready from the previous cycle's charged cells
+    shared_prev = shared_of(charged_prev);
     for (int c = 0; c < N; c++) begin
       bit want;
       want = !first_after_reset && room_for(charged_prev[c], quota_prev[c], shared_prev, 2);
@@ -572,7 +569,6 @@ module tb_txbuf_env
              ));
     end
     first_after_reset = 0;
-    port_overcharge = 0;
     shared_prev = shared_of(used_prev);
 
     // stage event: cells written in the previous cycle
@@ -665,13 +661,9 @@ module tb_txbuf_env
     end
     if (s_tvalid && s_tready) begin
       int size_before;
-      int charged_before;
       size_before = expect_q[int'(s_tdest)].size();
       expect_beat(s_tdata, s_tkeep, s_tlast, int'(s_tdest), s_tuser[0]);
-      charged_before = charged_prev[int'(s_tdest)];
       charged_prev[int'(s_tdest)] += expect_q[int'(s_tdest)].size() - size_before;
-      port_overcharge = charged_prev[int'(s_tdest)] - charged_before -
-          (over_resv(charged_prev[int'(s_tdest)]) - over_resv(charged_before));
     end
     for (int c = 0; c < N; c++) if (charged_prev[c] < used_prev[c]) fail("charged below staged");
     if (s_tvalid && !s_tready) n_stall++;

@@ -1,8 +1,8 @@
 // =============================================================================
-// mc_rxbuf_onehot.sv : predecoded one-hot index decoders
+// mc_onehot.sv : predecoded one-hot index decoder
 // =============================================================================
 
-module mc_rxbuf_onehot #(
+module mc_onehot #(
     parameter int unsigned W = 8,
     parameter int unsigned Outputs = 1 << W,
     parameter int unsigned Sources = 1
