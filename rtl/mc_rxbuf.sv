@@ -194,75 +194,161 @@ module mc_rxbuf
   logic   [ FifoPtrW-1:0] fifo_head_q;
   logic   [ FifoCntW-1:0] fifo_cnt_q;
   logic   [ FifoCntW-1:0] barrier_q;
-  logic   [          1:0] cand_valid;
-  entry_t [          1:0] cand;
   logic                   sweep_pend;
   logic   [ FifoPtrW-1:0] head_next;
 
   assign sweep_pend = |abort_req_q;
   assign head_next  = (fifo_head_q == FifoPtrW'(FifoDepth - 1)) ? '0 : fifo_head_q + 1'b1;
 
+  // ===========================================================================
+  // Candidates for each check outcome
+  // ===========================================================================
+
+  // The check outcome arrives late, behind the avail lookup. Placement is
+  // therefore planned for all four keep outcomes of the two parsed records,
+  // from registers only, and the outcome just selects one plan.
+  localparam int unsigned SrcFifo0 = 0;
+  localparam int unsigned SrcFifo1 = 1;
+  localparam int unsigned SrcRec0 = 2;
+  localparam int unsigned SrcRec1 = 3;
+  localparam int unsigned Srcs = 4;
+  localparam int unsigned Plans = 4;
+
+  typedef logic [$clog2(Srcs)-1:0] src_t;
+  typedef logic [$clog2(Srcs+1)-1:0] beat_src_t;
+
+  mc_record_t  [ Srcs-1:0]      src_rec;
+  kind_e                        rec0_kind;
+  kind_e       [      1:0]      rec1_kind;
+  logic        [Plans-1:0][1:0] plan_valid;
+  logic        [Plans-1:0][1:0] plan_release;
+  logic        [Plans-1:0][1:0] plan_discard;
+  src_t        [Plans-1:0][1:0] plan_src;
+  logic        [Plans-1:0]      plan_sel;
+  src_t        [      1:0]      cand_src;
+  mc_rec_hdr_t [ Srcs-1:0]      src_hdr;
+
+  // Kinds of kept records. The second record sees the first one's open bit
+  // only when the first is kept as a cell.
   always_comb begin
-    cand[0] = (fifo_cnt_q != '0) ? fifo_q[fifo_head_q] : dec_ent[0];
-    if (fifo_cnt_q >= FifoCntW'(2)) cand[1] = fifo_q[head_next];
-    else if (fifo_cnt_q == FifoCntW'(1)) cand[1] = dec_ent[0];
-    else cand[1] = dec_ent[1];
-
-    cand_valid[0] = (fifo_cnt_q != '0) || (dec_n != '0);
-    cand_valid[1] = (32'(fifo_cnt_q) + 32'(dec_n)) >= 2;
-
-    // Records that followed an initialization wait until the aborts are placed
-    if (sweep_pend) begin
-      cand_valid[0] = barrier_q >= FifoCntW'(1);
-      cand_valid[1] = barrier_q >= FifoCntW'(2);
+    mc_rec_hdr_t hdr0;
+    mc_rec_hdr_t hdr1;
+    logic        same;
+    logic        open1;
+    hdr0      = prs_rec[0].hdr;
+    hdr1      = prs_rec[1].hdr;
+    same      = hdr1.chan == hdr0.chan;
+    rec0_kind = rec_is_release(hdr0) ? K_REL : (hdr0.sop || open_q[hdr0.chan]) ? K_CELL : K_DISC;
+    for (int k = 0; k < 2; k++) begin
+      open1 = (same && k == 1 && rec0_kind == K_CELL) ? !hdr0.eop : open_q[hdr1.chan];
+      rec1_kind[k] = rec_is_release(hdr1) ? K_REL : (hdr1.sop || open1) ? K_CELL : K_DISC;
     end
+  end
+
+  always_comb begin
+    src_rec[SrcFifo0] = fifo_q[fifo_head_q].rec;
+    src_rec[SrcFifo1] = fifo_q[head_next].rec;
+    src_rec[SrcRec0]  = prs_rec[0];
+    src_rec[SrcRec1]  = prs_rec[1];
+    for (int j = 0; j < int'(Srcs); j++) src_hdr[j] = src_rec[j].hdr;
+  end
+
+  // Plan p assumes keep_rec == p. Records that followed an initialization
+  // wait until the aborts are placed.
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) begin
+      logic  [1:0] keep;
+      logic  [1:0] n;
+      kind_e [1:0] dec_kind;
+      src_t        dec_src;
+      src_t  [1:0] slot_src;
+      kind_e [1:0] slot_kind;
+      keep        = 2'(p);
+      n           = 2'(keep[0]) + 2'(keep[1]);
+      dec_src     = keep[0] ? src_t'(SrcRec0) : src_t'(SrcRec1);
+      dec_kind[0] = keep[0] ? rec0_kind : rec1_kind[0];
+      dec_kind[1] = rec1_kind[keep[0]];
+
+      if (fifo_cnt_q != '0) begin
+        slot_src[0]  = src_t'(SrcFifo0);
+        slot_kind[0] = fifo_q[fifo_head_q].kind;
+      end else begin
+        slot_src[0]  = dec_src;
+        slot_kind[0] = dec_kind[0];
+      end
+      if (fifo_cnt_q >= FifoCntW'(2)) begin
+        slot_src[1]  = src_t'(SrcFifo1);
+        slot_kind[1] = fifo_q[head_next].kind;
+      end else if (fifo_cnt_q == FifoCntW'(1)) begin
+        slot_src[1]  = dec_src;
+        slot_kind[1] = dec_kind[0];
+      end else begin
+        slot_src[1]  = src_t'(SrcRec1);
+        slot_kind[1] = dec_kind[1];
+      end
+
+      plan_src[p]      = slot_src;
+      plan_valid[p][0] = (fifo_cnt_q != '0) || (n != '0);
+      plan_valid[p][1] = (32'(fifo_cnt_q) + 32'(n)) >= 2;
+      if (sweep_pend) begin
+        plan_valid[p][0] = barrier_q >= FifoCntW'(1);
+        plan_valid[p][1] = barrier_q >= FifoCntW'(2);
+      end
+      for (int s = 0; s < 2; s++) begin
+        plan_release[p][s] = slot_kind[s] == K_REL;
+        plan_discard[p][s] = slot_kind[s] == K_DISC;
+      end
+    end
+  end
+
+  always_comb begin
+    plan_sel = '0;
+    plan_sel[keep_rec] = 1'b1;
   end
 
   // ===========================================================================
   // Read side seen by the writer
   // ===========================================================================
 
-  bank_mask_t        read_banks;
-  logic        [2:0] rd_en;
-  ptr_t        [2:0] rd_ptr;
-  logic        [1:0] rd_free;
-  logic        [1:0] rd_credit;
-  ptr_t        [1:0] rd_free_ptr;
-  mc_chan_t          rd_free_chan;
+  bank_mask_t       read_banks;
+  logic       [2:0] rd_en;
+  ptr_t       [2:0] rd_ptr;
+  logic       [1:0] rd_free;
+  logic       [1:0] rd_credit;
+  ptr_t       [1:0] rd_free_ptr;
+  mc_chan_t         rd_free_chan;
 
   // ===========================================================================
   // Cell placement
   // ===========================================================================
 
-  logic        [1:0] take;
-  ptr_t        [1:0] alloc_ptr;
-  logic        [1:0] wr_data;
-  logic        [1:0] beat_done;
-  beat_desc_t  [1:0] beat_new;
-  mc_chan_t    [1:0] beat_chan;
-  logic              rel_take;
-  mc_chan_t          rel_chan;
-  logic        [4:0] rel_len_m1;
-  logic        [1:0] disc_free;
-  mc_chan_t    [1:0] disc_chan;
-  logic              disc_wait;
-  logic              sweep_now;
-  mc_chan_t          sweep_chan;
-  logic              sweep_done;
-  logic        [1:0] cand_release;
-  logic        [1:0] cand_discard;
-  mc_rec_hdr_t [1:0] cand_hdr;
+  logic       [1:0] take;
+  ptr_t       [1:0] alloc_ptr;
+  logic       [1:0] wr_data;
+  logic       [1:0] beat_done;
+  beat_desc_t [1:0] beat_new;
+  mc_chan_t   [1:0] beat_chan;
+  beat_src_t  [1:0] beat_src;
+  logic             rel_take;
+  mc_chan_t         rel_chan;
+  logic       [4:0] rel_len_m1;
+  logic       [1:0] disc_free;
+  mc_chan_t   [1:0] disc_chan;
+  logic             disc_wait;
+  logic             sweep_now;
+  mc_chan_t         sweep_chan;
+  logic             sweep_done;
 
   // Close one aborted packet per cycle once the records ahead are placed
   assign sweep_now  = sweep_pend && (barrier_q == '0);
   assign sweep_chan = lowest_chan(abort_req_q);
 
+  // Channels that can close a beat: the four candidate sources and the sweep
+  mc_chan_t [Srcs:0] src_chan;
+
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      cand_release[s] = cand[s].kind == K_REL;
-      cand_discard[s] = cand[s].kind == K_DISC;
-      cand_hdr[s]     = cand[s].rec.hdr;
-    end
+    for (int j = 0; j < int'(Srcs); j++) src_chan[j] = src_hdr[j].chan;
+    src_chan[Srcs] = sweep_chan;
   end
 
   mc_rxbuf_place #(
@@ -270,10 +356,13 @@ module mc_rxbuf
   ) u_place (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cand_valid  (cand_valid),
-      .cand_release(cand_release),
-      .cand_discard(cand_discard),
-      .cand_hdr    (cand_hdr),
+      .src_hdr     (src_hdr),
+      .plan_valid  (plan_valid),
+      .plan_release(plan_release),
+      .plan_discard(plan_discard),
+      .plan_src    (plan_src),
+      .plan_sel    (plan_sel),
+      .cand_src    (cand_src),
       .sweep_now   (sweep_now),
       .sweep_chan  (sweep_chan),
       .read_banks  (read_banks),
@@ -286,6 +375,7 @@ module mc_rxbuf
       .beat_done   (beat_done),
       .beat_new    (beat_new),
       .beat_chan   (beat_chan),
+      .beat_src    (beat_src),
       .rel_take    (rel_take),
       .rel_chan    (rel_chan),
       .rel_len_m1  (rel_len_m1),
@@ -300,10 +390,10 @@ module mc_rxbuf
   // ===========================================================================
 
   logic       [1:0] head_direct;
-  logic       [1:0] link_we;
-  ptr_t       [1:0] link_waddr;
   logic             link_re;
   ptr_t             link_raddr;
+  mc_chan_t         read_chan;
+  logic             read_tail;
   beat_desc_t       link_rdata;
 
   mc_rxbuf_link #(
@@ -314,11 +404,13 @@ module mc_rxbuf
       .beat_done  (beat_done),
       .beat_chan  (beat_chan),
       .beat_new   (beat_new),
+      .src_chan   (src_chan),
+      .beat_src   (beat_src),
       .head_direct(head_direct),
-      .link_we    (link_we),
-      .link_waddr (link_waddr),
       .link_re    (link_re),
       .link_raddr (link_raddr),
+      .read_chan  (read_chan),
+      .read_tail  (read_tail),
       .link_rdata (link_rdata)
   );
 
@@ -375,7 +467,7 @@ module mc_rxbuf
   logic [ChanSrcs-1:0][N-1:0] chan_hit;
   logic [       N-1:0]        open_next;
 
-  mc_rxbuf_onehot #(
+  mc_onehot #(
       .W      (ChanW),
       .Outputs(N),
       .Sources(ChanSrcs)
@@ -429,7 +521,7 @@ module mc_rxbuf
         bank_ce[bank_of(alloc_ptr[s])]    = 1'b1;
         bank_we[bank_of(alloc_ptr[s])]    = 1'b1;
         bank_addr[bank_of(alloc_ptr[s])]  = addr_of(alloc_ptr[s]);
-        bank_wdata[bank_of(alloc_ptr[s])] = cand[s].rec.data;
+        bank_wdata[bank_of(alloc_ptr[s])] = src_rec[cand_src[s]].data;
       end
     end
   end
@@ -463,12 +555,14 @@ module mc_rxbuf
       .beat_done    (beat_done),
       .beat_chan    (beat_chan),
       .beat_new     (beat_new),
+      .src_chan     (src_chan),
+      .beat_src     (beat_src),
       .head_direct  (head_direct),
       .disc_wait    (disc_wait_q),
-      .link_we      (link_we),
-      .link_waddr   (link_waddr),
       .link_re      (link_re),
       .link_raddr   (link_raddr),
+      .read_chan    (read_chan),
+      .read_tail    (read_tail),
       .link_rdata   (link_rdata),
       .bank_rdata   (bank_rdata),
       .rd_en        (rd_en),

@@ -33,7 +33,7 @@ module mc_rxbuf_arb
 
   logic [1:0][N-1:0] inc_oh;
 
-  mc_rxbuf_onehot #(
+  mc_onehot #(
       .W      (ChanW),
       .Outputs(N),
       .Sources(2)

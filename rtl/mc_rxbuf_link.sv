@@ -9,7 +9,9 @@ module mc_rxbuf_link
     localparam int unsigned N = CFG.channels,
     localparam int unsigned Cells = CFG.rx_cells,
     localparam int unsigned PtrW = $clog2(Cells),
-    localparam int unsigned BeatDescW = 2 * PtrW + 10
+    localparam int unsigned BeatDescW = 2 * PtrW + 10,
+    localparam int unsigned BeatSrcs = 5,
+    localparam int unsigned BeatSrcW = $clog2(BeatSrcs)
 ) (
     input  logic                                    clk,
     // Assertions use the reset in their disable condition
@@ -19,11 +21,13 @@ module mc_rxbuf_link
     input  logic     [          1:0]                beat_done,
     input  mc_chan_t [          1:0]                beat_chan,
     input  logic     [          1:0][BeatDescW-1:0] beat_new,
+    input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
+    input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
     input  logic     [          1:0]                head_direct,
-    output logic     [          1:0]                link_we,
-    output logic     [          1:0][     PtrW-1:0] link_waddr,
     input  logic                                    link_re,
     input  logic     [     PtrW-1:0]                link_raddr,
+    input  mc_chan_t                                read_chan,
+    output logic                                    read_tail,
     output logic     [BeatDescW-1:0]                link_rdata
 );
 
@@ -58,7 +62,7 @@ module mc_rxbuf_link
   ptr_t              tail_q  [N];
   logic [1:0][N-1:0] tail_en;
 
-  mc_rxbuf_onehot #(
+  mc_onehot #(
       .W      (ChanW),
       .Outputs(N),
       .Sources(2)
@@ -77,6 +81,17 @@ module mc_rxbuf_link
     end
   end
 
+  // Tails of every channel that can close a beat, read by registered channel
+  // numbers ahead of the late placement choice
+  ptr_t [BeatSrcs-1:0] src_tail;
+
+  always_comb begin
+    for (int j = 0; j < int'(BeatSrcs); j++) src_tail[j] = tail_q[src_chan[j]];
+  end
+
+  // The beat being read is its channel's last one
+  assign read_tail = tail_q[read_chan] == link_raddr;
+
   // ===========================================================================
   // Link files
   // ===========================================================================
@@ -86,12 +101,14 @@ module mc_rxbuf_link
   // Two beats can close in one cycle, so the links are kept in two register
   // files and a flag per cell tells which one holds the newer word.
   beat_t [1:0] link_word;
+  logic  [1:0] link_we;
+  ptr_t  [1:0] link_waddr;
 
   always_comb begin
     for (int i = 0; i < 2; i++) link_we[i] = beat_done[i] && !head_direct[i];
-    link_waddr[0] = tail_q[beat_chan[0]];
+    link_waddr[0] = src_tail[beat_src[0]];
     link_waddr[1] = (beat_done[0] && beat_chan[0] == beat_chan[1]) ? written[0].cell_a :
-                    tail_q[beat_chan[1]];
+                    src_tail[beat_src[1]];
   end
 
   for (genvar i = 0; i < 2; i++) begin : g_link
@@ -121,7 +138,7 @@ module mc_rxbuf_link
   ptr_t                        link_raddr_q;
   logic                        read_sel;
 
-  mc_rxbuf_onehot #(
+  mc_onehot #(
       .W      (PtrW),
       .Outputs(Cells),
       .Sources(2)

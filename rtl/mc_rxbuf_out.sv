@@ -11,7 +11,9 @@ module mc_rxbuf_out
     localparam int unsigned PtrW = $clog2(CFG.rx_cells),
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned AddrW = PtrW - BankW,
-    localparam int unsigned BeatDescW = 2 * PtrW + 10
+    localparam int unsigned BeatDescW = 2 * PtrW + 10,
+    localparam int unsigned BeatSrcs = 5,
+    localparam int unsigned BeatSrcW = $clog2(BeatSrcs)
 ) (
     input  logic                                    clk,
     // Assertions use the reset in their disable condition
@@ -22,12 +24,14 @@ module mc_rxbuf_out
     input  logic     [          1:0]                beat_done,
     input  mc_chan_t [          1:0]                beat_chan,
     input  logic     [          1:0][BeatDescW-1:0] beat_new,
+    input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
+    input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
     output logic     [          1:0]                head_direct,
     input  logic                                    disc_wait,
-    input  logic     [          1:0]                link_we,
-    input  logic     [          1:0][     PtrW-1:0] link_waddr,
     output logic                                    link_re,
     output logic     [     PtrW-1:0]                link_raddr,
+    output mc_chan_t                                read_chan,
+    input  logic                                    read_tail,
     input  logic     [BeatDescW-1:0]                link_rdata,
     input  mc_cell_t [    Banks-1:0]                bank_rdata,
     output logic     [          2:0]                rd_en,
@@ -179,6 +183,20 @@ module mc_rxbuf_out
 
   assign link_re    = grant_valid;
   assign link_raddr = cur.cell_a;
+  assign read_chan  = grant_chan;
+
+  // A beat closed in the read cycle on the channel being read is linked behind
+  // its last beat, and that link is forwarded when the read is of that beat.
+  // The channel compare stands for the address compare of the link write, so
+  // the tail lookup of the writer stays off this path.
+  logic [BeatSrcs-1:0] src_read;
+  logic [         1:0] fwd_slot;
+
+  always_comb begin
+    for (int j = 0; j < int'(BeatSrcs); j++) src_read[j] = grant_valid && grant_chan == src_chan[j];
+    fwd_slot[0] = beat_done[0] && src_read[beat_src[0]];
+    fwd_slot[1] = beat_done[1] && src_read[beat_src[1]] && !fwd_slot[0];
+  end
 
   always_comb begin
     rd_en      = '0;
@@ -223,15 +241,14 @@ module mc_rxbuf_out
     end else begin
       prev_valid_q <= grant_valid;
       prev_chan_q <= grant_valid ? grant_chan : prev_chan_q;
-      fwd_hit_q    <= link_re && ((link_we[0] && link_waddr[0] == link_raddr) ||
-                                  (link_we[1] && link_waddr[1] == link_raddr));
+      fwd_hit_q    <= read_tail && (fwd_slot != '0);
       sec_valid_q <= cur_shared;
       resv_q <= resv_q + OutCntW'(pick) - OutCntW'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    fwd_beat_q <= (link_we[1] && link_waddr[1] == link_raddr) ? written[1] : written[0];
+    fwd_beat_q <= fwd_slot[1] ? written[1] : written[0];
     if (cur_shared) sec_ptr_q <= cur.cell_b;
   end
 

@@ -9,36 +9,44 @@ module mc_rxbuf_place
     localparam int unsigned N = CFG.channels,
     localparam int unsigned Banks = CFG.rx_banks,
     localparam int unsigned PtrW = $clog2(CFG.rx_cells),
-    localparam int unsigned BeatDescW = 2 * PtrW + 10
+    localparam int unsigned BeatDescW = 2 * PtrW + 10,
+    localparam int unsigned Srcs = 4,
+    localparam int unsigned SrcW = $clog2(Srcs),
+    localparam int unsigned Plans = 4,
+    localparam int unsigned BeatSrcW = $clog2(Srcs + 1)
 ) (
-    input  logic                                   clk,
+    input  logic                                             clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                   rst_n,
+    input  logic                                             rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic        [      1:0]                cand_valid,
-    input  logic        [      1:0]                cand_release,
-    input  logic        [      1:0]                cand_discard,
-    input  mc_rec_hdr_t [      1:0]                cand_hdr,
-    input  logic                                   sweep_now,
-    input  mc_chan_t                               sweep_chan,
-    input  logic        [Banks-1:0]                read_banks,
-    input  logic        [      1:0]                rd_free,
-    input  logic        [      1:0]                rd_credit,
-    input  logic        [      1:0][     PtrW-1:0] rd_free_ptr,
-    output logic        [      1:0]                take,
-    output logic        [      1:0][     PtrW-1:0] alloc_ptr,
-    output logic        [      1:0]                wr_data,
-    output logic        [      1:0]                beat_done,
-    output logic        [      1:0][BeatDescW-1:0] beat_new,
-    output mc_chan_t    [      1:0]                beat_chan,
-    output logic                                   rel_take,
-    output mc_chan_t                               rel_chan,
-    output logic        [      4:0]                rel_len_m1,
-    output logic        [      1:0]                disc_free,
-    output mc_chan_t    [      1:0]                disc_chan,
-    output logic                                   disc_wait,
-    output logic                                   sweep_done
+    input  mc_rec_hdr_t [ Srcs-1:0]                          src_hdr,
+    input  logic        [Plans-1:0][          1:0]           plan_valid,
+    input  logic        [Plans-1:0][          1:0]           plan_release,
+    input  logic        [Plans-1:0][          1:0]           plan_discard,
+    input  logic        [Plans-1:0][          1:0][SrcW-1:0] plan_src,
+    input  logic        [Plans-1:0]                          plan_sel,
+    output logic        [      1:0][     SrcW-1:0]           cand_src,
+    input  logic                                             sweep_now,
+    input  mc_chan_t                                         sweep_chan,
+    input  logic        [Banks-1:0]                          read_banks,
+    input  logic        [      1:0]                          rd_free,
+    input  logic        [      1:0]                          rd_credit,
+    input  logic        [      1:0][     PtrW-1:0]           rd_free_ptr,
+    output logic        [      1:0]                          take,
+    output logic        [      1:0][     PtrW-1:0]           alloc_ptr,
+    output logic        [      1:0]                          wr_data,
+    output logic        [      1:0]                          beat_done,
+    output logic        [      1:0][BeatDescW-1:0]           beat_new,
+    output mc_chan_t    [      1:0]                          beat_chan,
+    output logic        [      1:0][ BeatSrcW-1:0]           beat_src,
+    output logic                                             rel_take,
+    output mc_chan_t                                         rel_chan,
+    output logic        [      4:0]                          rel_len_m1,
+    output logic        [      1:0]                          disc_free,
+    output mc_chan_t    [      1:0]                          disc_chan,
+    output logic                                             disc_wait,
+    output logic                                             sweep_done
 );
 
   // ===========================================================================
@@ -134,33 +142,161 @@ module mc_rxbuf_place
   // Per-channel write state
   // ===========================================================================
 
-  logic  [N-1:0] half_q;
-  ptr_t          pend_q   [N];
-  logic  [N-1:0] cls_q;
+  logic [   N-1:0] half_q;
+  ptr_t            pend_q   [N];
+  logic [   N-1:0] cls_q;
+
+  // ===========================================================================
+  // Candidate lookups
+  // ===========================================================================
+
+  // Per-channel state of every record that can become a candidate, read by
+  // registered channel numbers ahead of the late plan choice
+  logic [Srcs-1:0] src_half;
+  ptr_t [Srcs-1:0] src_pend;
+
+  always_comb begin
+    for (int j = 0; j < int'(Srcs); j++) begin
+      src_half[j] = half_q[src_hdr[j].chan];
+      src_pend[j] = pend_q[src_hdr[j].chan];
+    end
+  end
 
   // ===========================================================================
   // Cell placement
   // ===========================================================================
 
-  logic  [  1:0] alloc;
-  logic  [  1:0] set_half;
-  logic  [  1:0] clr_half;
-  beat_t [  1:0] beat;
-  logic  [  1:0] rd_frees;
+  typedef struct packed {
+    logic [1:0]  take;
+    logic [1:0]  alloc;
+    ptr_t [1:0]  alloc_ptr;
+    logic [1:0]  set_half;
+    logic [1:0]  clr_half;
+    logic [1:0]  beat_done;
+    beat_t [1:0] beat;
+    logic        rel_take;
+    logic        rel_slot;
+    logic [1:0]  disc_free;
+    logic        disc_wait;
+  } plan_t;
+
+  logic        [      1:0] rd_frees;
+  plan_t       [Plans-1:0] plan;
+  plan_t                   chosen;
+  mc_rec_hdr_t [      1:0] cand_hdr;
+  logic        [      1:0] alloc;
+  logic        [      1:0] set_half;
+  logic        [      1:0] clr_half;
+  beat_t       [      1:0] beat;
+  bank_mask_t              sweep_used;
+  logic        [BankW-1:0] sweep_bank;
 
   assign rd_frees = 2'(rd_credit[0]) + 2'(rd_credit[1]);
-  assign beat_new = beat;
+
+  // Each plan places its two candidates as if the check kept exactly the
+  // records it assumes
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) begin
+      bank_mask_t             used;
+      logic       [BankW-1:0] bank;
+      logic       [      1:0] slots;
+      logic                   stop;
+      logic                   chain;
+      mc_chan_t               chain_chan;
+      logic                   chain_half;
+      ptr_t                   chain_pend;
+
+      plan[p]    = '0;
+      used       = read_banks;
+      bank       = '0;
+      slots      = 2'd2 - rd_frees;
+      stop       = 1'b0;
+      chain      = 1'b0;
+      chain_chan = '0;
+      chain_half = 1'b0;
+      chain_pend = '0;
+
+      for (int s = 0; s < 2; s++) begin
+        logic       [SrcW-1:0] from;
+        mc_chan_t              chan;
+        logic                  half;
+        ptr_t                  pend;
+        logic                  closes;
+        bank_mask_t            avoid;
+        bank_mask_t            allowed;
+        from    = plan_src[p][s];
+        chan    = src_hdr[from].chan;
+        half    = (chain && chain_chan == chan) ? chain_half : src_half[from];
+        pend    = (chain && chain_chan == chan) ? chain_pend : src_pend[from];
+        closes  = half || src_hdr[from].eop;
+        avoid   = half ? bank_bit(pend) : '0;
+        allowed = bank_free & ~used & ~avoid;
+
+        // Share the first cell's bank only when no other bank has a free cell
+        if (half && ((bank_free & ~avoid) == '0)) allowed = bank_free & ~used;
+
+        if (!stop && plan_valid[p][s]) begin
+          if (plan_release[p][s]) begin
+            if (!plan[p].rel_take) begin
+              plan[p].take[s]  = 1'b1;
+              plan[p].rel_take = 1'b1;
+              plan[p].rel_slot = 1'(s);
+            end
+          end else if (plan_discard[p][s]) begin
+            if (slots != '0) begin
+              plan[p].take[s]      = 1'b1;
+              plan[p].disc_free[s] = 1'b1;
+              slots                = slots - 1'b1;
+            end else if (s == 0) begin
+              plan[p].disc_wait = 1'b1;
+            end
+          end else if (allowed != '0) begin
+            bank                 = first_bank(allowed, rot_q);
+            used[bank]           = 1'b1;
+            plan[p].take[s]      = 1'b1;
+            plan[p].alloc[s]     = 1'b1;
+            plan[p].alloc_ptr[s] = {bank, free_addr[bank]};
+            chain                = 1'b1;
+            chain_chan           = chan;
+            chain_half           = !closes;
+            chain_pend           = plan[p].alloc_ptr[s];
+            plan[p].set_half[s]  = !closes;
+            plan[p].clr_half[s]  = half;
+            if (closes) begin
+              plan[p].beat_done[s]   = 1'b1;
+              plan[p].beat[s].cell_a = half ? pend : plan[p].alloc_ptr[s];
+              plan[p].beat[s].cell_b = plan[p].alloc_ptr[s];
+              plan[p].beat[s].two    = half;
+              plan[p].beat[s].len_m1 = src_hdr[from].len_m1;
+              plan[p].beat[s].last   = src_hdr[from].eop;
+              plan[p].beat[s].cls    = src_hdr[from].cls;
+            end
+          end
+        end
+        if (!plan[p].take[s]) stop = 1'b1;
+      end
+    end
+  end
+
+  // The check outcome picks one plan
+  always_comb begin
+    chosen   = '0;
+    cand_src = '0;
+    for (int p = 0; p < int'(Plans); p++) begin
+      if (plan_sel[p]) begin
+        chosen   = chosen | plan[p];
+        cand_src = cand_src | plan_src[p];
+      end
+    end
+    for (int s = 0; s < 2; s++) cand_hdr[s] = src_hdr[cand_src[s]];
+  end
+
+  // Close one aborted packet per cycle, with a marker beat if no cell is left.
+  // No record is placed in that cycle.
+  assign sweep_used = bank_free & ~read_banks;
+  assign sweep_bank = first_bank(sweep_used, rot_q);
 
   always_comb begin
-    bank_mask_t             used;
-    logic       [BankW-1:0] bank;
-    logic       [      1:0] slots;
-    logic                   stop;
-    logic                   chain;
-    mc_chan_t               chain_chan;
-    logic                   chain_half;
-    ptr_t                   chain_pend;
-
     take       = '0;
     alloc      = '0;
     alloc_ptr  = '0;
@@ -170,6 +306,7 @@ module mc_rxbuf_place
     beat_done  = '0;
     beat       = '0;
     beat_chan  = '0;
+    beat_src   = '0;
     rel_take   = 1'b0;
     rel_chan   = '0;
     rel_len_m1 = '0;
@@ -177,18 +314,10 @@ module mc_rxbuf_place
     disc_chan  = '0;
     disc_wait  = 1'b0;
     sweep_done = 1'b0;
-    used       = read_banks;
-    bank       = '0;
-    slots      = 2'd2 - rd_frees;
-    stop       = 1'b0;
-    chain      = 1'b0;
-    chain_chan = '0;
-    chain_half = 1'b0;
-    chain_pend = '0;
 
-    // Close one aborted packet per cycle, with a marker beat if no cell is left
     if (sweep_now) begin
       beat_chan[0]    = sweep_chan;
+      beat_src[0]     = BeatSrcW'(Srcs);
       beat[0].last    = 1'b1;
       beat[0].aborted = 1'b1;
       beat[0].cls     = cls_q[sweep_chan];
@@ -198,79 +327,39 @@ module mc_rxbuf_place
         beat_done[0]   = 1'b1;
         clr_half[0]    = 1'b1;
         sweep_done     = 1'b1;
-      end else if ((bank_free & ~used) != '0) begin
-        bank           = first_bank(bank_free & ~used, rot_q);
+      end else if (sweep_used != '0) begin
         alloc[0]       = 1'b1;
-        alloc_ptr[0]   = {bank, free_addr[bank]};
+        alloc_ptr[0]   = {sweep_bank, free_addr[sweep_bank]};
         beat[0].cell_a = alloc_ptr[0];
         beat[0].marker = 1'b1;
         beat_done[0]   = 1'b1;
         sweep_done     = 1'b1;
       end
-    end
-
-    for (int s = 0; s < 2; s++) begin
-      mc_chan_t   chan;
-      logic       half;
-      ptr_t       pend;
-      logic       closes;
-      bank_mask_t avoid;
-      bank_mask_t allowed;
-      chan    = cand_hdr[s].chan;
-      half    = (chain && chain_chan == chan) ? chain_half : half_q[chan];
-      pend    = (chain && chain_chan == chan) ? chain_pend : pend_q[chan];
-      closes  = half || cand_hdr[s].eop;
-      avoid   = half ? bank_bit(pend) : '0;
-      allowed = bank_free & ~used & ~avoid;
-
-      // Share the first cell's bank only when no other bank has a free cell
-      if (half && ((bank_free & ~avoid) == '0)) allowed = bank_free & ~used;
-
-      if (!stop && !sweep_now && cand_valid[s]) begin
-        if (cand_release[s]) begin
-          if (!rel_take) begin
-            take[s]    = 1'b1;
-            rel_take   = 1'b1;
-            rel_chan   = chan;
-            rel_len_m1 = cand_hdr[s].len_m1;
-          end
-        end else if (cand_discard[s]) begin
-          if (slots != '0) begin
-            take[s]      = 1'b1;
-            disc_free[s] = 1'b1;
-            disc_chan[s] = chan;
-            slots        = slots - 1'b1;
-          end else if (s == 0) begin
-            disc_wait = 1'b1;
-          end
-        end else if (allowed != '0) begin
-          bank         = first_bank(allowed, rot_q);
-          used[bank]   = 1'b1;
-          take[s]      = 1'b1;
-          alloc[s]     = 1'b1;
-          wr_data[s]   = 1'b1;
-          alloc_ptr[s] = {bank, free_addr[bank]};
-          chain        = 1'b1;
-          chain_chan   = chan;
-          chain_half   = !closes;
-          chain_pend   = alloc_ptr[s];
-          set_half[s]  = !closes;
-          clr_half[s]  = half;
-          if (closes) begin
-            beat_done[s]   = 1'b1;
-            beat_chan[s]   = chan;
-            beat[s].cell_a = half ? pend : alloc_ptr[s];
-            beat[s].cell_b = alloc_ptr[s];
-            beat[s].two    = half;
-            beat[s].len_m1 = cand_hdr[s].len_m1;
-            beat[s].last   = cand_hdr[s].eop;
-            beat[s].cls    = cand_hdr[s].cls;
-          end
-        end
+    end else begin
+      take      = chosen.take;
+      alloc     = chosen.alloc;
+      alloc_ptr = chosen.alloc_ptr;
+      wr_data   = chosen.alloc;
+      set_half  = chosen.set_half;
+      clr_half  = chosen.clr_half;
+      beat_done = chosen.beat_done;
+      beat      = chosen.beat;
+      rel_take  = chosen.rel_take;
+      disc_free = chosen.disc_free;
+      disc_wait = chosen.disc_wait;
+      if (chosen.rel_take) begin
+        rel_chan   = cand_hdr[chosen.rel_slot].chan;
+        rel_len_m1 = cand_hdr[chosen.rel_slot].len_m1;
       end
-      if (!take[s]) stop = 1'b1;
+      for (int s = 0; s < 2; s++) begin
+        beat_src[s] = BeatSrcW'(cand_src[s]);
+        if (chosen.beat_done[s]) beat_chan[s] = cand_hdr[s].chan;
+        if (chosen.disc_free[s]) disc_chan[s] = cand_hdr[s].chan;
+      end
     end
   end
+
+  assign beat_new = beat;
 
   // ===========================================================================
   // Index decoders
@@ -309,7 +398,7 @@ module mc_rxbuf_place
     cell_index = {rd_free_ptr[1], rd_free_ptr[0], alloc_ptr[1], alloc_ptr[0]};
   end
 
-  mc_rxbuf_onehot #(
+  mc_onehot #(
       .W      (ChanW),
       .Outputs(N),
       .Sources(ChanSrcs)
@@ -319,7 +408,7 @@ module mc_rxbuf_place
       .hit  (chan_hit)
   );
 
-  mc_rxbuf_onehot #(
+  mc_onehot #(
       .W      (PtrW),
       .Outputs(Cells),
       .Sources(CellSrcs)
@@ -390,7 +479,7 @@ module mc_rxbuf_place
   a_read_in_use_1 :
   assert property (@(posedge clk) disable iff (!rst_n) rd_free[1] |-> !free_q[rd_free_ptr[1]]);
 
-  a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) (cand_release & cand_discard) == '0);
+  a_one_plan :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(plan_sel));
 
 endmodule

@@ -23,14 +23,15 @@ The unit is built from the modules below.
   the credit events and the drop report.
 - ``mc_rxbuf_place`` chooses the cells for up to two records per cycle from
   the free bitmaps, pairs cells into beats and keeps each channel's waiting
-  first cell.
+  first cell. It prepares one placement for each outcome of the check, and
+  the check selects one of them (section 6.3).
 - ``mc_rxbuf_link`` links each finished beat behind its channel's last beat
   and keeps the tail pointers, the two link files and their selector.
 - ``mc_rxbuf_arb`` picks one channel per cycle from a busy flag per channel,
   and keeps each channel's count of beats not yet picked.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
-- ``mc_rxbuf_onehot`` decodes channel and cell numbers into the one-hot
+- ``mc_onehot`` decodes channel and cell numbers into the one-hot
   enables of the per-channel and per-cell registers.
 
 The buffer is organized in beats rather than cells. A beat is either two cells
@@ -322,6 +323,25 @@ address path. A link written in the read cycle itself is forwarded by the
 reader, so the selector bit that this write changes is never used for that
 read.
 
+The check result of the two parsed records is known late in the check cycle,
+because it waits for the lookup of ``avail_ge1`` and ``avail_ge2`` by
+channel. The placement does not wait for it. The two candidates of a cycle
+come from four sources: the two oldest record FIFO entries and the two parsed
+records. For each of the four outcomes (each parsed record kept or not), a
+plan places the candidates that this outcome gives, starting from registers
+only. The check result then selects one plan, and the plans differ only in
+which records they place. The per-channel state that a plan reads (the
+waiting first cell, the tail of the last beat) is looked up once per source,
+by registered channel numbers, and the abort sweep channel is a fifth source
+for the tail lookup.
+
+The forward hit of the reader is decided without the link address. A beat
+that closes on the channel being read is linked behind that channel's last
+beat, so its link is the one being read exactly when the beat being read is
+the channel's last one. The hit is therefore a channel compare of each
+closing beat with the grant, and a compare of the read address with the tail
+register of the granted channel, which only depends on the read side.
+
 6.4 Synthesis
 -------------
 
@@ -335,7 +355,7 @@ held about 160,000 register bits. ABC mapping of the flattened netlist
 After the placement, link and decoder logic was moved out of ``mc_rxbuf``,
 the unit was run again with one ABC run per module:
 
-.. code-block:: none
+.. code-block:: text
 
    make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf SYN_CORES=1 \
         SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
@@ -350,7 +370,7 @@ Memory wrappers      Mapped (8 ``mc_ram_sp`` and 2 ``mc_rf_1r1w`` instances)
                      before the split)
 ``mc_rxbuf_arb``     Mapped after about 30 minutes
 ``mc_rxbuf_link``    Mapped, with its two decoders
-``mc_rxbuf_onehot``  Mapped, the decoders of ``mc_rxbuf`` and ``mc_rxbuf_place``
+``mc_onehot``        Mapped, the decoders of ``mc_rxbuf`` and ``mc_rxbuf_place``
 ``mc_rxbuf_out``     Mapped
 ``mc_rxbuf_parse``   ABC running when the one-hour limit stopped the run
 ``mc_rxbuf_place``   Not reached
@@ -363,15 +383,79 @@ The parser and the output arbiter were then restructured as described in
 sections 4.1 and 4.5. The parser keeps a partial record at fixed payload
 positions and no longer shifts its data in the cycle that finds it, and the
 arbiter has no table read by channel number and no 256-bit carry chain. The
-same unit synthesis run on the restructured design under ``timeout 4800``
-finished in 31 minutes: 289,909 cells, 28,285 flops and 40 macros. The unit
-fails 3,000 ps. Its worst register-to-register path, -685.4 ps and 78 cells,
-runs from the record register of ``mc_rxbuf_parse`` to the forward hit register
-of ``mc_rxbuf_out``, and the worst path overall, -1,691.2 ps, runs from the
-``avail_ge1`` port through the output arbiter to the same register. Note
-that the unit constraints give every input 40% of the period as input delay,
-so the parse of ``acc_payload`` has about 1,750 ps in the unit run, less than
-it has behind the registered outputs of ``mc_rxchk``.
+same unit synthesis run on the restructured design finished in 31 minutes:
+289,909 cells, 28,285 flops and 40 macros. It failed 3,000 ps by 685.4 ps
+register to register, from the record register of ``mc_rxbuf_parse`` to the
+forward hit register of ``mc_rxbuf_out`` (78 cells), and by 1,691.2 ps from the
+``avail_ge1`` port to the same register. Note that the unit constraints give
+every input 40% of the period as input delay, so the parse of ``acc_payload``
+has about 1,750 ps in the unit run, less than it has behind the registered
+outputs of ``mc_rxchk``.
+
+Every failing endpoint of that run lay behind the avail lookup of the check
+stage. The worst slack per endpoint group, read from the netlist of that run
+with an OpenSTA query outside the make targets, is listed below. Each of these
+paths starts at ``avail_ge1``. The path crossed the check, the candidate multiplexers,
+both placement slots with their per-channel lookups by the chosen channel,
+the tail lookup of the link writer and the 11-bit address compare of the
+forward hit.
+
+============================== ==========
+Endpoint group                 Slack ps
+============================== ==========
+Forward hit and forwarded beat -1,691.2
+Link selector bits             -1,637.8
+Link file write register       -1,482.4
+Head descriptors               -1,393.3
+``evt`` outputs                -1,392.4
+Beat counts of the arbiter     -1,251.1
+Cell bank pins                 -1,219.8
+Free bitmap                    -1,216.5
+Tail registers                 -1,031.2
+Record FIFO                    -1,030.6
+============================== ==========
+
+The placement plans and the forward hit of section 6.3 remove the placement
+and the link address from behind the avail lookup, and the receive latency of
+section 3 is unchanged. The same unit synthesis of this revision, under
+``timeout 3600``, finished in 32 minutes. Its results are compared with the
+run before in the table below.
+
+=================================== ================ =================
+Result                              Before           Planned placement
+=================================== ================ =================
+Cells                               289,909          314,689
+Flops                               28,285           28,286
+Macros                              40               40
+Worst slack, all paths              -1,691.2 ps      -532.5 ps
+Worst slack, register to register   -685.4 ps        -411.9 ps
+=================================== ================ =================
+
+The unit still fails 3,000 ps. The worst path now runs from ``avail_ge1`` to
+the ``evt`` outputs through 26 cells (the avail lookup, the check, the plan
+choice and the slots of the free events). Both of its ends are ports, so the
+unit constraints leave it 550 ps between the input and the output budget.
+The worst register-to-register path, 71 cells, runs from the head pointer of
+the record FIFO through the candidate sources, a placement plan, the link
+write address and the link selector decoder to a link selector bit. Neither
+path has been restructured further.
+
+The failing endpoint groups of this run, read with the same OpenSTA query,
+are listed below. The forward hit register, the tails and the record FIFO no
+longer fail. Apart from the ``evt`` outputs, every group now starts at the
+head pointer of the record FIFO rather than at ``avail_ge1``.
+
+============================== ==========
+Endpoint group                 Slack ps
+============================== ==========
+``evt`` outputs                -532.5
+Link selector bits             -411.9
+Head descriptors               -278.0
+Link file write register       -257.1
+Beat counts of the arbiter     -146.4
+Free bitmap                    -120.9
+Cell bank pins                 -97.4
+============================== ==========
 
 7. Verification
 ===============
@@ -432,7 +516,7 @@ testbench also requires that the cases below were reached:
 - a cycle in which records of two channels are dropped.
 
 The split of the write side into ``mc_rxbuf_place``, ``mc_rxbuf_link`` and
-``mc_rxbuf_onehot`` was checked against the design before it. The unit test
+``mc_onehot`` was checked against the design before it. The unit test
 on seeds 1 to 3 and the build A tests ``throughput``, ``throughput_one``,
 ``throughput_stalled``, ``latency_idle``, ``latency_bulk``, ``credit_return``
 and ``random_traffic`` on seed 1 (``make top``) printed the same output,
@@ -441,6 +525,38 @@ cycle counts and measured figures included.
 The restructured parser and arbiter were checked the same way. The unit test
 on seeds 1 to 3 (``make unit U=rxbuf``) printed the same output as the design
 before them, cycle counts included. The top-level tests were not run on them.
+
+The planned placement and the forward hit of section 6.3 were checked against
+the design before them in lockstep. A testbench outside the repository ran
+both designs side by side on the stimulus of ``tb_rxbuf`` and compared
+``room``, ``evt``, ``drop_evt``, ``drop_chan`` and ``m_tvalid`` in every cycle,
+and the beat fields, event channels and release count whenever they were
+valid. In the noise runs each ``avail_ge1`` and ``avail_ge2`` bit was also
+inverted with a small probability in every cycle, so that records were
+dropped that the reference model of ``tb_rxbuf`` did not expect. Those runs
+then failed the test's own checks, stalled once the sender's credit view was
+wrong and ended at the watchdog, so only their first 3,000 to 16,000 cycles
+carried traffic. The runs are listed below.
+
+=============================== ============ ========= ==========
+Stimulus                        Seeds        Cycles    Mismatches
+=============================== ============ ========= ==========
+``tb_rxbuf`` phases             1 to 8       182,890   0
+Same, 0.3% of bits inverted     21, 22, 24   1,440,000 0
+Same, 0.1% of bits inverted     23           480,000   0
+=============================== ============ ========= ==========
+
+The unit test on seeds 1 to 3 (``make unit U=rxbuf``) passed. The build A
+tests ``latency_idle``, ``latency_bulk``, ``credit_return``, ``throughput``,
+``throughput_one``, ``throughput_stalled``, ``throughput_after_burst``,
+``pool_exhaust``, ``reset_stalled``, ``random_traffic``, ``mixed_class`` and
+``stress`` passed on seed 1 (``make top``), and their measured figures equal
+the earlier ones: 12 cycles from the first lane word to TLAST, 2 extra cycles
+behind bulk, 5 cycles of credit return and 94.0% to 94.1% of payload. The
+mutant rows of this unit (M19, M20 and M21, run one at a time as
+``dv/mutants/run.sh`` runs them) were all killed on seed 1. Yosys read
+``mc_top_rx`` with the checks of ``make elab`` and found no latch, loop or
+undriven net.
 
 The macro models return a scrambled word for a read of a register file entry
 written at the same edge, and after a write to a RAM, so a design that relied

@@ -469,7 +469,7 @@ module tb_rxbuf;
     if (rst_n) begin
       for (int i = 0; i < 2; i++) begin
         if (dut.wr_data[i])
-          bank_log[dut.cand[i].rec.hdr.chan].push_back(int'(dut.alloc_ptr[i]) / 256);
+          bank_log[dut.u_place.cand_hdr[i].chan].push_back(int'(dut.alloc_ptr[i]) / 256);
       end
       cov_shared += int'(dut.u_out.cur_shared);
       cov_back_to_back += int'(dut.u_out.back_to_back);
@@ -491,8 +491,8 @@ module tb_rxbuf;
         cov_link_follow += int'(dut.link_re && link_we_q[i] && link_waddr_q[i] == dut.link_raddr);
       end
     end
-    link_we_q    <= rst_n ? dut.link_we : 2'b00;
-    link_waddr_q <= dut.link_waddr;
+    link_we_q    <= rst_n ? dut.u_link.link_we : 2'b00;
+    link_waddr_q <= dut.u_link.link_waddr;
   end
 
   // TKEEP is contiguous from byte 0
