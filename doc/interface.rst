@@ -235,7 +235,7 @@ i   Counter        T  Counts
 1   data_tx        T  Data flits sent, new or replayed
 2   flit_rx        T  Flits received, good or bad
 3   crc_err           Flits received with a bad CRC or type
-4   seq_err           Data flits received out of sequence
+4   seq_err           Data flits received out of sequence while the link is active
 5   nak_tx            NAKs sent
 6   nak_rx            NAKs received
 7   replay            Go-back-N replays started

@@ -62,6 +62,7 @@ module mc_link_phy
   /* verilator lint_on UNUSEDSIGNAL */
   mc_train_round_t                      round;
   logic                                 lane_cause;
+  logic                                 align_err;
   mc_width_e                            rx_width;
   logic            [         Lanes-1:0] rx_good;
   logic            [         Lanes-1:0] rx_peer_set;
@@ -85,6 +86,7 @@ module mc_link_phy
       .round_clear  (round.round_restart),
       .clear_found  (1'b0),
       .retrain_cause(retrain_req || lane_cause),
+      .align_err    (align_err),
       .peer_width_ok(peer_width_ok),
       .peer_exp_now (peer_exp_now),
       .tx_width_next(tx_width_next),
@@ -126,6 +128,7 @@ module mc_link_phy
       .msg            (rx_msg),
       .round          (round),
       .lane_cause     (lane_cause),
+      .align_err      (align_err),
       .rx_width       (rx_width),
       .rx_good        (rx_good),
       .rx_peer_set    (rx_peer_set),

@@ -64,6 +64,7 @@ module mc_link_phy_rx
   /* verilator lint_on UNUSEDSIGNAL */
   mc_train_round_t                      round;
   logic                                 lane_cause;
+  logic                                 align_err;
   logic            [         Lanes-1:0] rx_good;
   logic            [         Lanes-1:0] rx_peer_set;
   mc_width_e                            rx_width;
@@ -82,6 +83,7 @@ module mc_link_phy_rx
       .round_clear  (round.round_restart),
       .clear_found  (1'b0),
       .retrain_cause(lane_cause),
+      .align_err    (align_err),
       .peer_width_ok(1'b1),
       .peer_exp_now ('0),
       .tx_width_next(W_NONE),
@@ -123,6 +125,7 @@ module mc_link_phy_rx
       .msg            (rx_msg),
       .round          (round),
       .lane_cause     (lane_cause),
+      .align_err      (align_err),
       .rx_width       (rx_width),
       .rx_good        (rx_good),
       .rx_peer_set    (rx_peer_set),

@@ -136,6 +136,7 @@ module mc_link_phy_tx
       .round_clear  (new_round && !go_active),
       .clear_found  (1'b1),
       .retrain_cause(retrain_req || (msg_valid && !msg_benign)),
+      .align_err    (1'b0),
       .peer_width_ok(peer_width_ok),
       .peer_exp_now (peer_exp_now),
       .tx_width_next(tx_width_next),

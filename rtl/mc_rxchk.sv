@@ -121,11 +121,11 @@ module mc_rxchk
     in_order = ahead == '0;
     behind   = ahead[SeqMsb];
 
-    // A flit still in the pipeline when active falls is dropped, because E
-    // is frozen until the resume resends from it
+    // Flits still in the pipeline when active falls are dropped without a
+    // gap, because E is frozen and the resume resends every one of them
     accept   = good && hdr.ftype[FtDataBit] && in_order && room && link.active;
     refuse   = good && hdr.ftype[FtDataBit] && in_order && !room && link.active;
-    gap      = good && !in_order && !behind;
+    gap      = good && !in_order && !behind && link.active;
     raise    = (s2_valid_q && !good) || refuse || gap;
     expire   = (nak_q == NAK_SENT) && (timer_q == 16'd1);
   end
@@ -217,5 +217,8 @@ module mc_rxchk
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({accept, refuse, gap}));
+
+  a_gap_active :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt |-> $past(link.active));
 
 endmodule

@@ -22,6 +22,7 @@ module mc_train_fsm
     input logic            round_clear,    // round state cleared
     input logic            clear_found,    // found flag after a round clear
     input logic            retrain_cause,  // besides the register request
+    input logic            align_err,      // deskew overflow, one-cycle pulse
     input logic            peer_width_ok,
     input mc_seq_t         peer_exp_now,
 
@@ -59,6 +60,7 @@ module mc_train_fsm
   logic            [      23:0] attempt_timer;
   logic            [ HoldW-1:0] hold_count;
   logic                         retraining;
+  logic                         align_owed;
 
   // Round state
   logic                         req;
@@ -114,6 +116,7 @@ module mc_train_fsm
       attempt_timer   <= '0;
       hold_count      <= '0;
       retraining      <= 1'b0;
+      align_owed      <= 1'b0;
       discovered      <= 1'b0;
       req             <= 1'b1;
       grant           <= 1'b0;
@@ -202,7 +205,7 @@ module mc_train_fsm
             link.active   <= 1'b0;
             link_down_evt <= 1'b1;
             hold_count    <= '0;
-          end else if (ctrl.retrain_req || retrain_cause) begin
+          end else if (ctrl.retrain_req || retrain_cause || align_owed) begin
             state         <= T_RETRAIN;
             link.active   <= 1'b0;
             link_down_evt <= 1'b1;
@@ -223,8 +226,10 @@ module mc_train_fsm
         end
       endcase
 
-      // Round start: clear the round state, keep the request and init flags
-      if (round_clear) begin
+      // Round start: clear the round state, keep the request and init flags.
+      // A restart in the cycle the exchange completes is ignored, because the
+      // side goes to Start and the Start word must still report ready.
+      if (round_clear && !go_active) begin
         discovered      <= clear_found;
         grant           <= 1'b0;
         peer_word       <= 1'b0;
@@ -235,6 +240,15 @@ module mc_train_fsm
         grant           <= 1'b0;
         peer_word       <= 1'b0;
         peer_ready_seen <= 1'b0;
+      end
+
+      // An overflow as the exchange completes or in Start is held and retrains
+      // the side in its first active cycle. The pulse is gone by then, and a
+      // restart in these cycles would leave the peer waiting on the Start word.
+      if (state == T_START) begin
+        align_owed <= align_owed || align_err;
+      end else begin
+        align_owed <= align_err && go_active && (state == T_DISC || state == T_EXCH);
       end
 
       // Activation
@@ -277,6 +291,10 @@ module mc_train_fsm
   a_pulse_before_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       link.init || link.resume |-> !link.active ##1 link.active);
+
+  a_align_owed_retrains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == T_ACTIVE && align_owed && ctrl.link_enable |=> state == T_RETRAIN);
 
   a_no_active_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) state == T_START |-> !req && peer_word);

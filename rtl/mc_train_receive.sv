@@ -40,6 +40,7 @@ module mc_train_receive
     output mc_train_msg_t                        msg,
     output mc_train_round_t                      round,
     output logic                                 lane_cause,
+    output logic                                 align_err,
     output mc_width_e                            rx_width,
     output logic            [         Lanes-1:0] rx_good,
     output logic            [         Lanes-1:0] rx_peer_set,
@@ -76,7 +77,6 @@ module mc_train_receive
   logic      [CountW-1:0]               align_count;
   logic      [ Lanes-1:0]               lanes_used;
   logic                                 aligned;
-  logic                                 align_err;
   logic      [ Lanes-1:0][LaneIdxW-1:0] lane_phys;
   logic                                 flit_en;
   logic                                 rx_active;

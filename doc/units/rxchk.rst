@@ -36,7 +36,7 @@ nak_req      out   1        A NAK is waiting for a header
 nak_sent     in    1        The framer committed the NAK into a header
 flit_evt     out   1        Pulse per flit received
 crc_evt      out   1        Pulse per bad flit (CRC or type)
-seq_evt      out   1        Pulse per sequence gap
+seq_evt      out   1        Pulse per sequence gap while active
 nak_evt      out   1        Pulse per good flit carrying a NAK from the peer
 ============ ===== ======== ========================================================
 
@@ -94,7 +94,9 @@ Idle       1 to 511         Lost tail, ``seq_evt``, NAK raised
 Idle       0 or 512 to 1023 No action
 ========== ================ ===============================================
 
-A bad flit also raises a NAK.
+A bad flit also raises a NAK. The table applies while ``link.active`` is high
+in the decision cycle. The flits decided after it falls are covered in
+section 4.4.
 
 4.3 NAK state
 -------------
@@ -123,12 +125,24 @@ While ``link.active`` is low the state is held at NONE and E is kept. The
 replay at resume already resends from E, so a NAK held across a retrain would
 only cost a second replay.
 
-A data flit is accepted or refused only while ``link.active`` is high in its
-decision cycle (f+2). The lanes stop delivering flits when the link leaves the
-active state, but the flits already in the pipeline reach their decision
-after it. They are discarded without ``acc_valid``, because E does not
-advance while the link is down, and the peer resends them from E at resume.
-Accepting them would deliver the same payload twice to ``mc_rxbuf``.
+4.4 Leaving the active state
+----------------------------
+
+The lanes stop delivering flits when the link leaves the active state, but up
+to two flits already in the pipeline reach their decision cycle (f+2) after
+``link.active`` has fallen. Every such flit is discarded without
+``acc_valid``, ``seq_evt`` or a NAK, whatever its sequence. E does not advance
+while the link is down, and the peer resends from E at resume, so none of
+them is lost. Accepting one would deliver its payload twice to ``mc_rxbuf``.
+Logging one as a gap would put a sequence error in ``ERR_LOG`` after a clean
+retrain, because the second of two back-to-back data flits is one ahead of
+the frozen E.
+
+Their header fields still drive ``ret``, and ``flit_evt``, ``crc_evt`` and
+``nak_evt`` still pulse as for any other flit. A flit lost on the wire raises
+``seq_evt`` when the flit after it is decided while active. A loss that only
+one of the last two flits before the link leaves the active state reveals is
+not logged, and the replay after the resume recovers it.
 
 5. Initialization
 =================
@@ -148,13 +162,32 @@ go-back-N does. A reference model of sections 4 and 5, with its own bit
 serial CRC, predicts every output cycle by cycle, including ``nak_req`` and
 ``exp_seq``. An initialization is applied half way, a retrain with a NAK
 requested but not sent at five eighths, and a reset at three quarters, with
-the next flit in the first cycle after it. Seeds 1, 2 and 3 were run
-and passed, each with accepted, refused, duplicate and bad flits and NAK timer
-expiries reached.
+the next flit in the first cycle after it. A watchdog stops the run after
+100,000 cycles. Seeds 1, 2 and 3 were run and passed, each with accepted,
+refused, duplicate and bad flits and NAK timer expiries reached.
 
-A second retrain is applied at eleven sixteenths. The transmitter model then
-sends only in-order data flits, one per cycle with ``room`` high, and
-``link.active`` falls with three of them in the pipeline. The model expects
-them to be discarded and resent after the resume, and the test requires at
-least one such flit. This case fails on a design that accepts a flit while
-``link.active`` is low.
+Two more retrains are applied at eleven sixteenths and at twenty-three
+thirty-seconds. In both the transmitter model sends only in-order data flits,
+one per cycle with ``room`` high, and ``link.active`` falls with flits still
+in the pipeline. In the first, the flit at E is dropped and the flits behind
+it are dropped without ``seq_evt``. In the second, one flit is lost on the
+wire. Its successor is decided as a gap while active and must raise
+``seq_evt``. ``link.active`` falls one or two cycles later, so the gaps behind
+it are dropped without an event. The test fails unless each retrain shows
+these cases, and unless the whole run has at least one gap logged while active
+and one dropped after ``link.active`` fell. With the ``link.active`` term
+removed from the gap decision, every seed fails on ``seq_evt`` at the first
+retrain with flits in the pipeline (the assertion ``a_gap_active`` fires
+first when it is present).
+
+The counts of ``make JOBS=2 unit U=rxchk`` are given below for each seed.
+
+======================================== ======== ======== ========
+Count                                    Seed 1   Seed 2   Seed 3
+======================================== ======== ======== ========
+Flits sent                               20,000   20,000   20,000
+Accepted                                 8,643    8,527    8,611
+Gaps logged while active                 7,051    7,306    7,210
+Dropped after active fell, in order      1        1        1
+Dropped after active fell, out of order  5        5        5
+======================================== ======== ======== ========

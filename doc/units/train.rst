@@ -115,6 +115,18 @@ an owed initialization are kept until they are answered. A round restarts in
 Discover when a training word with ``seen`` clear arrives in Exchange, and when
 a lane in use loses lock or its deskew FIFO overflows.
 
+Activation takes priority over a round restart. When the exchange completes
+(section 6.2) in the cycle a restart is seen, the side goes to Start, the
+round state is kept and discovery is not restarted, so the exchange word sent
+in Start still reports ``ready``. If a lane fault caused the restart, the
+fault is a retrain cause of section 7 once the side is active. If a training
+word caused it, the peer keeps sending training words, and the next one
+retrains the side in the same way. A deskew FIFO overflow is a one-cycle
+pulse and would be lost by then. One seen in the completing cycle or in Start
+is therefore held, and the side retrains in its first active cycle as if the
+overflow had been seen there (section 7). Activation is not blocked, so the
+handshake and the Start word are the same as without the overflow.
+
 5. Discovery
 ============
 
@@ -129,8 +141,9 @@ asserted in a cycle (an assertion checks it).
 Control        Asserted when
 ============== ================================================================
 restart        Discovery starts from qualification: on leaving Wait PHY, at a
-               round restart in Discover or Exchange, and in Retrain. The
-               lanes in use are released.
+               round restart in Discover or Exchange unless the side goes
+               active in that cycle, and in Retrain. The lanes in use are
+               released.
 release_lanes  The lanes in use are released without a new round: the link is
                disabled or the attempt times out in Discover or Exchange, or
                the link is disabled while active.
@@ -239,7 +252,8 @@ pulse.
 
 - ``ctrl.retrain_req`` or ``retrain_req`` from mc_replay
 - Block lock lost on a lane in use, or ``phy_rx_ready`` low
-- A deskew FIFO overflow
+- A deskew FIFO overflow, including one held from the completing cycle of the
+  exchange or from Start (section 4)
 - ``marker_fail``, a lane at ``ctrl.marker_err_limit`` consecutive bad markers
 - A training slot other than an exchange word with ``ready`` set and ``req``
   clear, which are the trailing words of the round just finished
@@ -328,8 +342,33 @@ Lanes restored, retrain from A             One resume on each end, x8 both ways
 cycles, then high                          resume on each end
 ========================================== ============================================
 
-No other marker error is allowed in the run. The test ran on seeds 1 to 12
-and passed on each. It does not reorder or hold back messages, so the rules that only
+No other marker error is allowed in the run.
+
+The same simulation drives a third ``mc_train_fsm`` alone (``tb_train_fsm``),
+wired as in ``mc_link_phy``, with the round inputs set directly. It forces a
+round restart in the cycle the exchange completes in three ways, each followed
+by a retrain from the register: a grant with a ready peer word in Exchange
+after reset, a peer word with ``ready`` taken in Discover after a retrain, and
+the peer flit run marking the peer ready in Exchange. In each case the state
+must be Start for one cycle with exactly one of ``link.init`` and
+``link.resume`` as section 6.3 gives it, the Start word must carry ``ready``
+set and ``req`` and ``grant`` clear, and Active must follow. A restart alone
+in Exchange must return to Discover and clear the recorded peer word. With
+the restart applied to the round state in that cycle, as it was before, the
+first case fails on the Start word (``ready`` clear), and with that check
+removed ``a_no_active_with_request`` fires one cycle later.
+
+The same test then puts ``align_err`` in the completing cycle of an exchange,
+together with the round restart that ``mc_train_receive`` raises with it, and
+in a second round puts it in the Start cycle alone. In both cases the side
+must go active as above, then enter Retrain in the next cycle with
+``retrain_evt`` and ``link_down_evt`` and no other cause present, and return
+to Discover. A clean activation that follows must stay active for four
+cycles without ``retrain_evt``. The state machine without the held overflow
+fails the first case (Active where Retrain is expected), and holding only the
+completing cycle fails the second.
+
+The test ran on seeds 1 to 12 and passed on each. It does not reorder or hold back messages, so the rules that only
 matter for stale words after a reset (the quiet time and the order of the
 handshake rules) are covered by the protocol model alone.
 

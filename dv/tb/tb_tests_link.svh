@@ -443,10 +443,8 @@ endtask
 // Every data flit of A to B is hit until A passes a replay limit of 3. B
 // logs the first hit as a CRC error. The replay limit and the retrain are
 // counted and raise interrupts but are not logged. A receives only good
-// flits, and its one logged error comes from the receive check when A leaves
-// the active state: of B's back-to-back data flits in that pipeline, the
-// first is not accepted and the next one is a gap, a SEQ_ERR that carries
-// A's E. E is kept through the retrain, so it is B's resume point.
+// flits in order, so it logs nothing. B's flits still in A's receive check
+// when A leaves the active state are dropped without a sequence error.
 task automatic test_replay_limit();
   longint prior, start, seen[2] = '{-1, -1};
   bit [31:0] value;
@@ -506,15 +504,18 @@ task automatic test_replay_limit();
   if (env.monitor[1].resume_hdr.ftype[FtDataBit])
     tb_fail("B's first flit after the resume is not an idle flit naming the go-back point");
   check_count(0, EvCrcErr, 0, "crc_err");
-  check_err_log(0, 1, IntSeqErr, env.monitor[1].resume_hdr.seq);
+  check_count(0, EvSeqErr, 0, "seq_err");
+  check_err_log(0, 0, 0, '0);
 
-  // A clear empties the log and its detail for good on a clean link
-  apb_write(0, RegErrLog, 0);
+  // A clear empties B's log and its detail for good on a clean link
+  apb_write(1, RegErrLog, 0);
   run_loaded(1000, 40, 0, 16, 64, 600);
-  apb_read(0, RegErrLog, value);
-  if (value != 0) tb_fail($sformatf("A ERR_LOG %h after a clear on a clean link", value));
-  apb_read(0, RegErrInfo, value);
-  if (value != 0) tb_fail($sformatf("A ERR_INFO %h after ERR_LOG was cleared", value));
+  for (int i = 0; i < 2; i++) begin
+    apb_read(i, RegErrLog, value);
+    if (value != 0) tb_fail($sformatf("inst %0d ERR_LOG %h on a clean link", i, value));
+    apb_read(i, RegErrInfo, value);
+    if (value != 0) tb_fail($sformatf("inst %0d ERR_INFO %h on a clean link", i, value));
+  end
   finish_test();
 endtask
 

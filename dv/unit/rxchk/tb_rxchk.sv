@@ -13,6 +13,7 @@ module tb_rxchk;
   localparam int Flits = 20000;
   localparam int NakTimer = 24;
   localparam int Stages = 3;
+  localparam int Watchdog = 100000;
   localparam int unsigned SeqMod = 1 << SeqW;
 
   // ===========================================================================
@@ -104,6 +105,8 @@ module tb_rxchk;
   int         n_refused;
   int         n_expired;
   int         n_dropped;
+  int         n_gap;
+  int         n_gap_quiet;
 
   function automatic void fail(string msg);
     $display("ERROR t=%0t %s", $time, msg);
@@ -147,28 +150,36 @@ module tb_rxchk;
     e.ret.cred       = {hdr.cred1, hdr.cred0};
     is_data          = hdr.ftype[FtDataBit];
     diff             = (int'(hdr.seq) - int'(m_exp) + SeqMod) % SeqMod;
-    if (is_data) begin
-      if (diff == 0) begin
-        if (!live) begin
-          n_dropped++;
-        end else if (room_now) begin
-          e.acc = 1'b1;
-          m_exp = m_exp + 1'b1;
-          if (m_nak == M_SENT) m_nak = M_NONE;
-          n_acc++;
-        end else begin
-          n_refused++;
-          raise_nak(live);
-        end
-      end else if (diff >= SeqMod / 2) begin
-        n_dup++;
+
+    // In order
+    if (is_data && diff == 0) begin
+      if (!live) begin
+        n_dropped++;
+      end else if (room_now) begin
+        e.acc = 1'b1;
+        m_exp = m_exp + 1'b1;
+        if (m_nak == M_SENT) m_nak = M_NONE;
+        n_acc++;
       end else begin
-        e.seq_bad = 1'b1;
+        n_refused++;
         raise_nak(live);
       end
-    end else if (diff != 0 && diff < SeqMod / 2) begin
+      return e;
+    end
+
+    // Duplicate data, or an idle flit that names E or an older sequence
+    if (diff == 0 || diff >= SeqMod / 2) begin
+      if (is_data) n_dup++;
+      return e;
+    end
+
+    // Gap or lost tail, an event only while the link is active
+    if (live) begin
       e.seq_bad = 1'b1;
+      n_gap++;
       raise_nak(live);
+    end else begin
+      n_gap_quiet++;
     end
     return e;
   endfunction
@@ -184,6 +195,7 @@ module tb_rxchk;
   int      dup_pct;
   int      room_pct;
   logic    clean_run;
+  logic    skip_one;
 
   function automatic mc_flit_t make_flit(logic data, mc_seq_t seq, logic nak);
     mc_flit_t     f;
@@ -209,6 +221,10 @@ module tb_rxchk;
       if (go_back) begin
         go_back  = 1'b0;
         next_seq = m_exp;
+      end
+      if (skip_one) begin
+        skip_one = 1'b0;
+        next_seq = next_seq + 1'b1;
       end
       f = make_flit(1'b1, next_seq, 1'b0);
       next_seq = next_seq + 1'b1;
@@ -338,6 +354,13 @@ module tb_rxchk;
     end
   end
 
+  // Cycle watchdog
+  int cycle;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog: %0d cycles, %0d flits sent", cycle, sent);
+  end
+
   // The request is a level held until the framer commits it or the link stops
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) nak_req && !nak_sent && link.active && !link.init |=> nak_req);
@@ -347,6 +370,48 @@ module tb_rxchk;
   // ===========================================================================
 
   int seed;
+
+  task automatic clean_retrain(logic lose_one);
+    int gap_start;
+    int quiet_start;
+    int dropped_start;
+    send_en = 1'b0;
+    repeat (Stages + 2) @(posedge clk);
+    clean_run = 1'b1;
+    room_pct  = 100;
+    go_back   = 1'b1;
+    send_en   = 1'b1;
+    repeat (40) @(posedge clk);
+    gap_start     = n_gap;
+    quiet_start   = n_gap_quiet;
+    dropped_start = n_dropped;
+
+    // Lost flit: wait for its gap to be decided, then leave at once
+    if (lose_one) begin
+      @(negedge clk);
+      skip_one = 1'b1;
+      while (n_gap == gap_start) @(posedge clk);
+    end
+    @(negedge clk);
+    send_en     = 1'b0;
+    link.active = 1'b0;
+    repeat (5) @(posedge clk);
+
+    $display("retrain%s: %0d gaps logged, %0d gaps and %0d in-order flits dropped",
+             lose_one ? " after a lost flit" : "", n_gap - gap_start, n_gap_quiet - quiet_start,
+             n_dropped - dropped_start);
+    if (n_gap_quiet == quiet_start) fail("no gap in the pipeline when active fell");
+    if (lose_one && n_gap == gap_start) fail("the lost flit was not seen as a gap");
+    if (!lose_one && (n_gap != gap_start || n_dropped == dropped_start))
+      fail("in-order run without a dropped flit, or with a gap while active");
+
+    @(negedge clk);
+    link.active = 1'b1;
+    clean_run   = 1'b0;
+    room_pct    = 90;
+    go_back     = 1'b1;
+    send_en     = 1'b1;
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -371,6 +436,7 @@ module tb_rxchk;
     dup_pct        = 5;
     room_pct       = 97;
     clean_run      = 1'b0;
+    skip_one       = 1'b0;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -405,25 +471,15 @@ module tb_rxchk;
     send_en = 1'b1;
     while (sent < Flits * 11 / 16) @(posedge clk);
 
-    // Retrain with in-order flits in the pipeline. They must be dropped,
-    // because E stays frozen and the resume resends them from E.
-    send_en = 1'b0;
-    repeat (Stages + 2) @(posedge clk);
-    clean_run = 1'b1;
-    room_pct  = 100;
-    go_back   = 1'b1;
-    send_en   = 1'b1;
-    repeat (40) @(posedge clk);
-    @(negedge clk);
-    send_en     = 1'b0;
-    link.active = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    link.active = 1'b1;
-    clean_run   = 1'b0;
-    room_pct    = 90;
-    go_back     = 1'b1;
-    send_en     = 1'b1;
+    // Retrain with in-order flits in the pipeline. The first is dropped and
+    // the ones behind it are gaps without an event, because E stays frozen
+    // and the resume resends all of them from E.
+    clean_retrain(1'b0);
+    while (sent < Flits * 23 / 32) @(posedge clk);
+
+    // Retrain just after a lost flit. Its gap is decided while active and
+    // logged, and the gaps still in the pipeline when active falls are not.
+    clean_retrain(1'b1);
     while (sent < Flits * 3 / 4) @(posedge clk);
 
     // Reset in mid-traffic; the next flit arrives in the first cycle after it
@@ -440,11 +496,12 @@ module tb_rxchk;
     send_en = 1'b0;
     repeat (20) @(posedge clk);
 
-    $display(
-        "flits %0d: accepted %0d, bad %0d, duplicates %0d, refused %0d, NAKs %0d, expiries %0d, dropped %0d",
-        sent, n_acc, n_bad, n_dup, n_refused, n_nak, n_expired, n_dropped);
+    $display("flits %0d: accepted %0d, bad %0d, duplicates %0d, refused %0d, NAKs %0d, expiries %0d",
+             sent, n_acc, n_bad, n_dup, n_refused, n_nak, n_expired);
+    $display("gaps %0d logged, after active fell %0d dropped in order and %0d out of order", n_gap,
+             n_dropped, n_gap_quiet);
     if (n_acc < Flits / 4 || n_nak == 0 || n_dup == 0 || n_bad == 0 || n_refused == 0 ||
-        n_expired == 0 || n_dropped == 0)
+        n_expired == 0 || n_gap == 0 || n_dropped == 0 || n_gap_quiet == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);

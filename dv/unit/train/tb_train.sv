@@ -161,6 +161,17 @@ module tb_train;
   );
 
   // ===========================================================================
+  // State machine alone: round restart as the exchange completes
+  // ===========================================================================
+
+  logic fsm_done;
+
+  tb_train_fsm u_fsm_cycle (
+      .clk (clk),
+      .done(fsm_done)
+  );
+
+  // ===========================================================================
   // Resume points: each side goes back to what the peer expects
   // ===========================================================================
 
@@ -430,6 +441,7 @@ module tb_train;
     wait_up("enable");
     expect_counts("enable", 0, 0, 1, 1);
 
+    if (!fsm_done) $fatal(1, "state machine test did not finish");
     if (merr_a != 0 || merr_b != int'(DefMarkerErrLim))
       $fatal(1, "marker errors %0d/%0d", merr_a, merr_b);
     $display(
