@@ -71,136 +71,98 @@ module mc_top_rx
   // Shared control
   // ===========================================================================
 
-  mc_ctrl_t             ctrl;
-  mc_link_ctl_t         link;
-  mc_status_t           status;
-  mc_tbl_req_t          tbl_req;
-  logic         [ 15:0] tbl_rdata_credgen;
-  mc_event_t            events;
-  logic [2:0]           marker_lane;
-
-  // ===========================================================================
-  // Receive path nets
-  // ===========================================================================
-
-  logic                 rx_flit_valid;
-  mc_flit_t             rx_flit;
-  mc_seq_t              exp_seq;
-  logic                 nak_req;
-  logic                 nak_sent;
-  logic                 acc_valid;
-  mc_payload_t          acc_payload;
-  logic                 rxbuf_room;
-  mc_rx_evt_t           rx_evt;
-  logic         [N-1:0] avail_ge1;
-  logic         [N-1:0] avail_ge2;
-  mc_cred_upd_t [  1:0] hdr_cred;
-  logic                 hdr_cred_take;
-  logic                 sb_train_en;
-  mc_sb_train_t         sb_train;
-
-  // Forward headers carry no acknowledge or credit in build B, so the
-  // return extracted by the checker is not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  mc_ret_t              ret_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
+  mc_ctrl_t            ctrl;
+  mc_link_ctl_t        link;
+  mc_status_t          status;
+  mc_tbl_req_t         tbl_req;
+  logic         [15:0] tbl_rdata_credgen;
+  mc_event_t           events;
+  logic         [ 2:0] marker_lane;
 
   // ===========================================================================
   // Lanes and training
   // ===========================================================================
 
+  logic                rx_flit_valid;
+  mc_flit_t            rx_flit;
+  mc_seq_t             exp_seq;
+  logic                sb_train_en;
+  mc_sb_train_t        sb_train;
+
   mc_link_phy_rx #(
       .CFG(CFG)
   ) u_link_phy (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .ctrl          (ctrl),
-      .phy_rx_data   (phy_rx_data),
-      .phy_rx_valid  (phy_rx_valid),
-      .phy_rx_lock   (phy_rx_lock),
-      .phy_rx_ready  (phy_rx_ready),
-      .rx_flit_valid (rx_flit_valid),
-      .rx_flit       (rx_flit),
-      .sb_train_en   (sb_train_en),
-      .sb_train      (sb_train),
-      .exp_seq       (exp_seq),
-      .link          (link),
-      .status        (status),
-      .marker_err_evt(events.marker_err),
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .ctrl           (ctrl),
+      .phy_rx_data    (phy_rx_data),
+      .phy_rx_valid   (phy_rx_valid),
+      .phy_rx_lock    (phy_rx_lock),
+      .phy_rx_ready   (phy_rx_ready),
+      .rx_flit_valid  (rx_flit_valid),
+      .rx_flit        (rx_flit),
+      .sb_train_en    (sb_train_en),
+      .sb_train       (sb_train),
+      .exp_seq        (exp_seq),
+      .link           (link),
+      .status         (status),
+      .marker_err_evt (events.marker_err),
       .marker_err_lane(marker_lane),
-      .retrain_evt   (events.retrain),
-      .timeout_evt   (events.train_timeout),
-      .link_up_evt   (events.link_up),
-      .link_down_evt (events.link_down)
+      .retrain_evt    (events.retrain),
+      .timeout_evt    (events.train_timeout),
+      .link_up_evt    (events.link_up),
+      .link_down_evt  (events.link_down)
   );
 
   // ===========================================================================
   // Receive path
   // ===========================================================================
 
-  mc_rxchk #(
-      .CFG(CFG)
-  ) u_rxchk (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .link       (link),
-      .ctrl       (ctrl),
-      .flit_valid (rx_flit_valid),
-      .flit       (rx_flit),
-      .room       (rxbuf_room),
-      .acc_valid  (acc_valid),
-      .acc_payload(acc_payload),
-      .ret        (ret_unused),
-      .exp_seq    (exp_seq),
-      .nak_req    (nak_req),
-      .nak_sent   (nak_sent),
-      .flit_evt   (events.flit_rx),
-      .crc_evt    (events.crc_err),
-      .seq_evt    (events.seq_err),
-      .nak_evt    (events.nak_rx)
-  );
+  logic                nak_req;
+  logic                nak_sent;
+  mc_cred_upd_t  [1:0] hdr_cred;
+  logic                hdr_cred_take;
+  mc_stat_beat_t       rx_beat;
 
-  mc_rxbuf #(
-      .CFG(CFG)
-  ) u_rxbuf (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .link         (link),
-      .acc_valid    (acc_valid),
-      .acc_payload  (acc_payload),
-      .room         (rxbuf_room),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
-      .evt          (rx_evt),
-      .m_tvalid     (m_axis_tvalid),
-      .m_tready     (m_axis_tready),
-      .m_tdata      (m_axis_tdata),
-      .m_tkeep      (m_axis_tkeep),
-      .m_tlast      (m_axis_tlast),
-      .m_tdest      (m_axis_tdest),
-      .m_tuser      (m_axis_tuser),
-      .rx_chan_ready(rx_chan_ready),
-      .drop_evt     (events.rec_drop),
-      .drop_chan    (events.rec_drop_chan)
-  );
+  // Forward headers carry no acknowledge or credit in build B, so the
+  // return extracted by the checker is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mc_ret_t             ret_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The peer cannot report a lost sideband frame, so no NAK speeds up the
-  // calendar here and lost updates wait for its regular slots.
-  mc_credgen #(
+  mc_rx_path #(
       .CFG(CFG)
-  ) u_credgen (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .link         (link),
-      .ctrl         (ctrl),
-      .evt          (rx_evt),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
-      .peer_nak     (1'b0),
-      .hdr_cred     (hdr_cred),
-      .hdr_cred_take(hdr_cred_take),
-      .tbl_req      (tbl_req),
-      .tbl_rdata    (tbl_rdata_credgen)
+  ) u_rx_path (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .link             (link),
+      .ctrl             (ctrl),
+      .flit_valid       (rx_flit_valid),
+      .flit             (rx_flit),
+      .m_tvalid         (m_axis_tvalid),
+      .m_tready         (m_axis_tready),
+      .m_tdata          (m_axis_tdata),
+      .m_tkeep          (m_axis_tkeep),
+      .m_tlast          (m_axis_tlast),
+      .m_tdest          (m_axis_tdest),
+      .m_tuser          (m_axis_tuser),
+      .rx_chan_ready    (rx_chan_ready),
+      .ret              (ret_unused),
+      .exp_seq          (exp_seq),
+      .nak_req          (nak_req),
+      .nak_sent         (nak_sent),
+      .hdr_cred         (hdr_cred),
+      .hdr_cred_take    (hdr_cred_take),
+      .tbl_req          (tbl_req),
+      .tbl_rdata_credgen(tbl_rdata_credgen),
+      .stat_beat        (rx_beat),
+      .flit_evt         (events.flit_rx),
+      .crc_evt          (events.crc_err),
+      .seq_evt          (events.seq_err),
+      .nak_evt          (events.nak_rx),
+      .data_evt         (events.data_rx),
+      .drop_evt         (events.rec_drop),
+      .drop_chan        (events.rec_drop_chan)
   );
 
   // ===========================================================================
@@ -238,20 +200,10 @@ module mc_top_rx
   assign events.replay       = 1'b0;
   assign events.replay_limit = 1'b0;
   assign events.tkeep_err    = 1'b0;
-  assign events.data_rx      = acc_valid;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-
-  // Statistics tap at the AXI4-Stream output
-  mc_stat_beat_t rx_beat;
-
-  assign rx_beat.valid   = m_axis_tvalid && m_axis_tready;
-  assign rx_beat.chan    = m_axis_tdest;
-  assign rx_beat.keep    = m_axis_tkeep;
-  assign rx_beat.last    = m_axis_tlast;
-  assign rx_beat.aborted = m_axis_tuser[1];
 
   mc_csr #(
       .CFG (CFG),

@@ -105,151 +105,55 @@ module mc_top_tx
   // Transmit path
   // ===========================================================================
 
-  logic                   stage_valid;
-  mc_chan_t               stage_chan;
-  logic                   stage_two;
-  logic           [N-1:0] head_lat;
-  logic           [N-1:0] head_two_ok;
-  logic                   byp_valid;
-  mc_bypass_req_t         byp_req;
-  logic                   byp_gnt;
-  logic                   grant_valid;
-  mc_grant_t              grant;
-  logic           [N-1:0] grant_onehot;
-  mc_rec_pair_t           pack_rec;
-  logic           [  1:0] pack_lat_pop;
-  logic           [  1:0] pack_bulk_pop;
-  logic           [N-1:0] pack_bulk_busy;
-  logic                   pay_valid;
-  logic                   pay_ready;
-  mc_payload_t            pay_data;
-  logic                   txf_valid;
-  logic                   txf_ready;
-  mc_txflit_t             txf;
-  logic                   tx_flit_valid;
-  logic                   tx_flit_ready;
-  mc_flit_t               tx_flit;
-  logic                   retrain_req;
+  logic          tx_flit_valid;
+  logic          tx_flit_ready;
+  mc_flit_t      tx_flit;
+  logic          retrain_req;
+  mc_stat_beat_t tx_beat;
 
-  // The framer's receive inputs are idle here, because this top receives
-  // no flits and its headers carry zero in the acknowledge and credit fields.
+  // This top receives no flits, so the header fill inputs are tied off and
+  // the framer's NAK and credit handshakes stay idle.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   nak_sent;
-  logic                   hdr_cred_take;
-  logic                   nak_evt;
+  logic          nak_sent;
+  logic          hdr_cred_take;
+  logic          nak_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mc_txbuf #(
+  mc_tx_path #(
       .CFG(CFG)
-  ) u_txbuf (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .link         (link),
-      .s_tvalid     (s_axis_tvalid),
-      .s_tready     (s_axis_tready),
-      .s_tdata      (s_axis_tdata),
-      .s_tkeep      (s_axis_tkeep),
-      .s_tlast      (s_axis_tlast),
-      .s_tdest      (s_axis_tdest),
-      .s_tuser      (s_axis_tuser),
-      .tx_chan_ready(tx_chan_ready),
-      .stage_valid  (stage_valid),
-      .stage_chan   (stage_chan),
-      .stage_two    (stage_two),
-      .head_lat     (head_lat),
-      .head_two_ok  (head_two_ok),
-      .byp_valid    (byp_valid),
-      .byp_req      (byp_req),
-      .byp_gnt      (byp_gnt),
-      .grant_valid  (grant_valid),
-      .grant        (grant),
-      .grant_onehot (grant_onehot),
-      .rec_out      (pack_rec),
-      .tbl_req      (tbl_req),
-      .tbl_rdata    (tbl_rdata_txbuf),
-      .tkeep_err    (events.tkeep_err)
-  );
-
-  mc_sched #(
-      .CFG(CFG)
-  ) u_sched (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .link       (link),
-      .ctrl       (ctrl),
-      .stage_valid(stage_valid),
-      .stage_chan (stage_chan),
-      .stage_two  (stage_two),
-      .head_lat   (head_lat),
-      .head_two_ok(head_two_ok),
-      .byp_valid  (byp_valid),
-      .byp_req    (byp_req),
-      .byp_gnt    (byp_gnt),
-      .grant_valid(grant_valid),
-      .grant       (grant),
-      .grant_onehot(grant_onehot),
-      .lat_pop    (pack_lat_pop),
-      .bulk_pop   (pack_bulk_pop),
-      .bulk_busy  (pack_bulk_busy),
-      .ret        (ret),
-      .tbl_req    (tbl_req),
-      .tbl_rdata  (tbl_rdata_sched)
-  );
-
-  mc_pack #(
-      .CFG(CFG)
-  ) u_pack (
-      .clk      (clk),
-      .rst_n    (core_rst_n),
-      .link     (link),
-      .rec_in   (pack_rec),
-      .lat_pop  (pack_lat_pop),
-      .bulk_pop (pack_bulk_pop),
-      .bulk_busy(pack_bulk_busy),
-      .pay_valid(pay_valid),
-      .pay_ready(pay_ready),
-      .pay_data (pay_data)
-  );
-
-  mc_replay #(
-      .CFG(CFG)
-  ) u_replay (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .link       (link),
-      .ctrl       (ctrl),
-      .pay_valid  (pay_valid),
-      .pay_ready  (pay_ready),
-      .pay_data   (pay_data),
-      .ret        (ret),
-      .txf_valid  (txf_valid),
-      .txf_ready  (txf_ready),
-      .txf        (txf),
-      .retrain_req(retrain_req),
-      .replay_evt (events.replay),
-      .limit_evt  (events.replay_limit)
-  );
-
-  mc_pack_framer #(
-      .CFG(CFG)
-  ) u_framer (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .link         (link),
-      .txf_valid    (txf_valid),
-      .txf_ready    (txf_ready),
-      .txf          (txf),
-      .exp_seq      ('0),
-      .nak_req      (1'b0),
-      .nak_sent     (nak_sent),
-      .hdr_cred     ('0),
-      .hdr_cred_take(hdr_cred_take),
-      .flit_valid   (tx_flit_valid),
-      .flit_ready   (tx_flit_ready),
-      .flit         (tx_flit),
-      .flit_evt     (events.flit_tx),
-      .data_evt     (events.data_tx),
-      .nak_evt      (nak_evt)
+  ) u_tx_path (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .link           (link),
+      .ctrl           (ctrl),
+      .s_tvalid       (s_axis_tvalid),
+      .s_tready       (s_axis_tready),
+      .s_tdata        (s_axis_tdata),
+      .s_tkeep        (s_axis_tkeep),
+      .s_tlast        (s_axis_tlast),
+      .s_tdest        (s_axis_tdest),
+      .s_tuser        (s_axis_tuser),
+      .tx_chan_ready  (tx_chan_ready),
+      .ret            (ret),
+      .exp_seq        ('0),
+      .nak_req        (1'b0),
+      .nak_sent       (nak_sent),
+      .hdr_cred       ('0),
+      .hdr_cred_take  (hdr_cred_take),
+      .flit_valid     (tx_flit_valid),
+      .flit_ready     (tx_flit_ready),
+      .flit           (tx_flit),
+      .retrain_req    (retrain_req),
+      .tbl_req        (tbl_req),
+      .tbl_rdata_txbuf(tbl_rdata_txbuf),
+      .tbl_rdata_sched(tbl_rdata_sched),
+      .stat_beat      (tx_beat),
+      .tkeep_evt      (events.tkeep_err),
+      .replay_evt     (events.replay),
+      .limit_evt      (events.replay_limit),
+      .flit_evt       (events.flit_tx),
+      .data_evt       (events.data_tx),
+      .nak_evt        (nak_evt)
   );
 
   // ===========================================================================
@@ -285,28 +189,19 @@ module mc_top_tx
   // ===========================================================================
 
   // Sideband frames dropped for a bad CRC or type count as crc_err here
-  assign events.flit_rx    = 1'b0;
-  assign events.crc_err    = sb_crc_err;
-  assign events.seq_err    = 1'b0;
-  assign events.nak_tx     = 1'b0;
-  assign events.nak_rx     = ret.valid && ret.nak;
-  assign events.rec_drop   = 1'b0;
+  assign events.flit_rx       = 1'b0;
+  assign events.crc_err       = sb_crc_err;
+  assign events.seq_err       = 1'b0;
+  assign events.nak_tx        = 1'b0;
+  assign events.nak_rx        = ret.valid && ret.nak;
+  assign events.rec_drop      = 1'b0;
   assign events.rec_drop_chan = '0;
-  assign events.marker_err = 1'b0;
-  assign events.data_rx    = 1'b0;
+  assign events.marker_err    = 1'b0;
+  assign events.data_rx       = 1'b0;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-
-  // Statistics tap at the AXI4-Stream input
-  mc_stat_beat_t tx_beat;
-
-  assign tx_beat.valid   = s_axis_tvalid && s_axis_tready;
-  assign tx_beat.chan    = s_axis_tdest;
-  assign tx_beat.keep    = s_axis_tkeep;
-  assign tx_beat.last    = s_axis_tlast;
-  assign tx_beat.aborted = 1'b0;
 
   mc_csr #(
       .CFG (CFG),
