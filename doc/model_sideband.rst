@@ -57,8 +57,9 @@ toggle returns, training body
 crosses
 acknowledge sampled               The Gray-coded E reaches the sideband domain
 entry of another epoch dropped    The framer discards the head of the credit FIFO
-frame sent                        Normal frame when the first-frame rule allows it,
-                                  training frame otherwise
+frame sent                        Once the training body has crossed since the last
+                                  reset, a normal frame when the first-frame rule
+                                  allows it and a training frame otherwise
 frame arrives                     Dropped if no sync follows it, otherwise
                                   acknowledge, NAK and credit update applied, or
                                   a training frame handled
@@ -71,13 +72,15 @@ reset of either sideband domain   ``sb_rst_n`` of ``mc_top_rx`` clears the frame
                                   ``mc_top_tx`` loses the frames in flight
 ================================= =================================================
 
-A frame is normal when the sampled acknowledge is ready, train_en is low in
-the sideband domain, and the credit FIFO has delivered an entry since the last
-reset or holds one now. It carries the sampled acknowledge, the NAK flag when
-a NAK has crossed, and the entry at the head of the credit FIFO. A training
-frame carries a zero body until the training body has crossed after a reset,
-then a ready exchange message while ``mc_top_rx`` is active and a training
-message otherwise.
+No frame is sent after a reset of either sideband domain until the training
+body has crossed again. A frame is then normal when the sampled acknowledge is
+ready, train_en is low in the sideband domain, and the credit FIFO has
+delivered an entry since the last reset or holds one now. It carries the
+sampled acknowledge, the NAK flag when a NAK has crossed, and the entry at the
+head of the credit FIFO. A training frame carries a ready exchange message
+while ``mc_top_rx`` is active and a training message otherwise. The model
+keeps the zero body that a reset leaves in the body register, so that a frame
+sent without the rule shows as one.
 
 2. Checks
 =========
@@ -101,6 +104,10 @@ stale limit accepted after               No credit update taken before an initia
 initialization                           reaches ``mc_txcred`` after it
 accepted limit moves backward            No update reaches ``mc_txcred`` after a later
                                          update of its channel
+active transmitter retrains on a zero    No training frame with a zero body reaches an
+body                                     active ``mc_top_tx``. The core of ``mc_top_rx`` is
+                                         never reset here, so a zero body can only come
+                                         from a sideband reset, which must not retrain
 only delivered flits are released        (E - A) <= (N - A) while both are active in one
                                          epoch
 link makes progress (liveness)           From every state a state is reachable in which
@@ -142,19 +149,21 @@ the cases of interest are reached.
 ============================================= ================================
 Run                                           Result
 ============================================= ================================
-``make model``                                No error found, 305,435 states,
-                                              2,146,394 rules fired, 6 s
-Cover: training frame with a zero body        Hit 4,560 times
-reaches an active transmitter
-Cover: update of the previous epoch waits at  Hit 14,670 times
+``make model``, sideband model                No error found, 248,721 states,
+                                              1,776,592 rules fired, 5 s
+Cover: training frame reaches an active       Hit 14,896 times
+transmitter
+Cover: framer waits for the training body     Hit 1,752 times
+after a reset
+Cover: update of the previous epoch waits at  Hit 11,934 times
 the framer
 Cover: cut frame reaches mc_sbfc_rx of an     Hit 40,880 times
 active transmitter
-Cover: NAK frame on the wire while the        Hit 39,303 times
+Cover: NAK frame on the wire while the        Hit 29,003 times
 transmitter trains
 ============================================= ================================
 
-On a machine busy with other jobs the same run took up to 38 s.
+The run took 10 s of wall time on the shared machine, compilation included.
 
 4. Decisions
 ============
@@ -241,6 +250,8 @@ follows directly                           after 69 states                      
                                                                                 ``top_b.sb_reset_no_retrain``
 train_en falls before the epoch bit has    No error (391,607 states)            ``top_b.tx_reset_held``
 crossed
+Frame sent before the training body has    "active transmitter retrains on a    ``unit.sbfc`` (framer core reset
+crossed after a reset                      zero body" after 3,668 states        held past its sideband reset)
 ========================================== ==================================== ==================================
 
 The torn sample after the jump at ``link.init`` is what the first-frame rule
@@ -259,23 +270,23 @@ the old limit never reaches an active ``mc_txcred``. The safeguards are kept,
 because they protect the case that the model does not cover: a transmitter
 that applies the credit updates of the frames that complete its handshake.
 
-6.3 Retrain after a sideband reset
-----------------------------------
+6.3 Training body after a sideband reset
+----------------------------------------
 
 A reset of the sideband domain of ``mc_top_rx`` clears the crossing of the
-training body, and the framer sends training frames until a normal frame is
-allowed again. If such a frame leaves before the body has crossed again, it
-carries a zero body, and an active ``mc_top_tx`` retrains on it. The model
-reaches this state (cover above). The chapter Build B Sideband (sections 3.2
-and 6) does not say whether the body crosses again before the first frame
-after a reset, so ``mc_sbfc_tx`` was read for it. The body handshake restarts
-when the crossing leaves reset and normally completes a few sideband cycles
-before the framer chooses the body of its first frame, so the RTL avoids the
-retrain by a margin of a few cycles rather than by a rule. The retrain itself
-loses no data, because a retrain keeps every counter. The test to write is a
-reset of ``sb_rst_n`` at ``mc_top_rx`` in mid-traffic at several phases of the
-sideband clock, checking that the retrain count of ``mc_top_tx`` does not
-change.
+training body. An earlier revision of ``mc_sbfc_tx`` kept sending training
+frames after such a reset and relied on the body crossing a few sideband
+cycles before the framer chose its first frame. Had the body been late, the
+frame would have carried a zero body and an active ``mc_top_tx`` would have
+retrained on it. The model reached that state.
+
+The framer now leaves its frame slots empty until the body has crossed after
+the reset (chapter Build B Sideband, section 3.2), and the rule "frame sent"
+of the model needs the crossed body. The model then finds no zero body at an
+active transmitter, and the cover of the framer waiting for the body shows
+that the state before the crossing is reached. The seeded fault of section
+6.1 removes the rule and fails the check "active transmitter retrains on a
+zero body".
 
 6.4 Frames cut by a sideband reset
 ----------------------------------

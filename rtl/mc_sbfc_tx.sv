@@ -155,18 +155,27 @@ module mc_sbfc_tx
   // ===========================================================================
 
   mc_sb_body_t train_sent;
+  logic        train_primed;
   logic        train_ready;
   logic        train_change;
   logic        train_arrive;
   mc_sb_body_t train_cross;
   mc_sb_body_t train_body_sb;
+  logic        train_loaded;
   logic        train_en_sb;
 
-  assign train_change = train_body != train_sent;
+  // The first body after a reset crosses even when it equals the reset
+  // value of train_sent, because no frame leaves until one has arrived.
+  assign train_change = (train_body != train_sent) || !train_primed;
 
   always_ff @(posedge clk or negedge core_cross_rst_n) begin
-    if (!core_cross_rst_n) train_sent <= '0;
-    else if (train_change && train_ready) train_sent <= train_body;
+    if (!core_cross_rst_n) begin
+      train_sent   <= '0;
+      train_primed <= 1'b0;
+    end else if (train_change && train_ready) begin
+      train_sent   <= train_body;
+      train_primed <= 1'b1;
+    end
   end
 
   mc_sync_handshake #(
@@ -186,8 +195,13 @@ module mc_sbfc_tx
   );
 
   always_ff @(posedge sb_clk or negedge sb_cross_rst_n) begin
-    if (!sb_cross_rst_n) train_body_sb <= '0;
-    else if (train_arrive) train_body_sb <= train_cross;
+    if (!sb_cross_rst_n) begin
+      train_body_sb <= '0;
+      train_loaded  <= 1'b0;
+    end else if (train_arrive) begin
+      train_body_sb <= train_cross;
+      train_loaded  <= 1'b1;
+    end
   end
 
   mc_sync_bit #(
@@ -290,7 +304,7 @@ module mc_sbfc_tx
     else if (cred_current) cred_seen <= 1'b1;
   end
 
-  assign normal_ok = ack_loaded && (cred_seen || cred_current) && !train_en_sb;
+  assign normal_ok = train_loaded && ack_loaded && (cred_seen || cred_current) && !train_en_sb;
 
   // ===========================================================================
   // Frame build
@@ -299,6 +313,7 @@ module mc_sbfc_tx
   logic         [FrameBeatW-1:0] beat;
   logic                          prep;
   logic                          load;
+  logic                          fill_q;
   logic                          started;
   mc_sb_type_e                   type_q;
   mc_sb_body_t                   body_q;
@@ -331,14 +346,19 @@ module mc_sbfc_tx
     end
   end
 
+  // A frame slot stays empty until the training body has crossed after a
+  // reset of the crossing. Sync and data stay low for the slot, and the
+  // deframer drops the frame before it for the missing sync.
   always_ff @(posedge sb_clk or negedge sb_local_rst_n) begin
     if (!sb_local_rst_n) begin
       beat   <= '0;
+      fill_q <= 1'b0;
       type_q <= SB_NONE;
       body_q <= '0;
     end else begin
       beat <= beat + 1'b1;
       if (prep) begin
+        fill_q <= train_loaded;
         type_q <= type_next;
         body_q <= body_next;
       end
@@ -367,8 +387,8 @@ module mc_sbfc_tx
       started <= 1'b0;
       shift_q <= '0;
     end else if (load) begin
-      started <= 1'b1;
-      shift_q <= frame;
+      started <= fill_q;
+      shift_q <= fill_q ? frame : '0;
     end else begin
       shift_q <= shift_q >> (2 * SbWires);
     end
@@ -428,6 +448,10 @@ module mc_sbfc_tx
   a_no_stale_pair :
   assert property (@(posedge sb_clk) disable iff (!sb_cross_rst_n)
       prep && normal_ok && cred_pop |-> cred_head.epoch == epoch_sb);
+
+  a_empty_slot :
+  assert property (@(posedge sb_clk) disable iff (!sb_local_rst_n)
+      prep && !train_loaded |=> !fill_q);
 
   a_type_known :
   assert property (@(posedge sb_clk) disable iff (!sb_local_rst_n)

@@ -90,9 +90,11 @@ two sideband cycles after its values were sampled.
 3.2 Frame Type
 --------------
 
-The framer sends a normal frame when the three conditions below hold in beat
+The framer sends a normal frame when the four conditions below hold in beat
 6, and a training frame otherwise.
 
+- The training body has crossed into the sideband domain since the crossing
+  left reset.
 - The acknowledge synchronizer has run for four sideband cycles since the
   crossing left reset and since ``train_en`` was last seen high.
 - The credit FIFO has delivered at least one entry since it left reset, or
@@ -103,8 +105,18 @@ A normal frame carries the synchronized acknowledge, the NAK flag and, when
 the credit FIFO holds an entry, both updates of that entry (type 0x3).
 Without an entry it is an acknowledge-only frame (type 0x1). Type 0x2 is
 never sent by this framer, but the deframer accepts it. A training frame
-carries the last ``train_body`` that crossed into the sideband domain, which
-is zero after a reset of either domain until the core offers it again.
+carries the last ``train_body`` that crossed into the sideband domain.
+
+After a reset of either domain the training body register holds zero, which
+an active ``mc_top_tx`` would take as a reason to retrain. No frame leaves
+until the body has crossed again. A frame slot whose beat 6 comes before the
+crossing stays empty, with sync and data low for its eight cycles, and the
+deframer drops the frame before it for the missing sync. The core side hands
+``train_body`` to the handshake once after every reset, even when it equals
+the reset value, and again whenever it changes. A training frame therefore
+always carries a body that the core offered after the last reset. The first
+frame after the later release of the two resets starts at the pins within 6
+core cycles plus 18 sideband cycles (about 162 ns).
 
 3.3 Acknowledge
 ---------------
@@ -209,12 +221,13 @@ outputs stay low.
 ================== ============================================================================
 Reset              Effect
 ================== ============================================================================
-mc_sbfc_tx rst_n   Crossings and credit FIFO cleared. The framer keeps running and sends
-                   training frames until a normal frame is allowed again (section 3.2).
+mc_sbfc_tx rst_n   Crossings and credit FIFO cleared. The framer keeps running with empty
+                   frame slots until the training body has crossed again, then sends
+                   training frames until a normal frame is allowed (section 3.2).
 mc_sbfc_tx         Framer cleared. Outputs are low, the forwarded clock keeps running, and
 sb_rst_n           the first frame starts eight cycles after the reset leaves, so the frame
                    cut by the reset is dropped by the deframer. Crossings and credit FIFO
-                   cleared.
+                   cleared, so the first frame also waits for the training body.
 mc_sbfc_rx rst_n   Frame FIFO, on both sides, and outputs cleared. Frames arriving meanwhile
                    are lost.
 mc_sbfc_rx         Assembly and frame FIFO cleared. The deframer waits for the next sync.
@@ -329,6 +342,10 @@ Each seed runs the phases below in order.
 - Each of the four resets alone in mid-traffic, in random order, with
   ``nak_req`` high during the reset so that a NAK is offered in the first
   cycle after it, and a retrain between the second and third reset.
+- Four resets of both framer domains in which the core reset is held 1 to 3
+  us past the sideband reset, so that the framer runs while the training
+  body cannot cross, each followed by a sideband reset of the framer released
+  50 to 400 ps ahead of a sideband edge.
 - ``exp_seq`` moving every cycle with frequent NAKs, then a drain.
 
 The testbench checks that every acknowledge is a value ``exp_seq`` held, never
@@ -337,30 +354,42 @@ taken is on the wire exactly once and arrives exactly once unless its frame
 was corrupted or lost to a receive-side reset. Every credit pair taken is on
 the wire once and in order, and arrives unless its frame was corrupted. No
 pair taken before a ``link.init`` or a transmit-side reset is sent after it. In
-phases without resets the dropped frames equal the corrupted ones. No
+phases without resets the dropped frames equal the corrupted ones. Every
+training frame on the wire carries a body offered since the last reset of the
+transmit side, checked both at the wire and at the deframer output. No frame
+starts later than 12 sideband cycles after the framer core reset falls while
+that reset is held, and the first frame after each transmit-side reset starts
+within the bound of section 3.2. At least 40 frame slots per seed must have
+been held empty, and the frame after every transmit-side reset checked. No
 transfer is accepted during a reset, and the held acknowledge never changes
 without a good frame. The concurrent assertions of both modules and of their
 wrappers run in every test.
 
 The results below were measured by ``make JOBS=2 unit U=sbfc``.
 
-==== =============== ========== ========== ============ ============ ========
-Seed Sideband clock  Wire       Frames     Corrupted    Generated    Result
-                                                        and dropped
-==== =============== ========== ========== ============ ============ ========
-1    125.1 MHz       4.3 ns     2,432      116          79           Pass
-2    125.0 MHz       4.8 ns     2,419      125          96           Pass
-3    124.9 MHz       0.7 ns     2,427      142          92           Pass
-4    124.9 MHz       1.5 ns     2,415      121          80           Pass
-5    125.1 MHz       3.0 ns     2,414      121          73           Pass
-==== =============== ========== ========== ============ ============ ========
+==== =============== ========== ========== ============ ============ ============ ========
+Seed Sideband clock  Wire       Frames     Corrupted    Generated    Slots held   Result
+                                                        and dropped  empty
+==== =============== ========== ========== ============ ============ ============ ========
+1    125.1 MHz       4.3 ns     2,879      128          79           135          Pass
+2    125.0 MHz       4.8 ns     2,851      125          96           121          Pass
+3    124.9 MHz       0.7 ns     2,871      147          92           119          Pass
+4    124.9 MHz       1.5 ns     2,882      127          80           107          Pass
+5    125.1 MHz       3.0 ns     2,876      126          73           132          Pass
+==== =============== ========== ========== ============ ============ ============ ========
 
-Frames counts the frames sent by the framer. Seed 5 starts the sideband
+Frames counts the frames sent by the framer, and Slots held empty the frame
+slots during the held core resets. Seed 5 starts the sideband
 clock 2,777 ps after the clocks are enabled, with a half period of
 3,996 ps, as the build B acknowledge crossing test does with seed 3.
 
 Seeds 6 to 124 were also run once by hand and passed before the cut heads
-were added to the generator, and seeds 6 to 40 were run again after.
+were added to the generator, and seeds 6 to 40 were run again after. The
+revision of ``mc_sbfc_tx`` before the training body rule fails the test on
+all five seeds, with training frames of a zero body on the wire. So does the
+rule removed alone (``fill_q`` set in every slot), by assertion
+``a_empty_slot`` and, with that assertion removed, by the checks of the
+testbench.
 Verilator ``-Wall`` lint, slang and the Yosys structural checks of ``make
 elab`` were run on both modules alone. The blocks are not yet part of a shipped top, so ``make lint``
 and ``make elab`` do not cover them.
@@ -388,16 +417,17 @@ meet their port budgets with 496 ps and 391 ps to spare.
 11. Limitations
 ===============
 
-- The readiness conditions of section 3.2 cannot be seen failing in the unit
-  testbench, because the eight idle cycles after a framer reset already exceed
-  the synchronizer load time, and the core reset returns ``exp_seq`` to zero
-  with the Gray register.
+- The acknowledge and credit conditions of section 3.2 cannot be seen
+  failing in the unit testbench, because the eight idle cycles after a
+  framer reset already exceed the synchronizer load time, and the core reset
+  returns ``exp_seq`` to zero with the Gray register.
 - A NAK taken just before a reset of either domain is lost. The NAK timer
   covers it.
 - While normal frames are held back, training frames are sent even with
-  ``train_en`` low, and after a crossing reset they carry a zero body. The
-  training logic of ``mc_top_tx`` must ignore a training frame that it does
-  not expect.
+  ``train_en`` low. The training logic of ``mc_top_tx`` must ignore a ready
+  exchange frame while it is active.
+- During a core reset of ``mc_top_rx`` the sideband carries no frame, and the
+  last frame before it is dropped for the missing sync.
 - The last good frame before a reset of ``sb_rst_n`` is dropped, because no
   sync follows it.
 - The project constraints do not yet hold the sideband clocks or the

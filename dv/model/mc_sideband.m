@@ -490,9 +490,11 @@ begin
   clear_fifo();
 end;
 
--- One frame every eight sideband cycles
+-- One frame every eight sideband cycles. No frame leaves before the training
+-- body has crossed since the reset, so a training frame never carries the
+-- zero body that the reset left in the register.
 rule "frame sent"
-  settled & wire_cnt < FRAMES &
+  settled & body_set & wire_cnt < FRAMES &
   !(fifo_full & (fifo.epoch % 2 = 1) != sb_bit)
 ==>
 var f: frame_t;
@@ -559,6 +561,9 @@ begin
     end;
   elsif f.kind = F_TRAIN then
     if tx_active then
+      -- mc_top_rx is not reset here, so a zero body can only be left by a
+      -- sideband reset, which must not retrain the link
+      assert f.body != B_ZERO "active transmitter retrains on a zero body";
       if f.body != B_READY then
         tx_active := false;
         tx_ready  := false;
@@ -707,9 +712,12 @@ liveness "link makes progress"
   tx_active & rx_active & !rx_train & tx_epoch = rx_epoch &
   tx_a = tx_n & rx_e = tx_n;
 
-cover "training frame with a zero body reaches an active transmitter"
+cover "training frame reaches an active transmitter"
   tx_active & wire_cnt > 0 &
-  (wire[0].kind = F_TRAIN ? wire[0].body = B_ZERO : false);
+  (wire[0].kind = F_TRAIN ? wire[0].body = B_READY : false);
+
+cover "framer waits for the training body after a reset"
+  settled & !body_set & wire_cnt < FRAMES & rx_active & !sb_train;
 
 cover "update of the previous epoch waits at the framer"
   fifo_full & fifo.epoch != rx_epoch & rx_active;

@@ -221,6 +221,19 @@ module tb_top_b;
     end
   end
 
+  // No frame starts during a core reset of mc_top_rx once the frame built
+  // before it has left, because the training body cannot cross
+  int unsigned rx_core_reset_edges;
+  always @(posedge sb_clk) begin
+    if (!rst_n[1]) begin
+      rx_core_reset_edges++;
+      if (rx_core_reset_edges > 12 && sb_tx_sync === 1'b1)
+        tb_fail("frame started at mc_top_rx during its core reset");
+    end else begin
+      rx_core_reset_edges = 0;
+    end
+  end
+
   // ===========================================================================
   // Cycle step
   // ===========================================================================
@@ -263,7 +276,66 @@ module tb_top_b;
   endfunction
 
   // rst_n falls before the first edge so that every asynchronous reset sees
-  // an edge from its random initial state
+  // an edge from its random initial state. A reset synchronizer whose input
+  // is low from time zero gets no such edge, so its output is pulsed and its
+  // chain cleared here, as the level-sensitive clear of the real flops would
+  // do. Without it, a chain that starts at ones released its flops
+  // without a clock edge when the sideband clock started late.
+  initial begin
+    force u_tx.u_rst_sync.held_n = 1'b1;
+    force u_tx.u_sb_rst_sync.held_n = 1'b1;
+    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b1;
+    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b1;
+    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b1;
+    force u_rx.u_rst_sync.held_n = 1'b1;
+    force u_rx.u_sb_rst_sync.held_n = 1'b1;
+    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b1;
+    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b1;
+    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b1;
+    #50;
+    force u_tx.u_rst_sync.held_n = 1'b0;
+    force u_tx.u_sb_rst_sync.held_n = 1'b0;
+    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b0;
+    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b0;
+    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b0;
+    force u_rx.u_rst_sync.held_n = 1'b0;
+    force u_rx.u_sb_rst_sync.held_n = 1'b0;
+    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b0;
+    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b0;
+    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b0;
+    force u_tx.u_rst_sync.chain = '0;
+    force u_tx.u_sb_rst_sync.chain = '0;
+    force u_tx.u_sbfc_rx.u_sb_local_rst.chain = '0;
+    force u_tx.u_sbfc_rx.u_sb_cross_rst.chain = '0;
+    force u_tx.u_sbfc_rx.u_core_cross_rst.chain = '0;
+    force u_rx.u_rst_sync.chain = '0;
+    force u_rx.u_sb_rst_sync.chain = '0;
+    force u_rx.u_sbfc_tx.u_core_cross_rst.chain = '0;
+    force u_rx.u_sbfc_tx.u_sb_cross_rst.chain = '0;
+    force u_rx.u_sbfc_tx.u_sb_local_rst.chain = '0;
+    #10;
+    release u_tx.u_rst_sync.chain;
+    release u_tx.u_sb_rst_sync.chain;
+    release u_tx.u_sbfc_rx.u_sb_local_rst.chain;
+    release u_tx.u_sbfc_rx.u_sb_cross_rst.chain;
+    release u_tx.u_sbfc_rx.u_core_cross_rst.chain;
+    release u_rx.u_rst_sync.chain;
+    release u_rx.u_sb_rst_sync.chain;
+    release u_rx.u_sbfc_tx.u_core_cross_rst.chain;
+    release u_rx.u_sbfc_tx.u_sb_cross_rst.chain;
+    release u_rx.u_sbfc_tx.u_sb_local_rst.chain;
+    release u_tx.u_rst_sync.held_n;
+    release u_tx.u_sb_rst_sync.held_n;
+    release u_tx.u_sbfc_rx.u_sb_local_rst.held_n;
+    release u_tx.u_sbfc_rx.u_sb_cross_rst.held_n;
+    release u_tx.u_sbfc_rx.u_core_cross_rst.held_n;
+    release u_rx.u_rst_sync.held_n;
+    release u_rx.u_sb_rst_sync.held_n;
+    release u_rx.u_sbfc_tx.u_core_cross_rst.held_n;
+    release u_rx.u_sbfc_tx.u_sb_cross_rst.held_n;
+    release u_rx.u_sbfc_tx.u_sb_local_rst.held_n;
+  end
+
   initial begin
     join_sideband();
     for (int i = 0; i < 2; i++) begin

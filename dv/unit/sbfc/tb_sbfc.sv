@@ -297,6 +297,12 @@ module tb_sbfc;
   int unsigned                wire_naks;
   longint                     last_tx_sb_reset;
   wire_t                      wire_q           [        $];
+  logic                       tx_quiet;
+  longint                     tx_core_fall;
+  longint                     last_sync;
+  int                         wire_train_index;
+  int unsigned                held_slots;
+  int unsigned                first_frames;
 
   function automatic logic [SbFrameW-1:0] pick_error();
     logic        [SbFrameW-1:0] pattern;
@@ -368,6 +374,14 @@ module tb_sbfc;
       end else if (frame.ftype != SB_CRED0) begin
         fail("the framer sent a frame type it never uses");
       end
+    end else if (!gen_mode) begin
+      // A training frame carries a body offered since the last reset of the
+      // transmit side, never the value the reset left in the register
+      while (wire_train_index < train_hist.size() && train_hist[wire_train_index] != frame.body)
+      wire_train_index++;
+      if (wire_train_index >= train_hist.size())
+        fail($sformatf(
+             "training frame on the wire with body %h, not offered since the reset", frame.body));
     end
     if (!gen_mode) wire_q.push_back(entry);
   endtask
@@ -376,6 +390,10 @@ module tb_sbfc;
     if (mon_clk && sb_tx_sync) begin
       if (in_frame && nibble != 16 && !frame_aborted && $time - last_tx_sb_reset > 200_000)
         fail("sync inside a frame");
+      if (!rst_t_n && $time - tx_core_fall > quiet_bound_ps())
+        fail("frame started while the framer core is in reset");
+      if (rst_t_n && sb_rst_n) tx_quiet = 1'b0;
+      last_sync     = $time;
       in_frame      = 1'b1;
       nibble        = 0;
       frame_aborted = !sb_rst_n;
@@ -390,7 +408,7 @@ module tb_sbfc;
       if (frame_corrupt) err_pattern = pick_error();
     end else if (mon_clk && in_frame && nibble == 16) begin
       in_frame = 1'b0;
-      if (sb_rst_n && $time - last_tx_sb_reset > 200_000) fail("gap after a frame");
+      if (!tx_quiet && $time - last_tx_sb_reset > 200_000) fail("gap after a frame");
     end
     if (!sb_rst_n) frame_aborted = 1'b1;
     err_mask = '0;
@@ -404,6 +422,15 @@ module tb_sbfc;
       end
     end
   end
+
+  // A reset of either transmit domain clears the training body crossing, so
+  // the framer may leave frame slots empty until the body crosses again
+  always @(negedge rst_t_n) begin
+    tx_quiet     = 1'b1;
+    tx_core_fall = $time;
+  end
+
+  always @(negedge sb_rst_n) tx_quiet = 1'b1;
 
   // Sampled delay line: the clock and the monitor see the same samples, so
   // the quantization moves every edge together.
@@ -572,8 +599,7 @@ module tb_sbfc;
       end
       if (train_valid && matched) begin
         train_frames++;
-        // A crossing reset returns the body to zero until the core offers it again
-        if (train_out != '0 && !entry.generated) begin
+        if (!entry.generated) begin
           while (train_last < train_hist.size() && train_hist[train_last] != train_out)
           train_last++;
           if (train_last >= train_hist.size()) fail("training body that was never offered");
@@ -596,6 +622,17 @@ module tb_sbfc;
   function automatic longint ack_bound_ps();
     return 64'(2 * tx_core_half) + 64'(2 * sb_half) * 24 + QuarterPs + wire_ps +
         64'(2 * rx_core_half) * 4 + 64'(2 * StepPs);
+  endfunction
+
+  // A frame already built may still leave after the framer core reset falls
+  function automatic longint quiet_bound_ps();
+    return 64'(2 * sb_half) * 12 + MonitorPs;
+  endfunction
+
+  // Core reset synchronizer and handshake, sideband synchronizer, wait for
+  // the frame slot, load and the output register
+  function automatic longint first_frame_bound_ps();
+    return 64'(2 * tx_core_half) * 6 + 64'(2 * sb_half) * 18 + MonitorPs;
   endfunction
 
   function automatic longint nak_bound_ps();
@@ -815,6 +852,21 @@ module tb_sbfc;
     corrupt_count = 0;
   endtask
 
+  // After a transmit-side reset ends, the first frame carries the body the
+  // core offers now and leaves within the bound
+  task automatic expect_first_frame(string what);
+    longint release_time;
+    release_time     = $time;
+    tx_disturb       = $time;
+    rx_disturb       = $time;
+    ack_disturb      = $time;
+    wire_train_index = train_hist.size() - 1;
+    #(first_frame_bound_ps());
+    if (last_sync < release_time)
+      fail($sformatf("no frame within %0d ps after the %s", first_frame_bound_ps(), what));
+    else first_frames++;
+  endtask
+
   task automatic reset_one(int unsigned which);
     longint hold;
     nak_pause = 1'b1;
@@ -831,6 +883,7 @@ module tb_sbfc;
         @(posedge clk_t);
         rst_t_n <= 1'b1;
         @(posedge clk_t);
+        expect_first_frame("transmit core reset");
       end
       1: begin
         $display("%0t: transmit sideband reset", $time);
@@ -842,6 +895,7 @@ module tb_sbfc;
         #(hold);
         sb_rst_n = 1'b1;
         last_tx_sb_reset = $time;
+        expect_first_frame("transmit sideband reset");
       end
       2: begin
         $display("%0t: receive core reset", $time);
@@ -863,6 +917,72 @@ module tb_sbfc;
       end
     endcase
     if (which < 2) tx_disturb = $time;
+    rx_disturb  = $time;
+    ack_disturb = $time;
+    #(600_000);
+    nak_pause = 1'b0;
+  endtask
+
+  // The framer core stays in reset after its sideband reset ends, so the
+  // framer runs while the training body cannot cross. Every slot must stay
+  // empty until the core leaves reset.
+  task automatic held_core_reset();
+    longint hold;
+    longint sb_release;
+    nak_pause = 1'b1;
+    #(600_000);
+    $display("%0t: framer core reset held past its sideband reset", $time);
+    #($urandom_range(0, 7999));
+    if ($urandom_range(0, 1) == 0) begin
+      sb_rst_n = 1'b0;
+      #($urandom_range(0, 7999));
+      rst_t_n = 1'b0;
+    end else begin
+      rst_t_n = 1'b0;
+      #($urandom_range(0, 7999));
+      sb_rst_n = 1'b0;
+    end
+    nak_req          = 1'b1;
+    flush_time       = $time;
+    last_tx_sb_reset = $time;
+    #($urandom_range(100_000, 600_000));
+    sb_rst_n = 1'b1;
+    last_tx_sb_reset = $time;
+    sb_release = $time;
+
+    hold = 64'($urandom_range(1_000_000, 3_000_000));
+    #(hold);
+    if (last_sync > sb_release) fail("frame sent before the training body crossed");
+    held_slots += int'(hold / (64'(16) * sb_half));
+    @(posedge clk_t);
+    rst_t_n <= 1'b1;
+    @(posedge clk_t);
+    expect_first_frame("held framer core reset");
+    tx_disturb  = $time;
+    rx_disturb  = $time;
+    ack_disturb = $time;
+    #(600_000);
+    nak_pause = 1'b0;
+  endtask
+
+  // Sideband resets of the framer released up to 400 ps ahead of a sideband
+  // edge, where its own synchronizer wins most over the core side
+  task automatic aimed_sideband_reset();
+    nak_pause = 1'b1;
+    #(600_000);
+    @(posedge sb_clk);
+    #($urandom_range(0, 7999));
+    sb_rst_n         = 1'b0;
+    nak_req          = 1'b1;
+    flush_time       = $time;
+    last_tx_sb_reset = $time;
+    #($urandom_range(100_000, 400_000));
+    @(posedge sb_clk);
+    #(2 * sb_half - $urandom_range(50, 400));
+    sb_rst_n = 1'b1;
+    last_tx_sb_reset = $time;
+    expect_first_frame("aimed sideband reset");
+    tx_disturb  = $time;
     rx_disturb  = $time;
     ack_disturb = $time;
     #(600_000);
@@ -957,6 +1077,12 @@ module tb_sbfc;
     rx_disturb       = 0;
     ack_disturb      = 0;
     last_tx_sb_reset = 0;
+    tx_quiet         = 1'b1;
+    tx_core_fall     = 0;
+    last_sync        = 0;
+    wire_train_index = 0;
+    held_slots       = 0;
+    first_frames     = 0;
     ack_lag_max      = 0;
     nak_lag_max      = 0;
     cred_lag_max     = 0;
@@ -1019,6 +1145,16 @@ module tb_sbfc;
     end
     checkpoint("resets", 1'b0);
 
+    // Frame slots while the training body cannot cross
+    repeat (4) begin
+      err_percent = 20;
+      #(2_000_000);
+      held_core_reset();
+      #(2_000_000);
+      aimed_sideband_reset();
+    end
+    checkpoint("held resets", 1'b0);
+
     // Fast acknowledge steps and NAKs
     step_percent = 100;
     nak_percent  = 40;
@@ -1050,6 +1186,10 @@ module tb_sbfc;
     if (cred_rx < 500) fail($sformatf("only %0d credit frames delivered", cred_rx));
     if (corrupt_skipped < 50) fail($sformatf("only %0d corrupted frames", corrupt_skipped));
     if (ack_lag_n < 500) fail("too few acknowledge lags measured");
+    if (held_slots < 40) fail($sformatf("only %0d frame slots held empty", held_slots));
+    if (first_frames < 10) fail($sformatf("only %0d first frames after a reset", first_frames));
+    $display("frame slots held empty by the training body rule: %0d, first frames checked: %0d",
+             held_slots, first_frames);
     if (u_tx.u_ack_sync.unresolved == 0)
       fail("the acknowledge synchronizer never sampled a change");
     $display("acknowledge sampling edges that took a changing bit as its old value: %0d",
