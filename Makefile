@@ -12,7 +12,10 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
 
-COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+# Split long functions in coverage builds. The coverage point table of
+# tb_top is one function of about 39,000 calls otherwise, and gcc takes over
+# 40 minutes on it.
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 2000)
 SIM_FLAGS  += $(COV_FLAGS)
 
 TOP_F      := rtl/mc_top_duplex.f
@@ -147,7 +150,7 @@ SYN_TOP   ?= mc_top_duplex
 SYN_UNIT  ?=
 SYN_CORES ?= 4
 SYN_WORK   = $(BUILD)/flow/$(SYN_TOP)
-SYN_F      = $(if $(SYN_UNIT),$(CURDIR)/$(SYN_WORK)/files.f,$(CURDIR)/$(TOP_F))
+SYN_F      = $(if $(SYN_UNIT),$(CURDIR)/$(SYN_WORK)/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(TOP_F)))
 ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
        MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) MC_FILES=$(SYN_F) \
        WORK_HOME=$(CURDIR)/$(SYN_WORK) NUM_CORES=$(SYN_CORES)

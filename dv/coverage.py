@@ -21,6 +21,8 @@ TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
+CODE = re.compile(r"\b(always\w*|initial|function|task)\b|\?")
+COMMENT = re.compile(r"//.*$", re.MULTILINE)
 EXCLUDE_KINDS = ("line", "if", "else", "cond_then", "cond_else")
 
 
@@ -195,7 +197,10 @@ def main():
             text = handle.read()
         source = text.split("\n")
         if name not in line_points and name not in branches:
-            if MODULE.search(text):
+            # Verilator places no point on a continuous assignment without a
+            # condition or on an instance, so such a module has no data
+            code = COMMENT.sub("", text)
+            if MODULE.search(code) and CODE.search(code):
                 problems.append(f"{name}: module without coverage data")
             else:
                 rows.append(f"{name:36s} {'no code points':>20s}")

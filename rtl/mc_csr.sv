@@ -128,10 +128,10 @@ module mc_csr
 
   function automatic logic [15:0] table_mask(mc_tbl_e tbl);
     case (tbl)
-      TBL_RESV:    return MaskResv;
-      TBL_CAP:     return MaskCap;
-      TBL_QUANTUM: return MaskQuantum;
-      default:     return MaskQuota;
+      TBL_RESV:    table_mask = MaskResv;
+      TBL_CAP:     table_mask = MaskCap;
+      TBL_QUANTUM: table_mask = MaskQuantum;
+      default:     table_mask = MaskQuota;
     endcase
   endfunction
 
@@ -565,9 +565,9 @@ module mc_csr
 
   function automatic logic stat_present(logic [2:0] counter);
     case (counter)
-      STAT_TX_PACKETS, STAT_TX_BYTES:                 return HasTx;
-      STAT_RX_PACKETS, STAT_RX_BYTES, STAT_RX_ABORTS: return HasRx;
-      default:                                        return 1'b0;
+      STAT_TX_PACKETS, STAT_TX_BYTES:                 stat_present = HasTx;
+      STAT_RX_PACKETS, STAT_RX_BYTES, STAT_RX_ABORTS: stat_present = HasRx;
+      default:                                        stat_present = 1'b0;
     endcase
   endfunction
 
@@ -575,9 +575,9 @@ module mc_csr
   function automatic logic word_present(word_t index);
     case (index)
       RegReplayTimer, RegReplayLimit, RegReleaseIdle, RegReleaseFloor, RegChanQuantum, RegChanQuota:
-      return HasTx;
-      RegNakTimer, RegShareShift, RegMarkerErrLimit, RegChanResv, RegChanCap: return HasRx;
-      default: return 1'b1;
+      word_present = HasTx;
+      RegNakTimer, RegShareShift, RegMarkerErrLimit, RegChanResv, RegChanCap: word_present = HasRx;
+      default: word_present = 1'b1;
     endcase
   endfunction
 

@@ -48,9 +48,9 @@ module mc_lane_tx
   function automatic logic [LaneIdxW-1:0] word_index(mc_width_e w, logic [PhaseW-1:0] phase,
                                                      logic [LaneIdxW-1:0] lane);
     case (w)
-      W_X4:    return {phase[0], lane[1:0]};
-      W_X2:    return {phase, lane[0]};
-      default: return lane;
+      W_X4:    word_index = {phase[0], lane[1:0]};
+      W_X2:    word_index = {phase, lane[0]};
+      default: word_index = lane;
     endcase
   endfunction
 

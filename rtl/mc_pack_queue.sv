@@ -67,15 +67,15 @@ module mc_pack_queue
 
   // Stored entries followed by the incoming records
   function automatic bytes_t pick_bytes(int unsigned index);
-    if (index < int'(store_count)) return store_bytes[index];
-    else if (index == int'(store_count)) return in_bytes[0];
-    else return in_bytes[1];
+    if (index < int'(store_count)) pick_bytes = store_bytes[index];
+    else if (index == int'(store_count)) pick_bytes = in_bytes[0];
+    else pick_bytes = in_bytes[1];
   endfunction
 
   function automatic size_t pick_size(int unsigned index);
-    if (index < int'(store_count)) return store_size[index];
-    else if (index == int'(store_count)) return in_size[0];
-    else return in_size[1];
+    if (index < int'(store_count)) pick_size = store_size[index];
+    else if (index == int'(store_count)) pick_size = in_size[0];
+    else pick_size = in_size[1];
   endfunction
 
   // ===========================================================================

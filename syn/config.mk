@@ -54,3 +54,7 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE      =
 export CORE_UTILIZATION    = 40
+
+# Hold repair aims 20 ps past zero, because the repair after clock tree
+# synthesis otherwise leaves paths a few picoseconds short once routed
+export HOLD_SLACK_MARGIN   = 20

@@ -676,6 +676,10 @@ module tb_csr;
 
   int event_rate;
   int beat_rate;
+  int err_logged;
+
+  // CRC, sequence, dropped record, marker, TKEEP and training time-out
+  localparam int ErrorEvents[6] = '{3, 4, 10, 11, 12, 13};
 
   // Events, beats and status change only on the falling edge. An input beat
   // is sent in every cycle, so a TKEEP error always has its beat.
@@ -731,6 +735,27 @@ module tb_csr;
       end
     join_none
   endtask
+
+  // Every error source for exactly the given number of edges
+  task automatic hold_errors(int cycles);
+    logic [Events-2:0] bits;
+    bits = '0;
+    foreach (ErrorEvents[k]) bits[ErrorEvents[k]] = 1'b1;
+    @(negedge clk);
+    events = event_of(bits);
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    events = '0;
+    idle(2);
+  endtask
+
+  // ERR_LOG after a clear and then the given number of errors, the first
+  // edge holding every source so that CRC_ERR (kind 0) is logged
+  function automatic logic [31:0] expect_err_log(int total);
+    logic [15:0] more;
+    more = (total - 1 > 16'hFFFF) ? 16'hFFFF : 16'(total - 1);
+    return {1'b1, 4'b0, 3'd0, 8'b0, more};
+  endfunction
 
   task automatic check_owners();
     for (int t = 0; t < Tables; t++) begin
@@ -968,6 +993,24 @@ module tb_csr;
     if (rdata !== 32'h8200_0001) fail($sformatf("ERR_LOG %08h after a drop and a TKEEP error", rdata));
     read_reg(12'h094, rdata);
     if (rdata !== 32'h0000_013C) fail($sformatf("ERR_INFO %08h for a drop beside a TKEEP error", rdata));
+
+    // Error log: the more count saturates
+    write_reg(12'h01C, 0);
+    idle(2);
+    hold_errors(10000);
+    err_logged = 6 * 10000;
+    read_reg(12'h01C, rdata);
+    if (rdata !== expect_err_log(err_logged))
+      fail($sformatf("ERR_LOG %08h after %0d errors", rdata, err_logged));
+    hold_errors(1000);
+    err_logged += 6 * 1000;
+    read_reg(12'h01C, rdata);
+    if (rdata !== expect_err_log(err_logged) || rdata[15:0] !== 16'hFFFF)
+      fail($sformatf("ERR_LOG %08h after %0d errors", rdata, err_logged));
+    hold_errors(20);
+    read_reg(12'h01C, rdata);
+    if (rdata !== 32'h8000_FFFF) fail($sformatf("ERR_LOG %08h once saturated", rdata));
+    write_reg(12'h01C, 0);
 
     // Degrade: active at x8, retrain, active again at x4
     status = '0;

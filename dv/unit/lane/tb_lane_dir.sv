@@ -63,6 +63,7 @@ module tb_lane_dir
   logic                             marker_err_evt;
   logic      [            2:0]      marker_err_lane;
   logic                             marker_fail;
+  logic      [            7:0]      err_limit;
   logic                             rx_flit_valid;
   mc_flit_t                         rx_flit;
 
@@ -106,7 +107,7 @@ module tb_lane_dir
       .width           (rx_width),
       .lane_phys       (lane_phys),
       .flit_en         (flit_en),
-      .marker_err_limit(8'd2),
+      .marker_err_limit(err_limit),
       .stream          (stream),
       .train_col       (train_col),
       .train_slot_word (train_slot_word),
@@ -158,6 +159,13 @@ module tb_lane_dir
   bit          fail_seen;
   bit          corrupt_armed;
   bit          expect_marker_err;
+  bit          corrupt_every;
+  bit          corrupt_train;
+  int unsigned train_hit_lane;
+  int unsigned train_hits;
+  bit          count_check;
+  int unsigned bad_run;
+  int unsigned phase_end;
   int          min_latency;
   int          max_latency;
 
@@ -188,6 +196,11 @@ module tb_lane_dir
         end
         mon_flits = 0;
         mon_col   = 0;
+        if (corrupt_train && flit_en) begin
+          tx_words[train_hit_lane][40] = ~tx_words[train_hit_lane][40];
+          corrupt_train = 0;
+          train_hits++;
+        end
       end else if (mon_col == 0 && mon_flits == MI) begin
         for (int p = 0; p < Lanes; p++) begin
           logic [63:0] want;
@@ -208,6 +221,9 @@ module tb_lane_dir
             err_lane_q.push_back(perm[corrupt_lane]);
           end
           markers_to_corrupt--;
+        end else if (corrupt_every) begin
+          tx_words[corrupt_lane][40] = ~tx_words[corrupt_lane][40];
+          err_lane_q.push_back(perm[corrupt_lane]);
         end
       end else begin
         mc_flit_t want_flit;
@@ -307,6 +323,20 @@ module tb_lane_dir
       marker_errs++;
     end
     if (rst_n && marker_fail) fail_seen = 1;
+
+    // A wrapping error count would drop marker_fail after 256 bad markers
+    if (rst_n && count_check) begin
+      if (marker_err_evt) bad_run++;
+      if (marker_fail !== (bad_run >= int'(err_limit)))
+        $fatal(
+            1,
+            "dir %0d: marker_fail %0b after %0d bad markers, limit %0d",
+            DIR,
+            marker_fail,
+            bad_run,
+            err_limit
+        );
+    end
     if (rst_n && train_col) begin
       if (!tb_is_train(
               train_slot_word
@@ -388,7 +418,8 @@ module tb_lane_dir
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic run_phase(int phase_num, mc_width_e width, logic [Lanes-1:0] tx_set, bit corrupt);
+  task automatic run_phase(int phase_num, mc_width_e width, logic [Lanes-1:0] tx_set, bit corrupt,
+                           bit saturate = 0, int unsigned flits = FLITS);
     int unsigned             tx_lane_of     [Lanes];
     int unsigned             n;
     int                      guard;
@@ -457,33 +488,51 @@ module tb_lane_dir
 
     // Data
     for (int k = 0; k < Lanes; k++) lane_phys[k] <= (k < int'(n)) ? 3'(perm[tx_lane_of[k]]) : '0;
-    rx_width <= width;
-    tx_width <= width;
+    rx_width  <= width;
+    tx_width  <= width;
+    err_limit <= saturate ? 8'd255 : 8'd2;
     words_now = words_of(width);
     cols_now  = Lanes / words_now;
     @(posedge clk);
     flit_en <= 1'b1;
+
+    // One training column damaged on a lane above logical lane 0 before the
+    // stream opens, which the receiver must drop
+    train_hit_lane = tx_lane_of[1+$urandom%(n-1)];
+    corrupt_train  = 1;
     wait_cycles(4);
+    guard = 0;
+    while (corrupt_train) begin
+      @(posedge clk);
+      if (++guard > 100) $fatal(1, "dir %0d: no training column to damage", DIR);
+    end
     markers_before    = markers_seen;
     marker_errs       = 0;
     fail_seen         = 0;
-    expect_marker_err = corrupt;
+    expect_marker_err = corrupt || saturate;
     if (corrupt) begin
       corrupt_low_lane = tx_lane_of[1];
       corrupt_lane     = tx_lane_of[n-1];
       if (n < 3) $fatal(1, "dir %0d: marker corruption needs three lanes", DIR);
     end
+    if (saturate) begin
+      corrupt_lane  = tx_lane_of[$urandom%n];
+      bad_run       = 0;
+      count_check   = 1;
+      corrupt_every = 1;
+    end
     phase_first = 1;
     tx_active <= 1'b1;
     sending   <= 1'b1;
     guard = 0;
-    while (sent_id < (phase_num + 1) * int'(FLITS)) begin
+    phase_end += flits;
+    while (sent_id < int'(phase_end)) begin
       @(posedge clk);
       if (corrupt && !corrupt_armed && markers_seen == markers_before + 2) begin
         markers_to_corrupt = 2;
         corrupt_armed      = 1;
       end
-      if (++guard > 100 * int'(FLITS)) $fatal(1, "dir %0d: transmit stalled", DIR);
+      if (++guard > 100 * int'(flits)) $fatal(1, "dir %0d: transmit stalled", DIR);
     end
     sending <= 1'b0;
     guard = 0;
@@ -498,21 +547,39 @@ module tb_lane_dir
     tx_active <= 1'b0;
     wait_cycles(40 + SKEW);
     if (train_cols == train_before) $fatal(1, "dir %0d: training after data not seen", DIR);
+    if (train_hits != phase_num + 1) $fatal(1, "dir %0d: training column not damaged", DIR);
     if (stream) $fatal(1, "dir %0d: stream still open after training", DIR);
-    if (markers_seen - markers_before < FLITS / MI - 1)
+    if (markers_seen - markers_before < flits / MI - 1)
       $fatal(1, "dir %0d: only %0d markers", DIR, markers_seen - markers_before);
     if (corrupt) begin
       if (marker_errs != 2) $fatal(1, "dir %0d: %0d marker errors, want 2", DIR, marker_errs);
       if (err_lane_q.size() != 0) $fatal(1, "dir %0d: corrupted marker not reported", DIR);
       if (!fail_seen) $fatal(1, "dir %0d: marker error limit not reported", DIR);
       if (marker_fail) $fatal(1, "dir %0d: marker failure not cleared", DIR);
+    end else if (saturate) begin
+      if (marker_errs != markers_seen - markers_before)
+        $fatal(
+            1,
+            "dir %0d: %0d marker errors for %0d bad markers",
+            DIR,
+            marker_errs,
+            markers_seen - markers_before
+        );
+      if (err_lane_q.size() != 0) $fatal(1, "dir %0d: corrupted marker not reported", DIR);
+      if (bad_run <= 256) $fatal(1, "dir %0d: only %0d bad markers in a row", DIR, bad_run);
     end else if (marker_errs != 0) begin
       $fatal(1, "dir %0d: %0d marker errors", DIR, marker_errs);
     end
+    count_check   = 0;
+    corrupt_every = 0;
     flit_en <= 1'b0;
     expect_marker_err = 0;
+    if (saturate) begin
+      wait_cycles(2);
+      if (marker_fail) $fatal(1, "dir %0d: marker failure held without flits", DIR);
+    end
     $display("dir %0d phase %0d width %s: %0d flits, %0d markers, latency %0d..%0d", DIR, phase_num,
-             width.name(), FLITS, markers_seen - markers_before, min_latency, max_latency);
+             width.name(), flits, markers_seen - markers_before, min_latency, max_latency);
   endtask
 
   initial begin
@@ -540,6 +607,13 @@ module tb_lane_dir
     tx_lane_slot       = '0;
     lane_phys          = '0;
     corrupt_armed      = 0;
+    corrupt_every      = 0;
+    corrupt_train      = 0;
+    train_hits         = 0;
+    count_check        = 0;
+    bad_run            = 0;
+    phase_end          = 0;
+    err_limit          = 8'd2;
     wire_is_train      = 1;
     words_now          = 8;
     cols_now           = 1;
@@ -580,6 +654,9 @@ module tb_lane_dir
     run_phase(1, W_X4, 8'b1010_0101, 1);
     run_phase(2, W_X2, 8'b0100_1000, 0);
     run_phase(3, W_X8, 8'hFF, 0);
+
+    // Every marker of one lane bad, past the saturation of its error count
+    run_phase(4, W_X8, 8'hFF, 0, 1, 300 * MI);
     if (SKEW == 0 && !GAPS && (min_latency != 3 || max_latency != 3))
       $fatal(1, "dir %0d: latency %0d..%0d, want 3", DIR, min_latency, max_latency);
     done = 1;
