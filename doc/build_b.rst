@@ -14,20 +14,24 @@ take ``CFG = mc_pkg::CFG_B``, which gives a replay buffer of 512 entries and a
 window of 511 flits. The ports are given in the interface specification
 (section 4) and the sideband frame in its section 4.3.
 
-``mc_top_tx`` contains ``mc_txbuf``, ``mc_sched`` with ``mc_txcred``,
-``mc_pack``, ``mc_replay``, ``mc_pack_framer``, the transmit half of the
-lanes and training (``mc_link_phy_tx``), the sideband deframer
-``mc_sbfc_rx`` and ``mc_csr``. ``mc_top_rx`` contains the receive half of the
-lanes and training (``mc_link_phy_rx``), ``mc_rxchk``, ``mc_rxbuf``,
-``mc_credgen``, the sideband framer ``mc_sbfc_tx`` and ``mc_csr``. The units
-are those of build A and behave as their chapters state, except where this
-chapter says otherwise.
+``mc_top_tx`` contains the transmit path ``mc_tx_path`` (``mc_txbuf``,
+``mc_sched`` with ``mc_txcred``, ``mc_pack``, ``mc_replay`` and
+``mc_pack_framer``), the transmit half of the lanes and training
+(``mc_link_phy_tx``), the sideband deframer ``mc_sbfc_rx`` and ``mc_csr``.
+``mc_top_rx`` contains the receive half of the lanes and training
+(``mc_link_phy_rx``), the receive path ``mc_rx_path`` (``mc_rxchk``,
+``mc_rxbuf`` and ``mc_credgen``), the sideband framer ``mc_sbfc_tx`` and
+``mc_csr``. The two path modules are those of build A, and ``CFG.sideband``,
+which is set in ``CFG_B``, selects the sideband return inside them. The units
+behave as their chapters state, except where this chapter says otherwise.
 
-The block diagram below shows the two tops.
+The block diagram below shows the two tops. The scheduler and credit unit
+(``sched/txcred``) belong to ``mc_tx_path`` and ``credgen`` to ``mc_rx_path``.
 
 ::
 
   mc_top_tx                                          mc_top_rx
+              [--------- mc_tx_path ----------]                                  [ mc_rx_path ]
   AXI-S in -> txbuf -> pack -> replay -> framer -> lane tx ==lanes==> lane rx -> rxchk -> rxbuf -> AXI-S out
                 ^                ^                  ^                   |          |        |
              sched/txcred <------+ ret          train_tx            train_rx    E, NAK   credgen
@@ -41,8 +45,12 @@ The block diagram below shows the two tops.
 -------------------
 
 The forward link headers carry zero in the acknowledge and both credit
-updates, and ``mc_rxchk`` of ``mc_top_rx`` ignores those fields. Flit types are
-IDLE and DATA only, because the transmitting end never sends a NAK.
+updates, because ``mc_pack_framer`` leaves those fields empty when
+``CFG.sideband`` is set and ``mc_top_tx`` ties the header fill inputs of
+``mc_tx_path`` to zero. ``mc_top_rx`` leaves the return that ``mc_rxchk``
+extracts from them unused, and ``mc_rx_path`` does not pass their NAK flag to
+``mc_credgen``. Flit types are IDLE and DATA only, because the transmitting
+end never sends a NAK.
 
 2.2 Sideband frames
 -------------------
@@ -89,11 +97,16 @@ The rules below hold for the return path.
   whenever that FIFO is empty, about once per frame, so a pair never waits
   behind another. The framer drops pairs taken before the last ``link.init``
   of ``mc_top_rx``, so that no limit of the old epoch reaches the new one.
-- After a reset of either of its domains, ``mc_top_rx`` sends no normal frame
-  until the acknowledge synchronizer holds a real value and the credit FIFO
-  has supplied a pair of real updates. After training it waits for the
-  synchronizer alone. The sideband chapter gives the rule (section 3.2), and
-  training frames are sent in the meantime.
+- After a reset of either of its domains, ``mc_top_rx`` sends no frame at all
+  until the training body has crossed into the sideband domain again, so a
+  training frame never carries the zero body left by the reset. It sends no
+  normal frame until, in addition, the acknowledge synchronizer holds a real
+  value and the credit FIFO has supplied a pair of real updates. After
+  training it waits for the synchronizer alone. The sideband chapter gives
+  the rules (section 3.2), and training frames are sent in the meantime.
+  The frame on the wire when a core reset of ``mc_top_rx`` begins is not
+  followed by a sync, so ``mc_top_tx`` drops it and counts one ``crc_err``
+  (``COUNT[3]``).
 - ``mc_credgen`` receives no peer NAK in build B, because a lost sideband
   frame is not reported back. Lost updates are repaired by the calendar slots
   alone.
@@ -159,10 +172,11 @@ mc_top_tx sideband      The deframer's input registers, frame assembly and  No e
                         running, with no acknowledge or credit arriving     frame, credits with the calendar, and a lost NAK
                                                                             with the NAK timer. A reset longer than the replay
                                                                             timer times the replay limit leads to a retrain
-mc_top_rx core          Every unit returns to reset. Packets held are lost. mc_top_tx sees a training frame while active,
-                        The framer's crossings are cleared, so it sends     retrains and initializes with mc_top_rx. Its replay
-                        training frames with a zero body until training     buffer is emptied. Packets partly sent are lost at
-                        supplies a message                                  the receiver, packets not started are sent after
+mc_top_rx core          Every unit returns to reset. Packets held are lost. mc_top_tx sees no frame during the reset, then a
+                        The framer's crossings are cleared, so it sends no  training frame while active, retrains and
+                        frame until training supplies a message after the   initializes with mc_top_rx. Its replay buffer is
+                        reset                                               emptied. Packets partly sent are lost at the
+                                                                            receiver, packets not started are sent after
                                                                             initialization
 mc_top_rx sideband      The framer returns to reset and its crossings are   As a sideband reset of mc_top_tx. The first normal
                         cleared. The forwarded clock keeps running, and     frame follows the rule of section 2.2
@@ -212,8 +226,8 @@ Path                                             Computed   Measured (make unit 
 ================================================ ========== ============================
 Receiver's E advances to its acknowledge at       70         65
 mc_replay of mc_top_tx
-NAK request of mc_rxchk to the NAK at mc_replay   70         62
-Bad lane word at mc_top_rx to the NAK at          76         68
+NAK request of mc_rxchk to the NAK at mc_replay   70         65
+Bad lane word at mc_top_rx to the NAK at          76         71
 mc_replay
 Credit pair taken by the framer to mc_txcred      70         58
 Freed cell to its credit at mc_txcred, 8          181        not measured
@@ -257,7 +271,10 @@ channels. The scheduler counts the pack queue pops in the cycle they arrive
 7. Verification
 ===============
 
-Two tests cover build B in this release.
+Build B is covered by two unit testbenches, listed below, and by the build B
+top-level suite of the verification chapter (section 6), which joins both tops
+through the lane model and a sideband model and checks them against the same
+reference model as build A.
 
 ================ =================================================================
 Test             Stimulus and checks
@@ -293,8 +310,8 @@ The rumur link model (``make model``) covers build A, and the sideband model
 of the Build B Sideband Model chapter covers the return path of build B at
 message level: the frame order, the order of the crossings, the epoch of the
 credit FIFO, a reset of either sideband domain and the frame cut by a reset
-of ``mc_top_rx``. Neither models the frame
-cadence, the lag of the training body crossing, the settle time after
-``link.init``, credit values or a reset of a core domain. The planned tests
-of the verification chapter (section 6) have not been written, and the build B statistics and credit-return bound
-have not been measured.
+of ``mc_top_rx``, and the wait of the framer for the training body after a
+reset. Neither models the frame cadence, the settle time after ``link.init``,
+credit values or a reset of a core domain. The statistics
+and the acknowledge, NAK and credit-return bounds of build B are measured by
+that suite (verification chapter, section 6.3).

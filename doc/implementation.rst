@@ -68,6 +68,24 @@ iteration, whose write priority pass does not finish. Indexed updates are
 therefore written as an AND of two predecoded halves of the index, in
 generate loops.
 
+1.3 Hierarchy
+-------------
+
+Each top is read from its own file list and instantiates the modules listed
+in the table below. The transmit units sit in ``mc_tx_path`` and the receive
+units in ``mc_rx_path``, so the same two modules are synthesized in both
+builds. ``rtl/mc_build_b.f`` lists both build B tops for the testbench.
+
+============== ======================= ==========================================================
+Top            File list               Modules instantiated
+============== ======================= ==========================================================
+mc_top_duplex  ``rtl/mc_top_duplex.f`` mc_sync_reset, mc_tx_path, mc_link_phy, mc_rx_path, mc_csr
+mc_top_tx      ``rtl/mc_top_tx.f``     mc_sync_reset (core and sideband), mc_sbfc_rx, mc_tx_path,
+                                       mc_link_phy_tx, mc_csr
+mc_top_rx      ``rtl/mc_top_rx.f``     mc_sync_reset (core and sideband), mc_link_phy_rx,
+                                       mc_rx_path, mc_sbfc_tx, mc_csr
+============== ======================= ==========================================================
+
 2. Constraints
 ==============
 
@@ -153,9 +171,9 @@ mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228
 mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
 mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
 mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
-mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            221,589  19,369 -775.1   655.8
-mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            363,217  51,675 -364.2   458.6
-mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            289,909  28,285 -1,691.2 -685.4
+mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            225,830  19,369 -369.1   646.4
+mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            367,780  52,379 -249.9   653.8
+mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            314,689  28,286 -532.5   -411.9
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
@@ -168,20 +186,12 @@ macro (2,751.9 um2 of their areas of 21,467 and 20,476 um2). ``mc_txbuf`` holds
 16 register file macros in 69,585 um2.
 
 Every register-to-register path in the table meets 3,000 ps at the slow
-corner. Three figures are port paths of units measured on their own. In
+corner except in ``mc_rxbuf``. A unit measured on its own charges a path from
+an input port to an output port with both 1,200 ps budgets. In
 ``mc_sched_rr`` the path from ``req_second`` to ``idx`` has 13 cells, about
-640 ps of logic, between the two 1,200 ps port budgets, and inside ``mc_sched``
-it is not a port path. In ``mc_txcred`` the worst path runs from ``busy`` to
-``rel_valid`` between the two port budgets. In ``mc_txbuf`` the worst path,
--187.8 ps, runs from ``s_tdest`` through the 256-way read of the incoming
-beat's channel state and the quota charge of held beats into every
-``tx_chan_ready`` flip-flop. ``s_tdest`` comes from the user side, so no
-register of another unit shortens it. The next paths, -144.2 ps from
-``grant_onehot`` and -121.7 ps from the grant fields, run through the bank mask
-and the cell allocator into a write enable of the cell header file. Both are
-listed as known issues. The one-hot grant register that ``mc_sched`` now
-drives removed the buffer chain on the grant channel, which gave -557.2 ps
-before.
+640 ps of logic, between the two budgets, and inside ``mc_sched`` it is not a
+port path. In ``mc_txcred`` the worst path runs from ``busy`` to
+``rel_valid`` between the two budgets.
 
 The ``mc_credgen`` figure is for its banked credit state: eight
 ``mc_credgen_bank`` modules of 32 channels each hold the registers and tables,
@@ -193,35 +203,33 @@ registered update channel through the window read, the rule and the channel's
 placement is thin.
 
 The ``mc_txbuf`` figures are for the split unit (ingress, list, allocator,
-bank and output modules), in which the bank choice for a write is prepared
-from registers before the grant read and ``tx_chan_ready`` no longer depends
-on the read indexed by ``s_tdest``. The ``s_tdest`` path is gone from the
-worst paths, and every register-to-register path meets 3,000 ps with 458.6 ps
-to spare. The worst path, -364.2 ps and 48 cells, now runs from the
-``grant_onehot`` port through the list update into the link files of
-``mc_txbuf_link``. At the top ``grant_onehot`` comes straight from a register
-of ``mc_sched``, so the 1,200 ps input budget of the unit run overstates the
-path, but it is not shown to meet timing there. The unsplit unit gave
--187.8 ps from ``s_tdest`` and -144.2 ps from ``grant_onehot``.
+bank and output modules). Every channel decode uses ``mc_onehot``, the link and
+cell header files hold each write for one cycle behind ``mc_txbuf_rf`` with a
+read forward, and counts and quota flags are prepared for each append value.
+Every register-to-register path meets 3,000 ps with 653.8 ps to spare. The
+failing paths start at the ``grant_onehot`` port with its 1,200 ps input
+budget: -249.9 ps into the ingress state, -141.0 ps into the skid state and
+-3.7 ps into the link files. At the top ``grant_onehot`` comes straight from a
+register of ``mc_sched``, and the whole-top run of section 4.2 meets there.
 
-``mc_sched`` now keeps the per-channel counts, deficits and quanta in eight
-``mc_sched_bank`` modules and builds its pick trees in one module each, and it
-maps in 34 minutes (it includes ``mc_txcred``). Its register-to-register paths
-meet 3,000 ps with 655.8 ps to spare. The failing paths start at the ``link``
-port: -775.1 ps from ``link`` to ``byp_gnt``, a path that is combinational at
-both ends and carries both port budgets, and -574.5 ps from ``link`` into the
-deficit registers of every bank. At the top ``link`` comes from a register of
-the training unit.
+``mc_sched`` keeps the per-channel counts, deficits and quanta in eight
+``mc_sched_bank`` modules, builds its pick trees in one module each, decodes
+channels with ``mc_onehot`` and applies the link enable at the roots of the
+pick trees. Its register-to-register paths meet 3,000 ps with 646.4 ps to
+spare, and the paths from ``link`` now meet (+134.4 ps to ``byp_gnt``). The
+failing paths run from the ``bulk_busy`` and ``head_lat`` ports, which come
+from registers of ``mc_txbuf`` and ``mc_pack`` at the top, to ``byp_gnt``
+(-369.1 and -290.3 ps, combinational at both ends) and into the deficit
+registers (-247.1 ps).
 
-``mc_rxbuf`` with its reworked parser and output arbiter maps in 31 minutes
-and fails by far. Its worst register-to-register path, -685.4 ps and 78 cells,
-runs from the record register of ``mc_rxbuf_parse`` to the forward hit
-register of ``mc_rxbuf_out``, and the worst path overall, -1,691.2 ps, runs from
-the ``avail_ge1`` port through the output arbiter to the same register. Both
-need a pipeline stage between placement and the output arbiter, which the
-receive latency target of 12 cycles leaves no room for as the unit stands.
-The three runs used ``SYN_CORES=1`` on a machine that was running the
-regression at the same time.
+``mc_rxbuf`` plans the placement of both parsed records for each of the
+four outcomes of the credit check from registers, so the late check result
+only picks a plan, and it decides a forward hit by comparing channels. The run
+took 32 minutes and still fails: -411.9 ps register to register, from the
+head of the record FIFO through a plan and the link write address into the
+link selector registers (71 cells), and -532.5 ps from the ``avail_ge1`` port
+to the event outputs, both ends ports. Before this change the unit failed by
+685.4 ps register to register and 1,691.2 ps from ``avail_ge1``.
 
 4.1 Worst paths
 ---------------
@@ -245,26 +253,88 @@ there as a whole. The worst register-to-register paths keep more than
 1,600 ps of slack. The deskew buffer of ``mc_lane_rx`` accounts for most of
 its flip-flops.
 
+4.2 Whole tops
+--------------
+
+Both build B tops were synthesized whole with per-module ABC (``make synth
+SYN_TOP=<top> SYN_CORES=2 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``).
+The first runs of both used the RTL before the shared path modules and before
+this release's changes to ``mc_rxbuf``, ``mc_txbuf``, ``mc_sched``,
+``mc_rxchk``, ``mc_train_fsm`` and ``mc_sbfc_tx``. The second run of
+``mc_top_rx`` used the shared path modules and the reworked ``mc_rxbuf``, but
+not the later changes to ``mc_train_fsm`` and ``mc_sbfc_tx``. The second run
+of ``mc_top_tx`` used the RTL of this release. The results are listed in the
+table below.
+
+============= ======== ====== ====== ======== =========== ========= =======
+Top           Cells    Flops  Macros Slack ps Internal ps Wall time Peak GB
+============= ======== ====== ====== ======== =========== ========= =======
+mc_top_tx     832,188  98,314 21     198.6    198.6       1 h 30    4.8
+mc_top_tx (2) 831,068  99,020 21     178.6    178.6       0 h 54    4.8
+mc_top_rx     962,505  94,919 41     -938.4   -938.4      1 h 21    5.4
+mc_top_rx (2) 991,196  94,923 41     -316.5   -316.5      0 h 54    5.6
+============= ======== ====== ====== ======== =========== ========= =======
+
+``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
+51 cells in the second run, runs from the link state register of the training
+unit into the ingress state of ``mc_txbuf``, and the next ones from the same
+register into the deficit registers of ``mc_sched`` (+235.3 ps). The port paths that fail in the unit runs of ``mc_txbuf``
+(from ``grant_onehot``) and ``mc_sched`` (from ``link``) start at registers of
+the neighbouring units at the top and meet there.
+
+In the first run of ``mc_top_rx`` every one of the 25,096 failing endpoints
+started at the record register of ``mc_rxbuf_parse``. The worst path, 78
+cells, ran through the placement logic of ``mc_rxbuf_place`` into the forward
+beat register of ``mc_rxbuf_out``, and the same register also failed into the
+link file selects, the free list, the write data of the eight receive RAM
+macros and, through the outputs of ``mc_rxbuf``, 512 endpoints of
+``mc_credgen``. With the reworked ``mc_rxbuf`` the top fails by 316.5 ps, the
+total negative slack falls from 8,741 ns to 2,140 ns, and 14,783 endpoints
+fail, 14,271 of them in ``mc_rxbuf`` and 512 in ``mc_credgen`` (-161.0 ps). The worst path, 73
+cells, now runs from the link read address register of ``mc_rxbuf_link``
+through ``mc_rxbuf_out``, the placement plans of ``mc_rxbuf_place`` and
+``mc_rxbuf_out`` again into the link selector decoder and its registers.
+
+4.3 Layout
+----------
+
+Layout was run unit by unit with ``make pnr SYN_TOP=<module>
+SYN_UNIT=<unit>``, which takes the synthesized unit through floorplan,
+placement, clock tree, routing and the final reports at both corners. Hold
+repair aims 20 ps beyond zero slack (``HOLD_SLACK_MARGIN`` in the flow
+configuration). The results are listed in the table below.
+
+============ ======== ===================================== ======== ======== ==========
+Module       Unit     Result                                Setup ps Hold ps  DRC
+============ ======== ===================================== ======== ======== ==========
+mc_crc32     pack     Routed                                1,313.9  16.5     0
+mc_lane_tx   lane     Stopped in clock tree synthesis       \-       \-       \-
+mc_sbfc_rx   sbfc     Stopped in clock tree synthesis       \-       \-       \-
+============ ======== ===================================== ======== ======== ==========
+
+Setup slack is taken at the slow corner and hold slack at the fast corner. An
+earlier run of ``mc_crc32`` without the hold margin routed with 31 hold
+violations of at most 2.5 ps at the fast corner, and ``mc_sbfc_rx`` was run
+without the margin as well. ``mc_lane_tx`` and
+``mc_sbfc_rx`` stop when hold repair after clock tree synthesis reaches the
+flow's buffer limit, with 1,007 and 418 endpoints short by up to 74 and 70 ps.
+Most of them are flip-flop to flip-flop paths with no logic. The constraints
+apply the clock uncertainty (50 ps for the core clock, 100 ps for the sideband
+clocks) to hold checks as well as setup checks, and a direct path needs about
+that much delay added.
+
 5. Not Run
 ==========
 
 The following steps were not run:
 
-- The whole top. Three runs of ``make synth SYN_TOP=mc_top_duplex`` did not
-  finish. The first, on the unreworked RTL, was stopped after 14 minutes to
-  free memory for the unit runs. The second was still in coarse optimization
-  after about an hour and was stopped. The third, with per-module ABC on the
-  RTL with the reworked scheduler, credit and receive units but the earlier
-  staging buffer, had mapped the transmit, lane and credit queue modules when
-  the machine ran out of memory after 74 minutes in ABC of
-  ``mc_credgen_state`` (5.5 GB peak, with other jobs running). A run of
-  ``make synth SYN_TOP=mc_top_tx`` with per-module ABC was stopped after 100
-  minutes, with ABC still mapping the scheduler's pick trees, and
-  ``mc_top_rx`` was not run. A fourth run of ``make synth
-  SYN_TOP=mc_top_duplex`` with per-module ABC, on the RTL before the split
-  scheduler, credit, receive and staging buffer units, was stopped after 16
-  minutes, still in coarse synthesis at 4.2 GB, to free memory for the unit
-  runs and test builds.
-- Layout (``make pnr``), and with it setup after routing, hold at the fast
-  corner after clock tree synthesis and routing, and the router checks.
+- Synthesis of ``mc_top_duplex``. Four earlier runs did not finish: the
+  first two were stopped while the units were still being reworked, the third
+  ran out of machine memory in ABC of the unbanked credit state, and the
+  fourth was stopped after 16 minutes to free memory. The two build B tops
+  hold every data path unit of build A between them.
+- Layout of the units other than those in section 4.3, and of any top.
 - Gate-level simulation of the synthesized netlist.
+- Synthesis of ``mc_tx_path`` and ``mc_rx_path`` on their own. Their units
+  are in the results table above, and the path modules add only wiring and
+  the statistics taps.

@@ -14,20 +14,34 @@ the link never drops a packet for lack of space, and a stalled consumer blocks
 only its own channel.
 
 Build A (``mc_top_duplex``) is full duplex. Acknowledges, NAKs and credit
-updates ride the link headers of the opposite direction.
+updates ride the link headers of the opposite direction. The transmit units
+are instantiated in ``mc_tx_path`` and the receive units in ``mc_rx_path``.
+Build B uses the same two modules, ``mc_tx_path`` in ``mc_top_tx`` and
+``mc_rx_path`` in ``mc_top_rx``, and sets them apart with
+``CFG.sideband`` (the build B chapter gives the differences).
 
 .. code-block:: text
 
-   AXI-S in --> mc_txbuf --> mc_pack --> mc_replay --> mc_pack_framer --> mc_lane_tx --> PHY tx
-                  ^  |                    ^  ack,NAK       ^  ^ credits        ^
-                  |  v                    |                |  |               |
-               mc_sched + mc_txcred <-----+---- ret -------+  |          mc_train
-                                          |                   |               |
-   AXI-S out <-- mc_rxbuf <-- mc_rxchk <--+------------- mc_lane_rx <-- PHY rx
-   rx_chan_ready    |                                         |
-                    v                                         |
-               mc_credgen ------------------------------------+
-   mc_csr (APB4, statistics, interrupt) reaches every unit.
+                 mc_tx_path
+                +-------------------------------------------------------------+
+   AXI-S in --> | mc_txbuf --> mc_pack --> mc_replay --> mc_pack_framer       | --> mc_lane_tx --> PHY tx
+                |   ^ |                        ^              ^     ^         |          ^
+                |   | v                        |              |     |         |          |
+                | mc_sched, mc_txcred          |              |     |         |      mc_train
+                +-------^----------------------^--------------^-----^---------+          |
+                        |                      |              |     |                    |
+                        +-------- ret ---------+              |     | credits            |
+                                               |      E, NAK  |     |                    |
+                +------------------------------+--------------+-----+---------+          v
+   AXI-S out <- | mc_rxbuf <------------ mc_rxchk ------------+     |         | <-- mc_lane_rx <-- PHY rx
+                |   | ^                                             |         |
+                |   v |                                             |         |
+                | mc_credgen ---------------------------------------+         |
+                +-------------------------------------------------------------+
+                 mc_rx_path
+
+The lanes and training (``mc_lane_tx``, ``mc_lane_rx``, ``mc_train``) sit in
+``mc_link_phy``. ``mc_csr`` (APB4, statistics, interrupt) reaches every unit.
 
 2. Units
 ========
@@ -50,6 +64,37 @@ mc_rxbuf       Record parsing, cells, output arbiter                        2,04
 mc_credgen     Cumulative limits, changed queue, calendar, pool             Per-channel registers
 mc_csr         Registers, statistics, error log, interrupt                  Flops
 ============== ============================================================ ==========================================
+
+2.1 Hierarchy
+-------------
+
+Each top contains its own reset synchronizers, lanes and training, registers
+and, in build B, the sideband. The transmit and receive units come from the
+two path modules. The table below lists the modules that the tops instantiate.
+
+================ ================================================ =====================================
+Module           Contains                                         Used in
+================ ================================================ =====================================
+mc_tx_path       mc_txbuf, mc_sched with mc_txcred, mc_pack,      mc_top_duplex, mc_top_tx
+                 mc_replay, mc_pack_framer
+mc_rx_path       mc_rxchk, mc_rxbuf, mc_credgen                   mc_top_duplex, mc_top_rx
+mc_link_phy      mc_train_fsm, mc_train_send with mc_lane_tx,     mc_top_duplex
+                 mc_train_receive with mc_lane_rx
+mc_link_phy_tx   mc_train_fsm, mc_train_send with mc_lane_tx      mc_top_tx
+mc_link_phy_rx   mc_train_fsm, mc_train_receive with mc_lane_rx   mc_top_rx
+mc_sbfc_rx       Sideband deframer                                mc_top_tx
+mc_sbfc_tx       Sideband framer                                  mc_top_rx
+mc_csr           mc_csr_events, mc_stats                          mc_top_duplex, mc_top_tx, mc_top_rx
+mc_sync_reset    Reset synchronizer                               mc_top_duplex, mc_top_tx, mc_top_rx
+================ ================================================ =====================================
+
+The path modules add no logic of their own beyond the statistics taps at their
+AXI4-Stream ports. Inside them the builds differ only through the
+configuration struct. Besides the sizes, ``CFG.sideband`` selects the return
+path. With it set, ``mc_pack_framer`` leaves the acknowledge and credit fields
+of its headers at zero, and ``mc_rx_path`` does not pass the NAK flag of
+incoming headers to ``mc_credgen``. ``mc_top_tx`` ties the header fill inputs
+of ``mc_tx_path`` to zero, because that top receives no flits.
 
 3. Clocks, Resets and RAMs
 ==========================

@@ -277,11 +277,12 @@ replay_limit           ``REPLAY_LIMIT`` of 3 on A, every data flit of A to B hit
                        ``COUNT[8]`` must read 1, replays at least 4, retrains at
                        least 1, ``INT_STATUS`` bits 10 and 8 set, and ``irq`` high
                        with bit 10 enabled and low once it is cleared. B logs
-                       CRC_ERR with the sequence of the first hit flit. A logs one
-                       SEQ_ERR whose sequence is B's resume point, and B's first
-                       flit after the resume is idle. MORE must equal the other
-                       logged errors counted. After a clear, A's ``ERR_LOG`` and
-                       ``ERR_INFO`` read zero on a clean link
+                       CRC_ERR with the sequence of the first hit flit, and B's
+                       first flit after the resume is idle. A receives only good
+                       flits in order, so its ``ERR_LOG``, ``ERR_INFO`` and
+                       ``seq_err`` read zero. MORE must equal the other logged
+                       errors counted. After a clear, both logs read zero after
+                       1,000 loaded cycles
 replay_release_stall   ``REPLAY_TIMER`` of 300 on A and 32 bursts. In each, every
                        flit of B to A is hit for 450 cycles, so A's timer resends
                        flits that B holds, and then A's PHY ready is low for 32
@@ -388,12 +389,9 @@ new data flits at A's pins, because release records still left A after the
 drain and were on the wire when B was read. The test now compares once no new
 data flit has left A for 400 cycles, and both counts then matched (13,038).
 
-In replay_limit, seed 1, B logged CRC_ERR for flit 713, the first one hit,
-with MORE at 1,745, one less than the logged errors that its counters held. A
-logged one SEQ_ERR with sequence 694, which was B's resume point. It comes
-from the receive check when A left the active state, as the receive check
-chapter describes for flits still in its pipeline (listed as a weakness in
-``dv/tests/known_issues.txt``).
+In replay_limit, seed 1, B logged CRC_ERR for flit 706, the first one hit,
+with MORE at 1,744. A logged nothing, and B's first flit after the resume was
+idle with sequence 687.
 
 4.1 Results
 -----------
@@ -422,74 +420,96 @@ arm is a branch. The target is 90% of lines and 90% of branches over
 ``rtl/``, with every cover point hit.
 
 The report fails when a passing run wrote no data, a record cannot be parsed,
-a module of ``rtl/`` has no data, a cover property of the plan files has no
-data, or an entry of ``dv/coverage_exclude.txt`` no longer matches its source
-line or was hit. Every exclusion carries its reason in that file.
+a module of ``rtl/`` with procedural code or a condition has no data, a cover
+property of the plan files has no data, or an entry of
+``dv/coverage_exclude.txt`` no longer matches its source line or was hit.
+Every exclusion carries its reason in that file.
 
-Verilator places no line point on a continuous assignment, so the line figure
-covers procedural code only. Code in a generate branch that no build
-elaborates has no point. Verilator 5.052 never counts a case or ``if`` arm
-whose statement is a ``return`` inside a function, even when it runs. The
-report marks such lines and still counts them as missed.
+Verilator places no point on a continuous assignment without a condition or
+on an instance, so the line figure covers procedural code only, and the three
+tops and ``mc_credgen_read`` have no points. Code in a generate branch that no
+build elaborates has no point, and neither has a package function. Verilator
+5.052 never counts an ``if`` or ``case`` arm whose statement is a ``return``
+inside a function, even when it runs, so the functions of ``mc_csr``,
+``mc_lane_tx`` and ``mc_pack_queue`` assign their result instead. The report
+marks any such line that remains and counts it as missed.
 
-``make coverage`` has not completed. The coverage build of the build A
-testbench was stopped by the compiler running out of memory on a loaded
-machine, and the build B testbench did not finish compiling in 75 minutes.
-The table below gives the only figures measured, from ``dv/coverage.py`` over
-14 passing unit runs of the coverage build (lane, mem, pack, replay and csr,
-every seed of each), which reach 96.7% of lines and 98.4% of branches of the
-13 files they touch. They say nothing about the 90% target over ``rtl/``,
-which has not been shown.
+Coverage builds split generated functions at 2,000 statements
+(``--output-split-cfuncs``). Without the split, the coverage point table of
+``tb_top`` is one function of 38,902 calls, and gcc did not finish the file
+that holds it within an hour.
 
-======================= ============= ========= ==================
-File                    Lines         Branches  Missed return arms
-======================= ============= ========= ==================
-``mc_csr.sv``           145/156       30/30     10 of 11 lines
-``mc_csr_events.sv``    69/69         25/26     none
-``mc_lane_rx.sv``       68/68         40/42     none
-``mc_lane_tx.sv``       16/19         26/26     3 of 3 lines
-``mc_pack_queue.sv``    32/38         8/8       6 of 6 lines
-Eight further files     253/253       123/124   none
-Total of 13 files       583/603       252/256   19 of 20 lines
-======================= ============= ========= ==================
+``make coverage`` runs in CI in place of ``make test``, on the same list with
+the same pass rules. On this release's RTL it summed 171 passing runs and met
+the target: 2,244 of 2,257 lines (99.4%), 1,074 of 1,084 branches (99.1%) and
+22 of 22 cover points. The run built and ran the suite in about 45 minutes,
+next to a second CI run on the same machine. The table below lists the files
+under 100% in either figure.
 
-The one line of ``mc_csr.sv`` missed without a ``return`` is the label of a
-case arm whose ``return`` is on the next line. Two branches of
-``mc_pack_queue.sv`` are excluded, because the head view's guard for a queue
-shallower than three entries cannot fail at the configured depth of eight.
+==================== ============= ============= ======================
+File                 Lines         Branches      Missed at line
+==================== ============= ============= ======================
+mc_link_phy_tx       8/8           1/2           108
+mc_rxbuf             161/162       62/62         669
+mc_rxbuf_parse       73/75         36/36         239, 240
+mc_rxbuf_place       118/118       41/42         330
+mc_rxchk             39/40         17/18         161, 166
+mc_sched_bank        37/37         21/24         151, 152, 154
+mc_train_disc        40/44         27/28         202 to 205, 212
+mc_train_fsm         42/47         31/32         157, 162 to 166
+mc_txbuf_quota       80/80         31/32         368
+mc_txcred            124/124       49/50         408
+50 further files     1,522/1,522   758/758
+Total                2,244/2,257   1,074/1,084
+==================== ============= ============= ======================
+
+The missed arms fall into three groups. First, link disable and the attempt
+time-out of ``mc_train_fsm``, the alignment retry of ``mc_train_disc``, the
+NAK timer of ``mc_rxchk``, the saturation of the drop count in ``mc_rxbuf``
+and a partial record in the first slot of ``mc_rxbuf_parse`` are reached by
+no test. Second, ``mc_sched_bank.sv`` 151, 152 and 154,
+``mc_txcred.sv`` 408 and ``mc_txbuf_quota.sv`` 368 are invariant checks for
+an assertion, reached only by a design fault. They are not excluded, because
+an exclusion that a faulty design hits would fail the report with a less
+useful message. Third, the arms of ``mc_link_phy_tx`` and ``mc_rxbuf_place``
+have not been judged.
+
+Two branches of ``mc_pack_queue.sv`` are excluded, because the head view's
+guard for a queue shallower than three entries cannot fail at the configured
+depth of eight.
 
 The cover points below are cover properties of ``tb_cover`` (build A,
 instantiated in ``tb_top``, one set per direction) and ``tb_b_cover`` (build
 B, forward direction). They sample the top ports and the state of the
 testbench classes once per core cycle and read no RTL signal. Verilator sums
 the two directions of a build A point into one count. A limit wrap is sampled
-on one channel a cycle, so it is seen up to 256 cycles late. No top-level test
-has run on a coverage build, so every point below is still never hit.
+on one channel a cycle, so it is seen up to 256 cycles late. The hit counts
+are those of the run above.
 
-===================== ===================================================== ==============================
-Cover point           Event                                                 Hit by
-===================== ===================================================== ==============================
-c_seq_wrap            Sequence number of the wire monitor wraps at 1,024    not run
-c_limit_wrap          A channel's absolute credit limit passes a multiple   not run
+===================== ===================================================== ========= =========
+Cover point           Event                                                 Build A   Build B
+===================== ===================================================== ========= =========
+c_seq_wrap            Sequence number of the wire monitor wraps at 1,024    1,447     746
+c_limit_wrap          A channel's absolute credit limit passes a multiple   35        60
                       of 4,096
-c_nak_sent            NAK flit on the wire of the receiving top (A)         not run
-c_nak_frame           NAK frame at the sideband pins of ``mc_top_tx`` (B)   not run
-c_nak_replay          Replayed flit within 2,000 cycles of a NAK            not run
-c_replay              Replayed flit on the wire                             not run
-c_retrain_in_replay   Wire monitor leaves the active state within 64        not run
+c_nak_sent            NAK flit on the wire of the receiving top (A)         789       \-
+c_nak_frame           NAK frame at the sideband pins of ``mc_top_tx`` (B)   \-        89
+c_nak_replay          Replayed flit within 2,000 cycles of a NAK            144,190   10,059
+c_replay              Replayed flit on the wire                             153,140   10,207
+c_retrain_in_replay   Wire monitor leaves the active state within 64        84        26
                       cycles of a replayed flit
-c_degrade_x4          Link active at x4                                     not run
-c_degrade_x2          Link active at x2                                     not run
-c_sb_crc_burst_dry    Eight frames with a bad CRC-8 in a row while every    not run
+c_degrade_x4          Link active at x4                                     196,120   18
+c_degrade_x2          Link active at x2                                     137,783   8
+c_sb_crc_burst_dry    Eight frames with a bad CRC-8 in a row while every    \-        39
                       bulk channel that has sent holds under two records
                       of credit (B)
-c_rx_stall_open       ``rx_chan_ready`` low on a channel with a packet      not run
+c_rx_stall_open       ``rx_chan_ready`` low on a channel with a packet      3,985     174
                       partly delivered
-c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       not run
+c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       55,237    36,354
                       waiting at the source
-c_latency_in_bulk     Latency-class beat at the output while a bulk packet  not run
+c_latency_in_bulk     Latency-class beat at the output while a bulk packet  211,409   \-
                       of another channel is open (A)
-===================== ===================================================== ==============================
+===================== ===================================================== ========= =========
 
 5. Limits of the Testbench
 ==========================
@@ -515,6 +535,12 @@ because the source can draw a random gap in the first cycle after it (listed
 in ``dv/tests/known_issues.txt``). Stress seed 7, and seeds 11 and 12 with an
 error every 300 columns (about 280 errors each way), passed on an earlier
 revision and are not in the list.
+
+The coverage figures of section 4.2 sum every passing run, so a line counts
+as hit when any unit or top-level test reached it, in either build. They do
+not show which build reached a line, nor that a check observed its effect.
+The cover points sample testbench state and the top ports, so they show that
+the stimulus reached an event, not how the RTL handled it.
 
 6. Build B
 ==========
@@ -570,8 +596,14 @@ received decoder feeds every good normal frame to the checks below.
 - NAK frames are counted with their arrival cycle.
 
 A sideband reset of ``mc_top_rx`` is also checked at its pins: sync and data
-must be low from the third ``sb_clk`` edge of the reset on. Every run has a
-cycle limit of 2,000,000 cycles besides the watchdog of section 1.5.
+must be low from the third ``sb_clk`` edge of the reset on. During a core
+reset of ``mc_top_rx`` no frame may start after the twelfth ``sb_clk`` edge.
+Every run has a cycle limit of 2,000,000 cycles besides the watchdog of
+section 1.5.
+
+At power-up the output of every reset synchronizer of both tops is pulsed low
+and its chain cleared, so that each asynchronous reset behind a synchronizer
+sees a falling edge and leaves reset through two clock edges (section 6.3).
 
 6.2 Tests
 ---------
@@ -644,13 +676,21 @@ reg_after_reset          The reset reads of section 7 on both tops, with REPLAY_
                          at ``mc_top_tx`` and NAK_TIMER at ``mc_top_rx``
 sb_reset_no_retrain      Forty sideband resets of ``mc_top_rx`` in mid-traffic, each 1 to
                          20 sideband cycles long, with both edges at a random offset
-                         from a sideband clock edge. After each, a normal frame must
-                         arrive within 20,000 cycles. No training frame other than an
-                         exchange frame with ``ready`` set and ``req`` clear, and none
+                         from a sideband clock edge. Every third release is aimed 50 to
+                         400 ps ahead of a rising sideband edge and at most 500 ps after
+                         a rising core edge, where the framer leaves reset earliest
+                         against the core side of its crossings. The first frame after
+                         each release must be a normal frame or an exchange frame with
+                         ``ready`` set and ``req`` clear, complete at the ``mc_top_tx``
+                         end of the wire within 6 core cycles plus 26 sideband cycles
+                         and the wire. A normal frame must follow within 20,000 cycles.
+                         No training frame other than a ready exchange frame, and none
                          with a zero body, may reach an active ``mc_top_tx`` on the
                          wire, COUNT[9] of both tops stays zero, and every packet is
-                         delivered once and in order. The ``_124m9`` and ``_125m1``
-                         variants run the sideband clock at 124.906 and 125.094 MHz
+                         delivered once and in order. The run fails unless the first
+                         frame of all 40 resets, 14 of them aimed, was checked. The
+                         ``_124m9`` and ``_125m1`` variants run the sideband clock at
+                         124.906 and 125.094 MHz
 ======================== ================================================================
 
 6.3 Results
@@ -689,21 +729,58 @@ Bad lane word to the NAK                         76       56       4 NAKs
 Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 
-In ``make test`` every build B test and seed of the list passes except
-sb_reset_no_retrain seed 4, described below. ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
+In ``make test`` every build B test and seed of the list passes.
+ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
 left about 4,630 cycles after the reset ended. The build B chapter sets no
 bound on that gap.
 
-sb_reset_no_retrain passes on seeds 1 to 3, 5 to 8 and its 124.9 and
-125.1 MHz variants, each with 40 resets, no retrain at either top and no
-training frame with a zero body. Seed 4 never sees a good training frame at
-an active ``mc_top_tx`` and fails the test's own stimulus check, so it is
-listed in ``dv/tests/known_issues.txt``. The first normal frame was seen 55 to
-64 cycles after the release, polled every 8 cycles. Only one or two training
-frames per run reach an active ``mc_top_tx``, because the first frame after a
-reset is normally already a normal frame, so the window in which a zero body
-can be sent is entered rarely.
+sb_reset_no_retrain passes on seeds 1 to 8, 11 and 12 and on its 124.9 and
+125.1 MHz variants, each with 40 resets, 14 of them aimed, and no retrain at
+either top. In every one of these runs the first frame after each release was
+a normal frame, complete at the ``mc_top_tx`` end of the wire 55 to 59 cycles
+after the release, against a bound of 77 or 78 cycles. The acknowledge and
+credit crossings fill about four sideband cycles before the framer chooses
+its first frame, and the training body one cycle after them, so a sideband
+reset of ``mc_top_rx`` alone never makes the framer wait for the body. The
+training body rule of the sideband chapter (section 3.2) is exercised by
+``unit.sbfc``, which holds the framer core in reset past its sideband reset,
+and at this level by the core resets of ``mc_top_rx``, during which the
+testbench requires the sideband to stay quiet. Earlier revisions of the test
+required a good training frame at an active ``mc_top_tx``. The one or two
+such frames per run all arrive during bring-up, before the first reset, so
+that check depended on bring-up timing and failed on seed 4.
+
+Every test of the list was also run on seeds 11 and 12 (``make top_b``,
+then ``build/top_b/Vtb +TEST=<test> +seed=<n>``), and throughput on seeds 2
+to 40. The failures found are listed below. After the change, throughput
+passes on seeds 2 to 30 and 40, and every test passes on seeds 11 and 12. Both came from the power-up state
+of the testbench and pass since the change described after the table, and
+throughput seed 11 was added to the list.
+
+============ ===== ============ ===================================== ==========================================
+Test         Seed  Time         Expected                              Seen
+============ ===== ============ ===================================== ==========================================
+throughput   11    303,235 ps   The Gray write pointer of the frame   ``a_write_gray_step`` of ``mc_sbfc_rx``
+                                FIFO of ``mc_sbfc_rx`` moves by one   fails on the first edges of ``sb_rx_clk``,
+                                bit per ``sb_rx_clk`` edge            which reach ``mc_top_tx`` after the 288 ns
+                                                                      wire, after every reset was released
+throughput   40    303,235 ps   As above                              As above
+every test   17    1,500 ps     ``nak_sent`` low while the core side  ``a_nak_quiet_in_reset`` of ``mc_sbfc_tx``
+                                of ``mc_sbfc_tx`` is in reset         fails at the first core edge
+============ ===== ============ ===================================== ==========================================
+
+The sideband resets are driven low from time zero, so a reset synchronizer
+(``mc_sync_reset``) sees no falling input. A chain that starts at zero then
+gives its flops no reset edge, and they keep their random start values until
+their first clock edge, where the assertion of seed 17 samples them. A chain
+that starts at ones keeps them, and when the input rises before the first
+clock edge, as the 288 ns wire of throughput makes it for ``sb_rx_clk``, the
+output rises at once and releases the deframer without synchronization. The
+testbench now pulses the output of every reset synchronizer of both tops low
+at 50 ps and clears its chain, as the level-sensitive clear of the real flops
+would. The revision of ``mc_sbfc_tx`` before the training body rule fails the
+same way, so neither failure comes from that change.
 
 Seeds 1 and 2 of sb_reset_no_retrain failed before the frame decoders of the
 testbench followed the next-sync rule of the build B chapter (section 2.2).
@@ -903,7 +980,7 @@ top.stats_compare     2     579 reads during traffic, 3,139 in all. Bit errors 2
                             and 32, go-backs 24 and 29
 top.stats_compare     3     577 reads during traffic, 3,137 in all. Bit errors 17    Pass
                             and 18, go-backs 14 and 14
-top.err_log_sources   1, 2  Every phase of section 7.3. In the replay limit phase   Pass
+top.err_log_sources   1, 2  Every phase of section 7.3. In the replay limit phase    Pass
                             of seed 1, B counted 449 CRC and 1,305 sequence errors,
                             so MORE read 1,753
 top.reg_after_reset   1, 2  First read completed 4 cycles after its setup phase      Pass

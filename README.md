@@ -76,7 +76,7 @@ Build B:
 The test command, also run by CI (`.ci/run`), is
 
 ```
-make lint && make -j4 JOBS=2 test && make elab mutants formal
+make lint && make -j4 JOBS=2 coverage && make elab mutants formal
 ```
 
 | Target | What it runs |
@@ -86,10 +86,11 @@ make lint && make -j4 JOBS=2 test && make elab mutants formal
 | `make elab` | Yosys reads each of the three tops and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
 | `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
-| `make coverage` | The `make test` suite built with line, branch and user coverage in `build/cov`, then `make coverage_report`; exits with the test status, or fails when the report fails (outside CI, not yet completed) |
+| `make coverage` | The `make test` suite built with line, branch and user coverage in `build/cov`, then `make coverage_report`; exits with the test status, or fails when the report fails |
 | `make coverage_report` | Sums the coverage data of the passing runs of a build folder per source line of `rtl/`, applies `dv/coverage_exclude.txt` (every entry with a reason) and fails under 90% of lines or branches, on a cover point never hit, or on missing or unreadable data |
 | `make model` | The three rumur protocol models in `dv/model/`: credits, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
+| `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, to routing and the final reports at both corners (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
 package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, and zlib
@@ -120,38 +121,42 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). `doc/verification.rst` has the rest.
 
-Synthesis on ASAP7 at the slow corner (`make synth SYN_TOP=<module>
-SYN_UNIT=<unit>`, per-module ABC for the large units) gave positive slack at
-333 MHz for mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx, mc_lane_rx,
-mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_credgen (+30.3 ps), mc_stats and
-mc_csr. mc_txbuf (-364.2 ps) and mc_sched (-775.1 ps) fail only on paths from
-input ports and meet 3,000 ps register to register. mc_rxbuf fails by
-685.4 ps register to register. `doc/implementation.rst` has the figures.
+Coverage of the whole suite (`make coverage`, 171 passing runs) is 99.4% of
+the RTL's lines and 99.1% of its branches, with every one of the 22 cover
+points hit. `doc/verification.rst` lists the missed lines.
+
+Synthesis on ASAP7 at the slow corner before placement (`make synth
+SYN_TOP=<module>`, per-module ABC for the large units and the tops) gave
+positive slack at 333 MHz for the whole of mc_top_tx (+178.6 ps, 831,068
+cells) and for the units mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx,
+mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_credgen, mc_stats and
+mc_csr. mc_top_rx fails by 316.5 ps, in mc_rxbuf alone. mc_txbuf and mc_sched fail on
+their own only on paths from input ports, which start at registers of
+other units at the top. Unit layout (`make pnr SYN_TOP=mc_crc32
+SYN_UNIT=pack`) routes mc_crc32 with no DRC violation and positive setup
+and hold slack. `doc/implementation.rst` has the figures and the revision
+each run used.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design. mc_rxbuf
-  misses 3,000 ps by 685.4 ps from the record register of its parser to the
-  forward hit register of its output stage, and by 1,691.2 ps from the
-  `avail_ge1` port. mc_txbuf misses by 364.2 ps from the `grant_onehot` port
-  and mc_sched by 775.1 ps from the `link` port, paths that start at
-  registers of other units at the top. mc_credgen meets with only 30.3 ps
-  before placement. No run of a whole top has finished, so no top, and
-  neither build B top, has a figure. Layout (`make pnr`) and the gate-level
-  check from X have not been run.
-- Coverage has not been measured. A run of `make coverage` was stopped when
-  the build A coverage build ran out of memory on the shared machine, so the
-  90% target is not shown, no cover point has been seen hit, and coverage is
-  not part of CI. Verilator 5.052 does not count an `if` or `case` arm whose
-  statement is a `return` inside a function, which the report lists as
-  missed.
-- Every retrain with data flits arriving back to back logs one sequence
-  error at the side that leaves the active state, on a link that lost
-  nothing, because a flit still in its receive pipeline is not accepted
-  (`rxchk.retrain_seq_err` in `dv/tests/known_issues.txt`).
-- `top_b.sb_reset_no_retrain` seed 4 never puts a good training frame on the
-  wire while mc_top_tx is active, so it fails its own stimulus check. The
-  test reaches that window in one or two frames per run on its other seeds.
+- Timing closure at 333 MHz is not shown for the whole design. The
+  whole-top run of mc_top_rx with the reworked mc_rxbuf fails by 316.5 ps
+  (938.4 ps before the rework), from the link read address of mc_rxbuf
+  through its output stage and placement plans into the link selector
+  registers. mc_rxbuf on its own fails by 411.9 ps register to register and
+  by 532.5 ps between its `avail_ge1` port and its event outputs. mc_credgen
+  meets with only 30.3 ps before placement. No run of mc_top_duplex has
+  finished.
+- Layout (`make pnr`) has been run on three units only. mc_crc32 routes and
+  meets setup and hold. mc_lane_tx and mc_sbfc_rx stop in clock tree
+  synthesis, where hold repair reaches the flow's buffer limit, because the
+  constraints apply the clock uncertainty (50 ps core, 100 ps sideband) to
+  hold checks and many paths run from flip-flop to flip-flop with no logic.
+  The gate-level check from X has not been run.
+- A flit lost just before the link leaves the active state, and revealed
+  only by one of the last two flits in the receive check's pipeline, is not
+  logged as a sequence error, because those flits are dropped without an
+  event. Replay after the retrain still recovers it (`doc/units/rxchk.rst`).
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
   up to 256 cycles, and a second initialization within that time is not
   supported.
@@ -173,10 +178,17 @@ input ports and meet 3,000 ps register to register. mc_rxbuf fails by
   calendar tables, and the sideband model covers message order only, without
   credit values, core resets or timing (`doc/model_credit.rst`,
   `doc/model_sideband.rst`).
-- After a sideband-only reset of mc_top_rx, a training frame with a zero body
-  is avoided by a timing margin of a few cycles, not by a stated rule
-  (`doc/model_sideband.rst`). `top_b.sb_reset_no_retrain` rarely enters that
-  window.
+- After a reset of either of its domains, mc_sbfc_tx leaves its frame slots
+  empty until the training body has crossed (`doc/units/sbfc.rst`, section
+  3.2). At the top level a sideband-only reset of mc_top_rx never enters that
+  wait, because the body crosses about four sideband cycles before the first
+  frame is chosen, so the rule is exercised there only by core resets of
+  mc_top_rx and directly by `unit.sbfc`
+  (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
+- The simulation model of mc_sync_reset does not clear its chain when its
+  input is low from time zero. The build B testbench pulses the output and
+  clears the chain of each reset synchronizer by name at 50 ps, so it depends
+  on those instance names.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
