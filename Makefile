@@ -10,7 +10,11 @@ export TMPDIR ?= /tmp
 
 UNITS      := $(notdir $(wildcard dv/unit/*))
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1
+              --x-assign unique --x-initial unique -j $(JOBS) -O2 $(SIM_EXTRA)
+
+# Code that runs once (constructors, coverage point tables, initial values)
+# is compiled without optimization, because gcc spends much of a build on it
+SIM_FLAGS  += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # Split long functions in coverage builds. The coverage point table of
 # tb_top is one function of about 39,000 calls otherwise, and gcc takes over
@@ -76,7 +80,8 @@ $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(w
 
 top_b: $(BUILD)/top_b/Vtb
 
-test: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb) $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b)
+# The top builds come first so that the longest compiles start first
+test: $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b) $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
 	dv/run_tests.sh $(BUILD) $(UNITS)
 
 # -----------------------------------------------------------------------------

@@ -6,7 +6,7 @@ set -u
 build=$1
 shift
 units="$*"
-jobs=${JOBS:-$(nproc)}
+jobs=${RUN_JOBS:-$(nproc)}
 known_file=dv/tests/known_issues.txt
 list="$build/regress.list"
 mkdir -p "$build"

@@ -9,6 +9,15 @@ units=$(grep -v '^#' dv/mutants/units.txt | tr '\n' ' ')
 root=$(pwd)
 mkdir -p "$build"
 
+# Mutants of one unit differ from each other in one line, so most of their
+# C++ is the same. ccache compiles it once when the files are not grouped.
+extra=""
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$root/$build/ccache" CCACHE_BASEDIR="$root/$build"
+  export CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  extra="--output-groups 0"
+fi
+
 # One mutant: apply to a copy of rtl/, build its unit test, run every seed.
 # A build error or a wall-clock time-out is not a kill.
 run_mutant() {
@@ -18,7 +27,7 @@ run_mutant() {
   else
     ln -sfn "$root/dv" "$folder/dv"
     # The unit test is built by the Makefile's own rule, inside the copy
-    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. JOBS=2 "unit/$unit/Vtb" \
+    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. JOBS=2 SIM_EXTRA="$extra" "unit/$unit/Vtb" \
         > "$folder/build.log" 2>&1; then
       result=build-error
     else
@@ -40,15 +49,17 @@ run_mutant() {
   printf '%s\t%s\t%s\n' "$id" "$unit" "$result" > "$folder.result"
 }
 
+# The first mutant of every unit goes first, then the second of every unit
+# and so on, so that later builds of a unit find the first one cached
 rm -f "$build"/*.result
-while IFS=$'\t' read -r id file line kind old new test; do
-  case "$id" in id|\#*) continue ;; esac
-  test=${test%$'\r'}
-  unit=${test#unit.}
+awk -F'\t' '$1 !~ /^(id|#)/ { sub(/\r$/, "", $7); unit = $7; sub(/^unit\./, "", unit);
+             print ++rank[unit] "\t" NR "\t" $1 "\t" unit }' dv/mutants/mutants.tsv |
+  sort -n -k1,1 -k2,2 > "$build/order.tsv"
+while IFS=$'\t' read -r rank row id unit; do
   case " $units " in *" $unit "*) ;; *) continue ;; esac
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_mutant "$id" "$unit" &
-done < dv/mutants/mutants.tsv
+done < "$build/order.tsv"
 wait
 
 cat "$build"/*.result | sort > "$build/summary.tsv"
