@@ -22,7 +22,7 @@ TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab coverage coverage_report mutants formal model unit top top_b synth pnr clean
+.PHONY: all lint test elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
 
 all: lint test elab
 
@@ -167,6 +167,32 @@ synth: syn-files
 
 pnr: syn-files
 	$(ORFS)
+
+# -----------------------------------------------------------------------------
+# Gate-level reset from X (Icarus), outside CI
+# -----------------------------------------------------------------------------
+
+GATE_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
+GATE_WORK     = $(BUILD)/gate/$(SYN_TOP)
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+GATE_MEM_KB  ?= 8000000
+
+# The memory limit stops a whole-top run before it crowds out other jobs
+gatex:
+	@test -f "$(GATE_NETLIST)" || { echo "FAIL gatex $(SYN_TOP): no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "FAIL gatex $(SYN_TOP): no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	python3 dv/gate/gate_tb.py --top $(SYN_TOP) --netlist $(GATE_NETLIST) --out $(GATE_WORK)/tb_gate.v
+	ulimit -v $(GATE_MEM_KB); /usr/bin/time -v -o $(GATE_WORK)/compile.time \
+	  iverilog -g2012 -o $(GATE_WORK)/tb_gate.vvp -s tb_gate $(GATE_WORK)/tb_gate.v \
+	  $(GATE_NETLIST) $(GATE_CELLS) $(wildcard dv/macros/*.sv) > $(GATE_WORK)/compile.log 2>&1 \
+	  || { tail -20 $(GATE_WORK)/compile.log; exit 1; }
+	ulimit -v $(GATE_MEM_KB); /usr/bin/time -v -o $(GATE_WORK)/run.time \
+	  vvp -n $(GATE_WORK)/tb_gate.vvp > $(GATE_WORK)/run.log 2>&1; \
+	  grep -E '^(X|data|PASS|FAIL) ' $(GATE_WORK)/run.log; \
+	  grep -E 'Maximum resident|Elapsed' $(GATE_WORK)/compile.time $(GATE_WORK)/run.time; \
+	  grep -q '^PASS gatex ' $(GATE_WORK)/run.log
 
 clean:
 	rm -rf $(BUILD)
