@@ -323,6 +323,72 @@ apply the clock uncertainty (50 ps for the core clock, 100 ps for the sideband
 clocks) to hold checks as well as setup checks, and a direct path needs about
 that much delay added.
 
+4.4 Gate-level reset from X
+---------------------------
+
+The synthesized netlist is simulated in Icarus Verilog from an unknown state,
+to show that reset alone brings every control output to a known level. The
+netlist is read with the ASAP7 RVT cell models and ``empty.v`` of the flow
+and with the project's own macro models in ``dv/macros``. The testbench is
+written by ``dv/gate/gate_tb.py`` from the port list of the netlist's top
+module, so one script serves the three tops and any unit. Icarus ignores the
+specify blocks of the cell models, so the run has zero delay and checks logic
+only.
+
+Every flip-flop, macro output and input starts at X. The clocks run from the
+start, ``clk`` at 3.0 ns and every other input ending in ``_clk`` at 8.0 ns.
+The other inputs are left undriven for two core cycles. Every input ending in
+``rst_n`` is then asserted for 16 core cycles while every remaining input is
+held at 0, the resets are released together, and the outputs are sampled
+just before each of the next 48 rising edges of ``clk``. No edge of one clock
+meets an edge of the other, a reset change or a sample, because zero-delay
+cells would race there.
+
+An output whose name ends in ``data``, ``keep``, ``dest``, ``user``,
+``last`` or ``body`` is a data output. Its unknown bits at the end of the run
+are printed but do not fail the check, because data is only defined while
+its valid or sync output is asserted. Every other output is a control output
+(valid, ready, interrupt, enables, PHY valid, sideband clock and sync, APB
+ready and error, and the unit outputs such as ``ctrl`` of ``mc_csr``). A
+control output fails the check if any of its bits is X or Z in any sample,
+and each failing port is printed with the first cycle and the number of
+cycles it was unknown. The check also fails when the netlist or the cell
+models are missing, or when the testbench does not finish.
+
+The check is run on the netlist that ``make synth`` wrote for the same
+module, or on another netlist named by ``GATE_NETLIST``:
+
+.. code-block:: sh
+
+   make gatex SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc
+   make gatex SYN_TOP=mc_top_rx GATE_NETLIST=<netlist>
+
+Icarus runs under a virtual memory limit of 8 GB (``GATE_MEM_KB``), and the
+peak memory and run time of both the compile and the run are written beside
+the log in ``<BUILD>/gate/<module>``.
+
+The results are listed in the table below. Memory is the peak resident size
+of the compile, which is larger than that of the run.
+
+================ ======== ====== ================ ======== ========= =======
+Module           Cells    Flops  Control ports    Result   Memory GB Time s
+================ ======== ====== ================ ======== ========= =======
+mc_sbfc_tx       1,649    399    4 (4 bits)       Pass     0.05      1
+mc_sbfc_rx       2,228    511    3 (56 bits)      Pass     0.05      1
+mc_pack          57,720   4,893  4 (261 bits)     Pass     0.61      16
+mc_csr           139,674  19,258 5 (137 bits)     Pass     1.93      63
+================ ======== ====== ================ ======== ========= =======
+
+The units were synthesized from the RTL of this revision with the make
+targets of section 4, ``mc_csr`` with per-module ABC. ``mc_csr`` carries the
+statistics RAM macro. Every data output was known at the end of the run
+except ``pay_data`` of ``mc_pack`` (416 bits), whose payload registers have
+no reset and are loaded only with a flit.
+
+A copy of the ``mc_sbfc_tx`` netlist with every ``RESETN`` pin of its
+flip-flops tied high fails the check on ``sb_tx_sync``, unknown in all 48
+cycles.
+
 5. Not Run
 ==========
 
