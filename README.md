@@ -152,7 +152,10 @@ each run used.
   synthesis, where hold repair reaches the flow's buffer limit, because the
   constraints apply the clock uncertainty (50 ps core, 100 ps sideband) to
   hold checks and many paths run from flip-flop to flip-flop with no logic.
-  The gate-level check from X has not been run.
+- The gate-level check from X (`make gatex`) has been run on unit netlists
+  only. mc_sbfc_tx, mc_sbfc_rx, mc_pack and mc_csr leave reset with every
+  control output known (Implementation Notes, section 4.4). No whole top has been
+  checked.
 - A flit lost just before the link leaves the active state, and revealed
   only by one of the last two flits in the receive check's pipeline, is not
   logged as a sequence error, because those flits are dropped without an
