@@ -73,14 +73,14 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
     clocks = [p[1] for p in inputs if is_clock(p[1])]
     resets = [p[1] for p in inputs if is_reset(p[1])]
     idles = [p for p in inputs if p[1] not in clocks and p[1] not in resets]
-    controls = [p for p in outputs if not is_data(p[1])]
-    datas = [p for p in outputs if is_data(p[1])]
+    control_outputs = [p for p in outputs if not is_data(p[1])]
+    data_outputs = [p for p in outputs if is_data(p[1])]
 
     if CORE_CLOCK not in clocks:
         sys.exit(f"gate_tb: {top} has no input {CORE_CLOCK}")
     if not resets:
         sys.exit(f"gate_tb: {top} has no active-low reset")
-    if not controls:
+    if not control_outputs:
         sys.exit(f"gate_tb: {top} has no control output to check")
     if any(p[0] == "inout" for p in ports):
         sys.exit(f"gate_tb: {top} has an inout port")
@@ -97,8 +97,8 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
         "  integer cycle;",
         "  integer index;",
         "  integer failures;",
-        f"  integer first_unknown[0:{len(controls) - 1}];",
-        f"  integer unknown_samples[0:{len(controls) - 1}];",
+        f"  integer first_unknown[0:{len(control_outputs) - 1}];",
+        f"  integer unknown_samples[0:{len(control_outputs) - 1}];",
         "",
         "  function integer unknown_bits(input [4095:0] value, input integer width);",
         "    integer bit_index;",
@@ -147,7 +147,7 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
     lines += [
         "  initial begin",
         "    failures = 0;",
-        f"    for (index = 0; index < {len(controls)}; index = index + 1) begin",
+        f"    for (index = 0; index < {len(control_outputs)}; index = index + 1) begin",
         "      first_unknown[index] = 0;",
         "      unknown_samples[index] = 0;",
         "    end",
@@ -155,7 +155,7 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
         f"    #{first_sample:.1f};",
         f"    for (cycle = 1; cycle <= {run_cycles}; cycle = cycle + 1) begin",
     ]
-    for index, (_, name, width) in enumerate(controls):
+    for index, (_, name, width) in enumerate(control_outputs):
         lines += [
             f"      if (unknown_bits({name}, {width}) != 0) begin",
             f"        if (unknown_samples[{index}] == 0) first_unknown[{index}] = cycle;",
@@ -165,7 +165,7 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
     lines += [f"      #{CORE_PERIOD:.1f};", "    end", ""]
 
     # Report
-    for index, (_, name, width) in enumerate(controls):
+    for index, (_, name, width) in enumerate(control_outputs):
         lines += [
             f"    if (unknown_samples[{index}] != 0) begin",
             "      failures = failures + 1;",
@@ -173,11 +173,11 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
             f"               first_unknown[{index}], unknown_samples[{index}], unknown_bits({name}, {width}));",
             "    end",
         ]
-    for _, name, width in datas:
+    for _, name, width in data_outputs:
         lines.append(f"    $display(\"data {name} [{width}] %0d bits unknown at the end\", unknown_bits({name}, {width}));")
 
-    control_bits = sum(p[2] for p in controls)
-    summary = f"{top}: {len(controls)} control ports, {control_bits} bits, {run_cycles} cycles after reset"
+    control_bits = sum(p[2] for p in control_outputs)
+    summary = f"{top}: {len(control_outputs)} control ports, {control_bits} bits, {run_cycles} cycles after reset"
     lines += [
         "    if (failures == 0) $display(\"PASS gatex " + summary + "\");",
         "    else $display(\"FAIL gatex " + summary + ", %0d ports unknown\", failures);",
@@ -186,7 +186,7 @@ def write_testbench(top, ports, reset_cycles, run_cycles):
         "",
         "endmodule",
     ]
-    return "\n".join(lines) + "\n", controls, datas
+    return "\n".join(lines) + "\n", control_outputs, data_outputs
 
 
 def main():
@@ -199,11 +199,11 @@ def main():
     args = parser.parse_args()
 
     ports = read_ports(args.netlist, args.top)
-    text, controls, datas = write_testbench(args.top, ports, args.reset_cycles, args.run_cycles)
+    text, control_outputs, data_outputs = write_testbench(args.top, ports, args.reset_cycles, args.run_cycles)
     Path(args.out).write_text(text)
 
-    print(f"control: {' '.join(p[1] for p in controls)}")
-    print(f"data:    {' '.join(p[1] for p in datas) or '-'}")
+    print(f"control: {' '.join(p[1] for p in control_outputs)}")
+    print(f"data:    {' '.join(p[1] for p in data_outputs) or '-'}")
 
 
 if __name__ == "__main__":
