@@ -377,6 +377,7 @@ mc_sbfc_tx       1,649    399    4 (4 bits)       Pass     0.05      1
 mc_sbfc_rx       2,228    511    3 (56 bits)      Pass     0.05      1
 mc_pack          57,720   4,893  4 (261 bits)     Pass     0.61      16
 mc_csr           139,674  19,258 5 (137 bits)     Pass     1.93      63
+mc_top_rx        993,364  94,923 6 (6 bits)       Not run  7.55      229
 ================ ======== ====== ================ ======== ========= =======
 
 The units were synthesized from the RTL of this revision with the make
@@ -388,6 +389,15 @@ no reset and are loaded only with a flit.
 A copy of the ``mc_sbfc_tx`` netlist with every ``RESETN`` pin of its
 flip-flops tied high fails the check on ``sb_tx_sync``, unknown in all 48
 cycles.
+
+The ``mc_top_rx`` netlist was taken from a whole-top run with per-module ABC
+on the RTL of this revision. Its compile did not finish. Icarus reached
+7.55 GB while still elaborating, at the limit, and was stopped by the kernel
+when the machine ran out of memory. The compile needs about 14 KB per cell in
+the unit runs, most of it in the flip-flop models, which points to about
+14 GB for a whole top, so ``mc_top_tx``, ``mc_top_rx`` and ``mc_top_duplex``
+can only be checked on a machine with that much memory to spare. Their
+control outputs have not been checked at gate level.
 
 5. Not Run
 ==========
