@@ -393,11 +393,11 @@ cycles.
 The ``mc_top_rx`` netlist was taken from a whole-top run with per-module ABC
 on the RTL of this revision. Its compile did not finish. Icarus reached
 7.55 GB while still elaborating, at the limit, and was stopped by the kernel
-when the machine ran out of memory. The compile needs about 14 KB per cell in
-the unit runs, most of it in the flip-flop models, which points to about
-14 GB for a whole top, so ``mc_top_tx``, ``mc_top_rx`` and ``mc_top_duplex``
-can only be checked on a machine with that much memory to spare. Their
-control outputs have not been checked at gate level.
+when the machine ran out of memory. The unit compiles took 11 to 14 KB per
+cell, which points to 10 to 14 GB for a whole top, so ``mc_top_tx``,
+``mc_top_rx`` and ``mc_top_duplex`` can only be checked on a machine with
+that much memory to spare. Their control outputs have not been checked at
+gate level.
 
 5. Not Run
 ==========
