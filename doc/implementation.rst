@@ -363,22 +363,22 @@ module, or on another netlist named by ``GATE_NETLIST``:
    make gatex SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc
    make gatex SYN_TOP=mc_top_rx GATE_NETLIST=<netlist>
 
-Icarus runs under a virtual memory limit of 8 GB (``GATE_MEM_KB``), and the
+Icarus runs under a virtual memory limit of 7.6 GiB (``GATE_MEM_KB``), and the
 peak memory and run time of both the compile and the run are written beside
 the log in ``<BUILD>/gate/<module>``.
 
 The results are listed in the table below. Memory is the peak resident size
 of the compile, which is larger than that of the run.
 
-================ ======== ====== ================ ======== ========= =======
-Module           Cells    Flops  Control ports    Result   Memory GB Time s
-================ ======== ====== ================ ======== ========= =======
-mc_sbfc_tx       1,649    399    4 (4 bits)       Pass     0.05      1
-mc_sbfc_rx       2,228    511    3 (56 bits)      Pass     0.05      1
-mc_pack          57,720   4,893  4 (261 bits)     Pass     0.61      16
-mc_csr           139,674  19,258 5 (137 bits)     Pass     1.93      63
-mc_top_rx        993,364  94,923 6 (6 bits)       Not run  7.55      229
-================ ======== ====== ================ ======== ========= =======
+================ ======== ====== ================ ======== ========== =======
+Module           Cells    Flops  Control ports    Result   Memory GiB Time s
+================ ======== ====== ================ ======== ========== =======
+mc_sbfc_tx       1,649    399    4 (4 bits)       Pass     0.04       1
+mc_sbfc_rx       2,228    511    3 (56 bits)      Pass     0.04       1
+mc_pack          57,720   4,893  4 (261 bits)     Pass     0.59       16
+mc_csr           139,674  19,258 5 (137 bits)     Pass     1.85       63
+mc_top_rx        993,364  94,923 6 (6 bits)       Not run  7.20       229
+================ ======== ====== ================ ======== ========== =======
 
 The units were synthesized from the RTL of this revision with the make
 targets of section 4, ``mc_csr`` with per-module ABC. ``mc_csr`` carries the
@@ -390,14 +390,14 @@ A copy of the ``mc_sbfc_tx`` netlist with every ``RESETN`` pin of its
 flip-flops tied high fails the check on ``sb_tx_sync``, unknown in all 48
 cycles.
 
-The ``mc_top_rx`` netlist was taken from a whole-top run with per-module ABC
-on the RTL of this revision. Its compile did not finish. Icarus reached
-7.55 GB while still elaborating, at the limit, and was stopped by the kernel
-when the machine ran out of memory. The unit compiles took 11 to 14 KB per
-cell, which points to 10 to 14 GB for a whole top, so ``mc_top_tx``,
-``mc_top_rx`` and ``mc_top_duplex`` can only be checked on a machine with
-that much memory to spare. Their control outputs have not been checked at
-gate level.
+The ``mc_top_rx`` netlist was taken from a whole-top synthesis of the RTL of
+this revision with the module hierarchy kept. Its compile did not finish.
+Icarus had reached 7.20 GiB without writing its output when the kernel
+stopped it, because the machine ran out of memory. The unit compiles took 10
+to 14 KiB per cell, which points to 10 to 13 GiB for a whole top. The three
+tops can therefore only be checked with ``GATE_MEM_KB`` raised, on a machine
+with that much memory to spare. Their control outputs have not been checked
+at gate level.
 
 5. Not Run
 ==========

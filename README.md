@@ -155,7 +155,7 @@ each run used.
 - The gate-level check from X (`make gatex`) has been run on unit netlists
   only. mc_sbfc_tx, mc_sbfc_rx, mc_pack and mc_csr leave reset with every
   control output known. The Icarus compile of the mc_top_rx netlist (993,364
-  cells) ran out of memory at 7.55 GB, and no whole top has been checked
+  cells) ran out of memory at 7.2 GiB, and no whole top has been checked
   (Implementation Notes, section 4.4).
 - A flit lost just before the link leaves the active state, and revealed
   only by one of the last two flits in the receive check's pipeline, is not
