@@ -410,7 +410,9 @@ The following steps were not run:
   fourth was stopped after 16 minutes to free memory. The two build B tops
   hold every data path unit of build A between them.
 - Layout of the units other than those in section 4.3, and of any top.
-- Gate-level simulation of the synthesized netlist.
+- The gate-level check from X on any whole top (section 4.4), because the
+  Icarus compile of a top netlist needs more memory than the machine had free.
+- A top-level test on a synthesized netlist.
 - Synthesis of ``mc_tx_path`` and ``mc_rx_path`` on their own. Their units
   are in the results table above, and the path modules add only wiring and
   the statistics taps.

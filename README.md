@@ -91,6 +91,7 @@ make lint && make -j4 JOBS=2 coverage && make elab mutants formal
 | `make model` | The three rumur protocol models in `dv/model/`: credits, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
 | `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, to routing and the final reports at both corners (outside CI) |
+| `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
 package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, and zlib
