@@ -102,7 +102,7 @@ package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, and zlib
 The figures below were measured at x8 with 96 cycles of lane delay each way
 (a 192-cycle round trip in build A), seed 1 unless stated, by the tests that
 `make test` runs. Build B's stall target is its own round trip plus 32 cycles,
-as `doc/build_b.rst` defines it.
+as the Build B chapter of the specification defines it.
 
 | Figure | Target | Build A | Test | Build B | Test |
 |---|---|---|---|---|---|
@@ -120,11 +120,11 @@ as `doc/build_b.rst` defines it.
 Degraded widths are measured without a target (the requirements state x8
 targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
-`top.latency_x4`, `top.latency_x2`). `doc/verification.rst` has the rest.
+`top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
 Coverage of the whole suite (`make coverage`, 171 passing runs) is 99.4% of
 the RTL's lines and 99.1% of its branches, with every one of the 22 cover
-points hit. `doc/verification.rst` lists the missed lines.
+points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
 SYN_TOP=<module>`, per-module ABC for the large units and the tops) gave
@@ -135,7 +135,7 @@ mc_csr. mc_top_rx fails by 316.5 ps, in mc_rxbuf alone. mc_txbuf and mc_sched fa
 their own only on paths from input ports, which start at registers of
 other units at the top. Unit layout (`make pnr SYN_TOP=mc_crc32
 SYN_UNIT=pack`) routes mc_crc32 with no DRC violation and positive setup
-and hold slack. `doc/implementation.rst` has the figures and the revision
+and hold slack. The Implementation Notes have the figures and the revision
 each run used.
 
 ## Known issues
@@ -161,7 +161,7 @@ each run used.
 - A flit lost just before the link leaves the active state, and revealed
   only by one of the last two flits in the receive check's pipeline, is not
   logged as a sequence error, because those flits are dropped without an
-  event. Replay after the retrain still recovers it (`doc/units/rxchk.rst`).
+  event. Replay after the retrain still recovers it (Receive check chapter).
 - After an initialization, mc_rxbuf closes open packets one channel per cycle,
   up to 256 cycles, and a second initialization within that time is not
   supported.
@@ -172,20 +172,20 @@ each run used.
   a retrain that realigns.
 - A flit held in mc_replay's output register while the lanes stall is not
   withdrawn if an acknowledge releases it in that time, so it is sent once
-  more and the receiver discards it as a duplicate (`doc/units/replay.rst`).
+  more and the receiver discards it as a duplicate (Replay chapter).
 - The 24-cycle bound on new data after a go-back in mc_replay is a target, not
   a proved figure, and does not hold when the lanes stall for long without an
-  acknowledge (`doc/formal.rst`). The go-back bound is proved to depth 16.
+  acknowledge (Formal Proofs chapter). The go-back bound is proved to depth 16.
 - Mutant M14 is waived as equivalent by reading the RTL, not by an equivalence
   proof (`dv/mutants/waivers.tsv`).
 - The rumur models run at reduced sizes that leave out some behaviour: the
   credit model holds one credit per channel and runs without its repeat and
   calendar tables, and the sideband model covers message order only, without
-  credit values, core resets or timing (`doc/model_credit.rst`,
-  `doc/model_sideband.rst`).
+  credit values, core resets or timing (Credit Pipeline Model and
+  Build B Sideband Model chapters).
 - After a reset of either of its domains, mc_sbfc_tx leaves its frame slots
-  empty until the training body has crossed (`doc/units/sbfc.rst`, section
-  3.2). At the top level a sideband-only reset of mc_top_rx never enters that
+  empty until the training body has crossed (Build B Sideband chapter,
+  section 3.2). At the top level a sideband-only reset of mc_top_rx never enters that
   wait, because the body crosses about four sideband cycles before the first
   frame is chosen, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
