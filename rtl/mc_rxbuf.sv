@@ -329,11 +329,11 @@ module mc_rxbuf
   beat_desc_t [1:0] beat_new;
   mc_chan_t   [1:0] beat_chan;
   beat_src_t  [1:0] beat_src;
-  logic             rel_take;
-  mc_chan_t         rel_chan;
-  logic       [4:0] rel_len_m1;
-  logic       [1:0] disc_free;
-  mc_chan_t   [1:0] disc_chan;
+  logic     [Plans-1:0]      plan_rel_take;
+  mc_chan_t [Plans-1:0]      plan_rel_chan;
+  logic     [Plans-1:0][4:0] plan_rel_len_m1;
+  logic     [Plans-1:0][1:0] plan_disc_free;
+  mc_chan_t [Plans-1:0][1:0] plan_disc_chan;
   logic             disc_wait;
   logic             sweep_now;
   mc_chan_t         sweep_chan;
@@ -376,11 +376,11 @@ module mc_rxbuf
       .beat_new    (beat_new),
       .beat_chan   (beat_chan),
       .beat_src    (beat_src),
-      .rel_take    (rel_take),
-      .rel_chan    (rel_chan),
-      .rel_len_m1  (rel_len_m1),
-      .disc_free   (disc_free),
-      .disc_chan   (disc_chan),
+      .plan_rel_take  (plan_rel_take),
+      .plan_rel_chan  (plan_rel_chan),
+      .plan_rel_len_m1(plan_rel_len_m1),
+      .plan_disc_free (plan_disc_free),
+      .plan_disc_chan (plan_disc_chan),
       .disc_wait   (disc_wait),
       .sweep_done  (sweep_done)
   );
@@ -590,32 +590,45 @@ module mc_rxbuf
   // Credit events and room
   // ===========================================================================
 
+  // Free and release events are formed for every plan ahead of the check,
+  // which then selects one set.
+  evt_t [Plans-1:0] plan_evt;
+  logic [      1:0] disc_free;
+
   always_comb begin
-    logic slot;
-    evt            = '0;
+    for (int p = 0; p < int'(Plans); p++) begin
+      logic slot;
+      plan_evt[p] = '0;
+
+      slot        = '0;
+      for (int i = 0; i < 2; i++) begin
+        if (rd_credit[i]) begin
+          plan_evt[p].free_valid[slot] = 1'b1;
+          plan_evt[p].free_chan[slot]  = rd_free_chan;
+          slot                         = slot + 1'b1;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (plan_disc_free[p][s]) begin
+          plan_evt[p].free_valid[slot] = 1'b1;
+          plan_evt[p].free_chan[slot]  = plan_disc_chan[p][s];
+          slot                         = slot + 1'b1;
+        end
+      end
+
+      plan_evt[p].rel_valid = plan_rel_take[p];
+      plan_evt[p].rel_chan  = plan_rel_chan[p];
+      plan_evt[p].rel_count = 6'(plan_rel_len_m1[p]) + 6'd1;
+    end
+  end
+
+  always_comb begin
+    evt            = plan_evt[keep_rec];
     evt.recv_valid = recv;
     evt.recv_chan  = {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
-
-    slot           = '0;
-    for (int i = 0; i < 2; i++) begin
-      if (rd_credit[i]) begin
-        evt.free_valid[slot] = 1'b1;
-        evt.free_chan[slot]  = rd_free_chan;
-        slot                 = slot + 1'b1;
-      end
-    end
-    for (int s = 0; s < 2; s++) begin
-      if (disc_free[s]) begin
-        evt.free_valid[slot] = 1'b1;
-        evt.free_chan[slot]  = disc_chan[s];
-        slot                 = slot + 1'b1;
-      end
-    end
-
-    evt.rel_valid = rel_take;
-    evt.rel_chan  = rel_chan;
-    evt.rel_count = 6'(rel_len_m1) + 6'd1;
   end
+
+  assign disc_free = plan_disc_free[keep_rec];
 
   // Two more records must fit behind everything already accepted
   always_comb begin

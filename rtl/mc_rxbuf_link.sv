@@ -133,18 +133,31 @@ module mc_rxbuf_link
   // The selector is looked up in the cycle after the read, off the address
   // path. A link written in the read cycle itself is forwarded by the reader,
   // so the selector bits it changes are never used for that read.
+  //
+  // Each write reaches the selector one cycle late, to keep the 2,048-way
+  // decoder off the placement path. A write of cycle t is then visible from
+  // t+2, which is still in time for the lookup of a read in t+1.
   logic [      1:0][Cells-1:0] link_hit;
   logic [Cells-1:0]            link_sel_q;
+  logic [      1:0]            sel_we_q;
+  ptr_t [      1:0]            sel_waddr_q;
   ptr_t                        link_raddr_q;
   logic                        read_sel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_we_q <= '0;
+    else sel_we_q <= link_we;
+  end
+
+  always_ff @(posedge clk) sel_waddr_q <= link_waddr;
 
   mc_onehot #(
       .W      (PtrW),
       .Outputs(Cells),
       .Sources(2)
   ) u_sel_dec (
-      .valid(link_we),
-      .index(link_waddr),
+      .valid(sel_we_q),
+      .index(sel_waddr_q),
       .hit  (link_hit)
   );
 

@@ -40,11 +40,11 @@ module mc_rxbuf_place
     output logic        [      1:0][BeatDescW-1:0]           beat_new,
     output mc_chan_t    [      1:0]                          beat_chan,
     output logic        [      1:0][ BeatSrcW-1:0]           beat_src,
-    output logic                                             rel_take,
-    output mc_chan_t                                         rel_chan,
-    output logic        [      4:0]                          rel_len_m1,
-    output logic        [      1:0]                          disc_free,
-    output mc_chan_t    [      1:0]                          disc_chan,
+    output logic        [Plans-1:0]                          plan_rel_take,
+    output mc_chan_t    [Plans-1:0]                          plan_rel_chan,
+    output logic        [Plans-1:0][          4:0]           plan_rel_len_m1,
+    output logic        [Plans-1:0][          1:0]           plan_disc_free,
+    output mc_chan_t    [Plans-1:0][          1:0]           plan_disc_chan,
     output logic                                             disc_wait,
     output logic                                             sweep_done
 );
@@ -193,87 +193,160 @@ module mc_rxbuf_place
 
   assign rd_frees = 2'(rd_credit[0]) + 2'(rd_credit[1]);
 
+  // Bank choices of every source, and of a second cell that continues the
+  // first slot's packet (index Srcs). Each holds the first and the second
+  // allowed bank in rotation order, so the second slot only has to step past
+  // the first slot's bank instead of searching again behind it.
+  localparam int unsigned Choices = Srcs + 1;
+
+  bank_mask_t                               open_banks;
+  logic       [Choices-1:0]                 choice_any;
+  logic       [Choices-1:0]                 choice_two;
+  ptr_t       [Choices-1:0]                 choice_first;
+  ptr_t       [Choices-1:0]                 choice_second;
+
+  always_comb begin
+    open_banks = bank_free & ~read_banks;
+    for (int j = 0; j < int'(Choices); j++) begin
+      bank_mask_t             avoid;
+      bank_mask_t             allowed;
+      bank_mask_t             rest;
+      logic       [BankW-1:0] first;
+      logic       [BankW-1:0] second;
+      avoid   = '0;
+      allowed = open_banks;
+
+      // Share the first cell's bank only when no other bank has a free cell
+      if (j < int'(Srcs) && src_half[j]) begin
+        avoid = bank_bit(src_pend[j]);
+        if ((bank_free & ~avoid) != '0) allowed = open_banks & ~avoid;
+      end
+
+      first            = first_bank(allowed, rot_q);
+      rest             = allowed & ~(bank_mask_t'(1) << first);
+      second           = first_bank(rest, rot_q);
+      choice_any[j]    = allowed != '0;
+      choice_two[j]    = rest != '0;
+      choice_first[j]  = {first, free_addr[first]};
+      choice_second[j] = {second, free_addr[second]};
+    end
+  end
+
   // Each plan places its two candidates as if the check kept exactly the
   // records it assumes
   always_comb begin
     for (int p = 0; p < int'(Plans); p++) begin
-      bank_mask_t             used;
-      logic       [BankW-1:0] bank;
-      logic       [      1:0] slots;
-      logic                   stop;
-      logic                   chain;
-      mc_chan_t               chain_chan;
-      logic                   chain_half;
-      ptr_t                   chain_pend;
+      logic [SrcW-1:0] from0;
+      logic [SrcW-1:0] from1;
+      logic [     1:0] slots;
+      logic            half0;
+      logic            closes0;
+      logic            chained;
+      logic            half1;
+      ptr_t            pend1;
+      logic            closes1;
+      logic [ SrcW:0]  choice;
+      logic            fits1;
+      ptr_t            ptr1;
 
-      plan[p]    = '0;
-      used       = read_banks;
-      bank       = '0;
-      slots      = 2'd2 - rd_frees;
-      stop       = 1'b0;
-      chain      = 1'b0;
-      chain_chan = '0;
-      chain_half = 1'b0;
-      chain_pend = '0;
+      plan[p] = '0;
+      slots   = 2'd2 - rd_frees;
+      from0   = plan_src[p][0];
+      from1   = plan_src[p][1];
 
-      for (int s = 0; s < 2; s++) begin
-        logic       [SrcW-1:0] from;
-        mc_chan_t              chan;
-        logic                  half;
-        ptr_t                  pend;
-        logic                  closes;
-        bank_mask_t            avoid;
-        bank_mask_t            allowed;
-        from    = plan_src[p][s];
-        chan    = src_hdr[from].chan;
-        half    = (chain && chain_chan == chan) ? chain_half : src_half[from];
-        pend    = (chain && chain_chan == chan) ? chain_pend : src_pend[from];
-        closes  = half || src_hdr[from].eop;
-        avoid   = half ? bank_bit(pend) : '0;
-        allowed = bank_free & ~used & ~avoid;
-
-        // Share the first cell's bank only when no other bank has a free cell
-        if (half && ((bank_free & ~avoid) == '0)) allowed = bank_free & ~used;
-
-        if (!stop && plan_valid[p][s]) begin
-          if (plan_release[p][s]) begin
-            if (!plan[p].rel_take) begin
-              plan[p].take[s]  = 1'b1;
-              plan[p].rel_take = 1'b1;
-              plan[p].rel_slot = 1'(s);
-            end
-          end else if (plan_discard[p][s]) begin
-            if (slots != '0) begin
-              plan[p].take[s]      = 1'b1;
-              plan[p].disc_free[s] = 1'b1;
-              slots                = slots - 1'b1;
-            end else if (s == 0) begin
-              plan[p].disc_wait = 1'b1;
-            end
-          end else if (allowed != '0) begin
-            bank                 = first_bank(allowed, rot_q);
-            used[bank]           = 1'b1;
-            plan[p].take[s]      = 1'b1;
-            plan[p].alloc[s]     = 1'b1;
-            plan[p].alloc_ptr[s] = {bank, free_addr[bank]};
-            chain                = 1'b1;
-            chain_chan           = chan;
-            chain_half           = !closes;
-            chain_pend           = plan[p].alloc_ptr[s];
-            plan[p].set_half[s]  = !closes;
-            plan[p].clr_half[s]  = half;
-            if (closes) begin
-              plan[p].beat_done[s]   = 1'b1;
-              plan[p].beat[s].cell_a = half ? pend : plan[p].alloc_ptr[s];
-              plan[p].beat[s].cell_b = plan[p].alloc_ptr[s];
-              plan[p].beat[s].two    = half;
-              plan[p].beat[s].len_m1 = src_hdr[from].len_m1;
-              plan[p].beat[s].last   = src_hdr[from].eop;
-              plan[p].beat[s].cls    = src_hdr[from].cls;
-            end
+      // First slot
+      half0   = src_half[from0];
+      closes0 = half0 || src_hdr[from0].eop;
+      if (plan_valid[p][0]) begin
+        if (plan_release[p][0]) begin
+          plan[p].take[0]  = 1'b1;
+          plan[p].rel_take = 1'b1;
+          plan[p].rel_slot = 1'b0;
+        end else if (plan_discard[p][0]) begin
+          if (slots != '0) begin
+            plan[p].take[0]      = 1'b1;
+            plan[p].disc_free[0] = 1'b1;
+            slots                = slots - 1'b1;
+          end else begin
+            plan[p].disc_wait = 1'b1;
+          end
+        end else if (choice_any[{1'b0, from0}]) begin
+          plan[p].take[0]      = 1'b1;
+          plan[p].alloc[0]     = 1'b1;
+          plan[p].alloc_ptr[0] = choice_first[{1'b0, from0}];
+          plan[p].set_half[0]  = !closes0;
+          plan[p].clr_half[0]  = half0;
+          if (closes0) begin
+            plan[p].beat_done[0]   = 1'b1;
+            plan[p].beat[0].cell_a = half0 ? src_pend[from0] : choice_first[{1'b0, from0}];
+            plan[p].beat[0].cell_b = choice_first[{1'b0, from0}];
+            plan[p].beat[0].two    = half0;
+            plan[p].beat[0].len_m1 = src_hdr[from0].len_m1;
+            plan[p].beat[0].last   = src_hdr[from0].eop;
+            plan[p].beat[0].cls    = src_hdr[from0].cls;
           end
         end
-        if (!plan[p].take[s]) stop = 1'b1;
+      end
+
+      // Second slot, behind the first cell of its own packet when chained
+      chained = plan[p].alloc[0] && (src_hdr[from0].chan == src_hdr[from1].chan);
+      half1   = chained ? !closes0 : src_half[from1];
+      pend1   = chained ? choice_first[{1'b0, from0}] : src_pend[from1];
+      closes1 = half1 || src_hdr[from1].eop;
+      choice  = chained ? (SrcW + 1)'(Srcs) : (SrcW + 1)'(from1);
+      if (plan[p].alloc[0] && choice_first[choice][PtrW-1-:BankW] ==
+          choice_first[{1'b0, from0}][PtrW-1-:BankW]) begin
+        fits1 = choice_two[choice];
+        ptr1  = choice_second[choice];
+      end else begin
+        fits1 = choice_any[choice];
+        ptr1  = choice_first[choice];
+      end
+
+      if (plan[p].take[0] && plan_valid[p][1]) begin
+        if (plan_release[p][1]) begin
+          if (!plan[p].rel_take) begin
+            plan[p].take[1]  = 1'b1;
+            plan[p].rel_take = 1'b1;
+            plan[p].rel_slot = 1'b1;
+          end
+        end else if (plan_discard[p][1]) begin
+          if (slots != '0) begin
+            plan[p].take[1]      = 1'b1;
+            plan[p].disc_free[1] = 1'b1;
+          end
+        end else if (fits1) begin
+          plan[p].take[1]      = 1'b1;
+          plan[p].alloc[1]     = 1'b1;
+          plan[p].alloc_ptr[1] = ptr1;
+          plan[p].set_half[1]  = !closes1;
+          plan[p].clr_half[1]  = half1;
+          if (closes1) begin
+            plan[p].beat_done[1]   = 1'b1;
+            plan[p].beat[1].cell_a = half1 ? pend1 : ptr1;
+            plan[p].beat[1].cell_b = ptr1;
+            plan[p].beat[1].two    = half1;
+            plan[p].beat[1].len_m1 = src_hdr[from1].len_m1;
+            plan[p].beat[1].last   = src_hdr[from1].eop;
+            plan[p].beat[1].cls    = src_hdr[from1].cls;
+          end
+        end
+      end
+    end
+  end
+
+  // Credit events of each plan, so that the late check outcome only selects
+  // among them. A sweep cycle places no record and raises no event.
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) begin
+      logic [SrcW-1:0] rel_from;
+      rel_from           = plan_src[p][plan[p].rel_slot];
+      plan_rel_take[p]   = plan[p].rel_take && !sweep_now;
+      plan_rel_chan[p]   = plan_rel_take[p] ? src_hdr[rel_from].chan : '0;
+      plan_rel_len_m1[p] = plan_rel_take[p] ? src_hdr[rel_from].len_m1 : '0;
+      for (int s = 0; s < 2; s++) begin
+        plan_disc_free[p][s] = plan[p].disc_free[s] && !sweep_now;
+        plan_disc_chan[p][s] = plan_disc_free[p][s] ? src_hdr[plan_src[p][s]].chan : '0;
       end
     end
   end
@@ -307,11 +380,6 @@ module mc_rxbuf_place
     beat       = '0;
     beat_chan  = '0;
     beat_src   = '0;
-    rel_take   = 1'b0;
-    rel_chan   = '0;
-    rel_len_m1 = '0;
-    disc_free  = '0;
-    disc_chan  = '0;
     disc_wait  = 1'b0;
     sweep_done = 1'b0;
 
@@ -344,17 +412,10 @@ module mc_rxbuf_place
       clr_half  = chosen.clr_half;
       beat_done = chosen.beat_done;
       beat      = chosen.beat;
-      rel_take  = chosen.rel_take;
-      disc_free = chosen.disc_free;
       disc_wait = chosen.disc_wait;
-      if (chosen.rel_take) begin
-        rel_chan   = cand_hdr[chosen.rel_slot].chan;
-        rel_len_m1 = cand_hdr[chosen.rel_slot].len_m1;
-      end
       for (int s = 0; s < 2; s++) begin
         beat_src[s] = BeatSrcW'(cand_src[s]);
         if (chosen.beat_done[s]) beat_chan[s] = cand_hdr[s].chan;
-        if (chosen.disc_free[s]) disc_chan[s] = cand_hdr[s].chan;
       end
     end
   end
