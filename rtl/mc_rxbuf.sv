@@ -50,7 +50,6 @@ module mc_rxbuf
   localparam int unsigned BeatDescW = 2 * PtrW + 10;
   localparam int unsigned FifoDepth = CFG.rx_rec_fifo_depth;
   localparam int unsigned FifoCntW = $clog2(FifoDepth + 1);
-  localparam int unsigned FifoPtrW = $clog2(FifoDepth);
   localparam int unsigned DropW = 4;
 
   typedef logic [PtrW-1:0] ptr_t;
@@ -78,11 +77,6 @@ module mc_rxbuf
     return ptr[AddrW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Entry index past the end of the record FIFO, at most one turn ahead
-  function automatic logic [FifoPtrW-1:0] fifo_wrap(int unsigned pos);
-    return FifoPtrW'((pos >= FifoDepth) ? pos - FifoDepth : pos);
-  endfunction
 
   // Lowest channel with its bit set, as a binary tree of 2:1 choices. Node n
   // of a level overwrites entry n, after its children 2n and 2n+1 are read.
@@ -190,15 +184,14 @@ module mc_rxbuf
   // Record FIFO
   // ===========================================================================
 
+  // Entry 0 is the head, so the two oldest records come straight from
+  // registers
   entry_t [FifoDepth-1:0] fifo_q;
-  logic   [ FifoPtrW-1:0] fifo_head_q;
   logic   [ FifoCntW-1:0] fifo_cnt_q;
   logic   [ FifoCntW-1:0] barrier_q;
   logic                   sweep_pend;
-  logic   [ FifoPtrW-1:0] head_next;
 
   assign sweep_pend = |abort_req_q;
-  assign head_next  = (fifo_head_q == FifoPtrW'(FifoDepth - 1)) ? '0 : fifo_head_q + 1'b1;
 
   // ===========================================================================
   // Candidates for each check outcome
@@ -246,8 +239,8 @@ module mc_rxbuf
   end
 
   always_comb begin
-    src_rec[SrcFifo0] = fifo_q[fifo_head_q].rec;
-    src_rec[SrcFifo1] = fifo_q[head_next].rec;
+    src_rec[SrcFifo0] = fifo_q[0].rec;
+    src_rec[SrcFifo1] = fifo_q[1].rec;
     src_rec[SrcRec0]  = prs_rec[0];
     src_rec[SrcRec1]  = prs_rec[1];
     for (int j = 0; j < int'(Srcs); j++) src_hdr[j] = src_rec[j].hdr;
@@ -271,14 +264,14 @@ module mc_rxbuf
 
       if (fifo_cnt_q != '0) begin
         slot_src[0]  = src_t'(SrcFifo0);
-        slot_kind[0] = fifo_q[fifo_head_q].kind;
+        slot_kind[0] = fifo_q[0].kind;
       end else begin
         slot_src[0]  = dec_src;
         slot_kind[0] = dec_kind[0];
       end
       if (fifo_cnt_q >= FifoCntW'(2)) begin
         slot_src[1]  = src_t'(SrcFifo1);
-        slot_kind[1] = fifo_q[head_next].kind;
+        slot_kind[1] = fifo_q[1].kind;
       end else if (fifo_cnt_q == FifoCntW'(1)) begin
         slot_src[1]  = dec_src;
         slot_kind[1] = dec_kind[0];
@@ -418,38 +411,43 @@ module mc_rxbuf
   // Record FIFO registers
   // ===========================================================================
 
-  logic [         1:0] n_take;
-  logic [         1:0] fifo_pops;
-  logic [         1:0] dec_used;
-  logic [         1:0] n_push;
-  logic [FifoPtrW-1:0] tail_pos;
+  logic   [          1:0] n_take;
+  logic   [          1:0] fifo_pops;
+  logic   [          1:0] dec_used;
+  logic   [          1:0] n_push;
+  entry_t [FifoDepth+1:0] fifo_ahead;
 
   always_comb begin
-    n_take    = 2'(take[0]) + 2'(take[1]);
-    fifo_pops = (32'(n_take) > 32'(fifo_cnt_q)) ? 2'(fifo_cnt_q) : n_take;
-    dec_used  = n_take - fifo_pops;
-    n_push    = dec_n - dec_used;
-    tail_pos  = fifo_wrap(32'(fifo_head_q) + 32'(fifo_cnt_q));
+    n_take     = 2'(take[0]) + 2'(take[1]);
+    fifo_pops  = (32'(n_take) > 32'(fifo_cnt_q)) ? 2'(fifo_cnt_q) : n_take;
+    dec_used   = n_take - fifo_pops;
+    n_push     = dec_n - dec_used;
+    fifo_ahead = '0;
+    fifo_ahead[FifoDepth-1:0] = fifo_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_head_q <= '0;
-      fifo_cnt_q  <= '0;
-      barrier_q   <= '0;
+      fifo_cnt_q <= '0;
+      barrier_q  <= '0;
     end else begin
-      fifo_head_q <= fifo_wrap(32'(fifo_head_q) + 32'(fifo_pops));
-      fifo_cnt_q  <= fifo_cnt_q - FifoCntW'(fifo_pops) + FifoCntW'(n_push);
+      fifo_cnt_q <= fifo_cnt_q - FifoCntW'(fifo_pops) + FifoCntW'(n_push);
       if (link.init) barrier_q <= fifo_cnt_q - FifoCntW'(fifo_pops);
       else if (barrier_q >= FifoCntW'(fifo_pops)) barrier_q <= barrier_q - FifoCntW'(fifo_pops);
       else barrier_q <= '0;
     end
   end
 
+  // Entry e takes the record at position e + fifo_pops, either still held or
+  // pushed in this cycle
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 2; i++) begin
-      if (32'(i) < 32'(n_push)) begin
-        fifo_q[fifo_wrap(32'(tail_pos)+32'(i))] <= dec_ent[32'(dec_used)+i];
+    for (int e = 0; e < int'(FifoDepth); e++) begin
+      int from;
+      from = e + int'(fifo_pops);
+      if (from < int'(fifo_cnt_q)) begin
+        fifo_q[e] <= fifo_ahead[from];
+      end else if (from < int'(fifo_cnt_q) + int'(n_push)) begin
+        fifo_q[e] <= dec_ent[1'(int'(dec_used) + from - int'(fifo_cnt_q))];
       end
     end
   end
