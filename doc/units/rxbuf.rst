@@ -319,9 +319,12 @@ would be mapped as a barrel shifter.
 
 The link selector is looked up in the cycle after the link read, from the
 registered read address, so its 2,048-way multiplexer is not on the read
-address path. A link written in the read cycle itself is forwarded by the
-reader, so the selector bit that this write changes is never used for that
-read.
+address path. The two link writes of a cycle are registered and reach the
+selector in the next cycle, so its 2,048-output decoder is not behind the
+placement either. A write in cycle t is seen by lookups from cycle t+2, which
+covers a read in cycle t+1. A link written in the read cycle itself is
+forwarded by the reader, so the selector bit that this write changes is never
+used for that read.
 
 The check result of the two parsed records is known late in the check cycle,
 because it waits for the lookup of ``avail_ge1`` and ``avail_ge2`` by
@@ -334,6 +337,21 @@ which records they place. The per-channel state that a plan reads (the
 waiting first cell, the tail of the last beat) is looked up once per source,
 by registered channel numbers, and the abort sweep channel is a fifth source
 for the tail lookup.
+
+The banks of the two slots are also prepared ahead of the plans. For each
+source, the allowed banks (free, not being read, and other than the bank of a
+waiting first cell) give the first and the next allowed bank in rotation
+order, with the address of each. A second cell that continues the first
+slot's packet uses the same pair taken over every free bank not being read.
+A plan's first slot takes the first bank of its source. Its second slot takes
+the first bank of its own pair, or the next one when the first slot took that
+bank, so no bank search follows the first slot. The free and release events
+are formed for each plan in the same way, and the check result selects one
+set of them.
+
+The record FIFO is a shift register with its oldest record in entry 0. The
+two FIFO sources are therefore read from registers, and no head pointer
+selects among the entries.
 
 The forward hit of the reader is decided without the link address. A beat
 that closes on the channel being read is linked behind that channel's last
@@ -437,8 +455,7 @@ choice and the slots of the free events). Both of its ends are ports, so the
 unit constraints leave it 550 ps between the input and the output budget.
 The worst register-to-register path, 71 cells, runs from the head pointer of
 the record FIFO through the candidate sources, a placement plan, the link
-write address and the link selector decoder to a link selector bit. Neither
-path has been restructured further.
+write address and the link selector decoder to a link selector bit.
 
 The failing endpoint groups of this run, read with the same OpenSTA query,
 are listed below. The forward hit register, the tails and the record FIFO no
@@ -456,6 +473,40 @@ Beat counts of the arbiter     -146.4
 Free bitmap                    -120.9
 Cell bank pins                 -97.4
 ============================== ==========
+
+The delayed selector writes, the bank choices of the second slot, the events
+per plan and the shifting record FIFO of section 6.3 were then added. None of
+them changes the cycle behaviour. The unit was synthesized with the first
+three of them and again with all four, each under ``timeout 3600``, by the
+command below.
+
+.. code-block:: text
+
+   make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf SYN_CORES=2 \
+        SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
+The results are compared with the planned placement in the table below.
+
+=================================== ============ ============ ============
+Result                              Planned      Three        This
+                                    placement    changes      revision
+=================================== ============ ============ ============
+Cells                               314,689      322,923      321,721
+Flops                               28,286       28,310       28,307
+Macros                              40           40           40
+Worst slack, all paths              -532.5 ps    -379.7 ps    -269.0 ps
+Worst slack, register to register   -411.9 ps    -162.4 ps    -113.3 ps
+=================================== ============ ============ ============
+
+The unit still fails 3,000 ps. The worst path, 45 cells, starts at the
+registered link read address and crosses the link selector lookup, the read
+stage (next beat and read banks), the bank choices and plans of the placement
+and the slots of the free events to the ``evt`` outputs, which must settle
+1,750 ps after the clock edge. The worst register-to-register path, 63 cells,
+starts at the same register and ends at a head descriptor. The path from
+``avail_ge1`` to the ``evt`` outputs now crosses 16 cells and fails by
+199.7 ps. Neither the head of the record FIFO nor the link selector bits end
+or start any of the ten worst paths.
 
 7. Verification
 ===============
@@ -557,6 +608,35 @@ mutant rows of this unit (M19, M20 and M21, run one at a time as
 ``dv/mutants/run.sh`` runs them) were all killed on seed 1. Yosys read
 ``mc_top_rx`` with the checks of ``make elab`` and found no latch, loop or
 undriven net.
+
+The four timing changes of section 6.3 were checked against the design before
+them. With the first three, the unit test on seeds 1 to 3 printed the same
+output, cycle counts included. With the shifting record FIFO, seeds 1 and 2
+printed other counts. Their stimulus already differed at the first clock
+edge, while reset was still asserted, by the eight random draws that the RAM
+model makes for one write. The RAM models share the random stream of the
+testbench, so the random start values of the registers changed the stimulus.
+With every register started at zero (``+verilator+rand+reset+0``), a trace of
+every port of ``mc_rxbuf`` in every cycle matched the design before the
+changes on seeds 1 to 4, and every run passed. On this revision the unit test
+passed on seeds 1 to 3, and the top-level tests in the table below passed on
+seed 1. The build A tests ran the same number of cycles on the design with
+the first three changes and on this revision, and ``throughput_stalled``
+measured 94.0% in both directions.
+
+======= ======================= ===========
+Build   Test                    Cycles
+======= ======================= ===========
+A       ``random_traffic``      9,362
+A       ``stress``              88,168
+A       ``pool_exhaust``        10,730
+A       ``throughput_stalled``  34,782
+B       ``random_traffic``      23,743
+B       ``rx_sb_reset_crc``     25,505
+======= ======================= ===========
+
+Verilator lint of ``mc_top_rx`` and ``mc_top_duplex``, slang, ``make elab``
+and ``python3 dv/mutants/mutate.py check`` passed. The mutants were not run.
 
 The macro models return a scrambled word for a read of a register file entry
 written at the same edge, and after a write to a RAM, so a design that relied
