@@ -173,7 +173,7 @@ mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,10
 mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
 mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            225,830  19,369 -369.1   646.4
 mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            367,780  52,379 -249.9   653.8
-mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            314,689  28,286 -532.5   -411.9
+mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            321,721  28,307 -269.0   -113.3
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
@@ -231,6 +231,18 @@ link selector registers (71 cells), and -532.5 ps from the ``avail_ge1`` port
 to the event outputs, both ends ports. Before this change the unit failed by
 685.4 ps register to register and 1,691.2 ps from ``avail_ge1``.
 
+The figures in the table are for the next revision of ``mc_rxbuf``. Link
+writes reach the link selector one cycle late, the record FIFO keeps its
+oldest records in entries 0 and 1, the second placement slot picks from bank
+choices worked out ahead, and the free and release events are formed for
+each plan. The run took 33 minutes. It fails by 269.0 ps, on a 45-cell path
+from the link read address register of ``mc_rxbuf_link`` through the link
+selector lookup, the read stage of ``mc_rxbuf_out`` and the placement plans
+to the ``evt`` output, and by 113.3 ps register to register, from the same
+register into the head register of ``mc_rxbuf_out`` (63 cells). The path
+from ``avail_ge1`` fails by 199.7 ps. No whole-top run has used this
+revision.
+
 4.1 Worst paths
 ---------------
 
@@ -273,6 +285,7 @@ mc_top_tx     832,188  98,314 21     198.6    198.6       1 h 30    4.8
 mc_top_tx (2) 831,068  99,020 21     178.6    178.6       0 h 54    4.8
 mc_top_rx     962,505  94,919 41     -938.4   -938.4      1 h 21    5.4
 mc_top_rx (2) 991,196  94,923 41     -316.5   -316.5      0 h 54    5.6
+mc_top_rx (3) 993,364  94,923 41     -485.3   -485.3      1 h 38    5.5
 ============= ======== ====== ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
@@ -294,6 +307,15 @@ fail, 14,271 of them in ``mc_rxbuf`` and 512 in ``mc_credgen`` (-161.0 ps). The 
 cells, now runs from the link read address register of ``mc_rxbuf_link``
 through ``mc_rxbuf_out``, the placement plans of ``mc_rxbuf_place`` and
 ``mc_rxbuf_out`` again into the link selector decoder and its registers.
+
+The third run of ``mc_top_rx`` used the RTL of this release, in which
+``mc_rxbuf_place`` also returns the source of each candidate so that
+``mc_rxbuf`` no longer selects it a second time. It fails by 485.3 ps with a
+total negative slack of 4,766 ns. The worst path, 73 cells, starts at the
+record FIFO head register of ``mc_rxbuf`` and ends at the link selector
+registers of ``mc_rxbuf_link``. Its timing step ran out of machine memory
+after the path report was written, so the endpoint counts of this run were
+not read. The machine also ran other builds, so its wall time is longer.
 
 4.3 Layout
 ----------

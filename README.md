@@ -131,8 +131,8 @@ SYN_TOP=<module>`, per-module ABC for the large units and the tops) gave
 positive slack at 333 MHz for the whole of mc_top_tx (+178.6 ps, 831,068
 cells) and for the units mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx,
 mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_credgen, mc_stats and
-mc_csr. mc_top_rx fails by 316.5 ps, in mc_rxbuf alone. mc_txbuf and mc_sched fail on
-their own only on paths from input ports, which start at registers of
+mc_csr. mc_top_rx fails by 485.3 ps, in mc_rxbuf alone, with the mc_rxbuf
+revision before the latest. mc_txbuf and mc_sched fail on their own only on paths from input ports, which start at registers of
 other units at the top. Unit layout (`make pnr SYN_TOP=mc_crc32
 SYN_UNIT=pack`) routes mc_crc32 with no DRC violation and positive setup
 and hold slack. The Implementation Notes have the figures and the revision
@@ -140,14 +140,14 @@ each run used.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design. The
-  whole-top run of mc_top_rx with the reworked mc_rxbuf fails by 316.5 ps
-  (938.4 ps before the rework), from the link read address of mc_rxbuf
-  through its output stage and placement plans into the link selector
-  registers. mc_rxbuf on its own fails by 411.9 ps register to register and
-  by 532.5 ps between its `avail_ge1` port and its event outputs. mc_credgen
-  meets with only 30.3 ps before placement. No run of mc_top_duplex has
-  finished.
+- Timing closure at 333 MHz is not shown for the whole design. The latest
+  whole-top run of mc_top_rx fails by 485.3 ps, from the record FIFO head of
+  mc_rxbuf into its link selector registers, and used the mc_rxbuf revision
+  before the latest one. With the latest revision mc_rxbuf on its own fails
+  by 269.0 ps, from the link read address through the link lookup and the
+  placement plans to its event outputs, and by 113.3 ps register to
+  register. mc_credgen meets with only 30.3 ps before placement. No run of
+  mc_top_duplex has finished.
 - Layout (`make pnr`) has been run on three units only. mc_crc32 routes and
   meets setup and hold. mc_lane_tx and mc_sbfc_rx stop in clock tree
   synthesis, where hold repair reaches the flow's buffer limit, because the
