@@ -3,9 +3,10 @@
 // =============================================================================
 
 module mc_rf_1r1w #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AddrW = $clog2(DEPTH)
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned WIDTH      = 64,
+    parameter  bit          HOLD_WRITE = 1'b0,
+    localparam int unsigned AddrW      = $clog2(DEPTH)
 ) (
     input  logic             clk,
     input  logic             we,
@@ -27,6 +28,55 @@ module mc_rf_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  // Macros always take the held write
+  localparam bit Hold = HOLD_WRITE || UseMacro;
+
+  logic             file_we;
+  logic [AddrW-1:0] file_waddr;
+  logic [WIDTH-1:0] file_wdata;
+  logic [WIDTH-1:0] file_rdata;
+
+  // ===========================================================================
+  // Held write and forward
+  // ===========================================================================
+
+  if (Hold) begin : g_hold
+
+    // Each write is held one cycle and applied in the next. A read of the
+    // held entry takes the held word, which also keeps the write of the read
+    // cycle out of the result. The macro needs this because it gives no order
+    // between a read and a write of one entry at the same edge. Flip-flop files
+    // use it to end a late write enable at one flop.
+    logic             held_we;
+    logic [AddrW-1:0] held_addr;
+    logic [WIDTH-1:0] held_data;
+    logic             forward_q;
+    logic [WIDTH-1:0] forward_data_q;
+
+    always_ff @(posedge clk) begin
+      held_we <= we;
+      if (we) begin
+        held_addr <= waddr;
+        held_data <= wdata;
+      end
+      if (re) forward_q <= held_we && (held_addr == raddr);
+      if (re && held_we && (held_addr == raddr)) forward_data_q <= held_data;
+    end
+
+    assign file_we    = held_we;
+    assign file_waddr = held_addr;
+    assign file_wdata = held_data;
+    assign rdata      = forward_q ? forward_data_q : file_rdata;
+
+  end else begin : g_direct
+
+    assign file_we    = we;
+    assign file_waddr = waddr;
+    assign file_wdata = wdata;
+    assign rdata      = file_rdata;
+
+  end
+
   if (UseMacro) begin : g_macro
 
     // =========================================================================
@@ -40,15 +90,6 @@ module mc_rf_1r1w #(
     localparam int unsigned Cols = (WIDTH + MacroW - 1) / MacroW;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-    // The macro gives no order between a read and a write of one entry at
-    // the same edge. Each write is therefore held one cycle and applied in
-    // the next, and a read of that entry takes the held word instead, which
-    // also keeps the write of the read cycle out of the result.
-    logic                   pend_we_q;
-    logic [      AddrW-1:0] pend_addr_q;
-    logic [      WIDTH-1:0] pend_data_q;
-    logic                   fwd_q;
-    logic [      WIDTH-1:0] fwd_data_q;
     logic [       RowW-1:0] rrow;
     logic [       RowW-1:0] wrow;
     logic [       RowW-1:0] rrow_q;
@@ -61,28 +102,18 @@ module mc_rf_1r1w #(
 
     if (Rows > 1) begin : g_rows_addr
       assign rrow = raddr[AddrW-1:MacroA];
-      assign wrow = pend_addr_q[AddrW-1:MacroA];
+      assign wrow = file_waddr[AddrW-1:MacroA];
     end else begin : g_row_addr
       assign rrow = '0;
       assign wrow = '0;
     end
 
     assign rentry     = MacroA'(raddr);
-    assign wentry     = MacroA'(pend_addr_q);
-    assign wide_wdata = (Cols * MacroW)'(pend_data_q);
+    assign wentry     = MacroA'(file_waddr);
+    assign wide_wdata = (Cols * MacroW)'(file_wdata);
 
-    // Pending write and forward
     always_ff @(posedge clk) begin
-      pend_we_q <= we;
-      if (we) begin
-        pend_addr_q <= waddr;
-        pend_data_q <= wdata;
-      end
-      if (re) begin
-        rrow_q <= rrow;
-        fwd_q  <= pend_we_q && (pend_addr_q == raddr);
-      end
-      if (re && pend_we_q && (pend_addr_q == raddr)) fwd_data_q <= pend_data_q;
+      if (re) rrow_q <= rrow;
     end
 
     // Macro array
@@ -91,7 +122,7 @@ module mc_rf_1r1w #(
       logic row_we;
 
       assign row_re = re && (rrow == RowW'(r));
-      assign row_we = pend_we_q && (wrow == RowW'(r));
+      assign row_we = file_we && (wrow == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
         if (MacroD == 128) begin : g_128x64
@@ -134,7 +165,7 @@ module mc_rf_1r1w #(
       end
     end
 
-    assign rdata = fwd_q ? fwd_data_q : row_rdata[rrow_q][WIDTH-1:0];
+    assign file_rdata = row_rdata[rrow_q][WIDTH-1:0];
 
   end else begin : g_flops
 
@@ -145,11 +176,11 @@ module mc_rf_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (we) mem[waddr] <= wdata;
+      if (file_we) mem[file_waddr] <= file_wdata;
     end
 
     always_ff @(posedge clk) begin
-      if (re) rdata <= mem[raddr];
+      if (re) file_rdata <= mem[raddr];
     end
 
   end
@@ -163,5 +194,12 @@ module mc_rf_1r1w #(
 
   a_raddr_range :
   assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH);
+
+  // The held enable is not reset, so the check waits until it is known
+  if (Hold) begin : g_hold_assert
+    a_held_known :
+    assert property (@(posedge clk)
+        !$isunknown(g_hold.held_we) && g_hold.held_we |-> !$isunknown(g_hold.held_addr));
+  end
 
 endmodule

@@ -8,7 +8,6 @@ rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
 rtl/mc_onehot.sv
 rtl/mc_txbuf_free.sv
-rtl/mc_txbuf_rf.sv
 rtl/mc_txbuf_bank.sv
 rtl/mc_txbuf_link.sv
 rtl/mc_txbuf_list.sv

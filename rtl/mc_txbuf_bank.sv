@@ -74,12 +74,12 @@ module mc_txbuf_bank
       .rdata(rdata)
   );
 
-  mc_txbuf_rf #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(cell_flags_t))
+  mc_rf_1r1w #(
+      .DEPTH     (DEPTH),
+      .WIDTH     ($bits(cell_flags_t)),
+      .HOLD_WRITE(1'b1)
   ) u_hdr (
       .clk  (clk),
-      .rst_n(rst_n),
       .we   (write_en),
       .waddr(free_head),
       .wdata(w_flags),

@@ -136,12 +136,12 @@ module mc_txbuf_link #(
     assign far_waddr  = at_prev ? index_of(tail_prev) : index_of(tail);
     assign far_wdata  = at_prev ? new0 : new1;
 
-    mc_txbuf_rf #(
-        .DEPTH(Depth),
-        .WIDTH(1)
+    mc_rf_1r1w #(
+        .DEPTH     (Depth),
+        .WIDTH     (1),
+        .HOLD_WRITE(1'b1)
     ) u_cls (
         .clk  (clk),
-        .rst_n(rst_n),
         .we   (cls_we),
         .waddr(cls_waddr),
         .wdata(cls),
@@ -150,12 +150,12 @@ module mc_txbuf_link #(
         .rdata(rd_cls[b])
     );
 
-    mc_txbuf_rf #(
-        .DEPTH(Depth),
-        .WIDTH(NearW)
+    mc_rf_1r1w #(
+        .DEPTH     (Depth),
+        .WIDTH     (NearW),
+        .HOLD_WRITE(1'b1)
     ) u_near (
         .clk  (clk),
-        .rst_n(rst_n),
         .we   (near_we),
         .waddr(near_waddr),
         .wdata(near_wdata),
@@ -164,12 +164,12 @@ module mc_txbuf_link #(
         .rdata(rd_near[b])
     );
 
-    mc_txbuf_rf #(
-        .DEPTH(Depth),
-        .WIDTH(AddrW)
+    mc_rf_1r1w #(
+        .DEPTH     (Depth),
+        .WIDTH     (AddrW),
+        .HOLD_WRITE(1'b1)
     ) u_far (
         .clk  (clk),
-        .rst_n(rst_n),
         .we   (far_we),
         .waddr(far_waddr),
         .wdata(far_wdata),

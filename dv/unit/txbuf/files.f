@@ -3,7 +3,6 @@ rtl/mc_onehot.sv
 rtl/mc_ram_sp.sv
 rtl/mc_rf_1r1w.sv
 rtl/mc_txbuf_free.sv
-rtl/mc_txbuf_rf.sv
 rtl/mc_txbuf_bank.sv
 rtl/mc_txbuf_link.sv
 rtl/mc_txbuf_list.sv
