@@ -204,8 +204,9 @@ placement is thin.
 
 The ``mc_txbuf`` figures are for the split unit (ingress, list, allocator,
 bank and output modules). Every channel decode uses ``mc_onehot``, the link and
-cell header files hold each write for one cycle behind ``mc_txbuf_rf`` with a
-read forward, and counts and quota flags are prepared for each append value.
+cell header files hold each write for one cycle in ``mc_rf_1r1w``
+(``HOLD_WRITE``) with a read forward, and counts and quota flags are prepared
+for each append value.
 Every register-to-register path meets 3,000 ps with 653.8 ps to spare. The
 failing paths start at the ``grant_onehot`` port with its 1,200 ps input
 budget: -249.9 ps into the ingress state, -141.0 ps into the skid state and

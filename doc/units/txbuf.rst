@@ -45,11 +45,11 @@ appends when its channel's last two cells share a bank (see 1.2).
 
 The links are held per data bank in three register files of 128 entries
 (``mc_txbuf_link``), so that no file takes more than one write in a cycle.
-Each file is an ``mc_txbuf_rf``, which holds its write in a register for one
-cycle and applies it in the next, so that the late write enable from the
-allocator ends at one flop. A read of the held entry takes the held word, so
-a read sees every write of earlier cycles, as a plain file would. The files
-are listed below.
+Each file is an ``mc_rf_1r1w`` with ``HOLD_WRITE`` set, which holds its write
+in a register for one cycle and applies it in the next, so that the late write
+enable from the allocator ends at one flop. A read of the held entry takes the
+held word, so a read sees every write of earlier cycles, as a plain file
+would. The files are listed below.
 
 ========= ======= ============================================================
 File      Bits    Written
@@ -116,9 +116,10 @@ only after banks ran short.
 ---------------
 
 Each cell's header is held beside its bank in a 128 x 4 register file
-(``mc_txbuf_rf``): a flag for a full cell, class, eop and sop. A cell shorter than 32 bytes keeps
-``len_m1`` in its last data byte, which is beyond the record, and the header
-is rebuilt from both when the cell is read.
+(``mc_rf_1r1w`` with ``HOLD_WRITE`` set): a flag for a full cell, class, eop
+and sop. A cell shorter than 32 bytes keeps ``len_m1`` in its last data byte,
+which is beyond the record, and the header is rebuilt from both when the cell
+is read.
 
 The channel state of a held beat (count, tail, prev, pair count, quota and
 packet state) is read from the tables once, at the port, and then carried
@@ -157,7 +158,6 @@ Module                Function
                       stage events, ``head_lat`` and ``head_two_ok``
 ``mc_txbuf_alloc``    Bank and cell choice of the write, placement, bypass hold
 ``mc_txbuf_link``     Cell links in three register files per bank
-``mc_txbuf_rf``       Register file with the write held one cycle
 ``mc_txbuf_bank``     One data bank with its header file and free set
 ``mc_txbuf_free``     Free set of one bank
 ``mc_txbuf_out``      Read pipeline and ``rec_out`` register
@@ -665,8 +665,8 @@ the ports.
 ================================ ==============================================
 Change                           Effect on the grant paths
 ================================ ==============================================
-Register files behind            The write enable, address and data end at the
-``mc_txbuf_rf``                  held-write register, not at the enables of
+Held write of the register       The write enable, address and data end at the
+files (``HOLD_WRITE``)           held-write register, not at the enables of
                                  128 entries
 Second-cell check from the       ``pick1_valid`` is formed from the candidate
 candidates                       checks instead of from the one-hot pick
@@ -693,7 +693,7 @@ This revision       367,780      52,379       71,596   -249.9   -116.5     653.8
 
 The worst path per endpoint group from the grant ports, taken from the new
 netlist with the same query as above, is listed below. The link files now
-end at the held-write registers of ``mc_txbuf_rf``.
+end at the held-write registers of ``mc_rf_1r1w``.
 
 =================================== ========== ==========
 Endpoint group                      Before ps  After ps

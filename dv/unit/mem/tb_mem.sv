@@ -9,10 +9,12 @@ module tb_mem;
   // ===========================================================================
 
   // Register files: receive links (128 x 64 tiles in depth), staging headers
-  // (flip-flops), and tilings in width and in an uneven depth
-  localparam int unsigned RfShapes = 5;
-  localparam int unsigned RfDepth[RfShapes] = '{2048, 128, 64, 48, 200};
-  localparam int unsigned RfWidth[RfShapes] = '{32, 20, 100, 90, 70};
+  // (flip-flops with the held write), tilings in width and in an uneven depth,
+  // a macro asked for the held write, and plain flip-flops
+  localparam int unsigned RfShapes = 7;
+  localparam int unsigned RfDepth[RfShapes] = '{2048, 128, 64, 48, 200, 200, 64};
+  localparam int unsigned RfWidth[RfShapes] = '{32, 20, 100, 90, 70, 70, 16};
+  localparam bit RfHold[RfShapes] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
 
   // RAMs: receive banks, staging banks, replay of both builds, an uneven
   // tiling and a small array in flip-flops
@@ -52,9 +54,10 @@ module tb_mem;
 
   for (genvar i = 0; i < RfShapes; i++) begin : g_rf
     tb_mem_rf #(
-        .DEPTH (RfDepth[i]),
-        .WIDTH (RfWidth[i]),
-        .CYCLES(Cycles)
+        .DEPTH     (RfDepth[i]),
+        .WIDTH     (RfWidth[i]),
+        .HOLD_WRITE(RfHold[i]),
+        .CYCLES    (Cycles)
     ) u_check (
         .clk       (clk),
         .run       (run),
@@ -101,8 +104,8 @@ module tb_mem;
     @(posedge clk);
 
     for (int i = 0; i < int'(RfShapes); i++) begin
-      $display("rf %0dx%0d: %0d reads checked, %0d same-cycle writes, %0d reads after a write",
-               RfDepth[i], RfWidth[i], rf_checks[i], rf_collisions[i], rf_follows[i]);
+      $display("rf %0dx%0d hold %0d: %0d reads, %0d same-cycle writes, %0d reads after a write",
+               RfDepth[i], RfWidth[i], RfHold[i], rf_checks[i], rf_collisions[i], rf_follows[i]);
       errors += rf_errors[i];
       if (rf_checks[i] < int'(Cycles) / 4 || rf_collisions[i] == 0 || rf_follows[i] == 0) begin
         $display("ERROR rf %0dx%0d: traffic missed a case", RfDepth[i], RfWidth[i]);
@@ -119,8 +122,13 @@ module tb_mem;
       end
     end
 
-    // The large shapes must sit on macros
-    if ($bits(g_rf[0].u_check.dut.g_macro.pend_data_q) != RfWidth[0]) errors++;
+    // Each shape must land on its intended branch
+    if ($bits(g_rf[0].u_check.dut.g_hold.held_data) != RfWidth[0]) errors++;
+    if ($bits(g_rf[0].u_check.dut.g_macro.wide_wdata) < RfWidth[0]) errors++;
+    if ($bits(g_rf[1].u_check.dut.g_hold.held_data) != RfWidth[1]) errors++;
+    if ($bits(g_rf[1].u_check.dut.g_flops.mem[0]) != RfWidth[1]) errors++;
+    if ($bits(g_rf[5].u_check.dut.g_macro.wide_wdata) < RfWidth[5]) errors++;
+    if ($bits(g_rf[6].u_check.dut.g_flops.mem[0]) != RfWidth[6]) errors++;
     if ($bits(g_ram[0].u_check.dut.g_macro.row_q) == 0) errors++;
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

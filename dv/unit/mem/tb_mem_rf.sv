@@ -3,9 +3,10 @@
 // =============================================================================
 
 module tb_mem_rf #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 64,
-    parameter int unsigned CYCLES = 20000
+    parameter int unsigned DEPTH      = 64,
+    parameter int unsigned WIDTH      = 64,
+    parameter bit          HOLD_WRITE = 1'b0,
+    parameter int unsigned CYCLES     = 20000
 ) (
     input  logic clk,
     input  logic run,
@@ -26,8 +27,9 @@ module tb_mem_rf #(
   logic [WIDTH-1:0] rdata;
 
   mc_rf_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH     (DEPTH),
+      .WIDTH     (WIDTH),
+      .HOLD_WRITE(HOLD_WRITE)
   ) dut (
       .clk  (clk),
       .we   (we),
@@ -96,14 +98,15 @@ module tb_mem_rf #(
           checks++;
           if (rdata !== prev_expect) begin
             errors++;
-            $display("ERROR rf %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata, prev_expect);
+            $display("ERROR rf %0dx%0d hold %0d: read %h, expected %h", DEPTH, WIDTH, HOLD_WRITE, rdata,
+                     prev_expect);
           end
         end
         last_known = prev_known;
         last_value = prev_expect;
       end else if (last_known && rdata !== last_value) begin
         errors++;
-        $display("ERROR rf %0dx%0d: read data did not hold", DEPTH, WIDTH);
+        $display("ERROR rf %0dx%0d hold %0d: read data did not hold", DEPTH, WIDTH, HOLD_WRITE);
       end
 
       // This edge: the read sees the words written before it
