@@ -57,7 +57,9 @@ the fakeregfile macros under the same define, tiled from
 ``fakeregfile_128x64`` (depth of 128 or more), ``fakeregfile_64x64`` or
 ``fakeregfile_32x46``. The macro views give no order between a read and a
 write of one entry at the same edge, so the wrapper holds each write for one
-cycle and forwards it to a read of the same entry. The descriptor links of
+cycle and forwards it to a read of the same entry. A flip-flop file can take
+the same held write with the ``HOLD_WRITE`` parameter, which the staging
+buffer uses to end its late write enables at one flop. The descriptor links of
 ``mc_rxbuf`` take 32 ``fakeregfile_128x64`` macros and its cells 8
 ``fakeram7_256x256`` macros.
 
