@@ -441,26 +441,25 @@ that holds it within an hour.
 
 ``make coverage`` runs in CI in place of ``make test``, on the same list with
 the same pass rules. On this release's RTL it summed 171 passing runs and met
-the target: 2,244 of 2,257 lines (99.4%), 1,074 of 1,084 branches (99.1%) and
-22 of 22 cover points. The run built and ran the suite in about 45 minutes,
-next to a second CI run on the same machine. The table below lists the files
-under 100% in either figure.
+the target: 2,263 of 2,276 lines (99.4%), 1,076 of 1,086 branches (99.1%) and
+22 of 22 cover points. Section 4.3 gives its run time. The table below lists
+the files under 100% in either figure.
 
 ==================== ============= ============= ======================
 File                 Lines         Branches      Missed at line
 ==================== ============= ============= ======================
 mc_link_phy_tx       8/8           1/2           108
-mc_rxbuf             161/162       62/62         669
+mc_rxbuf             165/166       56/56         677
 mc_rxbuf_parse       73/75         36/36         239, 240
-mc_rxbuf_place       118/118       41/42         330
+mc_rxbuf_place       132/132       55/56         398
 mc_rxchk             39/40         17/18         161, 166
 mc_sched_bank        37/37         21/24         151, 152, 154
 mc_train_disc        40/44         27/28         202 to 205, 212
 mc_train_fsm         42/47         31/32         157, 162 to 166
 mc_txbuf_quota       80/80         31/32         368
 mc_txcred            124/124       49/50         408
-50 further files     1,522/1,522   758/758
-Total                2,244/2,257   1,074/1,084
+49 further files     1,523/1,523   752/752
+Total                2,263/2,276   1,076/1,086
 ==================== ============= ============= ======================
 
 The missed arms fall into three groups. First, link disable and the attempt
@@ -510,6 +509,41 @@ c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       55,2
 c_latency_in_bulk     Latency-class beat at the output while a bulk packet  211,409   \-
                       of another channel is open (A)
 ===================== ===================================================== ========= =========
+
+4.3 Run Time
+------------
+
+CI runs ``bash .ci/run`` on a fresh clone. The run on this release's RTL took
+54 minutes on an 8-core machine that also ran a whole-top synthesis, and used
+12,310 s of user and 520 s of system CPU time. The table below gives the time
+of each step, read from the times of the files each step wrote.
+
+=========================== ========== ===============================================
+Step                        Wall time  Note
+=========================== ========== ===============================================
+Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
+``make coverage``           35.5 min   18 coverage builds, then 171 runs on 8 cores
+``make elab``               3.4 min    Three tops in Yosys
+``make mutants``            11.2 min   42 mutant builds, 4 at a time, through ccache
+``make formal``             1.5 min    Nine proofs in parallel
+=========================== ========== ===============================================
+
+The coverage step is bounded by the compile of the build A top testbench,
+whose largest generated file takes gcc about 20 minutes alone. Runs of the
+suite add up to 4,751 s of simulation. Code that runs once, such as the
+constructors and the coverage point table, is compiled without optimization,
+and the rest at ``-O1``. With no optimization at all, the credgen unit test
+built in 169 s of CPU time instead of 405 s but ran seven times longer, so
+the simulation code keeps ``-O1``.
+
+Mutant builds are not grouped into large C++ files and go through ccache, and
+the first mutant of each unit is built first. The later mutants of a unit
+then recompile only the files that their changed line touches, and 59% of all
+compiles in the run were cache hits.
+
+On a 2-core machine the same CPU time gives about 107 minutes, close to the
+120-minute limit of CI and well over the half hour the requirements aim at.
+This is listed as a known issue.
 
 5. Limits of the Testbench
 ==========================

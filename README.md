@@ -94,8 +94,9 @@ make lint && make -j4 JOBS=2 coverage && make elab mutants formal
 | `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
-package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, and zlib
-(`zlib1g-dev`) for the CRC check in the testbenches.
+package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, Icarus
+Verilog for `make gatex`, zlib (`zlib1g-dev`) for the CRC check in the
+testbenches, and ccache (Debian package) for the mutant builds.
 
 ## Measured results
 
@@ -194,6 +195,10 @@ each run used.
   input is low from time zero. The build B testbench pulses the output and
   clears the chain of each reset synchronizer by name at 50 ps, so it depends
   on those instance names.
+- CI takes 12,830 s of CPU time (54 minutes on 8 cores, Top-Level Testbench
+  chapter, section 4.3). On a 2-core machine that is about 107 minutes, close
+  to the 120-minute limit of CI and over the half hour the requirements aim
+  at.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
