@@ -278,18 +278,20 @@ this release's changes to ``mc_rxbuf``, ``mc_txbuf``, ``mc_sched``,
 ``mc_rxchk``, ``mc_train_fsm`` and ``mc_sbfc_tx``. The second run of
 ``mc_top_rx`` used the shared path modules and the reworked ``mc_rxbuf``, but
 not the later changes to ``mc_train_fsm`` and ``mc_sbfc_tx``. The second run
-of ``mc_top_tx`` used the RTL of this release. The results are listed in the
+of ``mc_top_tx`` used the RTL of this release before the staging buffer's
+register files were folded into ``mc_rf_1r1w``. The results are listed in the
 table below.
 
-============= ======== ====== ====== ======== =========== ========= =======
-Top           Cells    Flops  Macros Slack ps Internal ps Wall time Peak GB
-============= ======== ====== ====== ======== =========== ========= =======
-mc_top_tx     832,188  98,314 21     198.6    198.6       1 h 30    4.8
-mc_top_tx (2) 831,068  99,020 21     178.6    178.6       0 h 54    4.8
-mc_top_rx     962,505  94,919 41     -938.4   -938.4      1 h 21    5.4
-mc_top_rx (2) 991,196  94,923 41     -316.5   -316.5      0 h 54    5.6
-mc_top_rx (3) 993,364  94,923 41     -485.3   -485.3      1 h 38    5.5
-============= ======== ====== ====== ======== =========== ========= =======
+============= ========= ======= ====== ======== =========== ========= =======
+Top           Cells     Flops   Macros Slack ps Internal ps Wall time Peak GB
+============= ========= ======= ====== ======== =========== ========= =======
+mc_top_tx     832,188   98,314  21     198.6    198.6       1 h 30    4.8
+mc_top_tx (2) 831,068   99,020  21     178.6    178.6       0 h 54    4.8
+mc_top_rx     962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
+mc_top_rx (2) 991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
+mc_top_rx (3) 993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
+mc_top_duplex 1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
+============= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
 51 cells in the second run, runs from the link state register of the training
@@ -319,6 +321,14 @@ record FIFO head register of ``mc_rxbuf`` and ends at the link selector
 registers of ``mc_rxbuf_link``. Its timing step ran out of machine memory
 after the path report was written, so the endpoint counts of this run were
 not read. The machine also ran other builds, so its wall time is longer.
+
+``mc_top_duplex`` was synthesized whole once, from the same RTL as the third
+run of ``mc_top_rx`` (``make synth SYN_TOP=mc_top_duplex SYN_CORES=2
+SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``). It fails by 561.8 ps with
+a total negative slack of 5,342 ns. Its ten worst paths, 74 cells each, take
+the same route as in ``mc_top_rx``, from the record FIFO head of ``mc_rxbuf``
+into the link selector registers. The report lists only the worst paths, so
+whether any unit outside ``mc_rxbuf`` fails in this top was not read.
 
 4.3 Layout
 ----------
@@ -429,11 +439,8 @@ at gate level.
 
 The following steps were not run:
 
-- Synthesis of ``mc_top_duplex``. Four earlier runs did not finish: the
-  first two were stopped while the units were still being reworked, the third
-  ran out of machine memory in ABC of the unbanked credit state, and the
-  fourth was stopped after 16 minutes to free memory. The two build B tops
-  hold every data path unit of build A between them.
+- Synthesis of ``mc_top_duplex`` and ``mc_top_rx`` with the latest
+  ``mc_rxbuf``. A whole-top run takes one to three hours.
 - Layout of the units other than those in section 4.3, and of any top.
 - The gate-level check from X on any whole top (section 4.4), because the
   Icarus compile of a top netlist needs more memory than the machine had free.

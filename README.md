@@ -147,8 +147,9 @@ each run used.
   before the latest one. With the latest revision mc_rxbuf on its own fails
   by 269.0 ps, from the link read address through the link lookup and the
   placement plans to its event outputs, and by 113.3 ps register to
-  register. mc_credgen meets with only 30.3 ps before placement. No run of
-  mc_top_duplex has finished.
+  register. mc_credgen meets with only 30.3 ps before placement. The one
+  whole run of mc_top_duplex (1,709,734 cells, same mc_rxbuf revision as the
+  mc_top_rx run) fails by 561.8 ps on the same mc_rxbuf path.
 - Layout (`make pnr`) has been run on three units only. mc_crc32 routes and
   meets setup and hold. mc_lane_tx and mc_sbfc_rx stop in clock tree
   synthesis, where hold repair reaches the flow's buffer limit, because the
