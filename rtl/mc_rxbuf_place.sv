@@ -73,6 +73,20 @@ module mc_rxbuf_place
     logic       cls;
   } beat_t;
 
+  // Beat closing a cell, paired with the packet's waiting half cell if any.
+  // The header is passed whole and only its length, end and class are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beat_t close_beat(mc_rec_hdr_t hdr, logic half, ptr_t pend, ptr_t ptr);
+    close_beat        = '0;
+    close_beat.cell_a = half ? pend : ptr;
+    close_beat.cell_b = ptr;
+    close_beat.two    = half;
+    close_beat.len_m1 = hdr.len_m1;
+    close_beat.last   = hdr.eop;
+    close_beat.cls    = hdr.cls;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Each helper reads one field of the pointer
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BankW-1:0] bank_of(ptr_t ptr);
@@ -277,13 +291,9 @@ module mc_rxbuf_place
           plan[p].set_half[0]  = !closes0;
           plan[p].clr_half[0]  = half0;
           if (closes0) begin
-            plan[p].beat_done[0]   = 1'b1;
-            plan[p].beat[0].cell_a = half0 ? src_pend[from0] : choice_first[{1'b0, from0}];
-            plan[p].beat[0].cell_b = choice_first[{1'b0, from0}];
-            plan[p].beat[0].two    = half0;
-            plan[p].beat[0].len_m1 = src_hdr[from0].len_m1;
-            plan[p].beat[0].last   = src_hdr[from0].eop;
-            plan[p].beat[0].cls    = src_hdr[from0].cls;
+            plan[p].beat_done[0] = 1'b1;
+            plan[p].beat[0]      = close_beat(src_hdr[from0], half0, src_pend[from0],
+                                              choice_first[{1'b0, from0}]);
           end
         end
       end
@@ -322,13 +332,8 @@ module mc_rxbuf_place
           plan[p].set_half[1]  = !closes1;
           plan[p].clr_half[1]  = half1;
           if (closes1) begin
-            plan[p].beat_done[1]   = 1'b1;
-            plan[p].beat[1].cell_a = half1 ? pend1 : ptr1;
-            plan[p].beat[1].cell_b = ptr1;
-            plan[p].beat[1].two    = half1;
-            plan[p].beat[1].len_m1 = src_hdr[from1].len_m1;
-            plan[p].beat[1].last   = src_hdr[from1].eop;
-            plan[p].beat[1].cls    = src_hdr[from1].cls;
+            plan[p].beat_done[1] = 1'b1;
+            plan[p].beat[1]      = close_beat(src_hdr[from1], half1, pend1, ptr1);
           end
         end
       end
