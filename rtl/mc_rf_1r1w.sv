@@ -9,6 +9,10 @@ module mc_rf_1r1w #(
     localparam int unsigned AddrW      = $clog2(DEPTH)
 ) (
     input  logic             clk,
+    // Only the held write has control state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             we,
     input  logic [AddrW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
@@ -53,13 +57,21 @@ module mc_rf_1r1w #(
     logic             forward_q;
     logic [WIDTH-1:0] forward_data_q;
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_we   <= 1'b0;
+        forward_q <= 1'b0;
+      end else begin
+        held_we <= we;
+        if (re) forward_q <= held_we && (held_addr == raddr);
+      end
+    end
+
     always_ff @(posedge clk) begin
-      held_we <= we;
       if (we) begin
         held_addr <= waddr;
         held_data <= wdata;
       end
-      if (re) forward_q <= held_we && (held_addr == raddr);
       if (re && held_we && (held_addr == raddr)) forward_data_q <= held_data;
     end
 
@@ -97,7 +109,7 @@ module mc_rf_1r1w #(
     logic [     MacroA-1:0] wentry;
     logic [Cols*MacroW-1:0] wide_wdata;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [Cols*MacroW-1:0] row_rdata   [Rows];
+    logic [Cols*MacroW-1:0] row_rdata  [Rows];
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (Rows > 1) begin : g_rows_addr
@@ -195,11 +207,11 @@ module mc_rf_1r1w #(
   a_raddr_range :
   assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH);
 
-  // The held enable is not reset, so the check waits until it is known
   if (Hold) begin : g_hold_assert
     a_held_known :
-    assert property (@(posedge clk)
-        !$isunknown(g_hold.held_we) && g_hold.held_we |-> !$isunknown(g_hold.held_addr));
+    assert property (@(posedge clk) disable iff (!rst_n) g_hold.held_we |-> !$isunknown(
+        g_hold.held_addr
+    ));
   end
 
 endmodule

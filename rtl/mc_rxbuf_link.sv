@@ -117,6 +117,7 @@ module mc_rxbuf_link
         .WIDTH($bits(beat_t))
     ) u_link (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (link_we[i]),
         .waddr(link_waddr[i]),
         .wdata(beat_new[i]),

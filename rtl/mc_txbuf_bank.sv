@@ -80,6 +80,7 @@ module mc_txbuf_bank
       .HOLD_WRITE(1'b1)
   ) u_hdr (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (write_en),
       .waddr(free_head),
       .wdata(w_flags),

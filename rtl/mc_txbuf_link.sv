@@ -142,6 +142,7 @@ module mc_txbuf_link #(
         .HOLD_WRITE(1'b1)
     ) u_cls (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (cls_we),
         .waddr(cls_waddr),
         .wdata(cls),
@@ -156,6 +157,7 @@ module mc_txbuf_link #(
         .HOLD_WRITE(1'b1)
     ) u_near (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (near_we),
         .waddr(near_waddr),
         .wdata(near_wdata),
@@ -170,6 +172,7 @@ module mc_txbuf_link #(
         .HOLD_WRITE(1'b1)
     ) u_far (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (far_we),
         .waddr(far_waddr),
         .wdata(far_wdata),

@@ -30,6 +30,7 @@ module tb_mem;
   // ===========================================================================
 
   logic clk = 1'b0;
+  logic rst_n = 1'b0;
   logic run = 1'b0;
   int   seed;
   int   cycle = 0;
@@ -60,6 +61,7 @@ module tb_mem;
         .CYCLES    (Cycles)
     ) u_check (
         .clk       (clk),
+        .rst_n     (rst_n),
         .run       (run),
         .done      (rf_done[i]),
         .errors    (rf_errors[i]),
@@ -98,7 +100,9 @@ module tb_mem;
     $fatal(1, "the wrappers must be built with MC_FAKERAM");
 `endif
 
-    repeat (4) @(posedge clk);
+    repeat (2) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
     run = 1'b1;
     wait (rf_done == '1 && ram_done == '1);
     @(posedge clk);

@@ -9,6 +9,7 @@ module tb_mem_rf #(
     parameter int unsigned CYCLES     = 20000
 ) (
     input  logic clk,
+    input  logic rst_n,
     input  logic run,
     output logic done,
     output int   errors,
@@ -32,6 +33,7 @@ module tb_mem_rf #(
       .HOLD_WRITE(HOLD_WRITE)
   ) dut (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (we),
       .waddr(waddr),
       .wdata(wdata),
@@ -98,8 +100,8 @@ module tb_mem_rf #(
           checks++;
           if (rdata !== prev_expect) begin
             errors++;
-            $display("ERROR rf %0dx%0d hold %0d: read %h, expected %h", DEPTH, WIDTH, HOLD_WRITE, rdata,
-                     prev_expect);
+            $display("ERROR rf %0dx%0d hold %0d: read %h, expected %h", DEPTH, WIDTH, HOLD_WRITE,
+                     rdata, prev_expect);
           end
         end
         last_known = prev_known;
