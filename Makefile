@@ -66,6 +66,9 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
+# dv/tb/vflags turns off file grouping for tb_top. Its initial process is one
+# coroutine that Verilator cannot split and gcc compiles for about nine
+# minutes, so it must not share a group with other files.
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \

@@ -528,13 +528,55 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-The coverage step is bounded by the compile of the build A top testbench,
-whose largest generated file takes gcc about 20 minutes alone. Runs of the
-suite add up to 4,751 s of simulation. Code that runs once, such as the
-constructors and the coverage point table, is compiled without optimization,
-and the rest at ``-O1``. With no optimization at all, the credgen unit test
-built in 169 s of CPU time instead of 405 s but ran seven times longer, so
-the simulation code keeps ``-O1``.
+The coverage step is bounded by the compile of the build A top testbench.
+Most of it goes into one generated file, which holds the initial process of
+``tb_top`` with the test tasks inlined. Verilator emits this process as one
+coroutine of about 81,000 lines and cannot split it, so
+``--output-split-cfuncs`` leaves it whole. With ``JOBS=2`` the C++ files were
+grouped into two fast and two slow groups, and the group that held the
+coroutine was the longest compile of the step. The top testbench is now
+built with its files ungrouped (``--output-groups 0``), so the coroutine is
+compiled alone and the other files go to the other job.
+
+The table below compares the two settings on the coverage build of the top
+testbench (``make COVERAGE=1 JOBS=1 <build>/top/Vtb``, one compile at a
+time). The grouped build was given ``SIM_EXTRA="--output-groups 2"`` to form
+the groups of ``JOBS=2``. Two synthesis runs and other builds shared the
+8-core machine, which raises the wall times. CPU times are user time unless
+marked.
+
+=================================== ============ ============
+Figure                              Grouped      Ungrouped
+=================================== ============ ============
+Verilation CPU time                 89 s         96 s
+gcc calls                           30           241
+gcc CPU time, sum                   1,083 s      1,040 s
+Longest gcc call                    848 s        555 s
+Target, user and system CPU time    1,290 s      1,316 s
+Target wall time                    21.6 min     22.4 min
+=================================== ============ ============
+
+The longest call is the coroutine's group and the coroutine's own file. Placed
+on two jobs in the order that make starts them, the measured wall times of
+the gcc calls give a compile span of 964 s grouped and 678 s ungrouped. This span is
+computed, because the ungrouped build with ``JOBS=2`` was stopped unfinished
+when the machine ran short of memory. The CPU time of the target is not
+lowered. gcc used 43 s less, and system time rose by 59 s.
+
+Both executables passed ``random_traffic`` and ``stress`` with seed 1 and
+``+verilator+rand+reset+2``, with the same log apart from the time lines and
+the same coverage data file. ``random_traffic`` took 8.7 s and 9.8 s of CPU
+time and ``stress`` 75.4 s and 77.7 s, grouped and ungrouped, in single runs
+on the loaded machine. A repeat of ``stress`` timed out for both and gave no
+figure. Not measured are the top build without coverage, which takes the same
+setting, the build B top, ``make coverage_report`` on these runs, a whole
+``make coverage`` and a CI run.
+
+Runs of the suite add up to 4,751 s of simulation. Code that runs once, such
+as the constructors and the coverage point table, is compiled without
+optimization, and the rest at ``-O1``. With no optimization at all, the
+credgen unit test built in 169 s of CPU time instead of 405 s but ran seven
+times longer, so the simulation code keeps ``-O1``.
 
 Mutant builds are not grouped into large C++ files and go through ccache, and
 the first mutant of each unit is built first. The later mutants of a unit
