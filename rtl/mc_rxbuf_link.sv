@@ -130,19 +130,22 @@ module mc_rxbuf_link
   // Link selector
   // ===========================================================================
 
-  // The selector is looked up in the cycle after the read, off the address
-  // path. A link written in the read cycle itself is forwarded by the reader,
-  // so the selector bits it changes are never used for that read.
+  // The selector bit of a read is looked up in the read cycle itself, from
+  // the state the selector takes at the next edge, and registered. The
+  // 2,048-way multiplexer then sits behind the read address instead of in
+  // front of the link data in the next cycle. A link written in the read
+  // cycle itself is forwarded by the reader, so the selector bit it changes
+  // is never used for that read.
   //
   // Each write reaches the selector one cycle late, to keep the 2,048-way
   // decoder off the placement path. A write of cycle t is then visible from
   // t+2, which is still in time for the lookup of a read in t+1.
   logic [      1:0][Cells-1:0] link_hit;
   logic [Cells-1:0]            link_sel_q;
+  logic [Cells-1:0]            link_sel_next;
   logic [      1:0]            sel_we_q;
   ptr_t [      1:0]            sel_waddr_q;
-  ptr_t                        link_raddr_q;
-  logic                        read_sel;
+  logic                        read_sel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sel_we_q <= '0;
@@ -161,18 +164,19 @@ module mc_rxbuf_link
       .hit  (link_hit)
   );
 
+  assign link_sel_next = (link_sel_q & ~link_hit[0]) | link_hit[1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_sel_q   <= '0;
-      link_raddr_q <= '0;
+      link_sel_q <= '0;
+      read_sel_q <= 1'b0;
     end else begin
-      link_sel_q <= (link_sel_q & ~link_hit[0]) | link_hit[1];
-      if (link_re) link_raddr_q <= link_raddr;
+      link_sel_q <= link_sel_next;
+      if (link_re) read_sel_q <= link_sel_next[link_raddr];
     end
   end
 
-  assign read_sel   = link_sel_q[link_raddr_q];
-  assign link_rdata = link_word[read_sel];
+  assign link_rdata = link_word[read_sel_q];
 
   // ===========================================================================
   // Assertions
