@@ -246,6 +246,13 @@ register into the head register of ``mc_rxbuf_out`` (63 cells). The path
 from ``avail_ge1`` fails by 199.7 ps. No whole-top run has used this
 revision.
 
+In the revision after it, the link selector bit of a read is looked up in
+the read cycle and registered, so the link data of the next cycle passes only
+a 2:1 choice between the two link files before the read stage of
+``mc_rxbuf_out``. The cycle behaviour at the ports is unchanged. The figures
+in the table predate this change, and no synthesis result of it has been read
+yet.
+
 4.1 Worst paths
 ---------------
 

@@ -130,16 +130,15 @@ module mc_rxbuf_link
   // Link selector
   // ===========================================================================
 
-  // The selector bit of a read is looked up in the read cycle itself, from
-  // the state the selector takes at the next edge, and registered. The
-  // 2,048-way multiplexer then sits behind the read address instead of in
-  // front of the link data in the next cycle. A link written in the read
-  // cycle itself is forwarded by the reader, so the selector bit it changes
-  // is never used for that read.
+  // The selector bit of a read is looked up in the read cycle, in the value
+  // the selector takes at the next edge, and registered, so the link data of
+  // the next cycle passes only a 2:1 choice. A link written in the read cycle
+  // itself is forwarded by the reader, so the selector bit it changes is never
+  // used for that read.
   //
   // Each write reaches the selector one cycle late, to keep the 2,048-way
-  // decoder off the placement path. A write of cycle t is then visible from
-  // t+2, which is still in time for the lookup of a read in t+1.
+  // decoder off the placement path. A write of cycle t is in the next value
+  // from t+1, in time for the lookup of a read in t+1.
   logic [      1:0][Cells-1:0] link_hit;
   logic [Cells-1:0]            link_sel_q;
   logic [Cells-1:0]            link_sel_next;

@@ -317,14 +317,17 @@ per-channel pointer register has its own decoded enable. Each mask is the
 AND of two predecoded halves of the number, because a shift of a constant one
 would be mapped as a barrel shifter.
 
-The link selector is looked up in the cycle after the link read, from the
-registered read address, so its 2,048-way multiplexer is not on the read
-address path. The two link writes of a cycle are registered and reach the
+The link selector is looked up in the cycle of the link read, by the read
+address, in the value that the selector takes at the next clock edge. The
+selected bit is registered with the read. In the next cycle the link data
+then passes only a 2:1 choice between the two files before it reaches the
+reader, and the 2,048-way multiplexer is not between the files and the
+placement. The two link writes of a cycle are registered and reach the
 selector in the next cycle, so its 2,048-output decoder is not behind the
-placement either. A write in cycle t is seen by lookups from cycle t+2, which
-covers a read in cycle t+1. A link written in the read cycle itself is
-forwarded by the reader, so the selector bit that this write changes is never
-used for that read.
+placement either. A write in cycle t is seen by lookups from cycle t+1 and
+therefore reaches the registered bit of a read in cycle t+1. A link written in
+the read cycle itself is forwarded by the reader, so the selector bit that
+this write changes is never used for that read.
 
 The check result of the two parsed records is known late in the check cycle,
 because it waits for the lookup of ``avail_ge1`` and ``avail_ge2`` by
