@@ -250,8 +250,13 @@ In the revision after it, the link selector bit of a read is looked up in
 the read cycle and registered, so the link data of the next cycle passes only
 a 2:1 choice between the two link files before the read stage of
 ``mc_rxbuf_out``. The cycle behaviour at the ports is unchanged. The figures
-in the table predate this change, and no synthesis result of it has been read
-yet.
+in the table predate this change. Its unit run (same target) gave 315,197
+cells and 28,297 flip-flops and took 63 minutes on a loaded machine. The path
+through the link data no longer fails. The worst slack is -199.7 ps, from
+``avail_ge1`` to ``evt`` (16 cells, both ends ports). Register to register it
+still fails by 114.2 ps, on a 66-cell path from the grant channel register of
+``mc_rxbuf_arb`` through the head descriptor read and the placement plans
+into the head registers of ``mc_rxbuf_out``.
 
 4.1 Worst paths
 ---------------
