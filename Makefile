@@ -158,10 +158,10 @@ SYN_TOP   ?= mc_top_duplex
 SYN_UNIT  ?=
 SYN_CORES ?= 4
 SYN_WORK   = $(BUILD)/flow/$(SYN_TOP)
-SYN_F      = $(if $(SYN_UNIT),$(CURDIR)/$(SYN_WORK)/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(TOP_F)))
+SYN_F      = $(if $(SYN_UNIT),$(abspath $(SYN_WORK))/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(TOP_F)))
 ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
        MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) MC_FILES=$(SYN_F) \
-       WORK_HOME=$(CURDIR)/$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+       WORK_HOME=$(abspath $(SYN_WORK)) NUM_CORES=$(SYN_CORES)
 
 # A unit not yet in the top file list is read from its own test list, less
 # the testbench files (SYN_UNIT=<name of dv/unit folder>)
