@@ -175,7 +175,7 @@ mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,10
 mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
 mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            225,830  19,369 -369.1   646.4
 mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            367,780  52,379 -249.9   653.8
-mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            321,721  28,307 -269.0   -113.3
+mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            315,197  28,297 -199.7   -114.2
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
@@ -234,29 +234,24 @@ link selector registers (71 cells), and -532.5 ps from the ``avail_ge1`` port
 to the event outputs, both ends ports. Before this change the unit failed by
 685.4 ps register to register and 1,691.2 ps from ``avail_ge1``.
 
-The figures in the table are for the next revision of ``mc_rxbuf``. Link
-writes reach the link selector one cycle late, the record FIFO keeps its
-oldest records in entries 0 and 1, the second placement slot picks from bank
-choices worked out ahead, and the free and release events are formed for
-each plan. The run took 33 minutes. It fails by 269.0 ps, on a 45-cell path
-from the link read address register of ``mc_rxbuf_link`` through the link
-selector lookup, the read stage of ``mc_rxbuf_out`` and the placement plans
-to the ``evt`` output, and by 113.3 ps register to register, from the same
-register into the head register of ``mc_rxbuf_out`` (63 cells). The path
-from ``avail_ge1`` fails by 199.7 ps. No whole-top run has used this
-revision.
+In the next revision, link writes reach the link selector one cycle late,
+the record FIFO keeps its oldest records in entries 0 and 1, the second
+placement slot picks from bank choices worked out ahead, and the free and
+release events are formed for each plan. Its run took 33 minutes and failed
+by 269.0 ps, from the link read address register of ``mc_rxbuf_link``
+through the link selector lookup, the read stage of ``mc_rxbuf_out`` and the
+placement plans to the ``evt`` output (45 cells), and by 113.3 ps register to
+register.
 
-In the revision after it, the link selector bit of a read is looked up in
-the read cycle and registered, so the link data of the next cycle passes only
-a 2:1 choice between the two link files before the read stage of
-``mc_rxbuf_out``. The cycle behaviour at the ports is unchanged. The figures
-in the table predate this change. Its unit run (same target) gave 315,197
-cells and 28,297 flip-flops and took 63 minutes on a loaded machine. The path
-through the link data no longer fails. The worst slack is -199.7 ps, from
-``avail_ge1`` to ``evt`` (16 cells, both ends ports). Register to register it
-still fails by 114.2 ps, on a 66-cell path from the grant channel register of
-``mc_rxbuf_arb`` through the head descriptor read and the placement plans
-into the head registers of ``mc_rxbuf_out``.
+The figures in the table are for the revision after that, in which the
+selector bit of a link read is looked up in the read cycle and registered,
+so the link data of the next cycle passes only a 2:1 choice. The run took 63
+minutes on a loaded machine. The path through the link data no longer fails.
+The worst slack is -199.7 ps, from ``avail_ge1`` to ``evt`` (16 cells, both
+ends ports). Register to register the unit fails by 114.2 ps, on a 66-cell
+path from the grant channel register of ``mc_rxbuf_arb`` through the head
+descriptor read and the placement plans into the head registers of
+``mc_rxbuf_out``. No whole-top run has used these last two revisions.
 
 4.1 Worst paths
 ---------------
@@ -451,8 +446,11 @@ at gate level.
 
 The following steps were not run:
 
-- Synthesis of ``mc_top_duplex`` and ``mc_top_rx`` with the latest
-  ``mc_rxbuf``. A whole-top run takes one to three hours.
+- Synthesis of ``mc_top_duplex`` and ``mc_top_rx`` with the last two
+  revisions of ``mc_rxbuf``. A whole-top run takes one to three hours. Runs
+  of ``mc_top_rx`` and ``mc_top_tx`` were started on the revision before the
+  selector lookup and were killed out of machine memory during mapping, while
+  testbench compiles of 12 to 13 GB ran beside them.
 - Layout of the units other than those in section 4.3, and of any top.
 - The gate-level check from X on any whole top (section 4.4), because the
   Icarus compile of a top netlist needs more memory than the machine had free.

@@ -478,10 +478,10 @@ Cell bank pins                 -97.4
 ============================== ==========
 
 The delayed selector writes, the bank choices of the second slot, the events
-per plan and the shifting record FIFO of section 6.3 were then added. None of
-them changes the cycle behaviour. The unit was synthesized with the first
-three of them and again with all four, each under ``timeout 3600``, by the
-command below.
+per plan and the shifting record FIFO of section 6.3 were then added, and
+after them the lookup of the selector bit in the read cycle. None of them
+changes the cycle behaviour. The unit was synthesized with the first three,
+with all four and with the selector lookup, by the command below.
 
 .. code-block:: text
 
@@ -490,26 +490,27 @@ command below.
 
 The results are compared with the planned placement in the table below.
 
-=================================== ============ ============ ============
-Result                              Planned      Three        This
-                                    placement    changes      revision
-=================================== ============ ============ ============
-Cells                               314,689      322,923      321,721
-Flops                               28,286       28,310       28,307
-Macros                              40           40           40
-Worst slack, all paths              -532.5 ps    -379.7 ps    -269.0 ps
-Worst slack, register to register   -411.9 ps    -162.4 ps    -113.3 ps
-=================================== ============ ============ ============
+=================================== ============ ============ ============ ============
+Result                              Planned      Three        Four         Selector
+                                    placement    changes      changes      lookup
+=================================== ============ ============ ============ ============
+Cells                               314,689      322,923      321,721      315,197
+Flops                               28,286       28,310       28,307       28,297
+Macros                              40           40           40           40
+Worst slack, all paths              -532.5 ps    -379.7 ps    -269.0 ps    -199.7 ps
+Worst slack, register to register   -411.9 ps    -162.4 ps    -113.3 ps    -114.2 ps
+=================================== ============ ============ ============ ============
 
-The unit still fails 3,000 ps. The worst path, 45 cells, starts at the
-registered link read address and crosses the link selector lookup, the read
-stage (next beat and read banks), the bank choices and plans of the placement
-and the slots of the free events to the ``evt`` outputs, which must settle
-1,750 ps after the clock edge. The worst register-to-register path, 63 cells,
-starts at the same register and ends at a head descriptor. The path from
-``avail_ge1`` to the ``evt`` outputs now crosses 16 cells and fails by
-199.7 ps. Neither the head of the record FIFO nor the link selector bits end
-or start any of the ten worst paths.
+The unit still fails 3,000 ps. With four changes the worst path, 45 cells,
+started at the registered link read address and crossed the link selector
+lookup, the read stage, the bank choices and plans of the placement and the
+slots of the free events to the ``evt`` outputs. The selector lookup in the
+read cycle removes that path. The worst path is now the one from
+``avail_ge1`` to the ``evt`` outputs (16 cells), which must settle 1,750 ps
+after the clock edge. The worst register-to-register path, 66 cells, starts
+at the grant channel register of ``mc_rxbuf_arb`` and runs through the head
+descriptor read of the granted channel, the bank mask of the read stage and
+the placement plans into the head registers of ``mc_rxbuf_out``.
 
 7. Verification
 ===============

@@ -143,11 +143,12 @@ each run used.
 
 - Timing closure at 333 MHz is not shown for the whole design. The latest
   whole-top run of mc_top_rx fails by 485.3 ps, from the record FIFO head of
-  mc_rxbuf into its link selector registers, and used the mc_rxbuf revision
-  before the latest one. With the latest revision mc_rxbuf on its own fails
-  by 269.0 ps, from the link read address through the link lookup and the
-  placement plans to its event outputs, and by 113.3 ps register to
-  register. mc_credgen meets with only 30.3 ps before placement. The one
+  mc_rxbuf into its link selector registers, and used an earlier mc_rxbuf
+  revision. With the latest revision mc_rxbuf on its own fails by 114.2 ps
+  register to register, from the grant channel register of its output
+  arbiter through the head descriptor read and the placement plans into the
+  head registers, and by 199.7 ps from its avail_ge1 port to its event
+  outputs. mc_credgen meets with only 30.3 ps before placement. The one
   whole run of mc_top_duplex (1,709,734 cells, same mc_rxbuf revision as the
   mc_top_rx run) fails by 561.8 ps on the same mc_rxbuf path.
 - Layout (`make pnr`) has been run on three units only. mc_crc32 routes and
