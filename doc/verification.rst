@@ -805,7 +805,8 @@ Bad lane word to the NAK                         76       56       4 NAKs
 Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 
-In ``make test`` every build B test and seed of the list passes.
+In ``make test`` every build B test and seed of the list passes, except
+reset_rx_core on seeds 112 to 115, which are known issues (below).
 ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
 left about 4,630 cycles after the reset ended. The build B chapter sets no
@@ -866,6 +867,35 @@ credit limit of 0 (seed 1) or an acknowledge of 72 (seed 2) that
 ``mc_sbfc_rx`` had dropped. Both decoders now keep a complete frame until the
 next rising edge and count it only when that edge carries a sync, and a frame
 without one is counted as cut.
+
+Further seeds of the random and reset tests were run once outside the list
+(``make top top_b``, then the executables with ``+TEST`` and ``+seed``), on
+the revisions of this release before the selector lookup of the receive
+buffer. The runs are listed in the table below.
+
+======================================================== ========= ====== ======
+Tests                                                    Seeds     Runs   Passed
+======================================================== ========= ====== ======
+Build A random_traffic, stress, random_errors,           101-110   70     70
+mixed_class, retrain_in_replay, degrade, header_errors
+Build B random_traffic, ack_crossing, rx_sb_reset_crc,   101-110   60     60
+sb_errors_no_credit, reset_rx_sideband, reset_tx_core
+Build A random_traffic, pool_exhaust, reset_stalled,     111-116   36     36
+reset_mid_a, reset_mid_b, throughput_stalled
+Build B random_traffic, reset_tx_core, reset_rx_core,    111-116   24     20
+reset_tx_sideband
+======================================================== ========= ====== ======
+
+The four failures are reset_rx_core on seeds 112 to 115, which were added to
+the list. In each, the last good frame that ``mc_top_rx`` sent before its
+core reset is taken at the pins of ``mc_top_tx`` 2 to 7 cycles after the reset
+began, because of the wire delay and the wait for the sync that follows a
+frame. The sideband monitor holds the credit updates of every frame seen
+after the reset began for the next epoch, while ``mc_top_tx`` applies them to
+the current one, so the wire check reports the first record sent on the new
+limit as sent without credit. The fault is in the monitor, which must take
+the frames that left ``mc_top_rx`` before its reset as current. It is listed
+as a known issue until the monitor is changed.
 
 6.4 Limits
 ----------
