@@ -193,6 +193,12 @@ each run used.
   frame is chosen, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
+- reset_rx_core fails on seeds 112 to 115 because of the testbench. The
+  sideband monitor holds the credits of the last frame sent before a core
+  reset of mc_top_rx for the next epoch when that frame reaches mc_top_tx
+  after the reset began, while mc_top_tx rightly applies them, so the wire
+  check reports a record sent without credit (Top-Level Testbench chapter,
+  section 6.3).
 - The simulation model of mc_sync_reset does not clear its chain when its
   input is low from time zero. The build B testbench pulses the output and
   clears the chain of each reset synchronizer by name at 50 ps, so it depends
