@@ -441,7 +441,7 @@ that holds it within an hour.
 
 ``make coverage`` runs in CI in place of ``make test``, on the same list with
 the same pass rules. On this release's RTL it summed 171 passing runs and met
-the target: 2,263 of 2,276 lines (99.4%), 1,076 of 1,086 branches (99.1%) and
+the target: 2,271 of 2,284 lines (99.4%), 1,076 of 1,086 branches (99.1%) and
 22 of 22 cover points. Section 4.3 gives its run time. The table below lists
 the files under 100% in either figure.
 
@@ -451,15 +451,15 @@ File                 Lines         Branches      Missed at line
 mc_link_phy_tx       8/8           1/2           108
 mc_rxbuf             165/166       56/56         677
 mc_rxbuf_parse       73/75         36/36         239, 240
-mc_rxbuf_place       132/132       55/56         398
+mc_rxbuf_place       140/140       53/54         403
 mc_rxchk             39/40         17/18         161, 166
 mc_sched_bank        37/37         21/24         151, 152, 154
 mc_train_disc        40/44         27/28         202 to 205, 212
 mc_train_fsm         42/47         31/32         157, 162 to 166
 mc_txbuf_quota       80/80         31/32         368
 mc_txcred            124/124       49/50         408
-49 further files     1,523/1,523   752/752
-Total                2,263/2,276   1,076/1,086
+49 further files     1,523/1,523   754/754
+Total                2,271/2,284   1,076/1,086
 ==================== ============= ============= ======================
 
 The missed arms fall into three groups. First, link disable and the attempt
