@@ -513,10 +513,11 @@ c_latency_in_bulk     Latency-class beat at the output while a bulk packet  211,
 4.3 Run Time
 ------------
 
-CI runs ``bash .ci/run`` on a fresh clone. The run on this release's RTL took
-54 minutes on an 8-core machine that also ran a whole-top synthesis, and used
-12,310 s of user and 520 s of system CPU time. The table below gives the time
-of each step, read from the times of the files each step wrote.
+CI runs ``bash .ci/run`` on a fresh clone. The last complete run, on the RTL
+before the register file reset and the selector lookup of the receive buffer,
+took 54 minutes on an 8-core machine that also ran a whole-top synthesis, and
+used 12,310 s of user and 520 s of system CPU time. The table below gives the
+time of each step, read from the times of the files each step wrote.
 
 =========================== ========== ===============================================
 Step                        Wall time  Note
@@ -528,49 +529,29 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-The coverage step is bounded by the compile of the build A top testbench.
-Most of it goes into one generated file, which holds the initial process of
-``tb_top`` with the test tasks inlined. Verilator emits this process as one
-coroutine of about 81,000 lines and cannot split it, so
-``--output-split-cfuncs`` leaves it whole. With ``JOBS=2`` the C++ files were
-grouped into two fast and two slow groups, and the group that held the
-coroutine was the longest compile of the step. The top testbench is now
-built with its files ungrouped (``--output-groups 0``), so the coroutine is
-compiled alone and the other files go to the other job.
+A run on this release's RTL passed ``make lint``, ``make coverage`` (171
+runs passed, none failed, and the figures of section 4.2) and ``make elab``
+within 30 minutes. Two whole-top syntheses and testbench builds shared the
+machine with it, and in ``make mutants`` two mutant builds of the receive
+buffer unit test ran out of memory. The largest generated file of that test
+took gcc more than 12 GB at ``-O1``. Its build now splits generated
+functions at 2,000 statements (``dv/unit/rxbuf/vflags``), which takes the
+build (``make <build>/unit/rxbuf/Vtb`` with the mutant flags) to a peak of
+0.5 GB and 80 s, and its three mutants were then killed in 2.3
+minutes in a run of ``dv/mutants/run.sh`` on that unit alone. The run was
+stopped after the failure, so formal and the full mutant step were not
+repeated on this RTL.
 
-The table below compares the two settings on the coverage build of the top
-testbench (``make COVERAGE=1 JOBS=1 <build>/top/Vtb``, one compile at a
-time). The grouped build was given ``SIM_EXTRA="--output-groups 2"`` to form
-the groups of ``JOBS=2``. Two synthesis runs and other builds shared the
-8-core machine, which raises the wall times. CPU times are user time unless
-marked.
-
-=================================== ============ ============
-Figure                              Grouped      Ungrouped
-=================================== ============ ============
-Verilation CPU time                 89 s         96 s
-gcc calls                           30           241
-gcc CPU time, sum                   1,083 s      1,040 s
-Longest gcc call                    848 s        555 s
-Target, user and system CPU time    1,290 s      1,316 s
-Target wall time                    21.6 min     22.4 min
-=================================== ============ ============
-
-The longest call is the coroutine's group and the coroutine's own file. Placed
-on two jobs in the order that make starts them, the measured wall times of
-the gcc calls give a compile span of 964 s grouped and 678 s ungrouped. This span is
-computed, because the ungrouped build with ``JOBS=2`` was stopped unfinished
-when the machine ran short of memory. The CPU time of the target is not
-lowered. gcc used 43 s less, and system time rose by 59 s.
-
-Both executables passed ``random_traffic`` and ``stress`` with seed 1 and
-``+verilator+rand+reset+2``, with the same log apart from the time lines and
-the same coverage data file. ``random_traffic`` took 8.7 s and 9.8 s of CPU
-time and ``stress`` 75.4 s and 77.7 s, grouped and ungrouped, in single runs
-on the loaded machine. A repeat of ``stress`` timed out for both and gave no
-figure. Not measured are the top build without coverage, which takes the same
-setting, the build B top, ``make coverage_report`` on these runs, a whole
-``make coverage`` and a CI run.
+Most of the coverage step goes into the compile of the build A top
+testbench. One generated file holds the initial process of ``tb_top`` with
+the test tasks inlined, as a coroutine of about 81,000 lines, which
+Verilator cannot split. The top testbench is therefore built with its files
+ungrouped (``--output-groups 0``), so the coroutine compiles alone while the
+other files go to other jobs. In a coverage build of the top testbench with
+one compile at a time (``make COVERAGE=1 JOBS=1 <build>/top/Vtb``), the
+longest gcc call fell from 848 s for the group that held the coroutine to
+555 s for the coroutine alone, and the CPU time of the build stayed at about
+1,300 s.
 
 Runs of the suite add up to 4,751 s of simulation. Code that runs once, such
 as the constructors and the coverage point table, is compiled without
@@ -581,11 +562,11 @@ times longer, so the simulation code keeps ``-O1``.
 Mutant builds are not grouped into large C++ files and go through ccache, and
 the first mutant of each unit is built first. The later mutants of a unit
 then recompile only the files that their changed line touches, and 59% of all
-compiles in the run were cache hits.
+compiles in the complete run were cache hits.
 
-On a 2-core machine the same CPU time gives about 107 minutes, close to the
-120-minute limit of CI and well over the half hour the requirements aim at.
-This is listed as a known issue.
+On a 2-core machine the CPU time of the complete run gives about 107 minutes,
+close to the 120-minute limit of CI and well over the half hour the
+requirements aim at. This is listed as a known issue.
 
 5. Limits of the Testbench
 ==========================
