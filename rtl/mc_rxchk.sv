@@ -102,10 +102,14 @@ module mc_rxchk
   logic                gap;
   logic                refuse;
   logic                raise;
+  mc_seq_t             late_ahead;
+  logic                late_pass;
+  logic                late_gap;
 
   nak_state_e          nak_q;
   logic         [15:0] timer_q;
   mc_seq_t             exp_q;
+  mc_seq_t             late_q;
   logic                expire;
 
   always_comb begin
@@ -114,20 +118,26 @@ module mc_rxchk
       FT_IDLE, FT_DATA, FT_IDLE_NAK, FT_DATA_NAK: type_ok = 1'b1;
       default: type_ok = 1'b0;
     endcase
-    good     = s2_valid_q && type_ok && (crc == s2_flit_q[FlitW-1:CrcLo]);
+    good       = s2_valid_q && type_ok && (crc == s2_flit_q[FlitW-1:CrcLo]);
 
     // Distance (S - E) mod 1024, half the space or more is behind
-    ahead    = hdr.seq - exp_q;
-    in_order = ahead == '0;
-    behind   = ahead[SeqMsb];
+    ahead      = hdr.seq - exp_q;
+    in_order   = ahead == '0;
+    behind     = ahead[SeqMsb];
 
-    // Flits still in the pipeline when active falls are dropped without a
-    // gap, because E is frozen and the resume resends every one of them
-    accept   = good && hdr.ftype[FtDataBit] && in_order && room && link.active;
-    refuse   = good && hdr.ftype[FtDataBit] && in_order && !room && link.active;
-    gap      = good && !in_order && !behind && link.active;
-    raise    = (s2_valid_q && !good) || refuse || gap;
-    expire   = (nak_q == NAK_SENT) && (timer_q == 16'd1);
+    accept     = good && hdr.ftype[FtDataBit] && in_order && room && link.active;
+    refuse     = good && hdr.ftype[FtDataBit] && in_order && !room && link.active;
+    gap        = good && !in_order && !behind && link.active;
+    raise      = (s2_valid_q && !good) || refuse || gap;
+    expire     = (nak_q == NAK_SENT) && (timer_q == 16'd1);
+
+    // Flits decided after active falls are never accepted. Their distance is
+    // taken from late_q, which counts on from E over the in-order data flits
+    // dropped, because against the frozen E the second of two in-order flits
+    // would look like a gap.
+    late_ahead = hdr.seq - late_q;
+    late_pass  = good && hdr.ftype[FtDataBit] && (late_ahead == '0) && !link.active;
+    late_gap   = good && (late_ahead != '0) && !late_ahead[SeqMsb] && !link.active;
   end
 
   // ===========================================================================
@@ -168,6 +178,19 @@ module mc_rxchk
     end
   end
 
+  // Sequence after active falls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= '0;
+    end else if (link.init) begin
+      late_q <= '0;
+    end else if (link.active) begin
+      late_q <= accept ? exp_q + 1'b1 : exp_q;
+    end else if (late_pass) begin
+      late_q <= late_q + 1'b1;
+    end
+  end
+
   assign nak_req = nak_q == NAK_PEND;
   assign exp_seq = exp_q;
 
@@ -192,7 +215,7 @@ module mc_rxchk
       ret.cred       <= {hdr.cred1, hdr.cred0};
       flit_evt       <= s2_valid_q && !link.init;
       crc_evt        <= s2_valid_q && !good && !link.init;
-      seq_evt        <= gap && !link.init;
+      seq_evt        <= (gap || late_gap) && !link.init;
       nak_evt        <= good && hdr.ftype[FtNakBit] && !link.init;
     end
   end
@@ -216,9 +239,15 @@ module mc_rxchk
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> $past(link.active));
 
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({accept, refuse, gap}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {accept, refuse, gap, late_pass, late_gap}
+  ));
 
-  a_gap_active :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_evt |-> $past(link.active));
+  a_late_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !link.active |=> !nak_req);
+
+  a_late_from_exp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link.active && !link.init |=> late_q == exp_q);
 
 endmodule

@@ -36,7 +36,7 @@ nak_req      out   1        A NAK is waiting for a header
 nak_sent     in    1        The framer committed the NAK into a header
 flit_evt     out   1        Pulse per flit received
 crc_evt      out   1        Pulse per bad flit (CRC or type)
-seq_evt      out   1        Pulse per sequence gap while active
+seq_evt      out   1        Pulse per sequence gap or lost tail
 nak_evt      out   1        Pulse per good flit carrying a NAK from the peer
 ============ ===== ======== ========================================================
 
@@ -130,24 +130,37 @@ only cost a second replay.
 
 The lanes stop delivering flits when the link leaves the active state, but up
 to two flits already in the pipeline reach their decision cycle (f+2) after
-``link.active`` has fallen. Every such flit is discarded without
-``acc_valid``, ``seq_evt`` or a NAK, whatever its sequence. E does not advance
-while the link is down, and the peer resends from E at resume, so none of
-them is lost. Accepting one would deliver its payload twice to ``mc_rxbuf``.
-Logging one as a gap would put a sequence error in ``ERR_LOG`` after a clean
-retrain, because the second of two back-to-back data flits is one ahead of
-the frozen E.
+``link.active`` has fallen. None of them is accepted, and none raises a NAK.
+E does not advance while the link is down, and the peer resends from E at
+resume, so no payload is lost. Accepting one would deliver its payload twice to
+``mc_rxbuf``.
 
-Their header fields still drive ``ret``, and ``flit_evt``, ``crc_evt`` and
-``nak_evt`` still pulse as for any other flit. A flit lost on the wire raises
-``seq_evt`` when the flit after it is decided while active. A loss that only
-one of the last two flits before the link leaves the active state reveals is
-not logged, and the replay after the resume recovers it.
+These flits are still checked for a gap, so a flit lost on the wire just before
+the link leaves the active state is logged even when only one of them reveals
+it. Their distance is taken from a second sequence L instead of E. L equals E
+while the link is active and, after it falls, advances by one for each good
+in-order data flit that is dropped. The outcomes are listed below, with D taken
+as (S - L) mod 1024.
+
+========== ================ ===============================================
+Type       Distance         Outcome
+========== ================ ===============================================
+Data       D = 0            Dropped, L advances by one
+Any        1 to 511         Gap or lost tail, ``seq_evt``
+Any        Other values     No action
+========== ================ ===============================================
+
+Measuring from E instead would log a sequence error after every clean retrain,
+because the second of two back-to-back data flits is one ahead of the frozen E.
+A bad flit does not advance L, so a good flit behind it is logged as a gap, as
+it is while the link is active. Their header fields still drive ``ret``, and
+``flit_evt``, ``crc_evt`` and ``nak_evt`` still pulse as for any other flit.
+The replay after the resume recovers a lost flit in every case.
 
 5. Initialization
 =================
 
-A ``link.init`` pulse sets E to zero and the NAK state to NONE. The flit
+A ``link.init`` pulse sets E and L to zero and the NAK state to NONE. The flit
 presented in that cycle and the two flits already in the pipeline are
 discarded without outputs or events.
 
@@ -166,19 +179,25 @@ the next flit in the first cycle after it. A watchdog stops the run after
 100,000 cycles. Seeds 1, 2 and 3 were run and passed, each with accepted,
 refused, duplicate and bad flits and NAK timer expiries reached.
 
-Two more retrains are applied at eleven sixteenths and at twenty-three
-thirty-seconds. In both the transmitter model sends only in-order data flits,
-one per cycle with ``room`` high, and ``link.active`` falls with flits still
-in the pipeline. In the first, the flit at E is dropped and the flits behind
-it are dropped without ``seq_evt``. In the second, one flit is lost on the
-wire. Its successor is decided as a gap while active and must raise
-``seq_evt``. ``link.active`` falls one or two cycles later, so the gaps behind
-it are dropped without an event. The test fails unless each retrain shows
-these cases, and unless the whole run has at least one gap logged while active
-and one dropped after ``link.active`` fell. With the ``link.active`` term
-removed from the gap decision, every seed fails on ``seq_evt`` at the first
-retrain with flits in the pipeline (the assertion ``a_gap_active`` fires
-first when it is present).
+Three more retrains are applied between eleven sixteenths and three quarters.
+In each of them the transmitter model sends only in-order data flits, one per
+cycle with ``room`` high, and ``link.active`` falls with flits still in the
+pipeline. The cases and the events required of each are listed below.
+
+======================== ====================================================
+Retrain                  Required events
+======================== ====================================================
+Clean                    At least two in-order flits dropped, no ``seq_evt``
+Lost while active        ``seq_evt`` before and after ``link.active`` falls
+Lost late                ``seq_evt`` only after ``link.active`` falls
+======================== ====================================================
+
+In the lost late case one flit is skipped 0 to 2 cycles before
+``link.active`` falls, so that only a flit decided after it fell reveals the
+loss. The whole run must also contain gaps logged while active, in-order flits
+dropped and gaps logged after active fell. The previous revision of the check,
+which dropped every flit decided after active fell without an event, fails
+every seed on ``seq_evt`` in both retrains with a lost flit.
 
 The counts of ``make JOBS=2 unit U=rxchk`` are given below for each seed.
 
@@ -186,8 +205,8 @@ The counts of ``make JOBS=2 unit U=rxchk`` are given below for each seed.
 Count                                    Seed 1   Seed 2   Seed 3
 ======================================== ======== ======== ========
 Flits sent                               20,000   20,000   20,000
-Accepted                                 8,643    8,527    8,611
-Gaps logged while active                 7,051    7,306    7,210
-Dropped after active fell, in order      1        1        1
-Dropped after active fell, out of order  5        5        5
+Accepted                                 8,682    8,534    8,640
+Gaps logged while active                 6,997    7,278    7,160
+Dropped after active fell, in order      4        5        4
+Gaps logged after active fell            5        4        5
 ======================================== ======== ======== ========

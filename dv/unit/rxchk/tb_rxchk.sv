@@ -95,6 +95,7 @@ module tb_rxchk;
   } nak_state_e;
 
   mc_seq_t    m_exp;
+  mc_seq_t    m_late;
   nak_state_e m_nak;
   int         m_timer;
   int         errors;
@@ -106,7 +107,7 @@ module tb_rxchk;
   int         n_expired;
   int         n_dropped;
   int         n_gap;
-  int         n_gap_quiet;
+  int         n_gap_late;
 
   function automatic void fail(string msg);
     $display("ERROR t=%0t %s", $time, msg);
@@ -122,12 +123,14 @@ module tb_rxchk;
     end
   endfunction
 
-  // One flit at its decision cycle
+  // One flit at its decision cycle. After active falls the distance is taken
+  // from m_late, which counts on from E over the in-order flits dropped.
   function automatic expect_t decide(mc_flit_t f, logic room_now, logic live);
     expect_t      e;
     mc_link_hdr_t hdr;
     logic         good;
     logic         is_data;
+    mc_seq_t      base;
     int unsigned  diff;
     hdr = f[63:0];
     e.acc = 1'b0;
@@ -149,11 +152,13 @@ module tb_rxchk;
     e.ret.cred_valid = 2'b11;
     e.ret.cred       = {hdr.cred1, hdr.cred0};
     is_data          = hdr.ftype[FtDataBit];
-    diff             = (int'(hdr.seq) - int'(m_exp) + SeqMod) % SeqMod;
+    base             = live ? m_exp : m_late;
+    diff             = (int'(hdr.seq) - int'(base) + SeqMod) % SeqMod;
 
     // In order
     if (is_data && diff == 0) begin
       if (!live) begin
+        m_late = m_late + 1'b1;
         n_dropped++;
       end else if (room_now) begin
         e.acc = 1'b1;
@@ -173,13 +178,13 @@ module tb_rxchk;
       return e;
     end
 
-    // Gap or lost tail, an event only while the link is active
+    // Gap or lost tail, a NAK only while the link is active
+    e.seq_bad = 1'b1;
     if (live) begin
-      e.seq_bad = 1'b1;
       n_gap++;
       raise_nak(live);
     end else begin
-      n_gap_quiet++;
+      n_gap_late++;
     end
     return e;
   endfunction
@@ -293,7 +298,8 @@ module tb_rxchk;
         if (exp_q.ret.valid && ret != exp_q.ret) fail("ret fields mismatch");
         if (!flit_evt) fail("flit_evt missing");
         if (crc_evt != exp_q.crc_bad) fail("crc_evt mismatch");
-        if (seq_evt != exp_q.seq_bad) fail("seq_evt mismatch");
+        if (seq_evt != exp_q.seq_bad)
+          fail($sformatf("seq_evt %0d, expected %0d", seq_evt, exp_q.seq_bad));
         if (nak_evt != (exp_q.ret.valid && exp_q.ret.nak)) fail("nak_evt mismatch");
       end else begin
         if (acc_valid || ret.valid || flit_evt || crc_evt || seq_evt || nak_evt)
@@ -323,6 +329,7 @@ module tb_rxchk;
       end
       exp_valid <= pipe_valid[Stages-2];
       if (pipe_valid[Stages-2]) exp_q <= decide(pipe_flit[Stages-2], room, link.active);
+      if (link.active || link.init) m_late = m_exp;
 
       for (int i = Stages - 1; i > 0; i--) begin
         pipe_flit[i]  <= pipe_flit[i-1];
@@ -371,10 +378,19 @@ module tb_rxchk;
 
   int seed;
 
-  task automatic clean_retrain(logic lose_one);
+  typedef enum {
+    RETRAIN_CLEAN,
+    RETRAIN_LOST_ACTIVE,
+    RETRAIN_LOST_LATE
+  } retrain_e;
+
+  // In-order data flits, one per cycle, with active falling while the
+  // pipeline is full
+  task automatic clean_retrain(retrain_e kind);
     int gap_start;
-    int quiet_start;
+    int late_start;
     int dropped_start;
+    int delay;
     send_en = 1'b0;
     repeat (Stages + 2) @(posedge clk);
     clean_run = 1'b1;
@@ -383,27 +399,39 @@ module tb_rxchk;
     send_en   = 1'b1;
     repeat (40) @(posedge clk);
     gap_start     = n_gap;
-    quiet_start   = n_gap_quiet;
+    late_start    = n_gap_late;
     dropped_start = n_dropped;
 
-    // Lost flit: wait for its gap to be decided, then leave at once
-    if (lose_one) begin
+    // Lost flit, revealed while active or only after active falls
+    if (kind == RETRAIN_LOST_ACTIVE) begin
       @(negedge clk);
       skip_one = 1'b1;
       while (n_gap == gap_start) @(posedge clk);
+    end else if (kind == RETRAIN_LOST_LATE) begin
+      @(negedge clk);
+      skip_one = 1'b1;
+      delay    = $urandom_range(0, 2);
+      repeat (delay) @(negedge clk);
     end
     @(negedge clk);
     send_en     = 1'b0;
     link.active = 1'b0;
     repeat (5) @(posedge clk);
 
-    $display("retrain%s: %0d gaps logged, %0d gaps and %0d in-order flits dropped",
-             lose_one ? " after a lost flit" : "", n_gap - gap_start, n_gap_quiet - quiet_start,
-             n_dropped - dropped_start);
-    if (n_gap_quiet == quiet_start) fail("no gap in the pipeline when active fell");
-    if (lose_one && n_gap == gap_start) fail("the lost flit was not seen as a gap");
-    if (!lose_one && (n_gap != gap_start || n_dropped == dropped_start))
-      fail("in-order run without a dropped flit, or with a gap while active");
+    $display(
+        "retrain %s: %0d gaps logged while active, %0d after active fell, %0d in-order flits dropped",
+        kind.name(), n_gap - gap_start, n_gap_late - late_start, n_dropped - dropped_start);
+    unique case (kind)
+      RETRAIN_CLEAN:
+      if (n_gap != gap_start || n_gap_late != late_start || n_dropped - dropped_start < 2)
+        fail("in-order run with a gap, or with fewer than two flits dropped after active fell");
+      RETRAIN_LOST_ACTIVE:
+      if (n_gap == gap_start || n_gap_late == late_start)
+        fail("lost flit without a gap both before and after active fell");
+      default:
+      if (n_gap != gap_start || n_gap_late == late_start)
+        fail("lost flit not revealed only after active fell");
+    endcase
 
     @(negedge clk);
     link.active = 1'b1;
@@ -427,6 +455,7 @@ module tb_rxchk;
     next_seq       = '0;
     go_back        = 1'b0;
     m_exp          = '0;
+    m_late         = '0;
     m_nak          = M_NONE;
     m_timer        = 0;
     sent_delay     = 0;
@@ -471,21 +500,20 @@ module tb_rxchk;
     send_en = 1'b1;
     while (sent < Flits * 11 / 16) @(posedge clk);
 
-    // Retrain with in-order flits in the pipeline. The first is dropped and
-    // the ones behind it are gaps without an event, because E stays frozen
-    // and the resume resends all of them from E.
-    clean_retrain(1'b0);
+    // Retrains with in-order flits in the pipeline: none lost, one lost and
+    // seen while active, and one lost and seen only after active fell
+    clean_retrain(RETRAIN_CLEAN);
+    while (sent < Flits * 45 / 64) @(posedge clk);
+    clean_retrain(RETRAIN_LOST_ACTIVE);
     while (sent < Flits * 23 / 32) @(posedge clk);
-
-    // Retrain just after a lost flit. Its gap is decided while active and
-    // logged, and the gaps still in the pipeline when active falls are not.
-    clean_retrain(1'b1);
+    clean_retrain(RETRAIN_LOST_LATE);
     while (sent < Flits * 3 / 4) @(posedge clk);
 
     // Reset in mid-traffic; the next flit arrives in the first cycle after it
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     m_exp    = '0;
+    m_late   = '0;
     m_nak    = M_NONE;
     m_timer  = 0;
     next_seq = '0;
@@ -496,12 +524,14 @@ module tb_rxchk;
     send_en = 1'b0;
     repeat (20) @(posedge clk);
 
-    $display("flits %0d: accepted %0d, bad %0d, duplicates %0d, refused %0d, NAKs %0d, expiries %0d",
-             sent, n_acc, n_bad, n_dup, n_refused, n_nak, n_expired);
-    $display("gaps %0d logged, after active fell %0d dropped in order and %0d out of order", n_gap,
-             n_dropped, n_gap_quiet);
+    $display(
+        "flits %0d: accepted %0d, bad %0d, duplicates %0d, refused %0d, NAKs %0d, expiries %0d",
+        sent, n_acc, n_bad, n_dup, n_refused, n_nak, n_expired);
+    $display(
+        "gaps %0d logged while active, after active fell %0d dropped in order and %0d gaps logged",
+        n_gap, n_dropped, n_gap_late);
     if (n_acc < Flits / 4 || n_nak == 0 || n_dup == 0 || n_bad == 0 || n_refused == 0 ||
-        n_expired == 0 || n_gap == 0 || n_dropped == 0 || n_gap_quiet == 0)
+        n_expired == 0 || n_gap == 0 || n_dropped == 0 || n_gap_late == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
