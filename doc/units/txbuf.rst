@@ -758,3 +758,69 @@ Test                       Seed Figure                                Result
 ``random_traffic``         1, 2 Scoreboard                            pass
 ========================== ==== ===================================== ========
 
+
+9.5 Flip-flops by register
+--------------------------
+
+The flip-flops of the unit are counted by register below. The count is taken
+with Yosys after ``proc`` on the unit's file list, with ``MC_FAKERAM`` set and
+the macros as black boxes. It gives 52,362 flip-flops, against 52,379 in the
+synthesis of section 9.4. The last column tells whether the register is
+per-channel list state, another per-channel table, a per-cell table or part of
+the data path.
+
+=================================== ================================ ========= ==============
+Group                               Registers                        Flops     Kind
+=================================== ================================ ========= ==============
+Cell links, near file               ``u_link`` ``u_near``, 8 x 128   11,264    Per-cell
+                                    x 11
+Cell links, far file                ``u_link`` ``u_far``, 8 x 128    10,240    Per-cell
+                                    x 10
+Cell links, class file              ``u_link`` ``u_cls``, 8 x 128    1,024     Per-cell
+                                    x 1
+Cell headers                        ``u_hdr``, 8 x 128 x 4           4,096     Per-cell
+Register file pipelines             ``mc_rf_1r1w`` held writes and   915       Per-cell
+                                    read data, 32 files
+List heads                          ``chan_head``, ``chan_head2``    5,120     List state
+List tails                          ``chan_tail``, ``chan_prev``     5,120     List state
+List counts                         ``chan_count``                   2,816     List state
+Same-bank pair counts               ``chan_bad``                     2,816     List state
+Class of the head                   ``head_lat``                     256       List state
+Quota table                         ``quota``, 256 x 16              4,096     Per-channel
+Quota flags                         ``room``, 256 x 3                768       Per-channel
+Packet state                        ``open``, ``open_cls``           512       Per-channel
+Channel ready                       ``tx_chan_ready``                256       Per-channel
+Free sets of the banks              ``free_q``, counts and flags     1,096     Per-cell
+Skid and holding registers          ``skid_beat``, ``in_beat``       1,176     Data path
+Carried channel state               ``skid_st``, ``in_st``           120       Data path
+Read pipeline and output            ``u_out``, ``rec_out``           579       Data path
+Fill register                       ``fill_*``                       49        Data path
+Other                               Stage event, shared use, table   43        Other
+                                    read data, allocator
+Total                                                                52,362
+=================================== ================================ ========= ==============
+
+The per-cell tables (28,635 flip-flops with their held writes and free sets)
+are the largest group. Their register files are already ``mc_rf_1r1w``
+instances, but each file holds 128 entries of 1 to 11 bits, at most 1,408
+bits, and ``mc_rf_1r1w`` places a file in a fakeregfile macro only above
+4,096 bits. They are therefore built from flip-flops with a 128-way read
+multiplexer per bit. The files of one bank cannot be merged into one wider
+file, because in one cycle a bank can take a class write at its free cell, a
+near write at the tail and a far write at the cell before the tail. A
+fakeregfile_128x64 macro (281 um2) is smaller than the 1,408 flip-flops of a
+near file alone, so placing the near and far files in macros at low width
+use would remove 21,504 flip-flops and their multiplexers.
+
+The class file holds the same bit as the class flag of the header file,
+written at the same cell in the same cycle. It is kept because the link read
+of a one-cell grant reads head2 while the header file of a same-bank pair is
+busy with the data read of head.
+
+``chan_tail`` and ``chan_prev`` are written only by the append and read only
+at the port, for the channel state carried with the beat. They fit a
+256 x 20 register file (5,120 bits, two fakeregfile_128x64 macros) read in
+the cycle of acceptance, with the result taken by the skid or holding
+register in the next cycle. The quota table is read by the port, by the
+grant's quota flag update and by the table read in one cycle, so it needs
+more than one read port as it stands.
