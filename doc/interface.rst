@@ -223,7 +223,8 @@ not exceed 2,048 cells.
 
 The link counters are listed below. A traffic counter (T) is 48 bits wide and
 wraps to zero. Every other counter is 32 bits wide and saturates at
-0xFFFFFFFF. Each counter counts at most one per cycle. A read of ``COUNT[i]``
+0xFFFFFFFF. Each counter counts at most one per cycle, except rec_drop, which
+counts both records when two are dropped in one cycle. A read of ``COUNT[i]``
 returns bits 31:0 and loads bits 47:32 of the same counter into ``COUNT_HI``
 in the same cycle, so the two reads form one 48-bit value. ``COUNT_HI`` reads
 zero after a read of a 32-bit counter.
@@ -287,9 +288,10 @@ to MORE. ``ERR_INFO`` describes the recorded error and is cleared with
 ``ERR_LOG``. The expected sequence is the receiver's next expected sequence in
 the cycle the error was counted, which is the value a NAK for it carries. For a
 marker error, ERR_INFO.CHANNEL holds the physical lane of the lowest logical
-lane whose marker failed. Dropped records are counted one per cycle in the
-order in which they arrived, so when several are dropped together,
-ERR_INFO.CHANNEL holds the channel of the earliest record.
+lane whose marker failed. Every dropped record is counted and is a logged
+error, however long a burst of drops lasts. When two records are dropped in
+one cycle, ERR_INFO.CHANNEL holds the channel of the earlier one, and the
+other adds one to MORE.
 
 2.3 Channel statistics
 ----------------------
@@ -400,6 +402,15 @@ instance that was not reset keeps every complete packet it holds and delivers
 it, and aborts packets it holds only in part (TUSER bit 1). Packets that it had
 sent in part or in full, but that the reset instance had not yet delivered, are
 lost. Packets not yet started are sent after initialization.
+
+An instance closes the packets cut by an initialization one channel per
+cycle, once a free cell is available. If a second initialization is owed
+before that is done, for example after a second reset of the peer, the
+instance completes the handshake only when every packet cut by the first one
+is closed. Each packet that was open at either initialization then ends with
+exactly one beat that carries TUSER bit 1, and each packet that completed
+between the two is delivered whole. A retrain that keeps protocol state is
+never held this way.
 
 4. Ports of the build B tops
 ============================

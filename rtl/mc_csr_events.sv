@@ -19,6 +19,8 @@ module mc_csr_events
     /* verilator lint_on SYNCASYNCNET */
 
     input event_t   events,
+    // A second record dropped in the cycle of events.rec_drop
+    input logic     rec_drop_second,
     // Only the state and the widths are used
     /* verilator lint_off UNUSEDSIGNAL */
     input status_t  status,
@@ -116,6 +118,7 @@ module mc_csr_events
   mc_chan_t                tkeep_chan_q;
   logic     [         2:0] marker_lane_q;
   mc_chan_t                drop_chan_q;
+  logic                    drop_second_q;
 
   always_comb begin
     event_vec[0]  = events.flit_tx;
@@ -147,6 +150,7 @@ module mc_csr_events
       tkeep_chan_q    <= '0;
       marker_lane_q   <= '0;
       drop_chan_q     <= '0;
+      drop_second_q   <= 1'b0;
     end else begin
       event_q         <= event_vec;
       tx_beat_valid_q <= tx_beat_valid;
@@ -154,12 +158,21 @@ module mc_csr_events
       tkeep_chan_q    <= tx_beat_chan_q;
       marker_lane_q   <= marker_lane;
       drop_chan_q     <= events.rec_drop_chan;
+      drop_second_q   <= events.rec_drop && rec_drop_second;
     end
   end
 
   // ===========================================================================
   // Counters
   // ===========================================================================
+
+  // Dropped records count up to two per cycle, every other counter one
+  logic [Counters-1:0][1:0] count_add;
+
+  always_comb begin
+    for (int i = 0; i < Counters; i++) count_add[i] = 2'(event_q[i]);
+    count_add[CntRecDrop] = 2'(event_q[CntRecDrop]) + 2'(drop_second_q);
+  end
 
   for (genvar i = 0; i < Counters; i++) begin : g_count
     if (Traffic[i]) begin : g_wrap
@@ -169,23 +182,26 @@ module mc_csr_events
         if (!rst_n) begin
           value_q <= '0;
         end else if (count_clear[i]) begin
-          value_q <= CountW'(event_q[i]);
+          value_q <= CountW'(count_add[i]);
         end else if (event_q[i]) begin
-          value_q <= value_q + CountW'(1);
+          value_q <= value_q + CountW'(count_add[i]);
         end
       end
 
       assign count[i] = value_q;
     end else begin : g_saturate
       logic [SmallW-1:0] value_q;
+      logic [  SmallW:0] value_sum;
+
+      assign value_sum = {1'b0, value_q} + (SmallW + 1)'(count_add[i]);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           value_q <= '0;
         end else if (count_clear[i]) begin
-          value_q <= SmallW'(event_q[i]);
-        end else if (event_q[i] && value_q != '1) begin
-          value_q <= value_q + SmallW'(1);
+          value_q <= SmallW'(count_add[i]);
+        end else if (event_q[i]) begin
+          value_q <= value_sum[SmallW] ? '1 : value_sum[SmallW-1:0];
         end
       end
 
@@ -260,6 +276,7 @@ module mc_csr_events
     for (int k = 0; k < ErrKinds; k++) begin
       error_count = error_count + (KindW + 1)'(errors[k]);
     end
+    error_count = error_count + (KindW + 1)'(drop_second_q);
   end
 
   assign start_log = err_clear || !err_valid_q;

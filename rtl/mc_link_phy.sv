@@ -37,6 +37,7 @@ module mc_link_phy
     // Protocol state and link control
     input  mc_seq_t                     exp_seq,
     input  logic                        retrain_req,
+    input  logic                        init_hold,
     output mc_link_ctl_t                link,
     output mc_status_t                  status,
     output logic                        marker_err_evt,
@@ -93,6 +94,7 @@ module mc_link_phy
       .rx_width_next(rx_width),
       .exp_seq      (exp_seq),
       .rx_lanes     (rx_peer_set),
+      .init_hold    (init_hold),
       .view         (view),
       .go_active    (go_active),
       .msg          (tx_msg),

@@ -34,8 +34,10 @@ module mc_link_phy_rx
     output logic         sb_train_en,
     output mc_sb_train_t sb_train,
 
-    // Protocol state and link control
+    // Protocol state and link control. The hold defaults to low for a
+    // receiving end without a receive buffer.
     input  mc_seq_t                     exp_seq,
+    input  logic                        init_hold = 1'b0,
     output mc_link_ctl_t                link,
     output mc_status_t                  status,
     output logic                        marker_err_evt,
@@ -90,6 +92,7 @@ module mc_link_phy_rx
       .rx_width_next(rx_width),
       .exp_seq      (exp_seq),
       .rx_lanes     (rx_peer_set),
+      .init_hold    (init_hold),
       .view         (view),
       .go_active    (go_active),
       .msg          (tx_msg),

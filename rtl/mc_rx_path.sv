@@ -41,7 +41,9 @@ module mc_rx_path
     output logic                         nak_evt,
     output logic                         data_evt,
     output logic                         drop_evt,
-    output mc_chan_t                     drop_chan
+    output logic                         drop_second,
+    output mc_chan_t                     drop_chan,
+    output logic                         sweep_busy
 );
 
   localparam bit InBand = (CFG.sideband == 0);
@@ -109,7 +111,9 @@ module mc_rx_path
       .m_tuser      (m_tuser),
       .rx_chan_ready(rx_chan_ready),
       .drop_evt     (drop_evt),
-      .drop_chan    (drop_chan)
+      .drop_second  (drop_second),
+      .drop_chan    (drop_chan),
+      .sweep_busy   (sweep_busy)
   );
 
   // ===========================================================================

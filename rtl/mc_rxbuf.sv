@@ -34,7 +34,9 @@ module mc_rxbuf
     output logic        [          1:0] m_tuser,
     input  logic        [        N-1:0] rx_chan_ready,
     output logic                        drop_evt,
-    output mc_chan_t                    drop_chan
+    output logic                        drop_second,
+    output mc_chan_t                    drop_chan,
+    output logic                        sweep_busy
 );
 
   // ===========================================================================
@@ -50,7 +52,6 @@ module mc_rxbuf
   localparam int unsigned BeatDescW = 2 * PtrW + 10;
   localparam int unsigned FifoDepth = CFG.rx_rec_fifo_depth;
   localparam int unsigned FifoCntW = $clog2(FifoDepth + 1);
-  localparam int unsigned DropW = 4;
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [Banks-1:0] bank_mask_t;
@@ -493,6 +494,13 @@ module mc_rxbuf
     end
   end
 
+  // Registered for the training state machine, one cycle behind the abort
+  // bits. The next link.init comes many cycles after the one that sets them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_busy <= 1'b0;
+    else sweep_busy <= sweep_pend;
+  end
+
   // ===========================================================================
   // Cell RAM banks
   // ===========================================================================
@@ -637,45 +645,20 @@ module mc_rxbuf
   end
 
   // ===========================================================================
-  // Drop log
+  // Drop report
   // ===========================================================================
 
-  // Dropped records are reported one per cycle in arrival order. The
-  // channels of the records still to report wait in a shift register.
-  localparam int unsigned DropQ = (1 << DropW) - 1;
-
-  logic     [DropW-1:0] drop_pend_q;
-  logic     [  DropW:0] drop_sum;
-  mc_chan_t [DropQ-1:0] drop_queue_q;
-  mc_chan_t [      1:0] drop_new;
-  mc_chan_t [  DropQ:0] drop_order;
-
-  assign drop_sum = (DropW + 1)'(drop_pend_q) + (DropW + 1)'(drop[0]) + (DropW + 1)'(drop[1]);
-
-  // Waiting channels first, then this cycle's drops, earlier record first
-  always_comb begin
-    drop_new[0] = drop[0] ? prs_rec[0].hdr.chan : prs_rec[1].hdr.chan;
-    drop_new[1] = prs_rec[1].hdr.chan;
-    for (int k = 0; k <= int'(DropQ); k++) begin
-      if (k < int'(drop_pend_q)) drop_order[k] = drop_queue_q[k];
-      else if (k == int'(drop_pend_q)) drop_order[k] = drop_new[0];
-      else drop_order[k] = drop_new[1];
-    end
-  end
-
+  // Both drops of a cycle are reported together, so a burst of any length is
+  // counted in full and nothing waits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_evt     <= 1'b0;
-      drop_chan    <= '0;
-      drop_pend_q  <= '0;
-      drop_queue_q <= '0;
+      drop_evt    <= 1'b0;
+      drop_second <= 1'b0;
+      drop_chan   <= '0;
     end else begin
-      drop_evt <= drop_sum != '0;
-      if (drop_sum != '0) drop_chan <= drop_order[0];
-      drop_queue_q <= drop_order[DropQ:1];
-      if (drop_sum == '0) drop_pend_q <= '0;
-      else if (drop_sum > (DropW + 1)'({DropW{1'b1}})) drop_pend_q <= '1;
-      else drop_pend_q <= DropW'(drop_sum - 1'b1);
+      drop_evt    <= drop != '0;
+      drop_second <= drop == 2'b11;
+      if (drop != '0) drop_chan <= drop[0] ? prs_rec[0].hdr.chan : prs_rec[1].hdr.chan;
     end
   end
 
@@ -692,6 +675,11 @@ module mc_rxbuf
 
   a_parse_two_ends :
   assert property (@(posedge clk) disable iff (!rst_n) !prs_overrun);
+
+  // A new initialization would mix its aborts with the records that wait
+  // behind the sweep
+  a_init_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) link.init |-> !sweep_pend);
 
   a_free_slots :
   assert property (@(posedge clk) disable iff (!rst_n)

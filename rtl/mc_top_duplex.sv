@@ -141,6 +141,7 @@ module mc_top_duplex
 
   logic     rx_flit_valid;
   mc_flit_t rx_flit;
+  logic     sweep_busy;
 
   mc_link_phy #(
       .CFG(CFG)
@@ -162,6 +163,7 @@ module mc_top_duplex
       .rx_flit        (rx_flit),
       .exp_seq        (exp_seq),
       .retrain_req    (retrain_req),
+      .init_hold      (sweep_busy),
       .link           (link),
       .status         (status),
       .marker_err_evt (events.marker_err),
@@ -177,6 +179,7 @@ module mc_top_duplex
   // ===========================================================================
 
   mc_stat_beat_t rx_beat;
+  logic          drop_second;
 
   mc_rx_path #(
       .CFG(CFG)
@@ -210,7 +213,9 @@ module mc_top_duplex
       .nak_evt          (events.nak_rx),
       .data_evt         (events.data_rx),
       .drop_evt         (events.rec_drop),
-      .drop_chan        (events.rec_drop_chan)
+      .drop_second      (drop_second),
+      .drop_chan        (events.rec_drop_chan),
+      .sweep_busy       (sweep_busy)
   );
 
   // ===========================================================================
@@ -236,6 +241,7 @@ module mc_top_duplex
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .rec_drop_second  (drop_second),
       .exp_seq          (exp_seq),
       .marker_lane      (marker_lane),
       .tx_beat          (tx_beat),

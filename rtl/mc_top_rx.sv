@@ -88,6 +88,7 @@ module mc_top_rx
   mc_seq_t             exp_seq;
   logic                sb_train_en;
   mc_sb_train_t        sb_train;
+  logic                sweep_busy;
 
   mc_link_phy_rx #(
       .CFG(CFG)
@@ -104,6 +105,7 @@ module mc_top_rx
       .sb_train_en    (sb_train_en),
       .sb_train       (sb_train),
       .exp_seq        (exp_seq),
+      .init_hold      (sweep_busy),
       .link           (link),
       .status         (status),
       .marker_err_evt (events.marker_err),
@@ -123,6 +125,7 @@ module mc_top_rx
   mc_cred_upd_t  [1:0] hdr_cred;
   logic                hdr_cred_take;
   mc_stat_beat_t       rx_beat;
+  logic                drop_second;
 
   // Forward headers carry no acknowledge or credit in build B, so the
   // return extracted by the checker is not used.
@@ -162,7 +165,9 @@ module mc_top_rx
       .nak_evt          (events.nak_rx),
       .data_evt         (events.data_rx),
       .drop_evt         (events.rec_drop),
-      .drop_chan        (events.rec_drop_chan)
+      .drop_second      (drop_second),
+      .drop_chan        (events.rec_drop_chan),
+      .sweep_busy       (sweep_busy)
   );
 
   // ===========================================================================
@@ -225,6 +230,7 @@ module mc_top_rx
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .rec_drop_second  (drop_second),
       .exp_seq          (exp_seq),
       .marker_lane      (marker_lane),
       .tx_beat          ('0),

@@ -223,6 +223,7 @@ module mc_top_tx
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .rec_drop_second  (1'b0),
       .exp_seq          ('0),
       .marker_lane      ('0),
       .tx_beat          (tx_beat),

@@ -34,6 +34,10 @@ module mc_train_fsm
     input mc_seq_t             exp_seq,
     input logic    [Lanes-1:0] rx_lanes,
 
+    // Receive buffer sweep of the last initialization. An end without a
+    // receive buffer leaves it unconnected.
+    input logic init_hold = 1'b0,
+
     // State
     output mc_train_view_t view,
     output logic           go_active,
@@ -102,8 +106,10 @@ module mc_train_fsm
       state == T_EXCH && round.peer_run_full
   );
 
+  // An initialization waits in Exchange until the receive buffer has closed
+  // the packets of the one before, and a resume never waits
   assign go_active = (state == T_EXCH || round.take) && !exch_next.req && exch_next.peer_word &&
-      exch_next.ready && peer_width_ok;
+      exch_next.ready && peer_width_ok && !(exch_next.init && init_hold);
 
   // ===========================================================================
   // State machine

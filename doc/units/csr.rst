@@ -56,6 +56,8 @@ irq                 out   logic            Any enabled bit of INT_STATUS
 ctrl                out   mc_ctrl_t        Settings and the retrain request pulse
 status              in    mc_status_t      Link state, widths, lanes and lane map
 events              in    mc_event_t       One-cycle event pulses
+rec_drop_second     in    logic            A second record dropped in the cycle of
+                                           ``events.rec_drop``
 exp_seq             in    mc_seq_t         Receiver's next expected sequence
 tx_beat             in    mc_stat_beat_t   Input port beat: transfer, TDEST, TKEEP,
                                            TLAST
@@ -200,6 +202,11 @@ The rules below fix what the register map leaves to the design.
   return the owner's data with the same mask.
 - The channel of a TKEEP error is the TDEST of the input beat of the cycle
   before the ``tkeep_err`` pulse, which is when mc_txbuf flags it.
+- ``rec_drop_second`` with ``events.rec_drop`` reports two dropped records.
+  COUNT[10] then adds two, both are logged errors (the second adds one to
+  MORE when the first is recorded), and ERR_INFO.CHANNEL takes
+  ``events.rec_drop_chan``, the channel of the earlier record.
+  ``rec_drop_second`` alone is ignored.
 - A transfer must start with its setup phase after reset ends. ``pready``,
   ``tbl_req.rd`` and ``tbl_req.wr`` are low while ``rst_n`` is low.
 
@@ -212,7 +219,8 @@ Meeting                         Outcome
 =============================== ==============================================
 W1C of an INT_STATUS bit and    The bit stays set
 a source that sets it
-Write to COUNT[i] and event i   The counter reads one
+Write to COUNT[i] and event i   The counter reads one, or two for two
+                                dropped records
 Write to ERR_LOG and a logged   The error is recorded, VALID set, MORE counts
 error                           the other errors of that cycle
 Write to INT_ENABLE and an      ``irq`` reflects the new enable and the new
@@ -269,6 +277,9 @@ written two or more cycles later. The test runs the steps below in order.
    ERR_LOG meeting the event.
 #. Three errors in a row with ERR_LOG and ERR_INFO checked against literal
    values, then a TKEEP error with its channel.
+#. Two records dropped in one cycle (COUNT[10] two, MORE one, the channel of
+   the earlier record), then 200 cycles with two drops each, the first on
+   channel 0x21 (COUNT[10] 400, MORE 399, ERR_INFO.CHANNEL 0x21).
 #. A degrade from x8 to x4 through a retrain, with COUNT[17] and the DEGRADE
    bit checked.
 #. 100 counter reads with random channel, counter and clear on read, each
@@ -309,10 +320,10 @@ beat and a capture. The results are given below. ``make unit U=csr`` runs seeds
 ========== ===== ======================================================= ======
 Test       Seed  Figures                                                 Result
 ========== ===== ======================================================= ======
-unit.csr   1     14,881 edges compared, 140 counter reads, 10 W1C        Pass
+unit.csr   1     26,160 edges compared, 140 counter reads, 10 W1C        Pass
                  collisions, 20 refusals
-unit.csr   2     14,734 edges compared, 116 counter reads                Pass
-unit.csr   3     14,710 edges compared, 128 counter reads                Pass
+unit.csr   2     26,012 edges compared, 116 counter reads                Pass
+unit.csr   3     25,991 edges compared, 128 counter reads                Pass
 unit.stats 1     30,020 answers, 81 forwarded rows, 848 reads of cleared Pass
                  rows, longest hot-channel gap 1,024 cycles, largest
                  flushed byte count 65,536

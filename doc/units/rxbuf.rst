@@ -69,8 +69,11 @@ m_tlast          out   1        Last beat of a packet
 m_tdest          out   8        Channel
 m_tuser          out   2        Bit 0 class, bit 1 packet aborted by a peer reset
 rx_chan_ready    in    N        Channel may be picked
-drop_evt         out   1        Pulse per dropped record
-drop_chan        out   8        Channel of the record that ``drop_evt`` reports
+drop_evt         out   1        One or two records dropped in the check cycle before
+drop_second      out   1        Two records dropped, only with ``drop_evt``
+drop_chan        out   8        Channel of the earlier record that ``drop_evt``
+                                reports
+sweep_busy       out   1        Aborts of the last ``link.init`` still to be placed
 ================ ===== ======== ======================================================
 
 3. Pipeline and Performance
@@ -141,14 +144,13 @@ Otherwise                                 Stored, receive event
 ========================================= ======================================
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
-record leaves the channel state unchanged. Each dropped record gives one
-``drop_evt`` pulse, in the cycle after its check at the earliest, with its
-channel on ``drop_chan``. Pulses leave one per cycle in the order in which the
-records arrived, so when two records are dropped in one cycle the earlier one
-is reported first. Up to 15 records wait for their pulse in a shift register
-of channels. It overflows only when, during one burst of drops, cycles with two
-drops outnumber cycles with none by more than 15, and the drops beyond it are
-then neither counted nor reported.
+record leaves the channel state unchanged. The drops of a check cycle are
+reported together in the next cycle. ``drop_evt`` is high when one or two
+records were dropped, ``drop_second`` is high as well when both were, and
+``drop_chan`` holds the channel of the earlier dropped record. No drop waits
+for a later cycle, so a burst of any length is reported in full. The
+statistics count both records of a cycle and log the channel on
+``drop_chan`` (chapter mc_csr Registers, section 5).
 
 4.3 Cell placement
 ------------------
@@ -238,8 +240,19 @@ is added. A marker takes a cell address but no RAM write and raises no credit
 event. Records that arrive after the pulse wait in the record FIFO until
 every abort is placed. Complete packets held in the buffer are delivered
 normally. The aborts take one cycle per open channel once a free cell is
-available, at most 256 cycles after the records ahead of them. A second
-``link.init`` pulse before they are all placed is not supported.
+available, at most 256 cycles after the records ahead of them.
+
+``sweep_busy`` tells the training state machine that aborts are still to be
+placed. It is a register that follows the internal abort bits one cycle
+late. It rises in the second cycle after a ``link.init`` pulse that finds an
+open packet, and it falls in the second cycle after the cycle in which the
+last abort is placed. While it is high the state machine holds an owed
+initialization in the exchange (chapter Link Training, section 6.4), so the
+next ``link.init`` pulse always finds every abort placed. The records that
+waited behind the sweep are then placed ahead of the aborts of the new pulse,
+as any record checked before a pulse. A pulse that arrives while aborts are
+pending is a protocol error, reported by the assertion
+``a_init_after_sweep``.
 
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
@@ -266,7 +279,6 @@ Free bitmap        2,048 x 1          flip-flops
 Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
                                                    first cell, tail cell
 Record FIFO        8 x 274            flip-flops
-Dropped channels   15 x 8             flip-flops   channels of drops not yet reported
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -540,6 +552,10 @@ Credit                 Two records of one channel in one flit with one credit
                        left, the second is dropped
 Drop                   Records of two channels without credit end in one flit
                        and are both dropped, eight times
+Burst                  Bursts of 40 and 200 records of 20 bytes on eight
+                       channels without credit, two dropped in most cycles.
+                       Every drop reported, the first on the burst's first
+                       channel
 Stall                  255 stalled channels hold 2,040 cells, the remaining
                        channel delivers 60 packets and the others do not move,
                        then all are released and 1,000 beats leave within
@@ -549,6 +565,14 @@ Shared bank            Full buffer, two freed cells in one bank take a pair,
 Initialization         Open packets on 40 channels and a partial record at
                        ``link.init``, orphaned tails discarded, new packets
                        delivered
+Second initialization  Open packets on 200 channels at ``link.init``. During
+                       the sweep, a complete two-cell packet, a complete
+                       one-cell packet and an open packet on channels 197 to
+                       199, which are swept last. A second ``link.init`` is
+                       requested at once and waits for ``sweep_busy`` to
+                       fall. Each packet open at either pulse ends with one
+                       aborted beat, the complete packets are delivered whole,
+                       orphaned tails are discarded and new packets delivered
 Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
@@ -557,9 +581,11 @@ Reset                  Reset in mid-traffic with no output or event while it
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
 and exactly once, the ready bound of section 4.5, that no channel receives
 beyond its window, and that every received cell is freed by the end. Every
-``drop_evt`` pulse is checked against the model's dropped records in arrival
-order, and its ``drop_chan`` must name that record's channel. The
-testbench also requires that the cases below were reached:
+``drop_evt`` pulse takes one of the model's dropped records in arrival order,
+or two with ``drop_second``, and ``drop_chan`` must name the first of them. At
+the end of every phase no dropped record may be left unreported and
+``sweep_busy`` must be low. The testbench also requires that the cases below
+were reached:
 
 - a beat whose two cells share a bank, read in two cycles;
 - a beat closed on a channel whose last beat is read in the same cycle, with

@@ -56,6 +56,8 @@ rx_flit_valid  out   1              Flit to mc_rxchk, only while ``link.active``
 rx_flit        out   512            Flit
 exp_seq        in    10             E of mc_rxchk, sent in exchange words
 retrain_req    in    1              Retrain request of mc_replay
+init_hold      in    1              ``sweep_busy`` of mc_rxbuf, holds an owed
+                                    initialization (section 6.4)
 link           out   mc_link_ctl_t  Link control for every unit
 status         out   mc_status_t    Link status for mc_csr
 marker_err_evt out   1              Marker slot with a bad word, while active
@@ -228,6 +230,7 @@ IDLE_NAK or DATA_NAK also mark the peer ready, provided the own request is
 clear and a peer word without request has been recorded. The side goes active
 when its own request is clear, a peer word without request is recorded, the
 peer is ready and the recorded ``rx_lanes`` give a width other than none.
+When an initialization is owed, ``init_hold`` must also be low (section 6.4).
 
 6.3 link.init and link.resume
 -----------------------------
@@ -242,6 +245,26 @@ chosen otherwise, and ``link.peer_exp`` holds the peer's ``exp`` from that
 cycle until the next activation. Each exchange word reports ``exp`` as zero
 while an initialization is owed, because mc_rxchk zeroes E only at
 ``link.init``.
+
+6.4 Initialization hold
+-----------------------
+
+After a ``link.init`` pulse the receive buffer closes the packets that were
+open, one channel per cycle (chapter Receive buffer, section 5), and raises
+``sweep_busy`` until it is done. That signal drives ``init_hold``. While it is
+high, a side that owes an initialization does not go to Start. It keeps
+applying the exchange words of section 6.2 and sending its own, and it goes
+to Start in the first cycle in which the conditions of section 6.2 hold with
+``init_hold`` low. A side that will resume is never held, so a retrain that
+keeps protocol state is not delayed.
+
+The hold is reached only when a second initialization is owed before the
+sweep of the first is done. A reset peer stays quiet for 1,024 cycles
+(section 8), so in practice this needs a sweep slowed by a buffer without
+free cells. The peer may go active first. Its flits are not received until
+this side is active, so they are recovered by the peer's replay, or its
+replay limit retrains the link and the handshake runs again. The attempt
+timer keeps running during the hold.
 
 7. Leaving the Active State
 ===========================
@@ -358,6 +381,14 @@ the restart applied to the round state in that cycle, as it was before, the
 first case fails on the Start word (``ready`` clear), and with that check
 removed ``a_no_active_with_request`` fires one cycle later.
 
+The same test then holds ``init_hold`` high through two more retrains. The
+first ends in a resume, which must go to Start at once. In the second, a peer
+word with ``req`` set makes an initialization owed, and a word without
+request then completes the exchange. The side must stay in Exchange for six
+cycles with ``go_active`` and ``link.init`` low and ``ready`` set in its
+words, and go to Start with ``link.init`` in the cycle after ``init_hold``
+falls.
+
 The same test then puts ``align_err`` in the completing cycle of an exchange,
 together with the round restart that ``mc_train_receive`` raises with it, and
 in a second round puts it in the Start cycle alone. In both cases the side
@@ -423,6 +454,8 @@ rx_flit         out   512            Flit
 sb_train_en     out   1              Level: send training frames
 sb_train        out   mc_sb_train_t  Body of the training frames
 exp_seq         in    10             E of mc_rxchk
+init_hold       in    1              ``sweep_busy`` of mc_rxbuf (section 6.4), low
+                                     when left unconnected
 link            out   mc_link_ctl_t  Link control, ``tx_width`` is none
 status          out   mc_status_t    Link status, transmit fields zero
 marker_err_evt  out   1              As in build A

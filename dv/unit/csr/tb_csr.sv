@@ -41,6 +41,7 @@ module tb_csr;
   mc_ctrl_t           ctrl;
   mc_status_t         status;
   mc_event_t          events;
+  logic               rec_drop_second;
   mc_tbl_req_t        tbl_req;
   mc_seq_t            exp_seq;
   logic        [ 2:0] marker_lane;
@@ -69,6 +70,7 @@ module tb_csr;
       .ctrl             (ctrl),
       .status           (status),
       .events           (events),
+      .rec_drop_second  (rec_drop_second),
       .exp_seq          (exp_seq),
       .marker_lane      (marker_lane),
       .tx_beat          (tx_beat),
@@ -115,6 +117,7 @@ module tb_csr;
         .ctrl             (half_ctrl[h]),
         .status           (status),
         .events           (events),
+        .rec_drop_second  (rec_drop_second),
         .exp_seq          (exp_seq),
         .marker_lane      (marker_lane),
         .tx_beat          (tx_beat),
@@ -187,6 +190,7 @@ module tb_csr;
   logic [ 7:0] m_tkeep_chan_d;
   logic [ 2:0] m_marker_lane_d;
   logic [ 7:0] m_drop_chan_d;
+  logic        m_drop_second_d;
   logic [ 7:0] m_stat_chan;
   logic [ 2:0] m_stat_counter;
   logic        m_stat_clear;
@@ -251,6 +255,7 @@ module tb_csr;
     m_tkeep_chan_d  = '0;
     m_marker_lane_d = '0;
     m_drop_chan_d   = '0;
+    m_drop_second_d = 1'b0;
     m_stat_chan     = '0;
     m_stat_counter  = '0;
     m_stat_clear    = 1'b0;
@@ -550,17 +555,21 @@ module tb_csr;
       end
     end
 
-    // Events registered at the previous edge
+    // Events registered at the previous edge. A second dropped record adds
+    // one more to COUNT[10] and to the logged errors.
     ev = m_events_d;
     for (int i = 0; i < Events; i++) begin
-      if (clear_count[i]) m_count[i] = 48'(ev[i]);
-      else if (ev[i] && Traffic[i]) m_count[i] = m_count[i] + 48'd1;
-      else if (ev[i] && m_count[i][31:0] != '1) m_count[i] = m_count[i] + 48'd1;
+      longint add;
+      add = longint'(ev[i]) + ((i == 10 && ev[i]) ? longint'(m_drop_second_d) : 0);
+      if (clear_count[i]) m_count[i] = 48'(add);
+      else if (Traffic[i]) m_count[i] = m_count[i] + 48'(add);
+      else if (longint'(m_count[i]) + add > 64'hFFFF_FFFF) m_count[i] = 48'hFFFF_FFFF;
+      else m_count[i] = m_count[i] + 48'(add);
     end
     source = {ev[8], ev[17], ev[9], ev[15], ev[14], ev[13], ev[12], ev[11], ev[10], ev[4], ev[3]};
     m_int_status = (m_int_status & ~clear_int) | source;
     errs = source[5:0];
-    err_total = $countones(errs);
+    err_total = $countones(errs) + int'(errs[2] && m_drop_second_d);
     if (clear_err || !m_err_valid) begin
       m_err_valid = |errs;
       m_err_kind  = '0;
@@ -584,6 +593,7 @@ module tb_csr;
     m_events_d = {entering && narrower, event_bits(events)};
     m_marker_lane_d = marker_lane;
     m_drop_chan_d = events.rec_drop_chan;
+    m_drop_second_d = rec_drop_second;
     m_was_active = status.state == LS_ACTIVE;
     if (entering) begin
       m_last_tx_width = status.tx_width;
@@ -691,6 +701,7 @@ module tb_csr;
       ev = event_of(bits);
       ev.rec_drop_chan = 8'($urandom);
       events <= ev;
+      rec_drop_second <= 1'($urandom);
       exp_seq <= 10'($urandom);
       marker_lane <= 3'($urandom);
     end
@@ -719,7 +730,8 @@ module tb_csr;
   endtask
 
   // One-cycle event pulse in the cycle that ends at the next edge
-  task automatic pulse_event(int index, int other = -1, mc_chan_t drop_chan = '0);
+  task automatic pulse_event(int index, int other = -1, mc_chan_t drop_chan = '0,
+                            bit drop_second = 1'b0);
     logic [Events-2:0] bits;
     mc_event_t         ev;
     bits = '0;
@@ -729,11 +741,30 @@ module tb_csr;
     ev.rec_drop_chan = drop_chan;
     fork
       begin
-        events <= ev;
+        events          <= ev;
+        rec_drop_second <= drop_second;
         @(posedge clk);
-        events <= '0;
+        events          <= '0;
+        rec_drop_second <= 1'b0;
       end
     join_none
+  endtask
+
+  // Two dropped records in every cycle, the first cycle's earlier one on
+  // first_chan and the others on random channels
+  task automatic hold_drops(int cycles, mc_chan_t first_chan);
+    @(negedge clk);
+    events               = event_of(17'(1) << 10);
+    events.rec_drop_chan = first_chan;
+    rec_drop_second      = 1'b1;
+    for (int k = 1; k < cycles; k++) begin
+      @(negedge clk);
+      events.rec_drop_chan = 8'($urandom);
+    end
+    @(negedge clk);
+    events          = '0;
+    rec_drop_second = 1'b0;
+    idle(2);
   endtask
 
   // Every error source for exactly the given number of edges
@@ -882,6 +913,7 @@ module tb_csr;
     pstrb      = '0;
     pprot      = '0;
     events     = '0;
+    rec_drop_second = 1'b0;
     status     = '0;
     exp_seq    = '0;
     marker_lane = '0;
@@ -993,6 +1025,29 @@ module tb_csr;
     if (rdata !== 32'h8200_0001) fail($sformatf("ERR_LOG %08h after a drop and a TKEEP error", rdata));
     read_reg(12'h094, rdata);
     if (rdata !== 32'h0000_013C) fail($sformatf("ERR_INFO %08h for a drop beside a TKEEP error", rdata));
+
+    // Two records dropped in one cycle count twice and log the earlier one
+    write_reg(12'h01C, 0);
+    write_reg(12'h068, 0);
+    pulse_event(10, -1, 8'h5E, 1'b1);
+    idle(3);
+    read_reg(12'h068, rdata);
+    if (rdata !== 32'd2) fail($sformatf("COUNT[10] %0d after two drops in a cycle", rdata));
+    read_reg(12'h01C, rdata);
+    if (rdata !== 32'h8200_0001) fail($sformatf("ERR_LOG %08h after two drops in a cycle", rdata));
+    read_reg(12'h094, rdata);
+    if (rdata !== 32'h0000_015E) fail($sformatf("ERR_INFO %08h after two drops in a cycle", rdata));
+
+    // A long burst of drops is counted in full, its first record logged
+    write_reg(12'h01C, 0);
+    write_reg(12'h068, 0);
+    hold_drops(200, 8'h21);
+    read_reg(12'h068, rdata);
+    if (rdata !== 32'd400) fail($sformatf("COUNT[10] %0d after a burst of 400 drops", rdata));
+    read_reg(12'h01C, rdata);
+    if (rdata !== 32'h8200_018F) fail($sformatf("ERR_LOG %08h after a burst of 400 drops", rdata));
+    read_reg(12'h094, rdata);
+    if (rdata !== 32'h0000_0121) fail($sformatf("ERR_INFO %08h after a burst of 400 drops", rdata));
 
     // Error log: the more count saturates
     write_reg(12'h01C, 0);

@@ -16,6 +16,8 @@ module tb_rxbuf;
   localparam int ReadyBound = 3;
   localparam int LatencyMax = 5;
   localparam int DrainLimit = 40000;
+  localparam int BurstLengths[2] = '{40, 200};
+  localparam int SweepChans = 200;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -39,7 +41,9 @@ module tb_rxbuf;
   logic         [          1:0] m_tuser;
   logic         [        N-1:0] rx_chan_ready;
   logic                         drop_evt;
+  logic                         drop_second;
   mc_chan_t                     drop_chan;
+  logic                         sweep_busy;
 
   always #1 clk = ~clk;
 
@@ -74,7 +78,9 @@ module tb_rxbuf;
       .m_tuser      (m_tuser),
       .rx_chan_ready(rx_chan_ready),
       .drop_evt     (drop_evt),
-      .drop_chan    (drop_chan)
+      .drop_second  (drop_second),
+      .drop_chan    (drop_chan),
+      .sweep_busy   (sweep_busy)
   );
 
   // ===========================================================================
@@ -112,6 +118,9 @@ module tb_rxbuf;
   int drops_expected;
   int drops_seen;
   mc_chan_t dropq[$];  // channels of dropped records, in arrival order
+  bit burst_armed;
+  int burst_first_expected;
+  int burst_first_seen;
   int beats_seen;
   int errors;
 
@@ -160,6 +169,7 @@ module tb_rxbuf;
     if (window[c] == 0 || (overdraw[c] && od_held[c] >= window[c])) begin
       drops_expected++;
       dropq.push_back(c);
+      if (burst_armed && burst_first_expected < 0) burst_first_expected = int'(c);
       return;
     end
     if (overdraw[c]) od_held[c]++;
@@ -368,18 +378,23 @@ module tb_rxbuf;
                "release %0d/%0d, expected %0d/%0d", evt.rel_chan, evt.rel_count, e.chan, e.count));
       end
     end
+    // The channel is that of the earlier record when two are dropped
     if (rst_n && drop_evt) begin
-      drops_seen++;
-      if (dropq.size() == 0) begin
+      drops_seen += drop_second ? 2 : 1;
+      if (burst_armed && burst_first_seen < 0) burst_first_seen = int'(drop_chan);
+      if (dropq.size() < (drop_second ? 2 : 1)) begin
         fail($sformatf("drop reported on channel %0d, none expected", drop_chan));
       end else begin
         if (dropq[0] != drop_chan)
           fail($sformatf("drop reported on channel %0d, expected %0d", drop_chan, dropq[0]));
         void'(dropq.pop_front());
+        if (drop_second) void'(dropq.pop_front());
       end
     end
+    if (rst_n && drop_second && !drop_evt) fail("drop_second without drop_evt");
     rst_held_q <= !rst_n;
-    if (!rst_n && rst_held_q && (m_tvalid || evt.recv_valid != 0 || evt.free_valid != 0 || evt.rel_valid || drop_evt))
+    if (!rst_n && rst_held_q && (m_tvalid || evt.recv_valid != 0 || evt.free_valid != 0 || evt.rel_valid || drop_evt ||
+                                 sweep_busy))
       fail("output active in reset");
 
     // Flit source; a flit follows a cycle in which room was high
@@ -556,8 +571,23 @@ module tb_rxbuf;
     for (int c = 0; c < int'(N); c++) begin
       if (held[c] != 0) fail($sformatf("%s: channel %0d still holds %0d cells", phase, c, held[c]));
     end
+    if (dropq.size() != 0) fail($sformatf("%s: %0d drops never reported", phase, dropq.size()));
+    if (sweep_busy) fail($sformatf("%s: sweep still busy", phase));
     $display("%s: done, %0d beats, %0d flits, %0d refused, drops %0d/%0d", phase, beats_seen,
              sent_flits, refused, drops_seen, drops_expected);
+  endtask
+
+  // Stop the flits, let the last one pass the check, then pulse link.init.
+  // The model state is then the one the check holds at the pulse.
+  task automatic pulse_init();
+    send_en = 1'b0;
+    repeat (8) @(posedge clk);
+    carry_valid = 1'b0;
+    model_init();
+    link.init <= 1'b1;
+    @(posedge clk);
+    link.init <= 1'b0;
+    for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
   endtask
 
   task automatic set_windows(int value);
@@ -593,6 +623,7 @@ module tb_rxbuf;
     cycle          = 0;
     drops_expected = 0;
     drops_seen     = 0;
+    burst_armed    = 1'b0;
     errors         = 0;
     for (int c = 0; c < int'(N); c++) begin
       window[c] = Window;
@@ -703,6 +734,44 @@ module tb_rxbuf;
       credit[c] = Window;
     end
 
+    // Bursts of drops, two per flit, each drop reported in order
+    for (int c = 216; c < 224; c++) begin
+      window[c] = 0;
+      credit[c] = 0;
+    end
+    foreach (BurstLengths[b]) begin
+      int start_seen;
+      int start_expected;
+      start_seen           = drops_seen;
+      start_expected       = drops_expected;
+      burst_first_expected = -1;
+      burst_first_seen     = -1;
+      burst_armed          = 1'b1;
+
+      // The first record goes alone, so that its channel is a random one
+      queue_packet(8'(216 + $urandom_range(0, 7)), 20, 1'b0);
+      while (pending_records() != 0) @(posedge clk);
+      for (int r = 1; r < BurstLengths[b]; r++) queue_packet(8'(216 + $urandom_range(0, 7)), 20, 1'b0);
+      while (pending_records() != 0) @(posedge clk);
+      repeat (10) @(posedge clk);
+      burst_armed = 1'b0;
+      $display("burst: %0d records dropped, %0d reported, first on channel %0d, reported %0d",
+               drops_expected - start_expected, drops_seen - start_seen, burst_first_expected,
+               burst_first_seen);
+      if (drops_expected - start_expected != BurstLengths[b] ||
+          drops_seen - start_seen != BurstLengths[b])
+        fail($sformatf("burst of %0d drops: %0d expected, %0d reported", BurstLengths[b],
+                       drops_expected - start_expected, drops_seen - start_seen));
+      if (burst_first_seen != burst_first_expected)
+        fail($sformatf("burst: first drop reported on channel %0d, expected %0d",
+                       burst_first_seen, burst_first_expected));
+    end
+    drain("burst");
+    for (int c = 216; c < 224; c++) begin
+      window[c] = Window;
+      credit[c] = Window;
+    end
+
     // Full buffer: 255 stalled channels hold cells and one channel keeps flowing
     set_windows(StallWindow);
     pad_pct     = 0;
@@ -795,14 +864,7 @@ module tb_rxbuf;
         while (txq[c].size() > keep_n) tails[c].push_front(txq[c].pop_back());
       end
       while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
-      send_en = 1'b0;
-      repeat (8) @(posedge clk);
-      carry_valid = 1'b0;
-      model_init();
-      link.init <= 1'b1;
-      @(posedge clk);
-      link.init <= 1'b0;
-      for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
+      pulse_init();
       repeat (3) @(posedge clk);
 
       // Orphaned tails are discarded and their credit returned
@@ -813,6 +875,58 @@ module tb_rxbuf;
       send_en = 1'b1;
     end
     drain("init");
+
+    // Second initialization requested during the sweep of the first. The
+    // packets sent between the two use the channels swept last.
+    ready_force = 1'b0;
+    tready_pct  = 70;
+    pad_pct     = 0;
+    begin
+      rec_t tails[N][$];
+      int   held_cycles;
+      for (int c = 0; c < SweepChans; c++) queue_packet(8'(c), 96 + 32 * $urandom_range(0, 4), 1'b0);
+      for (int c = 0; c < SweepChans; c++) begin
+        int keep_n;
+        keep_n = txq[c].size() - $urandom_range(1, 2);
+        while (txq[c].size() > keep_n) tails[c].push_front(txq[c].pop_back());
+      end
+      send_en = 1'b1;
+      while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
+      pulse_init();
+      repeat (2) @(posedge clk);
+      if (!sweep_busy) fail("sweep_busy low after an initialization with open packets");
+
+      // A complete packet of two cells, one of one cell, and an open packet
+      queue_packet(8'(SweepChans - 3), 64, 1'b0);
+      queue_packet(8'(SweepChans - 1), 32, 1'b1);
+      queue_packet(8'(SweepChans - 2), 96, 1'b0);
+      tails[SweepChans-2].delete();
+      while (txq[SweepChans-2].size() > 1) tails[SweepChans-2].push_front(txq[SweepChans-2].pop_back());
+      send_en = 1'b1;
+      while (pending_records() > 0) @(posedge clk);
+      send_en = 1'b0;
+
+      // The next initialization waits for the sweep, unless the test is
+      // told to skip the hold
+      held_cycles = 0;
+      if (!$test$plusargs("skip_init_hold")) begin
+        while (sweep_busy) begin
+          @(posedge clk);
+          held_cycles++;
+        end
+      end
+      $display("sweep: second initialization held %0d cycles", held_cycles);
+      if (held_cycles == 0) fail("second initialization did not meet the sweep");
+      pulse_init();
+
+      // Orphaned tails are discarded, new packets delivered
+      for (int c = 0; c < SweepChans; c++) begin
+        while (tails[c].size() != 0) txq[c].push_back(tails[c].pop_front());
+        queue_packet(8'(c), random_size(), 1'b0);
+      end
+      send_en = 1'b1;
+    end
+    drain("sweep");
 
     // Reset in mid-traffic, then a flit in the first cycle after it
     ready_force = 1'b0;

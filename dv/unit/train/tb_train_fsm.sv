@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_train_fsm.sv : restarts and overflows at activation
+// tb_train_fsm.sv : restarts, overflows and holds at activation
 // =============================================================================
 
 module tb_train_fsm (
@@ -23,6 +23,7 @@ module tb_train_fsm (
   mc_train_round_t round;
   logic            round_clear;
   logic            align_err;
+  logic            init_hold;
   mc_train_view_t  view;
   logic            go_active;
   mc_train_msg_t   msg;
@@ -51,6 +52,7 @@ module tb_train_fsm (
       .rx_width_next(W_X8),
       .exp_seq      (OwnExp),
       .rx_lanes     (8'hFF),
+      .init_hold    (init_hold),
       .view         (view),
       .go_active    (go_active),
       .msg          (msg),
@@ -134,6 +136,7 @@ module tb_train_fsm (
     rst_n               = 1'b0;
     round               = '0;
     align_err           = 1'b0;
+    init_hold           = 1'b0;
     ctrl                = '0;
     ctrl.link_enable    = 1'b1;
     ctrl.train_timeout  = '0;
@@ -235,8 +238,45 @@ module tb_train_fsm (
       if (retrain_evt) $fatal(1, "tb_train_fsm clean activation: retrain without a cause");
     end
 
+
+    // A receive buffer sweep never holds a resume
+    init_hold = 1'b1;
+    retrain("retrain 4");
+    round.exch_enter = 1'b1;
     step();
-    $display("tb_train_fsm: restarts and overflows at activation passed in %0d cycles", cycle);
+    expect_state("retrain 4 enter", T_EXCH);
+    round.take       = 1'b1;
+    round.peer_ready = 1'b1;
+    step();
+    expect_activation("resume during a sweep", 1'b0);
+    step();
+
+    // An initialization owed to a peer request waits in Exchange for the
+    // sweep, while its exchange words already report ready
+    retrain("retrain 5");
+    round.exch_enter = 1'b1;
+    step();
+    round.take     = 1'b1;
+    round.peer_req = 1'b1;
+    step();
+    expect_state("peer request", T_EXCH);
+    round.take       = 1'b1;
+    round.peer_ready = 1'b1;
+    step();
+    repeat (6) begin
+      expect_state("initialization held", T_EXCH);
+      if (link.init || go_active || !msg.ready || msg.grant)
+        $fatal(1, "tb_train_fsm initialization held: init %0d go_active %0d ready %0d grant %0d",
+               link.init, go_active, msg.ready, msg.grant);
+      step();
+    end
+    init_hold = 1'b0;
+    step();
+    expect_activation("initialization after the sweep", 1'b1);
+
+    step();
+    $display("tb_train_fsm: restarts, overflows and holds at activation passed in %0d cycles",
+             cycle);
     done = 1'b1;
   end
 

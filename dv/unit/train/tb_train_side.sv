@@ -67,6 +67,7 @@ module tb_train_side
       .rx_flit       (rx_flit),
       .exp_seq       (exp_seq),
       .retrain_req   (replay_retrain),
+      .init_hold     (1'b0),
       .link          (link),
       .status        (status),
       .marker_err_evt(marker_err_evt),

@@ -165,11 +165,6 @@ each run used.
   only by one of the last two flits in the receive check's pipeline, is not
   logged as a sequence error, because those flits are dropped without an
   event. Replay after the retrain still recovers it (Receive check chapter).
-- After an initialization, mc_rxbuf closes open packets one channel per cycle,
-  up to 256 cycles, and a second initialization within that time is not
-  supported.
-- mc_rxbuf holds up to 15 dropped-record events waiting for their counter and
-  log pulse. Later drops in a longer burst are neither counted nor logged.
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
