@@ -596,6 +596,18 @@ were reached:
 - marker beats, aborted half beats and discards;
 - a cycle in which records of two channels are dropped.
 
+The burst phase fails on the earlier drop report, which held up to 15 drops
+in a shift register and sent one pulse per cycle. On seed 1, 28 of the 40
+drops of the first burst were reported by its end, and the pulses after it
+named the wrong channels.
+
+The second initialization phase also fails when the second ``link.init`` is
+pulsed without waiting (``+skip_init_hold``). With the assertion
+``a_init_after_sweep`` in place it fires at that pulse. With the assertion
+removed, seed 1 delivers the packets of channels 197 to 199 wrongly. Their
+cells join the packets that the first pulse aborted, so the aborted beats
+carry data and the complete packets arrive split or marked aborted.
+
 The split of the write side into ``mc_rxbuf_place``, ``mc_rxbuf_link`` and
 ``mc_onehot`` was checked against the design before it. The unit test
 on seeds 1 to 3 and the build A tests ``throughput``, ``throughput_one``,
