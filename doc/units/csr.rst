@@ -334,7 +334,9 @@ unit.stats 2     29,846 answers, 78 forwarded rows, 722 reads of cleared Pass
 Three faults placed by hand in ``mc_stats`` were each caught by seed 1 of
 ``tb_stats``: no forwarding, a clear-pending row read from the RAM, and a small
 byte counter one bit narrower (by the overflow assertion). A build B setting
-decoded for the wrong half was caught by seed 1 of ``tb_csr``. The mutants of
+decoded for the wrong half was caught by seed 1 of ``tb_csr``, and so was
+``mc_csr_events`` with ``rec_drop_second`` ignored (COUNT[10] read one after two
+drops in a cycle). The mutants of
 the mutant table in ``mc_csr`` are killed by seed 1 of ``tb_csr``.
 
 The statistics engine was synthesized alone and within the register block.

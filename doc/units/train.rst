@@ -387,7 +387,8 @@ word with ``req`` set makes an initialization owed, and a word without
 request then completes the exchange. The side must stay in Exchange for six
 cycles with ``go_active`` and ``link.init`` low and ``ready`` set in its
 words, and go to Start with ``link.init`` in the cycle after ``init_hold``
-falls.
+falls. A state machine without the hold fails this step, in Start where
+Exchange is expected.
 
 The same test then puts ``align_err`` in the completing cycle of an exchange,
 together with the round restart that ``mc_train_receive`` raises with it, and
