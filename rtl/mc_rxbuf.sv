@@ -117,16 +117,28 @@ module mc_rxbuf
   // Credit and packet checks
   // ===========================================================================
 
-  logic   [N-1:0] open_q;
-  logic   [N-1:0] abort_req_q;
-  logic   [  1:0] open_upd;
-  logic   [  1:0] open_val;
-  logic   [  1:0] recv;
-  logic   [  1:0] drop;
-  logic   [  1:0] keep_rec;
-  kind_e  [  1:0] kind;
-  logic   [  1:0] dec_n;
-  entry_t [  1:0] dec_ent;
+  logic     [N-1:0] open_q;
+  logic     [N-1:0] abort_req_q;
+  logic     [N-1:0] avail_ge1_q;
+  logic     [N-1:0] avail_ge2_q;
+  logic     [  1:0] recv_q;
+  mc_chan_t [  1:0] recv_chan_q;
+  logic     [  1:0] after_recv;
+  logic     [  1:0] open_upd;
+  logic     [  1:0] open_val;
+  logic     [  1:0] recv;
+  logic     [  1:0] drop;
+  logic     [  1:0] keep_rec;
+  kind_e    [  1:0] kind;
+  logic     [  1:0] dec_n;
+  entry_t   [  1:0] dec_ent;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      after_recv[i] = (recv_q[0] && recv_chan_q[0] == prs_rec[i].hdr.chan) ||
+                      (recv_q[1] && recv_chan_q[1] == prs_rec[i].hdr.chan);
+    end
+  end
 
   always_comb begin
     logic first_open;
@@ -142,11 +154,13 @@ module mc_rxbuf
       mc_rec_hdr_t hdr;
       logic        same;
       logic        is_open;
+      logic        behind;
       logic        credit;
       hdr     = prs_rec[i].hdr;
       same    = (i == 1) && (hdr.chan == prs_rec[0].hdr.chan);
       is_open = (same && open_upd[0]) ? first_open : open_q[hdr.chan];
-      credit  = (same && recv[0]) ? avail_ge2[hdr.chan] : avail_ge1[hdr.chan];
+      behind  = (same && recv[0]) || after_recv[i];
+      credit  = behind ? avail_ge2_q[hdr.chan] : avail_ge1_q[hdr.chan];
 
       if (prs_valid[i] && !link.init) begin
         if (rec_is_release(hdr)) begin
@@ -177,6 +191,25 @@ module mc_rxbuf
       dec_ent[1] = '{kind: kind[1], rec: prs_rec[1]};
     end else begin
       dec_ent[0] = '{kind: kind[1], rec: prs_rec[1]};
+    end
+  end
+
+  // The avail bits are registered to keep the credit lookup of mc_credgen out
+  // of the event path, so they lack the receives and releases of the last
+  // cycle. A record behind such a receive on its channel, or behind the first
+  // record of its flit, needs avail_ge2. No wider bit is offered, so a peer
+  // overrun behind two receives or behind a release is not dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_ge1_q <= '0;
+      avail_ge2_q <= '0;
+      recv_q      <= '0;
+      recv_chan_q <= '0;
+    end else begin
+      avail_ge1_q <= avail_ge1;
+      avail_ge2_q <= avail_ge2;
+      recv_q      <= recv;
+      recv_chan_q <= {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
     end
   end
 

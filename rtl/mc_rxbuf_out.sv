@@ -172,12 +172,16 @@ module mc_rxbuf_out
   assign head_upd     = prev_valid_q &&
                         (has_beat[prev_chan_q] || (grant_valid && grant_chan == prev_chan_q));
 
-  // The second of two beats of one channel always links behind the first
+  // Every source that can close a beat looks up its channel by a registered
+  // number, so the late placement only selects the result. The second of two
+  // beats of one channel always links behind the first.
+  logic [BeatSrcs-1:0] src_empty;
+
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      head_direct[i] = beat_done[i] && !has_beat[beat_chan[i]] &&
-                       !(grant_valid && grant_chan == beat_chan[i]);
+    for (int j = 0; j < int'(BeatSrcs); j++) begin
+      src_empty[j] = !has_beat[src_chan[j]] && !(grant_valid && grant_chan == src_chan[j]);
     end
+    for (int i = 0; i < 2; i++) head_direct[i] = beat_done[i] && src_empty[beat_src[i]];
     if (beat_done[0] && beat_chan[0] == beat_chan[1]) head_direct[1] = 1'b0;
   end
 
@@ -207,10 +211,12 @@ module mc_rxbuf_out
     rd_en[1]   = grant_valid && cur.two && !cur_shared;
     rd_en[2]   = sec_valid_q;
 
+    // A shared pair reads cell_b from the bank of cell_a, so the bank mask
+    // skips the shared-bank compare
     read_banks = '0;
-    for (int r = 0; r < 3; r++) begin
-      if (rd_en[r]) read_banks = read_banks | bank_bit(rd_ptr[r]);
-    end
+    if (rd_en[0]) read_banks = read_banks | bank_bit(cur.cell_a);
+    if (grant_valid && cur.two) read_banks = read_banks | bank_bit(cur.cell_b);
+    if (rd_en[2]) read_banks = read_banks | bank_bit(sec_ptr_q);
 
     // Marker cells return to the bitmap without a credit event
     rd_free      = '0;

@@ -134,6 +134,39 @@ module mc_rxbuf_place
     return found;
   endfunction
 
+  // One-hot first and second set bits of mask in rotation order. The banks at
+  // or after the start come first, so every bank has one place in the order.
+  function automatic logic [1:0][Banks-1:0] first_two(bank_mask_t mask, bank_mask_t from_start);
+    logic [2*Banks-1:0] order;
+    logic [2*Banks-1:0] one;
+    logic [2*Banks-1:0] two;
+    logic [2*Banks-1:0] first;
+    logic [2*Banks-1:0] second;
+    order = {mask & ~from_start, mask & from_start};
+
+    // At least one and at least two set bits below each place
+    one   = order << 1;
+    two   = '0;
+    for (int l = 1; l < int'(2 * Banks); l = l * 2) begin
+      two = two | (two << l) | (one & (one << l));
+      one = one | (one << l);
+    end
+
+    first  = order & ~one;
+    second = order & one & ~two;
+    return {second[2*Banks-1:Banks] | second[Banks-1:0], first[2*Banks-1:Banks] | first[Banks-1:0]};
+  endfunction
+
+  // Cell pointer of a one-hot bank at its lowest free address
+  function automatic ptr_t bank_ptr(bank_mask_t bank_oh, logic [Banks-1:0][AddrW-1:0] addr);
+    ptr_t ptr;
+    ptr = '0;
+    for (int b = 0; b < int'(Banks); b++) begin
+      if (bank_oh[b]) ptr = ptr | {BankW'(b), addr[b]};
+    end
+    return ptr;
+  endfunction
+
   // ===========================================================================
   // Free bitmaps
   // ===========================================================================
@@ -213,36 +246,39 @@ module mc_rxbuf_place
   // the first slot's bank instead of searching again behind it.
   localparam int unsigned Choices = Srcs + 1;
 
-  bank_mask_t                               open_banks;
-  logic       [Choices-1:0]                 choice_any;
-  logic       [Choices-1:0]                 choice_two;
-  ptr_t       [Choices-1:0]                 choice_first;
-  ptr_t       [Choices-1:0]                 choice_second;
+  bank_mask_t               open_banks;
+  bank_mask_t               from_rot;
+  logic       [Choices-1:0] choice_any;
+  logic       [Choices-1:0] choice_two;
+  bank_mask_t [Choices-1:0] first_oh;
+  ptr_t       [Choices-1:0] choice_first;
+  ptr_t       [Choices-1:0] choice_second;
+
+  // Banks at or after the rotation start
+  always_comb begin
+    for (int b = 0; b < int'(Banks); b++) from_rot[b] = BankW'(b) >= rot_q;
+  end
 
   always_comb begin
     open_banks = bank_free & ~read_banks;
     for (int j = 0; j < int'(Choices); j++) begin
-      bank_mask_t             avoid;
-      bank_mask_t             allowed;
-      bank_mask_t             rest;
-      logic       [BankW-1:0] first;
-      logic       [BankW-1:0] second;
-      avoid   = '0;
-      allowed = open_banks;
+      bank_mask_t avoid;
+      bank_mask_t allowed;
+      bank_mask_t second_oh;
+      avoid = '0;
 
       // Share the first cell's bank only when no other bank has a free cell
       if (j < int'(Srcs) && src_half[j]) begin
         avoid = bank_bit(src_pend[j]);
-        if ((bank_free & ~avoid) != '0) allowed = open_banks & ~avoid;
+        if ((bank_free & ~avoid) == '0) avoid = '0;
       end
 
-      first            = first_bank(allowed, rot_q);
-      rest             = allowed & ~(bank_mask_t'(1) << first);
-      second           = first_bank(rest, rot_q);
-      choice_any[j]    = allowed != '0;
-      choice_two[j]    = rest != '0;
-      choice_first[j]  = {first, free_addr[first]};
-      choice_second[j] = {second, free_addr[second]};
+      allowed                  = open_banks & ~avoid;
+      {second_oh, first_oh[j]} = first_two(allowed, from_rot);
+      choice_any[j]            = allowed != '0;
+      choice_two[j]            = second_oh != '0;
+      choice_first[j]          = bank_ptr(first_oh[j], free_addr);
+      choice_second[j]         = bank_ptr(second_oh, free_addr);
     end
   end
 
@@ -259,7 +295,7 @@ module mc_rxbuf_place
       logic            half1;
       ptr_t            pend1;
       logic            closes1;
-      logic [ SrcW:0]  choice;
+      logic [  SrcW:0] choice;
       logic            fits1;
       ptr_t            ptr1;
 
@@ -292,8 +328,8 @@ module mc_rxbuf_place
           plan[p].clr_half[0]  = half0;
           if (closes0) begin
             plan[p].beat_done[0] = 1'b1;
-            plan[p].beat[0]      = close_beat(src_hdr[from0], half0, src_pend[from0],
-                                              choice_first[{1'b0, from0}]);
+            plan[p].beat[0] =
+                close_beat(src_hdr[from0], half0, src_pend[from0], choice_first[{1'b0, from0}]);
           end
         end
       end
@@ -304,8 +340,7 @@ module mc_rxbuf_place
       pend1   = chained ? choice_first[{1'b0, from0}] : src_pend[from1];
       closes1 = half1 || src_hdr[from1].eop;
       choice  = chained ? (SrcW + 1)'(Srcs) : (SrcW + 1)'(from1);
-      if (plan[p].alloc[0] && choice_first[choice][PtrW-1-:BankW] ==
-          choice_first[{1'b0, from0}][PtrW-1-:BankW]) begin
+      if (plan[p].alloc[0] && (first_oh[choice] & first_oh[{1'b0, from0}]) != '0) begin
         fits1 = choice_two[choice];
         ptr1  = choice_second[choice];
       end else begin
@@ -419,8 +454,8 @@ module mc_rxbuf_place
       beat      = chosen.beat;
       disc_wait = chosen.disc_wait;
       for (int s = 0; s < 2; s++) begin
-        beat_src[s] = BeatSrcW'(cand_src[s]);
-        if (chosen.beat_done[s]) beat_chan[s] = cand_hdr[s].chan;
+        beat_src[s]  = BeatSrcW'(cand_src[s]);
+        beat_chan[s] = cand_hdr[s].chan;
       end
     end
   end
