@@ -512,6 +512,35 @@ at the grant channel register of ``mc_rxbuf_arb`` and runs through the head
 descriptor read of the granted channel, the bank mask of the read stage and
 the placement plans into the head registers of ``mc_rxbuf_out``.
 
+The check and the read stage were then taken off the failing paths. The
+``avail_ge1`` and ``avail_ge2`` inputs are registered at the unit boundary
+and read by the registered channel of each parsed record, so no path runs
+from an input port to ``evt``. The registered bits lack the receives and
+releases of the cycle before. A record whose channel had a receive in that
+cycle is therefore checked against ``avail_ge2``, like the second record of a
+flit behind a kept first record of its channel. This gives the result of
+section 4.2 for every record that the peer sends within its credit. A record
+that would need three or four credits by this rule is still checked against
+``avail_ge2``, and a record behind a release of its channel is checked as if
+no release had been made. A peer overrun in these two cases is therefore
+stored rather than dropped. Credit increases reach the check one cycle later
+than before. No legal record can depend on them that early, because a new
+limit first has to reach the peer in a header.
+
+Three changes shorten the path from the grant register into the head
+registers. The bank mask of the read stage no longer waits for the compare of
+a shared-bank pair, because both cells of such a pair lie in one bank. The
+first and the second allowed bank of every source are found by one parallel
+prefix over the 16 places of the rotation order, instead of two searches in
+series, and the second slot compares the one-hot banks of the first. Each
+source that can close a beat looks up the busy flag and the grant match of its
+channel by its registered number, so the head write only selects one of these
+flags by the beat source. The beat channel no longer waits for the placement
+either.
+
+The unit test on seeds 1 to 8 printed the same output as the design before
+these changes, cycle counts included, and ``make unit U=rxbuf`` passed.
+
 7. Verification
 ===============
 
