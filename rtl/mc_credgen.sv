@@ -120,11 +120,24 @@ module mc_credgen
   // While the initialization is applied the limits are not yet valid, so the
   // pair carries zero, which the peer's freshly zeroed counters ignore, and
   // the take is not honoured.
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      hdr_cred[k].chan  = slot_chan[k];
-      hdr_cred[k].limit = init_apply ? '0 : limit[slot_chan[k]];
-    end
+  logic [N-1:0][CW-1:0] limit_table;
+
+  always_comb for (int c = 0; c < N; c++) limit_table[c] = limit[c];
+
+  for (genvar k = 0; k < 2; k++) begin : g_offer
+    logic [CW-1:0] offered;
+
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  (CW)
+    ) u_read_limit (
+        .entries(limit_table),
+        .index  (slot_chan[k]),
+        .data   (offered)
+    );
+
+    assign hdr_cred[k].chan  = slot_chan[k];
+    assign hdr_cred[k].limit = init_apply ? '0 : offered;
   end
 
   // ===========================================================================

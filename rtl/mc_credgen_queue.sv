@@ -91,14 +91,41 @@ module mc_credgen_queue
   // Append stage
   // ===========================================================================
 
-  ptr_t       slot      [Events];
-  logic [2:0] app_count;
+  // The appends of a cycle land at consecutive positions, so each of eight
+  // columns (position modulo 8) takes at most one of them, and every entry has
+  // a single write port.
+  localparam int unsigned Columns = 8;
+  localparam int unsigned ColumnW = $clog2(Columns);
+  localparam int unsigned RowW = PtrW - ColumnW;
+
+  logic     [        2:0]           earlier     [Events];
+  logic     [        2:0]           app_count;
+  mc_chan_t [Columns-1:0]           packed_chan;
+  logic     [Columns-1:0]           column_we;
+  logic     [Columns-1:0][RowW-1:0] column_row;
+  mc_chan_t [Columns-1:0]           column_chan;
 
   always_comb begin
     app_count = '0;
     for (int k = 0; k < Events; k++) begin
-      slot[k] = wr_ptr + ptr_t'(app_count);
+      earlier[k] = app_count;
       app_count += 3'(app_valid_q[k]);
+    end
+
+    packed_chan = '0;
+    for (int j = 0; j < Events; j++) begin
+      for (int k = j; k < Events; k++) begin
+        if (app_valid_q[k] && earlier[k] == 3'(j)) packed_chan[j] |= app_chan_q[k];
+      end
+    end
+
+    for (int m = 0; m < Columns; m++) begin
+      logic [ColumnW-1:0] nth;
+
+      nth            = ColumnW'(m) - wr_ptr[ColumnW-1:0];
+      column_we[m]   = 3'(nth) < app_count;
+      column_row[m]  = RowW'((wr_ptr + ptr_t'(nth)) >> ColumnW);
+      column_chan[m] = packed_chan[nth];
     end
   end
 
@@ -106,15 +133,28 @@ module mc_credgen_queue
   // FIFO
   // ===========================================================================
 
-  logic     [1:0] pop_count;
-  cnt_t           left;
-  ptr_t           head_ptr;
-  mc_chan_t       ahead     [4];
+  logic     [  1:0]                       pop_count;
+  cnt_t                                   left;
+  ptr_t                                   head_ptr;
+  logic     [N-1:0][$bits(mc_chan_t)-1:0] entry_table;
+  mc_chan_t                               ahead       [4];
+
+  always_comb for (int i = 0; i < N; i++) entry_table[i] = entry[i];
 
   // The first four entries are read ahead of the take, which then only picks
   // among them, to keep the late take off the read multiplexer.
+  for (genvar i = 0; i < 4; i++) begin : g_ahead
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  ($bits(mc_chan_t))
+    ) u_read_entry (
+        .entries(entry_table),
+        .index  (rd_ptr + ptr_t'(i)),
+        .data   (ahead[i])
+    );
+  end
+
   always_comb begin
-    for (int i = 0; i < 4; i++) ahead[i] = entry[rd_ptr+ptr_t'(i)];
     pop_count     = 2'(pop_valid[0]) + 2'(pop_valid[1]);
     left          = count - cnt_t'(pop_count);
     head_ptr      = rd_ptr + ptr_t'(pop_count);
@@ -138,7 +178,10 @@ module mc_credgen_queue
       wr_ptr <= '0;
       count  <= Refill ? cnt_t'(N) : '0;
     end else begin
-      for (int k = 0; k < Events; k++) if (app_valid_q[k]) entry[slot[k]] <= app_chan_q[k];
+      for (int i = 0; i < N; i++) begin
+        if (column_we[i%Columns] && column_row[i%Columns] == RowW'(i / Columns))
+          entry[i] <= column_chan[i%Columns];
+      end
       rd_ptr <= head_ptr;
       wr_ptr <= wr_ptr + ptr_t'(app_count);
       count  <= left + cnt_t'(app_count);

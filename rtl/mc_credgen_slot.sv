@@ -71,24 +71,40 @@ module mc_credgen_slot
   // Repeat queue
   // ===========================================================================
 
-  mc_chan_t         rep_chan       [N];
-  stamp_t           rep_stamp      [N];
-  ptr_t             rep_rd;
-  ptr_t             rep_wr;
-  cnt_t             rep_count;
-  logic     [N-1:0] rep_pend;
-  stamp_t           now_stamp;
+  mc_chan_t                                      rep_chan       [N];
+  stamp_t                                        rep_stamp      [N];
+  ptr_t                                          rep_rd;
+  ptr_t                                          rep_wr;
+  cnt_t                                          rep_count;
+  logic     [N-1:0]                              rep_pend;
+  stamp_t                                        now_stamp;
 
-  logic     [  1:0] rep_push;
-  logic     [  1:0] rep_pop_count;
-  logic     [  1:0] rep_push_count;
-  cnt_t             rep_left;
-  ptr_t             rep_head;
-  logic     [  1:0] rep_valid;
-  mc_chan_t         rep_head_chan  [2];
-  logic     [  1:0] rep_due;
-  mc_chan_t         rep_ahead      [4];
-  logic     [  3:0] rep_ahead_due;
+  logic     [  1:0]                              rep_push;
+  logic     [  1:0]                              rep_pop_count;
+  logic     [  1:0]                              rep_push_count;
+  cnt_t                                          rep_left;
+  ptr_t                                          rep_head;
+  logic     [  1:0]                              rep_valid;
+  mc_chan_t                                      rep_head_chan  [2];
+  logic     [  1:0]                              rep_due;
+  mc_chan_t                                      rep_ahead      [4];
+  stamp_t                                        rep_ahead_stamp[4];
+  logic     [  3:0]                              rep_ahead_due;
+
+  logic     [N-1:0][$bits(mc_chan_t)+StampW-1:0] rep_table;
+
+  always_comb for (int i = 0; i < N; i++) rep_table[i] = {rep_chan[i], rep_stamp[i]};
+
+  for (genvar i = 0; i < 4; i++) begin : g_rep_ahead
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  ($bits(mc_chan_t) + StampW)
+    ) u_read_repeat (
+        .entries(rep_table),
+        .index  (rep_rd + ptr_t'(i)),
+        .data   ({rep_ahead[i], rep_ahead_stamp[i]})
+    );
+  end
 
   // A queue take is repeated unless a repeat of that channel is already
   // waiting, in which case the waiting one carries the newer limit.
@@ -103,8 +119,7 @@ module mc_credgen_slot
     rep_left       = rep_count - cnt_t'(rep_pop_count);
     rep_head       = rep_rd + ptr_t'(rep_pop_count);
     for (int i = 0; i < 4; i++) begin
-      rep_ahead[i]     = rep_chan[rep_rd+ptr_t'(i)];
-      rep_ahead_due[i] = stamp_t'(now_stamp - rep_stamp[rep_rd+ptr_t'(i)]) >= stamp_t'(RepeatDue);
+      rep_ahead_due[i] = stamp_t'(now_stamp - rep_ahead_stamp[i]) >= stamp_t'(RepeatDue);
     end
     for (int k = 0; k < 2; k++) begin
       rep_valid[k]     = rep_left > cnt_t'(k);
@@ -144,8 +159,28 @@ module mc_credgen_slot
     end
   end
 
-  // Entries are reset so that the array stays in flops, since it has two
-  // write ports and eight read ports.
+  // The two pushes of a take land at consecutive positions, so the even and
+  // odd entries each take at most one of them.
+  logic     [1:0] column_we;
+  ptr_t     [1:0] column_pos;
+  mc_chan_t [1:0] column_chan;
+
+  always_comb begin
+    column_we   = '0;
+    column_pos  = '0;
+    column_chan = '0;
+    for (int k = 0; k < 2; k++) begin
+      ptr_t position;
+      position = (k == 0) ? rep_wr : rep_wr + ptr_t'(rep_push[0]);
+      if (rep_push[k]) begin
+        column_we[position[0]]   = 1'b1;
+        column_pos[position[0]]  = position;
+        column_chan[position[0]] = pair_chan_q[k];
+      end
+    end
+  end
+
+  // Entries are reset so that the array stays in flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < N; i++) begin
@@ -153,13 +188,11 @@ module mc_credgen_slot
         rep_stamp[i] <= '0;
       end
     end else if (!init) begin
-      if (rep_push[0]) begin
-        rep_chan[rep_wr]  <= pair_chan_q[0];
-        rep_stamp[rep_wr] <= now_stamp;
-      end
-      if (rep_push[1]) begin
-        rep_chan[rep_wr+ptr_t'(rep_push[0])]  <= pair_chan_q[1];
-        rep_stamp[rep_wr+ptr_t'(rep_push[0])] <= now_stamp;
+      for (int i = 0; i < N; i++) begin
+        if (column_we[i%2] && column_pos[i%2] == ptr_t'(i)) begin
+          rep_chan[i]  <= column_chan[i%2];
+          rep_stamp[i] <= now_stamp;
+        end
       end
     end
   end

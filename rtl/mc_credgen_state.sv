@@ -42,6 +42,7 @@ module mc_credgen_state
   localparam int unsigned Early = 3;
   localparam int unsigned BankChans = 32;
   localparam int unsigned Banks = N / BankChans;
+  localparam int unsigned Receives = 2;
 
   // Slot order is the order in which growth and returns are granted
   localparam int unsigned SlotRx0 = 0;
@@ -52,6 +53,23 @@ module mc_credgen_state
   localparam int unsigned SlotAdj = 5;
 
   typedef logic [CW-1:0] count_t;
+  typedef logic [StepW-1:0] step_t;
+
+  typedef struct packed {
+    count_t limit;
+    count_t unused;
+    count_t room;
+    count_t window;
+    count_t borrow;
+  } chan_regs_t;
+
+  function automatic count_t widen(step_t value);
+    return {{(CW - StepW) {value[StepW-1]}}, value};
+  endfunction
+
+  function automatic logic [1:0] at_least(count_t value);
+    return {!value[CW-1] && (value[CW-2:1] != '0), !value[CW-1] && (value != '0)};
+  endfunction
 
   // ===========================================================================
   // Registers
@@ -60,22 +78,21 @@ module mc_credgen_state
   // L is the advertised limit, U the unused credit L - R, D the room T less
   // the occupied cells, T the window and B the borrowed cells. R and F are
   // not kept, because every rule and the initialization need only U and D.
-  // The registers sit in the banks below.
-  logic [    N-1:0][  CW-1:0] limit_q;
-  logic [    N-1:0][  CW-1:0] unused_q;
-  logic [    N-1:0][  CW-1:0] room_q;
-  logic [    N-1:0][  CW-1:0] window_q;
-  logic [    N-1:0][  CW-1:0] borrow_q;
-  logic [    N-1:0][  CW-1:0] resv_q;
-  logic [    N-1:0][  CW-1:0] cap_q;
-  logic [    N-1:0][2*CW-1:0] growth_q;
-  logic [    N-1:0][2*CW-1:0] table_q;
-  logic [PoolW-1:0]           pool_q;
+  logic       [    N-1:0][  CW-1:0] limit_q;
+  logic       [    N-1:0][  CW-1:0] unused_q;
+  logic       [    N-1:0][  CW-1:0] room_q;
+  logic       [    N-1:0][  CW-1:0] window_q;
+  logic       [    N-1:0][  CW-1:0] borrow_q;
+  logic       [    N-1:0][  CW-1:0] resv_q;
+  logic       [    N-1:0][  CW-1:0] cap_q;
+  chan_regs_t [    N-1:0]           regs_q;
+  logic       [    N-1:0][2*CW-1:0] table_q;
+  logic       [PoolW-1:0]           pool_q;
 
   always_comb begin
     for (int c = 0; c < N; c++) begin
-      growth_q[c] = {window_q[c], borrow_q[c]};
-      table_q[c]  = {resv_q[c], cap_q[c]};
+      regs_q[c]  = '{limit_q[c], unused_q[c], room_q[c], window_q[c], borrow_q[c]};
+      table_q[c] = {resv_q[c], cap_q[c]};
     end
   end
 
@@ -93,6 +110,7 @@ module mc_credgen_state
   logic            adj_on_q;
   mc_chan_t        adj_chan_q;
   count_t          adj_target_q;
+  count_t          adj_resv_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +170,94 @@ module mc_credgen_state
   end
 
   // ===========================================================================
+  // Read ahead
+  // ===========================================================================
+
+  // The registers of each slot channel are read in the event cycle and take
+  // the result of the update stage when it owns the same channel, so the
+  // update stage starts from flops.
+  mc_chan_t                  next_chan     [Slots];
+  chan_regs_t [   Slots-1:0] stored;
+  chan_regs_t [   Slots-1:0] ahead;
+  chan_regs_t [   Slots-1:0] ahead_q;
+  chan_regs_t [   Slots-1:0] result;
+  count_t     [Receives-1:0] cap_read;
+  count_t     [Receives-1:0] cap_ahead_q;
+  count_t                    resv_read;
+  count_t                    adj_resv_next;
+
+  always_comb begin
+    next_chan[SlotRx0] = evt.recv_chan[0];
+    next_chan[SlotRx1] = evt.recv_chan[1];
+    next_chan[SlotFr0] = evt.free_chan[0];
+    next_chan[SlotFr1] = evt.free_chan[1];
+    next_chan[SlotRel] = evt.rel_chan;
+    next_chan[SlotAdj] = resv_wr_q ? tbl_chan_q : adj_chan_q;
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_ahead
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  ($bits(chan_regs_t))
+    ) u_read_regs (
+        .entries(regs_q),
+        .index  (next_chan[s]),
+        .data   (stored[s])
+    );
+
+    chan_regs_t forwarded;
+
+    // An initialization restarts L and U of every channel at D
+    always_comb begin
+      forwarded = stored[s];
+      if (init_q) begin
+        forwarded.limit  = stored[s].room;
+        forwarded.unused = stored[s].room;
+      end
+      for (int j = 0; j < Slots; j++) begin
+        if (owner[j] && ev_chan[j] == next_chan[s]) forwarded = result[j];
+      end
+    end
+
+    assign ahead[s] = forwarded;
+  end
+
+  for (genvar k = 0; k < Receives; k++) begin : g_cap_ahead
+    count_t cap_stored;
+
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  (CW)
+    ) u_read_cap (
+        .entries(cap_q),
+        .index  (evt.recv_chan[k]),
+        .data   (cap_stored)
+    );
+
+    assign cap_read[k] = (cap_wr_q && tbl_chan_q == evt.recv_chan[k]) ? tbl_wdata_q[CW-1:0] :
+                         cap_stored;
+  end
+
+  mc_credgen_read #(
+      .Entries(N),
+      .Width  (CW)
+  ) u_read_resv (
+      .entries(resv_q),
+      .index  (tbl_chan_q),
+      .data   (resv_read)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q     <= '0;
+      cap_ahead_q <= '0;
+    end else begin
+      ahead_q     <= ahead;
+      cap_ahead_q <= cap_read;
+    end
+  end
+
+  // ===========================================================================
   // Cycle-wide terms
   // ===========================================================================
 
@@ -173,54 +279,29 @@ module mc_credgen_state
   // Update stage
   // ===========================================================================
 
-  // The rules see only T, B and the tables. L, U and D change by the steps
-  // that the rules return, which the banks add to their own registers.
-  logic   [Slots-1:0][StepW-1:0] limit_step;
-  logic   [Slots-1:0][StepW-1:0] unused_step;
-  logic   [Slots-1:0][StepW-1:0] room_step;
-  logic   [Slots-1:0][   CW-1:0] new_window;
-  logic   [Slots-1:0][   CW-1:0] new_borrow;
-  logic   [Slots-1:0]            rule_add;
-  logic   [Slots-1:0]            rule_down;
-  logic   [Slots-1:0]            rule_stop;
-  logic   [Slots-1:0][      1:0] rule_grown;
-  logic   [Slots-1:0][      1:0] rule_returned;
-  logic   [Slots-1:0][ RelW-1:0] rule_fall;
-  count_t                        adj_resv;
-
-  mc_credgen_read #(
-      .Entries(N),
-      .Width  (CW)
-  ) u_read_resv (
-      .entries(resv_q),
-      .index  (adj_chan_q),
-      .data   (adj_resv)
-  );
+  // The rules see only T, B and the tables. L, U and D move by the steps
+  // that the rules return, added here once per slot.
+  logic [Slots-1:0][StepW-1:0] limit_step;
+  logic [Slots-1:0][StepW-1:0] unused_step;
+  logic [Slots-1:0][StepW-1:0] room_step;
+  logic [Slots-1:0][   CW-1:0] new_window;
+  logic [Slots-1:0][   CW-1:0] new_borrow;
+  logic [Slots-1:0][      1:0] slot_avail;
+  logic [Slots-1:0]            rule_add;
+  logic [Slots-1:0]            rule_down;
+  logic [Slots-1:0]            rule_stop;
+  logic [Slots-1:0][      1:0] rule_grown;
+  logic [Slots-1:0][      1:0] rule_returned;
+  logic [Slots-1:0][ RelW-1:0] rule_fall;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
-    count_t cap;
-    count_t window;
-    count_t borrow;
-
-    mc_credgen_read #(
-        .Entries(N),
-        .Width  (2 * CW)
-    ) u_read_growth (
-        .entries(growth_q),
-        .index  (ev_chan[s]),
-        .data   ({window, borrow})
-    );
+    count_t     cap;
+    count_t     room_next;
+    chan_regs_t slot_result;
 
     // Only the two receive slots can own a receive
-    if (s <= SlotRx1) begin : g_cap
-      mc_credgen_read #(
-          .Entries(N),
-          .Width  (CW)
-      ) u_read_cap (
-          .entries(cap_q),
-          .index  (ev_chan[s]),
-          .data   (cap)
-      );
+    if (s < Receives) begin : g_cap
+      assign cap = cap_ahead_q[s];
     end else begin : g_no_cap
       assign cap = '0;
     end
@@ -228,10 +309,10 @@ module mc_credgen_state
     mc_credgen_rule #(
         .CFG(CFG)
     ) u_rule (
-        .window     (window),
-        .borrow     (borrow),
+        .window     (ahead_q[s].window),
+        .borrow     (ahead_q[s].borrow),
         .cap        (cap),
-        .resv       (adj_resv),
+        .resv       (adj_resv_q),
         .share      (share),
         .pool_ok0   (pool_ok0),
         .pool_ok1   (pool_ok1),
@@ -258,7 +339,24 @@ module mc_credgen_state
         .changed    (upd_changed[s])
     );
 
-    assign upd_chan[s] = ev_chan[s];
+    // Initialization keeps T and the occupied cells, so L and U restart at D
+    always_comb begin
+      room_next          = ahead_q[s].room + widen(room_step[s]);
+      slot_result.room   = room_next;
+      slot_result.window = new_window[s];
+      slot_result.borrow = new_borrow[s];
+      if (init_q) begin
+        slot_result.limit  = room_next;
+        slot_result.unused = room_next;
+      end else begin
+        slot_result.limit  = ahead_q[s].limit + widen(limit_step[s]);
+        slot_result.unused = ahead_q[s].unused + widen(unused_step[s]);
+      end
+    end
+
+    assign result[s]     = slot_result;
+    assign slot_avail[s] = at_least(slot_result.unused);
+    assign upd_chan[s]   = ev_chan[s];
   end
 
   assign upd_valid = owner;
@@ -303,6 +401,11 @@ module mc_credgen_state
                      ((evt.rel_valid && same0r) ? (RelW + 2)'(evt.rel_count) : '0);
     early_dec[1] = (RelW + 2)'(1) + ((evt.rel_valid && same1r) ? (RelW + 2)'(evt.rel_count) : '0);
     early_dec[2] = (RelW + 2)'(evt.rel_count);
+
+    // The receive and release slots read the same channels ahead
+    early_unused[0] = stored[SlotRx0].unused;
+    early_unused[1] = stored[SlotRx1].unused;
+    early_unused[2] = stored[SlotRel].unused;
   end
 
   // A channel owned in the update stage still holds its U of the last cycle,
@@ -311,15 +414,6 @@ module mc_credgen_state
   for (genvar e = 0; e < Early; e++) begin : g_early
     logic [RelW+1:0] flight;
     logic [  CW-1:0] taken;
-
-    mc_credgen_read #(
-        .Entries(N),
-        .Width  (CW)
-    ) u_read_unused (
-        .entries(unused_q),
-        .index  (early_chan[e]),
-        .data   (early_unused[e])
-    );
 
     always_comb begin
       flight = '0;
@@ -349,17 +443,18 @@ module mc_credgen_state
   // Reservation change and table writes
   // ===========================================================================
 
+  // adj_resv_q always holds the reservation of adj_chan_q, because only the
+  // reservation step writes that table.
   logic   [Slots-1:0] adj_stop;
   logic               adj_add;
   logic               adj_down;
-  count_t             adj_resv_next;
   count_t             resv_target;
 
   always_comb begin
     adj_stop      = rule_stop;
     adj_add       = |rule_add;
     adj_down      = |rule_down;
-    adj_resv_next = adj_resv + count_t'(adj_add) - count_t'(adj_down);
+    adj_resv_next = adj_resv_q + count_t'(adj_add) - count_t'(adj_down);
     resv_target   = (tbl_wdata_q > 16'(WindowMax)) ? count_t'(WindowMax) : tbl_wdata_q[CW-1:0];
   end
 
@@ -369,14 +464,17 @@ module mc_credgen_state
       adj_on_q     <= 1'b0;
       adj_chan_q   <= '0;
       adj_target_q <= '0;
+      adj_resv_q   <= count_t'(DefResvCells);
     end else begin
       pool_q <= pool_d;
       if (resv_wr_q) begin
         adj_on_q     <= 1'b1;
         adj_chan_q   <= tbl_chan_q;
         adj_target_q <= resv_target;
-      end else if (|adj_stop) begin
-        adj_on_q <= 1'b0;
+        adj_resv_q   <= (adj_on_q && adj_chan_q == tbl_chan_q) ? adj_resv_next : resv_read;
+      end else begin
+        if (|adj_stop) adj_on_q <= 1'b0;
+        if (adj_on_q) adj_resv_q <= adj_resv_next;
       end
     end
   end
@@ -420,11 +518,8 @@ module mc_credgen_state
         .rst_n      (rst_n),
         .init       (init_q),
         .slot_sel   (bank_sel),
-        .limit_step (limit_step),
-        .unused_step(unused_step),
-        .room_step  (room_step),
-        .window_next(new_window),
-        .borrow_next(new_borrow),
+        .slot_regs  (result),
+        .slot_avail (slot_avail),
         .early_sel  (bank_early),
         .early_avail(early_avail),
         .resv_we    (resv_we[Base+:BankChans]),
@@ -512,6 +607,15 @@ module mc_credgen_state
 
   a_adj_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rule_add | rule_down | rule_stop));
+
+  a_adj_resv_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) adj_resv_q == resv_q[adj_chan_q]);
+
+  for (genvar s = 0; s < Slots; s++) begin : g_ahead_check
+    a_ahead_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner[s] |-> ahead_q[s] == regs_q[ev_chan[s]]);
+  end
 
   for (genvar c = 0; c < N; c++) begin : g_check
     a_limit_within_window :

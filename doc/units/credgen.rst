@@ -10,12 +10,15 @@ credit rules to the events of the receive buffer, and offers two credit updates
 for every outgoing header. The rules themselves are given in the credit rules
 chapter. The unit is made of seven modules:
 
-- ``mc_credgen_state`` holds the event register, the slot owners, the update
-  stage, the early avail update, the pool count and the reservation change.
+- ``mc_credgen_state`` holds the event register, the slot owners, the
+  read-ahead stage, the update stage, the early avail update, the pool count
+  and the reservation change.
 - ``mc_credgen_bank`` holds the registers and table entries of 32 channels
-  with their write logic. The state module has eight of them.
-- ``mc_credgen_read`` reads one channel of a register table by channel
-  number. The update stage, the early avail update and the table read use it.
+  with their write selects. The state module has eight of them.
+- ``mc_credgen_read`` reads one entry of a table by index through two levels
+  of one-hot AND-OR gates, 16 groups of 16 entries. The read-ahead stage, the
+  table read, the limit read of the offered pair and the head reads of both
+  queues use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
 - ``mc_credgen_queue`` holds the changed queue and its pending bits.
@@ -37,12 +40,14 @@ T        Window
 B        Borrowed cells
 ======== ================================================================
 
-The registers are flops. The rules need only T, B and the two tables, so the
-update stage reads those by channel number. A rule returns the new T and B and
-the signed steps of L, U and D, and each channel adds the step of the slot
-that owns it to its own L, U and D. The writes are selected by one-hot channel
-decodes of the slot channels. All state is in flops, about 29,000 of them,
-including the changed queue and the repeat queue of 256 entries each.
+The registers are flops. Each slot reads all five registers of its channel a
+cycle ahead. The rule returns the new T and B and the signed steps of L, U and
+D, and the slot adds the steps once and derives the avail bits of the new U.
+A channel only selects the values of the slot that owns it, through one-hot
+decodes of the slot channels, so it holds no adder or compare of its own.
+U, D, T and B never exceed 2,047, so their registers hold 11 bits. All
+state is in flops, about 29,000 of them, including the changed queue and the
+repeat queue of 256 entries each.
 
 2. Ports
 ========
@@ -82,12 +87,21 @@ The events on ``evt`` are registered, and in the next cycle the update stage
 applies all of them, together with one step of a reservation change, a
 registered TBL_CAP write and a registered initialization. The update stage has
 six slots, one per event in the order two receives, two frees, the release and
-the reservation step. The first slot that names a channel owns it. It reads
-the channel's T, B and tables by index, applies every event of that channel
-through its ``mc_credgen_rule`` in the order of the credit rules, and the
-channel takes the results at the clock edge. Because the read, the rules and the write
-happen in one cycle, events of one channel in consecutive cycles need no
-forwarding. The growth of the two receives is granted in slot order against
+the reservation step. The first slot that names a channel owns it, applies
+every event of that channel through its ``mc_credgen_rule`` in the order of
+the credit rules, and the channel takes the results at the clock edge.
+
+The registers of a slot's channel are read in the event cycle, by the channel
+numbers on ``evt`` and by the channel of the reservation change of the next
+cycle, and held in a read-ahead register. The two receive slots also read
+TBL_CAP there. When the update stage owns the same channel in that cycle, the
+read takes the update stage's results instead, and an initialization being
+applied sets L and U to D. The read-ahead register therefore always equals
+what the channel holds when the update stage uses it, and the 256-to-1 reads
+are off the path from the rules to the registers. The reservation step takes
+TBL_RESV from a register that follows the entry of the channel being changed.
+
+The growth of the two receives is granted in slot order against
 the registered pool_free, and pool_free is updated once by the sum of all
 grants and returns. The second receive of a cycle grows only when pool_free is
 at least 2, whether or not the first one grew, because the rule slots do not
@@ -167,8 +181,9 @@ A queue entry taken into a header is appended to the repeat queue, unless a
 repeat of that channel is already waiting. The repeat queue is a 256-entry FIFO
 of channel numbers in flops with a 10-bit stamp of active cycles and one
 pending bit per channel, so it cannot overflow. A repeat becomes due 96 active cycles after its
-stamp. Initialization empties it and refills the changed queue with channels 0
-to 255 in order, in the same cycle as the limits are initialized. The pair
+stamp. The two entries appended by one take are placed at consecutive positions,
+so the even and the odd entries each take at most one of them. Initialization
+empties it and refills the changed queue with channels 0 to 255 in order, in the same cycle as the limits are initialized. The pair
 offered two cycles after ``link.init`` comes from the calendar.
 
 4.1 Build B
@@ -249,8 +264,10 @@ the owned channel and whether its L changes. It sets the pending bit of every
 such channel and marks it for appending when it was not pending or when its
 entry is being taken in the same cycle, so a change that lands on the pop cycle
 queues the channel again. In the next cycle the append stage writes the marked
-channels in slot order at up to six write positions. No merging is needed
-there, because a channel owns at most one slot. A take pops up to two entries from the
+channels in slot order at up to six consecutive positions. No merging is
+needed there, because a channel owns at most one slot. The entries are
+arranged in eight columns by position modulo 8, and each column takes at most
+one of the appends of a cycle, so every entry has a single write port. A take pops up to two entries from the
 head. The four head entries are read before the take arrives, and the take only
 selects among them.
 
@@ -297,6 +314,10 @@ a_avail_within_unused                       An avail bit never exceeds U less th
                                             and releases still in the update stage
 a_one_owner_per_channel                     No two update slots own the same channel
 a_adj_one_owner                             One slot at most applies the reservation step
+a_ahead_matches                             The read-ahead register of an owning slot
+                                            equals the registers of its channel
+a_adj_resv_tracks                           The reservation register of the change equals
+                                            TBL_RESV of its channel
 a_unsent_limit_pending                      A channel whose L differs from the last limit
                                             taken into a header is pending (in build B,
                                             once sent since the initialization)
@@ -412,8 +433,15 @@ Every event slot owns its channel (no merging)      a_one_owner_per_channel
 Second receive grows at pool_free 1                 a_windows_fit_buffer
 =================================================== ==============================
 
-The figures above were measured again on the banked state of section 9 and
-are unchanged on all three seeds.
+The figures above are unchanged on all three seeds with the read-ahead stage
+and the slot arithmetic of sections 1 and 3. That design was also run in
+lockstep against the previous one, in which each channel added its own steps
+and the update stage read its registers in the same cycle. Both received the
+same random events, table accesses, takes, NAKs and link controls, in build A
+and build B, and every output and the channel registers were compared every
+cycle. Three seeds of 100,000 cycles each, with about 1.3 receives and 1.3
+frees a cycle, up to 13 initializations and about 2,000 TBL_CAP writes per
+seed, showed no difference.
 
 The mutants of the mutant table on the unit's lines (M25, M26 and M27, all in
 ``mc_credgen_slot``) were run with ``dv/mutants/run.sh``'s procedure and are
