@@ -459,56 +459,25 @@ The unit is synthesized with per-module ABC, as below.
    make synth SYN_TOP=mc_credgen SYN_UNIT=credgen SYN_CORES=1 \
         SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
-The state module was split so that no module hands ABC more than about 50,000
-gates. The generic gate counts below come from Yosys (``synth -run :fine``,
-then ``techmap``, read through slang as ``syn/config.mk`` reads the sources).
-Before the split, ``mc_credgen_state`` was one module, and ABC did not finish
-it within 41 minutes at 5.5 GB.
+Three choices set the cell count. A channel holds only flops and a one-hot
+select of the six slot results, with no adder or compare. Every table read is
+a two-level one-hot AND-OR, which maps to about half the cells of a
+multiplexer tree. The changed queue and the repeat queue place consecutive
+appends in different columns, so each entry has a single write port.
 
-=================== ========= ============ ======================================
-Module              Instances Gates each   Content
-=================== ========= ============ ======================================
-mc_credgen_bank     8         30,306       32 channels, 2,752 flops
-mc_credgen_read     13        3,060-6,120  256-to-1 read of 12 or 24 bits
-mc_credgen_state    1         10,708       Owners, early avail, pool, decodes
-mc_credgen_rule     6         1,178        Credit rules of one slot
-mc_credgen_queue    1         46,803       Changed queue
-mc_credgen_slot     1         42,723       Repeat queue, calendar, slot choice
-mc_credgen          1         6,144        Limit reads of the offered pair
-=================== ========= ============ ======================================
-
-One bank, synthesized and mapped alone with the flow's ABC script and the
-slow-corner libraries, took 28 s in ABC and gave 22,316 cells with an
-estimated delay of 644 ps. No table uses ``mc_rf_1r1w``, because every table
-is read at up to six channels and written at up to six in one cycle.
-
-The run of the make target above completed in 44 minutes of synthesis at a
-peak of 1.1 GB, on a machine at a load average near 60, and was timed before
-placement with ``syn/timing.tcl`` at the slow corner and 3,000 ps. The result
-is listed below. Slack is the worst setup slack over all endpoints including
-ports, and internal slack is the worst register-to-register slack.
-
-============ ======= ====== ======== ======== ===========
-Module       Cells   Flops  Area um2 Slack ps Internal ps
-============ ======= ====== ======== ======== ===========
-mc_credgen   443,075 29,465 51,631   30.3     30.3
-============ ======= ====== ======== ======== ===========
-
-The worst path is the update stage. It starts at a slot channel in the event
-register, runs through 60 cells (the 256-to-1 read of T and B, the rule, the
-one-hot write select and the 12-bit adder of the channel) and ends
-at ``avail_ge1`` of the channel, with an arrival of 2,885.0 ps. The next
-paths end at the other avail bits of the same path. The early avail path from
-the ``evt`` port, which reads U by the incoming channel number and compares it
-with the summed decrements, is not among the ten worst.
+The update stage starts from the read-ahead register, so its longest path runs
+from that register through the hit decode, the rule, the slot adder and the
+avail compare to the one-hot select of a channel. The 256-to-1 reads run in
+the cycle before, from the ``evt`` port and the table write register to the
+read-ahead register, next to the update stage rather than in series with it.
 
 10. Limitations
 ===============
 
-The update stage keeps only 30.3 ps of slack before placement, so wire delay
-after placement can make it fail. A registered read of T and B one cycle
-ahead, with a bypass of the update in flight, would take the 256-to-1 read off
-that path. It has not been written.
+TBL_RESV and TBL_CAP stay in flops. The read-ahead stage reads TBL_CAP at both
+receive channels and the table read reads it at a third, so a 1R1W register
+file would need a copy per read port, and a 256 by 12 file is below the size
+that maps to a register file macro.
 
 The testbench checks the credit bound only under the conditions above, and it
 does not identify which slot source carried an update, so the slot priorities
