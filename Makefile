@@ -173,8 +173,13 @@ synth: syn-files
 	$(ORFS) synth
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_4_timing
 
+# The signoff step is piped through tee, so its report is removed first to
+# avoid reading a stale one after a failure
 pnr: syn-files
 	$(ORFS)
+	rm -f $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/6_signoff.rpt
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff
+	python3 syn/pnr_report.py $(SYN_WORK) $(SYN_TOP)
 
 # -----------------------------------------------------------------------------
 # Gate-level reset from X (Icarus), outside CI

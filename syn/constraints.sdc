@@ -8,7 +8,15 @@
 
 set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Hold compares launch and capture on the same edge, so period jitter does
+# not apply and the propagated clock tree carries the skew. Hold keeps a
+# small margin only, because the setup value ran hold repair into the
+# flow's buffer limit on flop to flop paths with no logic.
+set clk_setup_margin 50
+set clk_hold_margin  10
+set_clock_uncertainty -setup $clk_setup_margin [get_clocks clk]
+set_clock_uncertainty -hold  $clk_hold_margin  [get_clocks clk]
 
 # ===========================================================================
 # Port budgets
@@ -37,14 +45,17 @@ set_load         2.0 [all_outputs]
 # Sideband clocks (build B)
 # ===========================================================================
 
-set sb_period 8000
-set sb_half   [expr {$sb_period / 2}]
+set sb_period        8000
+set sb_half          [expr {$sb_period / 2}]
+set sb_setup_margin  100
+set sb_hold_margin   20
 
 # The transmit side launches data and the forwarded clock edge aligned. Its
 # launch paths must settle within 1 ns of each edge.
 if {[llength [get_ports -quiet sb_clk]] > 0} {
   create_clock -name sb_clk -period $sb_period [get_ports sb_clk]
-  set_clock_uncertainty 100 [get_clocks sb_clk]
+  set_clock_uncertainty -setup $sb_setup_margin [get_clocks sb_clk]
+  set_clock_uncertainty -hold  $sb_hold_margin  [get_clocks sb_clk]
   set sb_out [get_ports {sb_tx_sync sb_tx_data*}]
   set_output_delay -max [expr {$sb_half - 1000}] -clock sb_clk $sb_out
   set_output_delay -min 0 -clock sb_clk $sb_out
@@ -52,6 +63,8 @@ if {[llength [get_ports -quiet sb_clk]] > 0} {
   set_output_delay -min 0 -clock sb_clk -clock_fall -add_delay $sb_out
   set_output_delay -max [expr {$sb_half - 1000}] -clock sb_clk [get_ports sb_tx_clk]
   set_output_delay -min 0 -clock sb_clk [get_ports sb_tx_clk]
+  # The sideband reset is released through its own synchronizer in the
+  # sb_clk domain, so its port is not timed.
   set_false_path -from [get_ports sb_rst_n]
 }
 
@@ -59,12 +72,15 @@ if {[llength [get_ports -quiet sb_clk]] > 0} {
 # skew either way, and captures each half cycle on the edge that follows it.
 if {[llength [get_ports -quiet sb_rx_clk]] > 0} {
   create_clock -name sb_rx_clk -period $sb_period [get_ports sb_rx_clk]
-  set_clock_uncertainty 100 [get_clocks sb_rx_clk]
+  set_clock_uncertainty -setup $sb_setup_margin [get_clocks sb_rx_clk]
+  set_clock_uncertainty -hold  $sb_hold_margin  [get_clocks sb_rx_clk]
   set sb_in [get_ports {sb_rx_sync sb_rx_data*}]
   set_input_delay -max 2500 -clock sb_rx_clk $sb_in
   set_input_delay -min 1500 -clock sb_rx_clk $sb_in
   set_input_delay -max 2500 -clock sb_rx_clk -clock_fall -add_delay $sb_in
   set_input_delay -min 1500 -clock sb_rx_clk -clock_fall -add_delay $sb_in
+  # The receive reset is released through its own synchronizer in the
+  # sb_rx_clk domain, so its port is not timed.
   set_false_path -from [get_ports sb_rx_rst_n]
 }
 
