@@ -340,30 +340,89 @@ whether any unit outside ``mc_rxbuf`` fails in this top was not read.
 4.3 Layout
 ----------
 
-Layout was run unit by unit with ``make pnr SYN_TOP=<module>
-SYN_UNIT=<unit>``, which takes the synthesized unit through floorplan,
-placement, clock tree, routing and the final reports at both corners. Hold
-repair aims 20 ps beyond zero slack (``HOLD_SLACK_MARGIN`` in the flow
-configuration). The results are listed in the table below.
+Layout is run unit by unit with ``make pnr``, which takes the synthesized
+unit through floorplan, placement, clock tree, routing and the final reports
+at both corners. For example:
 
-============ ======== ===================================== ======== ======== ==========
-Module       Unit     Result                                Setup ps Hold ps  DRC
-============ ======== ===================================== ======== ======== ==========
-mc_crc32     pack     Routed                                1,313.9  16.5     0
-mc_lane_tx   lane     Stopped in clock tree synthesis       \-       \-       \-
-mc_sbfc_rx   sbfc     Stopped in clock tree synthesis       \-       \-       \-
-============ ======== ===================================== ======== ======== ==========
+.. code-block:: sh
 
-Setup slack is taken at the slow corner and hold slack at the fast corner. An
-earlier run of ``mc_crc32`` without the hold margin routed with 31 hold
-violations of at most 2.5 ps at the fast corner, and ``mc_sbfc_rx`` was run
-without the margin as well. ``mc_lane_tx`` and
-``mc_sbfc_rx`` stop when hold repair after clock tree synthesis reaches the
-flow's buffer limit, with 1,007 and 418 endpoints short by up to 74 and 70 ps.
-Most of them are flip-flop to flip-flop paths with no logic. The constraints
-apply the clock uncertainty (50 ps for the core clock, 100 ps for the sideband
-clocks) to hold checks as well as setup checks, and a direct path needs about
-that much delay added.
+   make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc SYN_CORES=2 BUILD=$PWD/build_pnr
+
+Hold repair aims 20 ps beyond zero slack (``HOLD_SLACK_MARGIN`` in the flow
+configuration). After the flow, ``syn/signoff.tcl`` loads the routed design
+with its extracted parasitics and writes the setup slack at the slow corner,
+the hold slack at the fast corner and the number of signal nets without a
+routed wire to ``reports/asap7/<module>/base/6_signoff.rpt``.
+``syn/pnr_report.py`` then prints the figures of the run in one table. The
+target fails when a report or a figure is missing or cannot be read, when
+either worst slack is negative, and when a router DRC violation or an
+unrouted net remains.
+
+The results are listed in the table below. Cells include the tap and tie
+cells and every buffer added by the flow, but no filler cells. Slack is in
+ps, WNS being the worst slack and TNS the total negative slack.
+
+=============================================== ====== ====== ===== ======= ===== ===== ===== === ========
+Make target                                     Cells  Area   Util  Setup   Setup Hold  Hold  DRC Unrouted
+                                                       um2    %     WNS     TNS   WNS   TNS
+=============================================== ====== ====== ===== ======= ===== ===== ===== === ========
+``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``   2,806  381.8  44.6  1,467.1 0.0   18.0  0.0   0   0
+=============================================== ====== ====== ===== ======= ===== ===== ===== === ========
+
+The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
+setup at the slow corner and hold at the fast corner. It took 41 minutes at
+a peak of 1.7 GB, 33 minutes of it in detailed routing on a loaded machine.
+Its worst setup slack over both corners is 1,443.1 ps, at the fast corner on
+an input port path, because the capture clock arrives earlier there while
+the input budget stays the same.
+
+``mc_lane_tx`` (``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane SYN_CORES=2``)
+passed clock tree synthesis and global routing with 16,917 cells, 1,925.9
+um2 and 43.9% utilization. After global routing its worst slack over both
+corners was 271.5 ps for setup and 34.6 ps for hold. Its detailed routing
+did not finish in the time available for this release, so the unit has no
+routed figures. Detailed routing had run for about 40 minutes at 3.8 GB, on
+a machine whose memory was full with other builds.
+
+Hold checks use a smaller clock uncertainty than setup checks. With the
+setup uncertainty on hold as well, hold repair after clock tree synthesis
+reached the flow's buffer limit in both units, with 1,007 endpoints of
+``mc_lane_tx`` and 418 of ``mc_sbfc_rx`` short by up to 74 and 70 ps. Most of
+them were flip-flop to flip-flop paths with no logic. With the hold
+uncertainty, repair after clock tree synthesis added 64 hold buffers in
+``mc_sbfc_rx`` and 853 in ``mc_lane_tx``.
+
+``mc_crc32`` (unit ``pack``) was routed once with the earlier constraints,
+before the report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
+slack and no DRC violation. An earlier run of it without the hold margin
+routed with 31 hold violations of at most 2.5 ps at the fast corner.
+
+The units that were not laid out are listed in the table below, with their
+cell counts after synthesis from section 4. About 30,000 cells route in an
+hour, and 60,000 cells take about 18 GB. A unit over 60,000 cells must be
+laid out in a reduced configuration or in groups of modules, and neither
+exists yet.
+
+================ ========= ===========================================
+Module           Cells     Reason
+================ ========= ===========================================
+mc_sbfc_tx       1,550     Not reached in the time available
+mc_crc32         4,281     Laid out only with the earlier constraints
+mc_sched_rr      5,554     Not reached in the time available
+mc_pack_framer   7,616     Not reached in the time available
+mc_pack          55,521    Memory near the limit of the shared machine
+mc_txcred        94,109    Size
+mc_lane_rx       108,198   Size
+mc_stats         131,794   Size
+mc_csr           139,794   Size
+mc_sched         225,830   Size
+mc_rxbuf         315,197   Size
+mc_txbuf         367,780   Size
+mc_credgen       443,075   Size
+mc_top_tx        831,068   Size
+mc_top_rx        993,364   Size
+mc_top_duplex    1,709,734 Size
+================ ========= ===========================================
 
 4.4 Gate-level reset from X
 ---------------------------
