@@ -381,8 +381,9 @@ passed clock tree synthesis and global routing with 16,917 cells, 1,925.9
 um2 and 43.9% utilization. After global routing its worst slack over both
 corners was 271.5 ps for setup and 34.6 ps for hold. Its detailed routing
 did not finish in the time available for this release, so the unit has no
-routed figures. Detailed routing had run for about 40 minutes at 3.8 GB, on
-a machine whose memory was full with other builds.
+routed figures. After an hour at 4.6 GB, on a machine whose memory was
+full with other builds, detailed routing had reached 80% of its first
+iteration with 4,178 violations still to be repaired.
 
 Hold checks use a smaller clock uncertainty than setup checks. With the
 setup uncertainty on hold as well, hold repair after clock tree synthesis
