@@ -22,11 +22,15 @@ SIM_FLAGS  += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLO
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 2000)
 SIM_FLAGS  += $(COV_FLAGS)
 
+# Command placed in front of the top testbench builds, such as a lock that
+# keeps two of them from sharing a machine with little memory
+TOP_WRAP   ?=
+
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
+.PHONY: all lint test test_builds FORCE elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
 
 all: lint test elab
 
@@ -66,26 +70,51 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-# dv/tb/vflags turns off file grouping for tb_top. Its initial process is one
-# coroutine that Verilator cannot split and gcc compiles for about nine
-# minutes, so it must not share a group with other files.
+# dv/tb/vflags turns off file grouping for tb_top, so that the test methods,
+# each a coroutine that Verilator cannot split, compile in separate gcc calls
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
+	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
 	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 top: $(BUILD)/top/Vtb
 
 $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
 	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 top_b: $(BUILD)/top_b/Vtb
 
+# -----------------------------------------------------------------------------
+# Regression: every run starts as soon as its own testbench is built
+# -----------------------------------------------------------------------------
+
 # The top builds come first so that the longest compiles start first
-test: $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b) $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
-	dv/run_tests.sh $(BUILD) $(UNITS)
+TEST_EXES  := $(if $(wildcard dv/tb/files.f),$(BUILD)/top/Vtb) \
+              $(if $(wildcard dv/tb_b/files.f),$(BUILD)/top_b/Vtb) \
+              $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
+
+# A ready file tells the runner that the testbench of this make call is
+# built. An executable left by an earlier call must not run before make has
+# checked it.
+%/ready: %/Vtb FORCE
+	@touch $@
+
+test_builds: $(TEST_EXES:Vtb=ready)
+
+# The builds keep going past a failure, and the runner fails every run whose
+# testbench was not built once they end
+test:
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/builds.done $(TEST_EXES:Vtb=ready)
+	@BUILDS_DONE=$(BUILD)/builds.done dv/run_tests.sh $(BUILD) $(UNITS) & runner=$$!; \
+	  $(MAKE) -k BUILD=$(BUILD) test_builds; built=$$?; \
+	  touch $(BUILD)/builds.done; \
+	  wait $$runner; ran=$$?; \
+	  [ $$built = 0 ] && [ $$ran = 0 ]
+
+FORCE:
 
 # -----------------------------------------------------------------------------
 # Coverage: the test suite built with line and user coverage, rtl/ summed

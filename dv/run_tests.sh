@@ -38,7 +38,22 @@ fi
 run_one() {
   local name=$1 exe=$2 log=$3
   shift 3
+
+  # Wait for the testbench when make builds it alongside the runs
+  if [ -n "${BUILDS_DONE:-}" ]; then
+    local ready
+    ready=$(dirname "$exe")/ready
+    while [ ! -e "$ready" ] && [ ! -e "$BUILDS_DONE" ]; do sleep 5; done
+    if [ ! -e "$ready" ]; then
+      mkdir -p "$(dirname "$log")"
+      echo "testbench $exe not built" > "$log"
+      echo 0 > "$log.ok"
+      return
+    fi
+  fi
+
   if [ ! -x "$exe" ]; then
+    mkdir -p "$(dirname "$log")"
     echo "missing executable $exe" > "$log"
     echo 0 > "$log.ok"
     return

@@ -11,6 +11,24 @@ string       deferred_failure;
 
 `include "tb_steps.svh"
 
+// Wire counts of both directions, when traffic does not drain
+function automatic void report_wires();
+  for (int d = 0; d < 2; d++)
+    $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d, env.monitor[d].flits,
+             env.monitor[d].data_flits, env.monitor[d].replayed_flits, env.monitor[d].records);
+endfunction
+
+`include "tb_stat_taps.svh"
+
+// =============================================================================
+// Test methods
+// =============================================================================
+
+// Tests are class methods because Verilator inlines module tasks into the
+// initial process, which then compiles as one coroutine of about 80,000 lines.
+// A method compiles as a coroutine of its own.
+class tb_tests;
+
 // =============================================================================
 // Link steps
 // =============================================================================
@@ -55,13 +73,6 @@ task automatic check_crc_replayed();
   check_count_min(1, EvCrcErr, 1, "crc_err");
   check_count_min(0, EvReplay, 1, "replay");
 endtask
-
-// Wire counts of both directions, when traffic does not drain
-function automatic void report_wires();
-  for (int d = 0; d < 2; d++)
-    $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d, env.monitor[d].flits,
-             env.monitor[d].data_flits, env.monitor[d].replayed_flits, env.monitor[d].records);
-endfunction
 
 task automatic finish_test();
   drain(400000);
@@ -826,13 +837,7 @@ endtask
 // Selection
 // =============================================================================
 
-initial begin
-  if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
-  if (!$value$plusargs("seed=%d", seed)) seed = 1;
-  if (!$value$plusargs("reset_access_delay=%d", reset_access_delay)) reset_access_delay = 0;
-  void'($urandom(seed));
-  if ($test$plusargs("wire_trace")) for (int d = 0; d < 2; d++) env.monitor[d].trace = 1;
-  $display("test %s seed %0d", test_name, seed);
+task automatic run_selected();
   case (test_name)
     "bringup":                test_bringup();
     "single_packet":          test_single_packet();
@@ -878,4 +883,18 @@ initial begin
     "reg_after_reset":        test_reg_after_reset();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
+endtask
+
+endclass
+
+tb_tests tests = new();
+
+initial begin
+  if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("reset_access_delay=%d", reset_access_delay)) reset_access_delay = 0;
+  void'($urandom(seed));
+  if ($test$plusargs("wire_trace")) for (int d = 0; d < 2; d++) env.monitor[d].trace = 1;
+  $display("test %s seed %0d", test_name, seed);
+  tests.run_selected();
 end
