@@ -16,6 +16,11 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # is compiled without optimization, because gcc spends much of a build on it
 SIM_FLAGS  += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
+# Every generated file is compiled on its own. Verilator otherwise joins them
+# into as many files as build jobs, and the credgen unit test became two
+# files of 26 MB that gcc compiled for over 20 minutes each.
+SIM_FLAGS  += --output-groups 0
+
 # Split long functions in coverage builds. The coverage point table of
 # tb_top is one function of about 39,000 calls otherwise, and gcc takes over
 # 40 minutes on it.
@@ -70,8 +75,8 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-# dv/tb/vflags turns off file grouping for tb_top, so that the test methods,
-# each a coroutine that Verilator cannot split, compile in separate gcc calls
+# The largest builds raise their own build jobs in vflags (--build-jobs),
+# because they finish last while the small ones leave cores idle
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
 	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
@@ -90,10 +95,11 @@ top_b: $(BUILD)/top_b/Vtb
 # Regression: every run starts as soon as its own testbench is built
 # -----------------------------------------------------------------------------
 
-# The top builds come first so that the longest compiles start first
-TEST_EXES  := $(if $(wildcard dv/tb/files.f),$(BUILD)/top/Vtb) \
-              $(if $(wildcard dv/tb_b/files.f),$(BUILD)/top_b/Vtb) \
-              $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
+# The longest compiles start first
+FIRST_UNITS := credgen rxbuf
+TEST_EXES   := $(if $(wildcard dv/tb/files.f),$(BUILD)/top/Vtb) \
+               $(if $(wildcard dv/tb_b/files.f),$(BUILD)/top_b/Vtb) \
+               $(foreach u,$(filter $(UNITS),$(FIRST_UNITS)) $(filter-out $(FIRST_UNITS),$(UNITS)),$(BUILD)/unit/$(u)/Vtb)
 
 # A ready file tells the runner that the testbench of this make call is
 # built. An executable left by an earlier call must not run before make has

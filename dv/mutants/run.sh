@@ -10,12 +10,10 @@ root=$(pwd)
 mkdir -p "$build"
 
 # Mutants of one unit differ from each other in one line, so most of their
-# C++ is the same. ccache compiles it once when the files are not grouped.
-extra=""
+# C++ is the same and ccache compiles it once
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR="$root/$build/ccache" CCACHE_BASEDIR="$root/$build"
   export CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-  extra="--output-groups 0"
 fi
 
 # One mutant: apply to a copy of rtl/, build its unit test, run every seed.
@@ -27,7 +25,7 @@ run_mutant() {
   else
     ln -sfn "$root/dv" "$folder/dv"
     # The unit test is built by the Makefile's own rule, inside the copy
-    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. JOBS=2 SIM_EXTRA="$extra" "unit/$unit/Vtb" \
+    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. JOBS=2 "unit/$unit/Vtb" \
         > "$folder/build.log" 2>&1; then
       result=build-error
     else
