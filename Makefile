@@ -17,8 +17,8 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 SIM_FLAGS  += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # Every generated file is compiled on its own. Verilator otherwise joins them
-# into as many files as build jobs, and the credgen unit test became two
-# files of 26 MB that gcc compiled for over 20 minutes each.
+# into as many files as build jobs, so with two jobs the coverage build of
+# the credgen unit test was two gcc calls on 26 MB of C++ each.
 SIM_FLAGS  += --output-groups 0
 
 # Split long functions in coverage builds. The coverage point table of
@@ -43,12 +43,18 @@ all: lint test elab
 # Lint: Verilator -Wall and slang on each shipped top
 # -----------------------------------------------------------------------------
 
+# The tops are checked in parallel and their output printed in order
 lint:
-	@set -e; for t in $(SHIP_TOPS); do \
-	  echo "== lint $$t"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t; \
-	  slang -q -f rtl/$$t.f --top $$t; \
-	done
+	@mkdir -p $(BUILD)/lint
+	@for t in $(SHIP_TOPS); do \
+	  { $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t > $(BUILD)/lint/$$t.log 2>&1 && \
+	    slang -q -f rtl/$$t.f --top $$t >> $(BUILD)/lint/$$t.log 2>&1; \
+	    echo $$? > $(BUILD)/lint/$$t.rc; } & \
+	done; wait
+	@status=0; for t in $(SHIP_TOPS); do \
+	  echo "== lint $$t"; cat $(BUILD)/lint/$$t.log; \
+	  [ "$$(cat $(BUILD)/lint/$$t.rc)" = 0 ] || status=1; \
+	done; exit $$status
 	python3 dv/mutants/mutate.py check
 
 # -----------------------------------------------------------------------------
@@ -129,9 +135,16 @@ FORCE:
 COV_EXCLUDE := dv/coverage_exclude.txt
 COV_PLAN    := dv/tb/tb_cover.sv dv/tb_b/tb_b_cover.sv
 
+# The coverage builds fill a ccache in the build folder. The mutant builds
+# use the same flags, so each finds there every file that its changed line
+# does not touch.
+CCACHE_LAX   := pch_defines,time_macros,include_file_mtime,include_file_ctime
+CCACHE_ENV   := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/ccache \
+                CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=$(CCACHE_LAX))
+
 # Report even when a test failed, then return the failure of either step
 coverage:
-	@$(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test; status=$$?; \
+	@$(CCACHE_ENV) $(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test; status=$$?; \
 	  $(MAKE) BUILD=$(BUILD)/cov coverage_report || status=1; \
 	  exit $$status
 

@@ -9,10 +9,11 @@ units=$(grep -v '^#' dv/mutants/units.txt | tr '\n' ' ')
 root=$(pwd)
 mkdir -p "$build"
 
-# Mutants of one unit differ from each other in one line, so most of their
-# C++ is the same and ccache compiles it once
+# Mutant builds take the flags of the coverage builds and share their ccache.
+# A mutant differs from its unit test in one line, so most of its C++ is
+# found there.
 if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR="$root/$build/ccache" CCACHE_BASEDIR="$root/$build"
+  export OBJCACHE=ccache CCACHE_DIR="$root/${1:-build}/ccache"
   export CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
@@ -25,12 +26,13 @@ run_mutant() {
   else
     ln -sfn "$root/dv" "$folder/dv"
     # The unit test is built by the Makefile's own rule, inside the copy
-    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. JOBS=2 "unit/$unit/Vtb" \
+    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. COVERAGE=1 JOBS=2 "unit/$unit/Vtb" \
         > "$folder/build.log" 2>&1; then
       result=build-error
     else
       for seed in $(cat "dv/unit/$unit/seeds" 2>/dev/null || echo 1); do
         timeout 600 "$folder/unit/$unit/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+          +verilator+coverage+file+/dev/null \
           > "$folder/seed$seed.log" 2>&1
         local rc=$?
         if [ $rc -eq 124 ]; then result=timeout; break; fi
