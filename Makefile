@@ -73,6 +73,7 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) 
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@touch $(@D)/ready
 
 unit: $(BUILD)/unit/$(U)/Vtb
 	UNIT_ONLY=1 dv/run_tests.sh $(BUILD) $(U)
@@ -81,12 +82,11 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-# The largest builds raise their own build jobs in vflags (--build-jobs),
-# because they finish last while the small ones leave cores idle
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
 	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
 	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@touch $(@D)/ready
 
 top: $(BUILD)/top/Vtb
 
@@ -94,6 +94,7 @@ $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(w
 	@mkdir -p $(@D)
 	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
 	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@touch $(@D)/ready
 
 top_b: $(BUILD)/top_b/Vtb
 
@@ -109,19 +110,23 @@ TEST_EXES   := $(if $(wildcard dv/tb/files.f),$(BUILD)/top/Vtb) \
 
 # A ready file tells the runner that the testbench of this make call is
 # built. An executable left by an earlier call must not run before make has
-# checked it.
-%/ready: %/Vtb FORCE
+# checked it. A build writes its own ready file, because make reaches the
+# rule below only after it has started every other build.
+$(TEST_EXES:Vtb=ready): %/ready: %/Vtb FORCE
 	@touch $@
 
 test_builds: $(TEST_EXES:Vtb=ready)
 
+CORES       := $(shell nproc)
+
 # The builds keep going past a failure, and the runner fails every run whose
-# testbench was not built once they end
+# testbench was not built once they end. Verilator leaves out its own -j
+# under the jobserver of make, so the builds get one job per core here.
 test:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/builds.done $(TEST_EXES:Vtb=ready)
 	@BUILDS_DONE=$(BUILD)/builds.done dv/run_tests.sh $(BUILD) $(UNITS) & runner=$$!; \
-	  $(MAKE) -k BUILD=$(BUILD) test_builds; built=$$?; \
+	  $(MAKE) -k -j$(CORES) BUILD=$(BUILD) test_builds; built=$$?; \
 	  touch $(BUILD)/builds.done; \
 	  wait $$runner; ran=$$?; \
 	  [ $$built = 0 ] && [ $$ran = 0 ]

@@ -11,7 +11,8 @@ string       deferred_failure;
 
 `include "tb_steps.svh"
 
-// Wire counts of both directions, when traffic does not drain
+// Wire counts of both directions, when traffic does not drain. The steps
+// shared with build B call it, so it stays outside the test class.
 function automatic void report_wires();
   for (int d = 0; d < 2; d++)
     $display("wire dir %0d: flits %0d data %0d replayed %0d records %0d", d, env.monitor[d].flits,
@@ -26,7 +27,8 @@ endfunction
 
 // Tests are class methods because Verilator inlines module tasks into the
 // initial process, which then compiles as one coroutine of about 80,000 lines.
-// A method compiles as a coroutine of its own.
+// A method compiles as a coroutine of its own. Test files are included
+// inside the class.
 class tb_tests;
 
 // =============================================================================
