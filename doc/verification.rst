@@ -513,11 +513,44 @@ c_latency_in_bulk     Latency-class beat at the output while a bulk packet  211,
 4.3 Run Time
 ------------
 
-CI runs ``bash .ci/run`` on a fresh clone. The last complete run, on the RTL
-before the register file reset and the selector lookup of the receive buffer,
-took 54 minutes on an 8-core machine that also ran a whole-top synthesis, and
-used 12,310 s of user and 520 s of system CPU time. The table below gives the
-time of each step, read from the times of the files each step wrote.
+CI runs ``bash .ci/run`` on a fresh clone. After the packages it runs ``make
+lint``, ``make -j4 JOBS=2 coverage`` and ``make elab mutants formal``. Most of
+the time goes into compiling testbenches, and the builds are arranged so that
+gcc never works on one very large function or file while other cores wait:
+
+* Each build A test is a method of the class ``tb_tests``. Verilator inlines
+  a module task into its caller, so the tests used to form one coroutine of
+  about 81,000 lines in the initial process of ``tb_top``, which gcc compiled
+  for about nine minutes. Each method is now a coroutine of its own.
+* Generated files are compiled ungrouped (``--output-groups 0``). Verilator
+  otherwise joins them into as many files as build jobs, so with ``JOBS=2``
+  the coverage build of the credgen unit test was two gcc calls on 28 MB and
+  26 MB of C++.
+* The test builds share one job per core. Under the jobserver of make,
+  Verilator leaves out its own ``-j``, so ``make -j4 JOBS=2`` used to run
+  four compiles in all. The top testbenches start first, then the credgen
+  and rxbuf unit tests.
+* Every run starts as soon as its own testbench is built, so the unit runs
+  overlap the top builds. Each build writes a ``ready`` file beside its
+  executable, and a run whose testbench was not built fails.
+* The coverage builds go through a ccache in the build folder. Mutant builds
+  use the same flags and the same cache, so a mutant recompiles only the
+  files that its changed line touches. The first mutant of each unit used to
+  compile everything, and 59% of all compiles of a run were cache hits.
+* The three tops are linted in parallel.
+
+The receive buffer unit test splits generated functions at 2,000 statements
+(``dv/unit/rxbuf/vflags``), because its largest file took gcc more than 12 GB
+at ``-O1``. Code that runs once, such as the constructors and the coverage
+point table, is compiled without optimization, and the rest at ``-O1``. With
+no optimization at all, the credgen unit test built in 169 s of CPU time
+instead of 405 s but ran seven times longer.
+
+The last complete run of ``bash .ci/run``, on the release before these
+changes, took 54 minutes on an 8-core machine that also ran a whole-top
+synthesis, and used 12,310 s of user and 520 s of system CPU time. On a
+2-core machine that CPU time gives about 107 minutes. The table below gives
+the time of each step of that run.
 
 =========================== ========== ===============================================
 Step                        Wall time  Note
@@ -529,44 +562,24 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-A run on this release's RTL passed ``make lint``, ``make coverage`` (171
-runs passed, none failed, and the figures of section 4.2) and ``make elab``
-within 30 minutes. Two whole-top syntheses and testbench builds shared the
-machine with it, and in ``make mutants`` two mutant builds of the receive
-buffer unit test ran out of memory. The largest generated file of that test
-took gcc more than 12 GB at ``-O1``. Its build now splits generated
-functions at 2,000 statements (``dv/unit/rxbuf/vflags``), which takes the
-build (``make <build>/unit/rxbuf/Vtb`` with the mutant flags) to a peak of
-0.5 GB and 80 s, and its three mutants were then killed in 2.3
-minutes in a run of ``dv/mutants/run.sh`` on that unit alone. The run was
-stopped after the failure, so formal and the full mutant step were not
-repeated on this RTL.
+No complete run has been timed with the changes above. They were measured
+one at a time on an 8-core machine with a load average of 15 to 28 from
+other jobs, so the wall times below are several times those of an idle
+machine. The table below lists them.
 
-Most of the coverage step goes into the compile of the build A top
-testbench. One generated file holds the initial process of ``tb_top`` with
-the test tasks inlined, as a coroutine of about 81,000 lines, which
-Verilator cannot split. The top testbench is therefore built with its files
-ungrouped (``--output-groups 0``), so the coroutine compiles alone while the
-other files go to other jobs. In a coverage build of the top testbench with
-one compile at a time (``make COVERAGE=1 JOBS=1 <build>/top/Vtb``), the
-longest gcc call fell from 848 s for the group that held the coroutine to
-555 s for the coroutine alone, and the CPU time of the build stayed at about
-1,300 s.
+========================================= ===================================================
+Measurement                               Result
+========================================= ===================================================
+``make lint``, tops one after the other   824 s
+``make lint``, tops in parallel           516 s (179 s of CPU time)
+csr mutants after the csr coverage build  3 killed in 75 s, 72 of 75 compiles from the cache
+credgen coverage build in two groups      Not done after 26 min (62 MB of C++)
+Generated files of two credgen mutants    75 of 80 equal
+========================================= ===================================================
 
-Runs of the suite add up to 4,751 s of simulation. Code that runs once, such
-as the constructors and the coverage point table, is compiled without
-optimization, and the rest at ``-O1``. With no optimization at all, the
-credgen unit test built in 169 s of CPU time instead of 405 s but ran seven
-times longer, so the simulation code keeps ``-O1``.
-
-Mutant builds are not grouped into large C++ files and go through ccache, and
-the first mutant of each unit is built first. The later mutants of a unit
-then recompile only the files that their changed line touches, and 59% of all
-compiles in the complete run were cache hits.
-
-On a 2-core machine the CPU time of the complete run gives about 107 minutes,
-close to the 120-minute limit of CI and well over the half hour the
-requirements aim at. This is listed as a known issue.
+Reaching 30 minutes on 8 cores and 75 minutes on 2 cores, that is at most
+about 9,000 s of CPU time, is listed as a known issue until a complete run
+has been timed.
 
 5. Limits of the Testbench
 ==========================
