@@ -16,17 +16,26 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # is compiled without optimization, because gcc spends much of a build on it
 SIM_FLAGS  += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
+# Every generated file is compiled on its own. Verilator otherwise joins them
+# into as many files as build jobs, so with two jobs the coverage build of
+# the credgen unit test was two gcc calls on 26 MB of C++ each.
+SIM_FLAGS  += --output-groups 0
+
 # Split long functions in coverage builds. The coverage point table of
 # tb_top is one function of about 39,000 calls otherwise, and gcc takes over
 # 40 minutes on it.
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 2000)
 SIM_FLAGS  += $(COV_FLAGS)
 
+# Command placed in front of the top testbench builds, such as a lock that
+# keeps two of them from sharing a machine with little memory
+TOP_WRAP   ?=
+
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
+.PHONY: all lint test test_builds FORCE elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
 
 all: lint test elab
 
@@ -34,12 +43,18 @@ all: lint test elab
 # Lint: Verilator -Wall and slang on each shipped top
 # -----------------------------------------------------------------------------
 
+# The tops are checked in parallel and their output printed in order
 lint:
-	@set -e; for t in $(SHIP_TOPS); do \
-	  echo "== lint $$t"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t; \
-	  slang -q -f rtl/$$t.f --top $$t; \
-	done
+	@mkdir -p $(BUILD)/lint
+	@for t in $(SHIP_TOPS); do \
+	  { $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t > $(BUILD)/lint/$$t.log 2>&1 && \
+	    slang -q -f rtl/$$t.f --top $$t >> $(BUILD)/lint/$$t.log 2>&1; \
+	    echo $$? > $(BUILD)/lint/$$t.rc; } & \
+	done; wait
+	@status=0; for t in $(SHIP_TOPS); do \
+	  echo "== lint $$t"; cat $(BUILD)/lint/$$t.log; \
+	  [ "$$(cat $(BUILD)/lint/$$t.rc)" = 0 ] || status=1; \
+	done; exit $$status
 	python3 dv/mutants/mutate.py check
 
 # -----------------------------------------------------------------------------
@@ -58,6 +73,7 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) 
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@touch $(@D)/ready
 
 unit: $(BUILD)/unit/$(U)/Vtb
 	UNIT_ONLY=1 dv/run_tests.sh $(BUILD) $(U)
@@ -66,26 +82,56 @@ unit: $(BUILD)/unit/$(U)/Vtb
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-# dv/tb/vflags turns off file grouping for tb_top. Its initial process is one
-# coroutine that Verilator cannot split and gcc compiles for about nine
-# minutes, so it must not share a group with other files.
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
+	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
 	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@touch $(@D)/ready
 
 top: $(BUILD)/top/Vtb
 
 $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
 	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@touch $(@D)/ready
 
 top_b: $(BUILD)/top_b/Vtb
 
-# The top builds come first so that the longest compiles start first
-test: $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b) $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb)
-	dv/run_tests.sh $(BUILD) $(UNITS)
+# -----------------------------------------------------------------------------
+# Regression: every run starts as soon as its own testbench is built
+# -----------------------------------------------------------------------------
+
+# The longest compiles start first
+FIRST_UNITS := credgen rxbuf
+TEST_EXES   := $(if $(wildcard dv/tb/files.f),$(BUILD)/top/Vtb) \
+               $(if $(wildcard dv/tb_b/files.f),$(BUILD)/top_b/Vtb) \
+               $(foreach u,$(filter $(UNITS),$(FIRST_UNITS)) $(filter-out $(FIRST_UNITS),$(UNITS)),$(BUILD)/unit/$(u)/Vtb)
+
+# A ready file tells the runner that the testbench of this make call is
+# built. An executable left by an earlier call must not run before make has
+# checked it. A build writes its own ready file, because make reaches the
+# rule below only after it has started every other build.
+$(TEST_EXES:Vtb=ready): %/ready: %/Vtb FORCE
+	@touch $@
+
+test_builds: $(TEST_EXES:Vtb=ready)
+
+CORES       := $(shell nproc)
+
+# The builds keep going past a failure, and the runner fails every run whose
+# testbench was not built once they end. Verilator leaves out its own -j
+# under the jobserver of make, so the builds get one job per core here.
+test:
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/builds.done $(TEST_EXES:Vtb=ready)
+	@BUILDS_DONE=$(BUILD)/builds.done dv/run_tests.sh $(BUILD) $(UNITS) & runner=$$!; \
+	  $(MAKE) -k -j$(CORES) BUILD=$(BUILD) test_builds; built=$$?; \
+	  touch $(BUILD)/builds.done; \
+	  wait $$runner; ran=$$?; \
+	  [ $$built = 0 ] && [ $$ran = 0 ]
+
+FORCE:
 
 # -----------------------------------------------------------------------------
 # Coverage: the test suite built with line and user coverage, rtl/ summed
@@ -94,9 +140,16 @@ test: $(if $(wildcard dv/tb/files.f),top) $(if $(wildcard dv/tb_b/files.f),top_b
 COV_EXCLUDE := dv/coverage_exclude.txt
 COV_PLAN    := dv/tb/tb_cover.sv dv/tb_b/tb_b_cover.sv
 
+# The coverage builds fill a ccache in the build folder. The mutant builds
+# use the same flags, so each finds there every file that its changed line
+# does not touch.
+CCACHE_LAX   := pch_defines,time_macros,include_file_mtime,include_file_ctime
+CCACHE_ENV   := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/ccache \
+                CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=$(CCACHE_LAX))
+
 # Report even when a test failed, then return the failure of either step
 coverage:
-	@$(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test; status=$$?; \
+	@$(CCACHE_ENV) $(MAKE) BUILD=$(BUILD)/cov COVERAGE=1 test; status=$$?; \
 	  $(MAKE) BUILD=$(BUILD)/cov coverage_report || status=1; \
 	  exit $$status
 
