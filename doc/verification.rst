@@ -1102,3 +1102,91 @@ the lane model dropping lock and valid together. The link model counts the
 bytes of a packet when its last beat is accepted, so the cross-check of
 section 7.1 holds only in runs without a reset, which is how the statistics
 tests run.
+
+8. Receive Drops, Reinitialization and Exits
+============================================
+
+8.1 Flit edits
+--------------
+
+The tests of this section change flits of A to B inside the lane model. An
+edit is made in the delay line after the wire monitor has decoded the column
+and before the column leaves for B, and the flit CRC is computed again, so B
+receives a good flit that differs from the one A sent. The edits need x8,
+where one column is one flit. Two edits are used:
+
+- Redirect. Every data record of one channel in the flit is given another
+  channel and SOP. Release records are left alone. The position of the first
+  header is taken from the monitor's record parser, so records that straddle
+  two flits are found. A replayed flit of the burst is edited in the same
+  way.
+- Loss. A data flit becomes an idle flit with the same sequence, acknowledge
+  and credit fields (IDLE_NAK for DATA_NAK) and a zero payload. B then sees
+  the data flit lost without a CRC error, and A still holds it for replay.
+
+8.2 Tests
+---------
+
+The tests are listed in the table below. Each one ends with the checks of
+section 1.5 and runs on seeds 1 and 2.
+
+================ ================================================================
+Test             Stimulus and checks
+================ ================================================================
+drop_burst       Before the link comes up, B raises the reservation of channel 10
+                 to 600 cells. RELEASE_IDLE of A is set to 65,535 so that A keeps
+                 that credit. Channels 20 and 21 get a CHAN_CAP of zero at B and
+                 four one-record packets each, which B holds in stalled consumers,
+                 so both have no credit left. Eight stalled channels of B hold
+                 cells of other packets. A packet of 40 records on channel 10 is
+                 then redirected to channel 20, and a packet of 200 records to
+                 channel 21, while B sends traffic to A. After each burst
+                 COUNT[10] of B must equal the records redirected, ERR_LOG must
+                 hold REC_DROP with MORE one less than the logged errors counted,
+                 ERR_INFO must hold the target channel with CHANNEL_VALID, and
+                 INT_STATUS must hold REC_DROP. A must count no drop. After the
+                 stalls are released and 200 more packets are sent each way,
+                 every packet must be delivered as the model predicts, none on
+                 channel 10, and the four packets of each target channel
+reinit_sweep     Four rounds. Consumers of channels 0 to 95 are stalled at both
+                 ends until at least 64 packets of 600 to 2,048 bytes are open on
+                 the wire in each direction. A is reset, the stalls are released,
+                 and B is reset 5, 50, 150 and 250 cycles (plus 0 to 3) after B's
+                 first flit of the new epoch. The link must come up, 2,000 cycles
+                 of traffic on all channels must drain, and the packet and read
+                 presented in the first cycle after B's reset must complete
+reinit_lane_loss Four rounds with the same load and a reset of A. Lane 2 of A to
+                 B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
+                 lost 0, 4, 16 and 48 cycles after B first reports the exchange
+                 state (or active). The link must come up and traffic must
+                 drain. The lane is restored before the next round
+seq_loss_exit    One retrain without a loss, then ten exits of A to B from the
+                 active state, each with one data flit lost just before it. Four
+                 exits are retrain requests on A, with the lost flit 4, 3, 2 and
+                 1 flits before A's last flit. Six exits are losses of lane 3 of
+                 A to B, made once 6 to 1 flits behind the lost one have left the
+                 lane model. The lane is then restored and A retrains back to x8
+================ ================================================================
+
+In drop_burst every redirected record meets a channel without credit, and
+because it carries SOP it cannot be taken for a tail without a packet, which
+the receive buffer discards instead of dropping. About half the flits of a
+burst carry two record ends and the rest one, so the drops arrive at about 1.5
+per cycle for the whole burst.
+
+A packet of A whose first record left A before the reset of B may be lost
+with B's receive buffer, so reinit_sweep marks those packets as optional
+before it resets B. Packets started after the reset must be delivered.
+
+After each exit of seq_loss_exit the test waits until A sends training and
+one wire delay more, and reads COUNT[2], COUNT[4], ERR_LOG and ERR_INFO of B
+before the link can resume. The flits that reached B's receive check are the
+first ones that A sent. With the flits lost at the exit before, counted the
+same way after the first retrain, COUNT[2] gives the last flit that B decided
+and the position, counted back from it, of the flit that revealed the loss.
+When some flit revealed it, B must count a sequence error. When the sequence errors
+are the only logged errors, ERR_LOG must hold SEQ_ERR with MORE one less than
+their number and ERR_INFO the sequence of the lost flit. The test fails unless
+at least one loss was revealed only by the last or second-to-last flit that B
+decided. After the resume the scoreboard requires the lost flit's records to
+be delivered exactly once.

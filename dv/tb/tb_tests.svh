@@ -821,6 +821,7 @@ endtask
 `include "tb_tests_link.svh"
 `include "tb_tests_stress.svh"
 `include "tb_tests_stats.svh"
+`include "tb_tests_rx.svh"
 
 // =============================================================================
 // Selection
@@ -876,6 +877,10 @@ initial begin
     "stats_compare":          test_stats_compare();
     "err_log_sources":        test_err_log_sources();
     "reg_after_reset":        test_reg_after_reset();
+    "drop_burst":             test_drop_burst();
+    "reinit_sweep":           test_reinit_sweep();
+    "reinit_lane_loss":       test_reinit_lane_loss();
+    "seq_loss_exit":          test_seq_loss_exit();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
