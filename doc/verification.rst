@@ -1190,3 +1190,14 @@ their number and ERR_INFO the sequence of the lost flit. The test fails unless
 at least one loss was revealed only by the last or second-to-last flit that B
 decided. After the resume the scoreboard requires the lost flit's records to
 be delivered exactly once.
+
+8.3 Results
+-----------
+
+These tests have not yet been run on this revision, so none of them is listed
+in ``dv/tests/known_issues.txt``. The behaviour they require differs from
+section 4.4 of the receive check chapter, where a loss that only one of the
+last two flits reveals is not logged, and from section 4.2 of the receive
+buffer chapter, where drops beyond 15 waiting reports are neither counted nor
+logged. drop_burst and seq_loss_exit are therefore expected to fail until
+both chapters and the design change.
