@@ -650,6 +650,11 @@ received decoder feeds every good normal frame to the checks below.
   the receiver's training frames and the start of a new epoch are held and
   applied at the start, and frames older than the last training frame are not
   used.
+- A frame belongs to the epoch in which it left ``mc_top_rx``. After a core
+  reset of ``mc_top_rx`` alone, a frame whose last edge left before the reset
+  began is applied to the current epoch, however late it reaches
+  ``mc_top_tx``, because ``mc_top_tx`` applies it there. After a core reset of
+  ``mc_top_tx`` every later frame is held.
 - NAK frames are counted with their arrival cycle.
 
 A sideband reset of ``mc_top_rx`` is also checked at its pins: sync and data
@@ -658,9 +663,10 @@ reset of ``mc_top_rx`` no frame may start after the twelfth ``sb_clk`` edge.
 Every run has a cycle limit of 2,000,000 cycles besides the watchdog of
 section 1.5.
 
-At power-up the output of every reset synchronizer of both tops is pulsed low
-and its chain cleared, so that each asynchronous reset behind a synchronizer
-sees a falling edge and leaves reset through two clock edges (section 6.3).
+Every reset input of both tops (``rst_n``, ``sb_rst_n`` and ``sb_rx_rst_n``)
+is high at time zero and falls at 100 ps, before the first clock edge, so that
+every reset flop and synchronizer sees a falling edge from its random start
+value. No internal signal is forced.
 
 6.2 Tests
 ---------
@@ -683,9 +689,27 @@ random_traffic           Lanes reversed with up to 12 words of skew and 2 % vali
                          two stalled consumers that resume after 20,000 cycles
 throughput               1,800 packets of 256 bytes on 32 bulk channels, 288 ns of
                          sideband wire, so that the wire and PHY round trip is 192
-                         cycles. Payload share over 5,000 cycles, target 92 %
+                         cycles. Payload share over 5,000 cycles, target 92 %. The
+                         other throughput tests use the same wire and target
 latency_idle             Six 64-byte latency-class packets on an idle link, targets 8
                          and 12 cycles as in build A
+latency_bulk             Three 64-byte latency-class probes on an idle link, then ten
+                         behind 3,000 packets of 256 bytes on the 32 bulk channels. The
+                         transmit latency behind bulk may exceed the idle one by at most
+                         2 cycles
+credit_after_nak         Four rounds of 8 channels with one stalled packet each. In each
+                         round an idle flit is corrupted and the consumers resume when
+                         the bad lane word enters ``mc_top_rx``, so that the freed cells
+                         meet the NAK request. No sideband wire. Exactly one NAK frame
+                         per round, and each freed cell must reach a frame at the pins
+                         of ``mc_top_tx`` within 181 cycles
+throughput_after_burst   800 packets of 256 bytes on channel 10 alone, drained, 2,500
+                         idle cycles, then the load and window of throughput
+throughput_one           1,800 packets of 256 bytes on channel 10 alone, with the window
+                         of throughput
+throughput_stalled       Channels 20 and 21 stalled at the output with 256 single-beat
+                         packets each until their held cells stop growing (at least 100
+                         each), then the load and window of throughput
 crc_stall                One data flit of a steady stream corrupted. The stall runs from
                          the bad copy at ``phy_rx_data`` of ``mc_top_rx`` to the replayed
                          copy there, against the measured round trip (lane delay plus
@@ -835,10 +859,11 @@ their first clock edge, where the assertion of seed 17 samples them. A chain
 that starts at ones keeps them, and when the input rises before the first
 clock edge, as the 288 ns wire of throughput makes it for ``sb_rx_clk``, the
 output rises at once and releases the deframer without synchronization. The
-testbench now pulses the output of every reset synchronizer of both tops low
-at 50 ps and clears its chain, as the level-sensitive clear of the real flops
-would. The revision of ``mc_sbfc_tx`` before the training body rule fails the
-same way, so neither failure comes from that change.
+revision of ``mc_sbfc_tx`` before the training body rule fails the same way,
+so neither failure comes from that change. The testbench then pulsed the
+output of every reset synchronizer of both tops low at 50 ps and cleared its
+chain by instance name. That clearing has been removed, and every reset input
+is now high at time zero and falls at 100 ps (section 6.1).
 
 Seeds 1 and 2 of sb_reset_no_retrain failed before the frame decoders of the
 testbench followed the next-sync rule of the build B chapter (section 2.2).

@@ -17,7 +17,7 @@ longint             first_zero_body_cycle = -1;
 // framer of mc_top_rx decides their body
 always @(sb_rx_clk) begin
   if (sb_rx_clk !== 1'bx) begin
-    body_watch.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
+    body_watch.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data, sb_left_ps());
     if (body_watch.frames != body_frames_seen) begin
       body_frames_seen = body_watch.frames;
       check_training_body(body_watch.last_frame);

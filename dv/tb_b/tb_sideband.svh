@@ -20,6 +20,8 @@ localparam bit [3:0] SbOneCred = 4'h2;
 localparam bit [3:0] SbTwoCred = 4'h3;
 localparam bit [3:0] SbTrain = 4'h8;
 
+localparam longint NeverPs = 64'h7FFF_FFFF_FFFF_FFFF;
+
 // =============================================================================
 // Error injection on the data wires
 // =============================================================================
@@ -98,6 +100,8 @@ class tb_sideband_monitor;
   bit                          synced;
   bit                          prev_active;
   int unsigned                 seen_epoch;
+  longint                      hold_from_ps             = 0;
+  longint                      frame_left_ps;
   bit              [ChanW-1:0] held_chan        [   $];
   bit              [CredW-1:0] held_limit       [   $];
 
@@ -122,8 +126,9 @@ class tb_sideband_monitor;
 
   // A frame of 16 edges waits with edge_index at 16 and counts only if the
   // next rising edge carries a sync. A frame cut by a reset of the framer is
-  // padded with zeros, and its CRC-8 can still match.
-  function void edge_in(bit rising, bit sync, bit [SbWires-1:0] data);
+  // padded with zeros, and its CRC-8 can still match. The caller gives the
+  // time at which the edge left mc_top_rx.
+  function void edge_in(bit rising, bit sync, bit [SbWires-1:0] data, longint left_ps);
     if (edge_index == 16) begin
       edge_index = -1;
       if (rising && sync) frame_done(bits);
@@ -143,7 +148,10 @@ class tb_sideband_monitor;
     end
     bits[4*edge_index+:4] = data;
     edge_index++;
-    if (edge_index == 16) seen_frame = 1;
+    if (edge_index == 16) begin
+      seen_frame    = 1;
+      frame_left_ps = left_ps;
+    end
   endfunction
 
   // ===========================================================================
@@ -152,6 +160,7 @@ class tb_sideband_monitor;
 
   function void frame_done(bit [63:0] frame);
     bit [3:0] frame_type = frame[3:0];
+    bit current;
     frames++;
     last_frame = frame;
     last_frame_cycle = tb_cycle;
@@ -177,15 +186,27 @@ class tb_sideband_monitor;
     if (frame[4]) nak_cycles.push_back(tb_cycle);
     if (!checking) return;
     if (frame[55]) tb_fail($sformatf("%s: reserved frame bit set in %h", name, frame));
-    process_ack(frame[14:5]);
-    if (frame_type != SbAckOnly) credit(frame[22:15], frame[34:23]);
-    if (frame_type == SbTwoCred) credit(frame[42:35], frame[54:43]);
+
+    // mc_top_tx applies a frame to its current epoch until training frames
+    // arrive. A frame that left mc_top_rx before a core reset of mc_top_rx
+    // alone can reach mc_top_tx several cycles into that reset, so it is
+    // taken by when it left rather than by when it arrived.
+    current = !mon.expect_init || frame_left_ps < hold_from_ps;
+    process_ack(frame[14:5], current);
+    if (frame_type != SbAckOnly) credit(frame[22:15], frame[34:23], current);
+    if (frame_type == SbTwoCred) credit(frame[42:35], frame[54:43], current);
   endfunction
 
-  function void credit(bit [ChanW-1:0] chan, bit [CredW-1:0] limit);
+  // Core resets as seen at the pins. A reset of mc_top_tx holds every later
+  // frame for the next epoch.
+  function void core_reset(bit at_tx, longint now_ps);
+    hold_from_ps = at_tx ? 0 : now_ps;
+  endfunction
+
+  function void credit(bit [ChanW-1:0] chan, bit [CredW-1:0] limit, bit current);
     if (!synced) return;
     credit_updates++;
-    if (mon.expect_init) begin
+    if (!current) begin
       held_chan.push_back(chan);
       held_limit.push_back(limit);
     end else begin
@@ -200,11 +221,11 @@ class tb_sideband_monitor;
     return hist_abs[cycle%4096];
   endfunction
 
-  function void process_ack(bit [SeqW-1:0] ack);
+  function void process_ack(bit [SeqW-1:0] ack, bit current);
     int unsigned back;
     longint ack_abs;
     longint bound;
-    if (!synced || !mon.active || mon.expect_init) return;
+    if (!synced || !mon.active || !current) return;
     back = (mon.next_seq - ack) % 1024;
     if (back > CFG_B.replay_window)
       tb_fail($sformatf(
@@ -243,6 +264,7 @@ class tb_sideband_monitor;
     // that arrived after the receiver's training frames
     if (mon.epoch != seen_epoch) begin
       seen_epoch    = mon.epoch;
+      hold_from_ps  = NeverPs;
       ack_valid     = 0;
       prev_next_abs = 0;
       foreach (mon.limit[c]) begin

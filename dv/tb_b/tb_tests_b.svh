@@ -193,6 +193,7 @@ endtask
 `include "tb_tests_b_list.svh"
 `include "tb_b_tests_stats.svh"
 `include "tb_b_tests_sbreset.svh"
+`include "tb_b_tests_targets.svh"
 
 // =============================================================================
 // Selection
@@ -208,26 +209,31 @@ initial begin
   sb_seen.lane_delay = 96;
   $display("test %s seed %0d", test_name, seed);
   case (test_name)
-    "bringup":             test_bringup();
-    "random_traffic":      test_random_traffic();
-    "throughput":          test_throughput();
-    "latency_idle":        test_latency_idle();
-    "crc_stall":           test_crc_stall();
-    "return_times":        test_return_times();
-    "window_full":         test_window_full();
-    "ack_crossing":        test_ack_crossing();
-    "sb_errors_no_credit": test_sb_errors_no_credit();
-    "tx_reset_held":       test_tx_reset_held();
-    "rx_sb_reset_crc":     test_rx_sb_reset_crc();
-    "reset_tx_core":       run_reset_one(0);
-    "reset_tx_sideband":   run_reset_one(1);
-    "reset_rx_core":       run_reset_one(2);
-    "reset_rx_sideband":   run_reset_one(3);
-    "stats_compare":       test_stats_compare();
-    "reg_after_reset":     test_reg_after_reset();
-    "sb_reset_no_retrain": test_sb_reset_no_retrain(0);
+    "bringup":                   test_bringup();
+    "random_traffic":            test_random_traffic();
+    "throughput":                test_throughput();
+    "latency_idle":              test_latency_idle();
+    "latency_bulk":              test_latency_bulk();
+    "credit_after_nak":          test_credit_after_nak();
+    "throughput_after_burst":    test_throughput_after_burst();
+    "throughput_one":            test_throughput_one();
+    "throughput_stalled":        test_throughput_stalled();
+    "crc_stall":                 test_crc_stall();
+    "return_times":              test_return_times();
+    "window_full":               test_window_full();
+    "ack_crossing":              test_ack_crossing();
+    "sb_errors_no_credit":       test_sb_errors_no_credit();
+    "tx_reset_held":             test_tx_reset_held();
+    "rx_sb_reset_crc":           test_rx_sb_reset_crc();
+    "reset_tx_core":             run_reset_one(0);
+    "reset_tx_sideband":         run_reset_one(1);
+    "reset_rx_core":             run_reset_one(2);
+    "reset_rx_sideband":         run_reset_one(3);
+    "stats_compare":             test_stats_compare();
+    "reg_after_reset":           test_reg_after_reset();
+    "sb_reset_no_retrain":       test_sb_reset_no_retrain(0);
     "sb_reset_no_retrain_124m9": test_sb_reset_no_retrain(1);
     "sb_reset_no_retrain_125m1": test_sb_reset_no_retrain(2);
-    default:               tb_fail($sformatf("unknown test %s", test_name));
+    default:                     tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end

@@ -102,30 +102,6 @@ endtask
 // Targets
 // =============================================================================
 
-// The wire and PHY round trip of 192 cycles is split evenly, 96 cycles of
-// lane delay and 288 ns of sideband wire
-task automatic test_throughput();
-  longint unsigned bytes_start;
-  longint start;
-  int unsigned window = 5000;
-  real ratio;
-  sb_wire_ps = 288000;
-  bring_up();
-  send_bulk(1800, 64, 32, 256);
-  cycles(3000);
-  bytes_start = env.monitor[0].user_bytes;
-  start = tb_cycle;
-  cycles(window);
-  if (env.source[0].pending_count < 32) tb_fail("offered load ran out in the window");
-  ratio = 100.0 * real'(env.monitor[0].user_bytes - bytes_start) /
-          (real'(PayBytes) * real'(tb_cycle - start));
-  sb_seen.report();
-  $display("wire: flits %0d data %0d replayed %0d idle %0d", env.monitor[0].flits,
-           env.monitor[0].data_flits, env.monitor[0].replayed_flits, env.monitor[0].idle_flits);
-  measure("throughput_b", ratio, "percent", 92.0, 0);
-  finish_test();
-endtask
-
 task automatic latency_probe(bit [7:0] chan, output longint tx_lat, output longint rx_lat);
   tb_packet p = tb_packet::make(chan, 1'b1, 64);
   env.source[0].push_urgent(p);

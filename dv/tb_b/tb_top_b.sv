@@ -199,14 +199,24 @@ module tb_top_b;
   always @(sb_error_clk) sb_flip = sb_errors.flip(sb_error_clk === 1'b1, sb_rx_sync === 1'b1);
   assign sb_rx_data = sb_wire_data ^ sb_flip;
 
+  // Time at which the edge now sampled left mc_top_rx
+  function automatic longint sb_left_ps();
+    return longint'($time) - longint'(sb_wire_ps) - longint'(SbClockDelayPs);
+  endfunction
+
   // Frames as sent and as received, sampled where mc_top_tx samples them
   always @(sb_rx_clk) begin
     if (sb_rx_clk !== 1'bx) begin
-      sb_sent.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
-      if (sb_rx_rst_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data);
+      sb_sent.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data, sb_left_ps());
+      if (sb_rx_rst_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, sb_left_ps());
       else sb_seen.edge_index = -1;
     end
   end
+
+  // Both core resets fall in the same time step when the tops are reset
+  // together, and mc_top_tx then decides
+  always @(negedge rst_n[0]) sb_seen.core_reset(1, longint'($time));
+  always @(negedge rst_n[1]) if (rst_n[0]) sb_seen.core_reset(0, longint'($time));
 
   // Sync and data stay low during a sideband reset of mc_top_rx, once the
   // reset has reached the output registers
@@ -275,67 +285,6 @@ module tb_top_b;
     sb_sent.shadow = env.monitor[1];
   endfunction
 
-  // rst_n falls before the first edge so that every asynchronous reset sees
-  // an edge from its random initial state. A reset synchronizer whose input
-  // is low from time zero gets no such edge, so its output is pulsed and its
-  // chain cleared here, as the level-sensitive clear of the real flops would
-  // do. Without it, a chain that starts at ones released its flops
-  // without a clock edge when the sideband clock started late.
-  initial begin
-    force u_tx.u_rst_sync.held_n = 1'b1;
-    force u_tx.u_sb_rst_sync.held_n = 1'b1;
-    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b1;
-    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b1;
-    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b1;
-    force u_rx.u_rst_sync.held_n = 1'b1;
-    force u_rx.u_sb_rst_sync.held_n = 1'b1;
-    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b1;
-    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b1;
-    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b1;
-    #50;
-    force u_tx.u_rst_sync.held_n = 1'b0;
-    force u_tx.u_sb_rst_sync.held_n = 1'b0;
-    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b0;
-    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b0;
-    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b0;
-    force u_rx.u_rst_sync.held_n = 1'b0;
-    force u_rx.u_sb_rst_sync.held_n = 1'b0;
-    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b0;
-    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b0;
-    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b0;
-    force u_tx.u_rst_sync.chain = '0;
-    force u_tx.u_sb_rst_sync.chain = '0;
-    force u_tx.u_sbfc_rx.u_sb_local_rst.chain = '0;
-    force u_tx.u_sbfc_rx.u_sb_cross_rst.chain = '0;
-    force u_tx.u_sbfc_rx.u_core_cross_rst.chain = '0;
-    force u_rx.u_rst_sync.chain = '0;
-    force u_rx.u_sb_rst_sync.chain = '0;
-    force u_rx.u_sbfc_tx.u_core_cross_rst.chain = '0;
-    force u_rx.u_sbfc_tx.u_sb_cross_rst.chain = '0;
-    force u_rx.u_sbfc_tx.u_sb_local_rst.chain = '0;
-    #10;
-    release u_tx.u_rst_sync.chain;
-    release u_tx.u_sb_rst_sync.chain;
-    release u_tx.u_sbfc_rx.u_sb_local_rst.chain;
-    release u_tx.u_sbfc_rx.u_sb_cross_rst.chain;
-    release u_tx.u_sbfc_rx.u_core_cross_rst.chain;
-    release u_rx.u_rst_sync.chain;
-    release u_rx.u_sb_rst_sync.chain;
-    release u_rx.u_sbfc_tx.u_core_cross_rst.chain;
-    release u_rx.u_sbfc_tx.u_sb_cross_rst.chain;
-    release u_rx.u_sbfc_tx.u_sb_local_rst.chain;
-    release u_tx.u_rst_sync.held_n;
-    release u_tx.u_sb_rst_sync.held_n;
-    release u_tx.u_sbfc_rx.u_sb_local_rst.held_n;
-    release u_tx.u_sbfc_rx.u_sb_cross_rst.held_n;
-    release u_tx.u_sbfc_rx.u_core_cross_rst.held_n;
-    release u_rx.u_rst_sync.held_n;
-    release u_rx.u_sb_rst_sync.held_n;
-    release u_rx.u_sbfc_tx.u_core_cross_rst.held_n;
-    release u_rx.u_sbfc_tx.u_sb_cross_rst.held_n;
-    release u_rx.u_sbfc_tx.u_sb_local_rst.held_n;
-  end
-
   initial begin
     join_sideband();
     for (int i = 0; i < 2; i++) begin
@@ -363,6 +312,10 @@ module tb_top_b;
     phy_rx_ready  = 1'b0;
     sb_rst_n      = 1'b1;
     sb_rx_rst_n   = 1'b1;
+
+    // Every reset starts high and falls at 100 ps, before any clock edge, so
+    // that each reset flop and synchronizer sees a falling edge from its
+    // random start value
     #100;
     for (int i = 0; i < 2; i++) rst_n[i] = 1'b0;
     sb_rst_n    = 1'b0;
