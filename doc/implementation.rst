@@ -104,7 +104,8 @@ The constraint values are listed in the table below (times in ps).
 Constraint               Value   Applies to
 ======================== ======= ==========================================
 Clock period             3000    ``clk``
-Clock uncertainty        50      ``clk``
+Clock uncertainty, setup 50      ``clk``
+Clock uncertainty, hold  10      ``clk``
 Input delay, maximum     1200    Every input except ``clk``
 Input delay, minimum     150     Every input except ``clk``
 Output delay, maximum    1200    Every output
@@ -297,6 +298,7 @@ mc_top_tx (2) 831,068   99,020  21     178.6    178.6       0 h 54    4.8
 mc_top_rx     962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
 mc_top_rx (2) 991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
 mc_top_rx (3) 993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
+mc_top_rx (4) 986,063   94,934  41     -26.2    -26.2       1 h 59    5.5
 mc_top_duplex 1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
 ============= ========= ======= ====== ======== =========== ========= =======
 
@@ -328,6 +330,19 @@ record FIFO head register of ``mc_rxbuf`` and ends at the link selector
 registers of ``mc_rxbuf_link``. Its timing step ran out of machine memory
 after the path report was written, so the endpoint counts of this run were
 not read. The machine also ran other builds, so its wall time is longer.
+
+The fourth run of ``mc_top_rx`` used the RTL of the previous release, with
+the link selector looked up in the read cycle, but before this release's
+changes to ``mc_rxbuf``, ``mc_credgen`` and ``mc_rxchk`` (``make synth
+SYN_TOP=mc_top_rx SYN_CORES=2 SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0``). It fails by 26.2 ps with a total negative
+slack of 1,546 ps. The worst path, 63 cells, starts at the read data of a
+link register file macro of ``mc_rxbuf_link`` and runs through the head
+descriptor read of ``mc_rxbuf_out`` and the placement plans of
+``mc_rxbuf_place`` into the head registers of ``mc_rxbuf_out``. No other unit
+appears among the worst paths, and the sideband clock meets with 373.9 ps.
+The machine ran several testbench builds at the same time, so the wall time
+is longer than the run needs.
 
 ``mc_top_duplex`` was synthesized whole once, from the same RTL as the third
 run of ``mc_top_rx`` (``make synth SYN_TOP=mc_top_duplex SYN_CORES=2

@@ -679,7 +679,10 @@ section 1.5.
 Every reset input of both tops (``rst_n``, ``sb_rst_n`` and ``sb_rx_rst_n``)
 is high at time zero and falls at 100 ps, before the first clock edge, so that
 every reset flop and synchronizer sees a falling edge from its random start
-value. No internal signal is forced.
+value. A synchronizer whose input comes from another synchronizer still sees
+no falling input, so the testbench also pulses the output of every reset
+synchronizer of both tops low at 50 ps and clears its chain by instance name
+(section 6.3).
 
 6.2 Tests
 ---------
@@ -875,8 +878,9 @@ output rises at once and releases the deframer without synchronization. The
 revision of ``mc_sbfc_tx`` before the training body rule fails the same way,
 so neither failure comes from that change. The testbench then pulsed the
 output of every reset synchronizer of both tops low at 50 ps and cleared its
-chain by instance name. That clearing has been removed, and every reset input
-is now high at time zero and falls at 100 ps (section 6.1).
+chain by instance name. A run with that clearing removed and every reset input
+falling at 100 ps failed throughput on seed 11 with ``a_write_gray_step`` of
+the frame FIFO of ``mc_sbfc_rx`` at 290 ns, so the clearing was kept.
 
 Seeds 1 and 2 of sb_reset_no_retrain failed before the frame decoders of the
 testbench followed the next-sync rule of the build B chapter (section 2.2).

@@ -17,6 +17,9 @@ task automatic test_latency_bulk();
   longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0, bulk_start;
   longint unsigned bulk_bytes;
   bring_up();
+
+  // The first limits of the high channels come with the calendar sweep
+  cycles(3000);
   for (int k = 0; k < 3; k++) begin
     latency_probe(8'd200, tx_lat, rx_lat);
     if (tx_lat > idle_max) idle_max = tx_lat;
@@ -38,6 +41,7 @@ task automatic test_latency_bulk();
   $display("bulk load during the probes: %0.1f %% of payload",
            100.0 * real'(env.monitor[0].user_bytes - bulk_bytes) /
            (real'(PayBytes) * real'(tb_cycle - bulk_start)));
+  if (idle_max > 8) tb_fail($sformatf("idle latency %0d cycles is no baseline", idle_max));
   measure("b_latency_extra_behind_bulk", real'(bulk_max - idle_max), "cycles", 2.0, 1);
   finish_test();
 endtask

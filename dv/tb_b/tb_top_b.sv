@@ -285,6 +285,67 @@ module tb_top_b;
     sb_sent.shadow = env.monitor[1];
   endfunction
 
+  // rst_n falls before the first edge so that every asynchronous reset sees
+  // an edge from its random initial state. A reset synchronizer whose input
+  // is low from time zero gets no such edge, so its output is pulsed and its
+  // chain cleared here, as the level-sensitive clear of the real flops would
+  // do. Without it, a chain that starts at ones released its flops
+  // without a clock edge when the sideband clock started late.
+  initial begin
+    force u_tx.u_rst_sync.held_n = 1'b1;
+    force u_tx.u_sb_rst_sync.held_n = 1'b1;
+    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b1;
+    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b1;
+    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b1;
+    force u_rx.u_rst_sync.held_n = 1'b1;
+    force u_rx.u_sb_rst_sync.held_n = 1'b1;
+    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b1;
+    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b1;
+    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b1;
+    #50;
+    force u_tx.u_rst_sync.held_n = 1'b0;
+    force u_tx.u_sb_rst_sync.held_n = 1'b0;
+    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b0;
+    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b0;
+    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b0;
+    force u_rx.u_rst_sync.held_n = 1'b0;
+    force u_rx.u_sb_rst_sync.held_n = 1'b0;
+    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b0;
+    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b0;
+    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b0;
+    force u_tx.u_rst_sync.chain = '0;
+    force u_tx.u_sb_rst_sync.chain = '0;
+    force u_tx.u_sbfc_rx.u_sb_local_rst.chain = '0;
+    force u_tx.u_sbfc_rx.u_sb_cross_rst.chain = '0;
+    force u_tx.u_sbfc_rx.u_core_cross_rst.chain = '0;
+    force u_rx.u_rst_sync.chain = '0;
+    force u_rx.u_sb_rst_sync.chain = '0;
+    force u_rx.u_sbfc_tx.u_core_cross_rst.chain = '0;
+    force u_rx.u_sbfc_tx.u_sb_cross_rst.chain = '0;
+    force u_rx.u_sbfc_tx.u_sb_local_rst.chain = '0;
+    #10;
+    release u_tx.u_rst_sync.chain;
+    release u_tx.u_sb_rst_sync.chain;
+    release u_tx.u_sbfc_rx.u_sb_local_rst.chain;
+    release u_tx.u_sbfc_rx.u_sb_cross_rst.chain;
+    release u_tx.u_sbfc_rx.u_core_cross_rst.chain;
+    release u_rx.u_rst_sync.chain;
+    release u_rx.u_sb_rst_sync.chain;
+    release u_rx.u_sbfc_tx.u_core_cross_rst.chain;
+    release u_rx.u_sbfc_tx.u_sb_cross_rst.chain;
+    release u_rx.u_sbfc_tx.u_sb_local_rst.chain;
+    release u_tx.u_rst_sync.held_n;
+    release u_tx.u_sb_rst_sync.held_n;
+    release u_tx.u_sbfc_rx.u_sb_local_rst.held_n;
+    release u_tx.u_sbfc_rx.u_sb_cross_rst.held_n;
+    release u_tx.u_sbfc_rx.u_core_cross_rst.held_n;
+    release u_rx.u_rst_sync.held_n;
+    release u_rx.u_sb_rst_sync.held_n;
+    release u_rx.u_sbfc_tx.u_core_cross_rst.held_n;
+    release u_rx.u_sbfc_tx.u_sb_cross_rst.held_n;
+    release u_rx.u_sbfc_tx.u_sb_local_rst.held_n;
+  end
+
   initial begin
     join_sideband();
     for (int i = 0; i < 2; i++) begin

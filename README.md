@@ -109,14 +109,14 @@ as the Build B chapter of the specification defines it.
 |---|---|---|---|---|---|
 | TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 | top.latency_idle | 8 | top_b.latency_idle |
 | First lane word to TLAST, same packet, zero skew | 12 cycles | 12 | top.latency_idle | 12 | top_b.latency_idle |
-| Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | not measured | |
+| Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | BLAT | top_b.latency_bulk |
 | Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
-| Same, right after a NAK | 12 cycles | 5 | top.credit_return | not measured | |
+| Same, right after a NAK | 12 cycles | 5 | top.credit_return | 133 at the sideband pins (bound 181) | top_b.credit_after_nak |
 | Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 158 (target 189) | top_b.crc_stall |
 | Payload, 256-byte packets, 32 bulk channels, each way | 92% | 94.1% | top.throughput | 94.1% | top_b.throughput |
-| Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | | |
-| Same, one channel alone | 92% | 94.1% | top.throughput_one | | |
-| Same, two stalled consumers holding about 345 cells each | 92% | 94.0% | top.throughput_stalled | | |
+| Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | 94.1% | top_b.throughput_after_burst |
+| Same, one channel alone | 92% | 94.1% | top.throughput_one | 94.1% | top_b.throughput_one |
+| Same, two stalled consumers holding about 345 cells each | 92% | 94.0% | top.throughput_stalled | 64.5% (missed) | top_b.throughput_stalled |
 
 Degraded widths are measured without a target (the requirements state x8
 targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
@@ -131,40 +131,45 @@ Synthesis on ASAP7 at the slow corner before placement (`make synth
 SYN_TOP=<module>`, per-module ABC for the large units and the tops) gave
 positive slack at 333 MHz for the whole of mc_top_tx (+178.6 ps, 831,068
 cells) and for the units mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx,
-mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_credgen, mc_stats and
-mc_csr. mc_top_rx fails by 485.3 ps, in mc_rxbuf alone, with the mc_rxbuf
-revision before the latest. mc_txbuf and mc_sched fail on their own only on paths from input ports, which start at registers of
-other units at the top. Unit layout (`make pnr SYN_TOP=mc_crc32
-SYN_UNIT=pack`) routes mc_crc32 with no DRC violation and positive setup
-and hold slack. The Implementation Notes have the figures and the revision
-each run used.
+mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_stats and mc_csr. The
+latest whole run of mc_top_rx (986,063 cells, RTL of the previous release)
+fails by 26.2 ps, in mc_rxbuf alone. mc_txbuf and mc_sched fail on their own
+only on paths from input ports, which start at registers of other units at
+the top. Unit layout (`make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc`) routes
+mc_sbfc_rx with no DRC violation or unrouted net, +1,467.1 ps of setup slack
+at the slow corner and +18.0 ps of hold slack at the fast corner, and
+mc_crc32 routed with the earlier constraints. The Implementation Notes have
+the figures and the revision each run used.
 
 ## Known issues
 
 - Timing closure at 333 MHz is not shown for the whole design. The latest
-  whole-top run of mc_top_rx fails by 485.3 ps, from the record FIFO head of
-  mc_rxbuf into its link selector registers, and used an earlier mc_rxbuf
-  revision. With the latest revision mc_rxbuf on its own fails by 114.2 ps
-  register to register, from the grant channel register of its output
-  arbiter through the head descriptor read and the placement plans into the
-  head registers, and by 199.7 ps from its avail_ge1 port to its event
-  outputs. mc_credgen meets with only 30.3 ps before placement. The one
-  whole run of mc_top_duplex (1,709,734 cells, same mc_rxbuf revision as the
-  mc_top_rx run) fails by 561.8 ps on the same mc_rxbuf path.
-- Layout (`make pnr`) has been run on three units only. mc_crc32 routes and
-  meets setup and hold. mc_lane_tx and mc_sbfc_rx stop in clock tree
-  synthesis, where hold repair reaches the flow's buffer limit, because the
-  constraints apply the clock uncertainty (50 ps core, 100 ps sideband) to
-  hold checks and many paths run from flip-flop to flip-flop with no logic.
+  whole-top run of mc_top_rx, on the RTL of the previous release, fails by
+  26.2 ps from a link register file of mc_rxbuf through the head descriptor
+  read and the placement plans into the head registers. This release
+  registers the credit bits at the input of mc_rxbuf, looks up the head
+  flags of each candidate by its registered channel, and reads the credit
+  state of mc_credgen a cycle ahead, but none of these changes has been
+  synthesized. The one whole run of mc_top_duplex (1,709,734 cells, an older
+  mc_rxbuf) fails by 561.8 ps on an mc_rxbuf path. The implementation budget
+  of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not met
+  (mc_credgen 443,075, mc_txbuf 367,780, mc_rxbuf 315,197 in their last runs).
+- Layout (`make pnr`) has closed on mc_sbfc_rx, and on mc_crc32 with the
+  earlier constraints. mc_lane_tx passes clock tree synthesis and global
+  routing with the separate hold uncertainty, but its detailed routing did
+  not finish in the time of the run. Units over about 60,000 cells and the
+  tops need a reduced configuration or grouping before they can be laid out.
 - The gate-level check from X (`make gatex`) has been run on unit netlists
   only. mc_sbfc_tx, mc_sbfc_rx, mc_pack and mc_csr leave reset with every
   control output known. The Icarus compile of the mc_top_rx netlist (993,364
   cells) ran out of memory at 7.2 GiB, and no whole top has been checked
   (Implementation Notes, section 4.4).
-- A flit lost just before the link leaves the active state, and revealed
-  only by one of the last two flits in the receive check's pipeline, is not
-  logged as a sequence error, because those flits are dropped without an
-  event. Replay after the retrain still recovers it (Receive check chapter).
+- The credit check of mc_rxbuf uses credit bits registered at its input.
+  A record from a peer that overruns its credit is stored instead of dropped
+  in two cases: a record that would need a third or fourth credit of its
+  channel in two cycles, and a record right behind a release record of its
+  channel. Records sent within credit are checked exactly (Receive Buffer
+  chapter, section 6.4).
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
@@ -188,16 +193,25 @@ each run used.
   frame is chosen, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
-- reset_rx_core fails on seeds 112 to 115 because of the testbench. The
-  sideband monitor holds the credits of the last frame sent before a core
-  reset of mc_top_rx for the next epoch when that frame reaches mc_top_tx
-  after the reset began, while mc_top_tx rightly applies them, so the wire
-  check reports a record sent without credit (Top-Level Testbench chapter,
-  section 6.3).
+- top_b.reset_rx_core fails on seed 114. The sideband monitor now counts a
+  frame that left mc_top_rx before its core reset in the old epoch, which
+  made seeds 112, 113 and 115 pass, but on seed 114 the wire check still
+  reports one record sent with no credit left just after the reset. The
+  cause has not been found.
+- In build B, 32 bulk channels reach 64.5% of payload capacity while two
+  stalled consumers hold about 345 cells each, against the 92% target
+  (top_b.throughput_stalled). Build A reaches 94.0% in the same test. The
+  cause has not been found.
+- The top-level tests of a second initialization during the receive
+  buffer's sweep (top.reinit_sweep, top.reinit_lane_loss) fail their own
+  stimulus check. They do not open the 64 packets they need before the first
+  reset, so the hold of the second initialization is exercised by unit.rxbuf
+  alone.
 - The simulation model of mc_sync_reset does not clear its chain when its
   input is low from time zero. The build B testbench pulses the output and
   clears the chain of each reset synchronizer by name at 50 ps, so it depends
-  on those instance names.
+  on those instance names. A run without the clearing failed
+  top_b.throughput on seed 11 with an assertion of the sideband frame FIFO.
 - CI takes 12,830 s of CPU time (54 minutes on 8 cores, Top-Level Testbench
   chapter, section 4.3). On a 2-core machine that is about 107 minutes, close
   to the 120-minute limit of CI and over the half hour the requirements aim
