@@ -440,38 +440,41 @@ Coverage builds split generated functions at 2,000 statements
 that holds it within an hour.
 
 ``make coverage`` runs in CI in place of ``make test``, on the same list with
-the same pass rules. On this release's RTL it summed 171 passing runs and met
-the target: 2,271 of 2,284 lines (99.4%), 1,076 of 1,086 branches (99.1%) and
-22 of 22 cover points. Section 4.3 gives its run time. The table below lists
+the same pass rules. On this release's RTL it summed 181 passing runs, left
+out the seven failing runs that section 6.3 and the known-issues list name,
+and met the target: 2,339 of 2,351 lines (99.5%), 1,109 of 1,122 branches
+(98.8%) and 22 of 22 cover points. Section 4.3 gives its run time. The table below lists
 the files under 100% in either figure.
 
 ==================== ============= ============= ======================
 File                 Lines         Branches      Missed at line
 ==================== ============= ============= ======================
+mc_credgen_read      8/8           1/2           31
+mc_credgen_slot      112/112       43/44         221
+mc_csr_events        73/73         27/28         204
 mc_link_phy_tx       8/8           1/2           108
-mc_rxbuf             165/166       56/56         677
 mc_rxbuf_parse       73/75         36/36         239, 240
-mc_rxbuf_place       140/140       53/54         403
-mc_rxchk             39/40         17/18         161, 166
+mc_rxbuf_place       159/159       53/54         438
+mc_rxchk             49/50         21/22         171, 176
 mc_sched_bank        37/37         21/24         151, 152, 154
 mc_train_disc        40/44         27/28         202 to 205, 212
-mc_train_fsm         42/47         31/32         157, 162 to 166
+mc_train_fsm         43/48         31/32         163, 168 to 172
 mc_txbuf_quota       80/80         31/32         368
 mc_txcred            124/124       49/50         408
-49 further files     1,523/1,523   754/754
-Total                2,271/2,284   1,076/1,086
+48 further files     1,533/1,533   768/768      
+Total                2,339/2,351   1,109/1,122  
 ==================== ============= ============= ======================
 
 The missed arms fall into three groups. First, link disable and the attempt
 time-out of ``mc_train_fsm``, the alignment retry of ``mc_train_disc``, the
-NAK timer of ``mc_rxchk``, the saturation of the drop count in ``mc_rxbuf``
-and a partial record in the first slot of ``mc_rxbuf_parse`` are reached by
-no test. Second, ``mc_sched_bank.sv`` 151, 152 and 154,
+NAK timer of ``mc_rxchk``, the saturation of the link counters in
+``mc_csr_events`` and a partial record in the first slot of
+``mc_rxbuf_parse`` are reached by no test. Second, ``mc_sched_bank.sv`` 151, 152 and 154,
 ``mc_txcred.sv`` 408 and ``mc_txbuf_quota.sv`` 368 are invariant checks for
 an assertion, reached only by a design fault. They are not excluded, because
 an exclusion that a faulty design hits would fail the report with a less
-useful message. Third, the arms of ``mc_link_phy_tx`` and ``mc_rxbuf_place``
-have not been judged.
+useful message. Third, the arms of ``mc_link_phy_tx``, ``mc_rxbuf_place``,
+``mc_credgen_read`` and ``mc_credgen_slot`` have not been judged.
 
 Two branches of ``mc_pack_queue.sv`` are excluded, because the head view's
 guard for a queue shallower than three entries cannot fail at the configured
@@ -562,10 +565,15 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-No complete run has been timed with the changes above. They were measured
-one at a time on an 8-core machine with a load average of 15 to 28 from
-other jobs, so the wall times below are several times those of an idle
-machine. The table below lists them.
+A run of the same steps on a fresh clone of this release's RTL took 28.5
+minutes on the 8-core machine, which also ran two unit syntheses at low
+priority and one testbench build. ``make lint`` and ``make coverage``
+took 17.2 minutes and 7,308 s of CPU time, and ``make elab``, ``make
+mutants`` and ``make formal`` took 11.3 minutes and 2,258 s. The run did not
+install packages and its coverage step failed on tests that are now listed
+as known issues, so the later steps were started by hand on the same tree.
+The earlier measurements, taken one at a time under a load average of 15 to
+28, are listed in the table below.
 
 ========================================= ===================================================
 Measurement                               Result
@@ -577,9 +585,9 @@ credgen coverage build in two groups      Not done after 26 min (62 MB of C++)
 Generated files of two credgen mutants    75 of 80 equal
 ========================================= ===================================================
 
-Reaching 30 minutes on 8 cores and 75 minutes on 2 cores, that is at most
-about 9,000 s of CPU time, is listed as a known issue until a complete run
-has been timed.
+The 9,566 s of CPU time give about 80 minutes on a 2-core machine, which
+misses the aim of 75 minutes. No run on 2 cores has been timed, and the
+figure is listed as a known issue.
 
 5. Limits of the Testbench
 ==========================

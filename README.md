@@ -123,8 +123,8 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 171 passing runs) is 99.4% of
-the RTL's lines and 99.1% of its branches, with every one of the 22 cover
+Coverage of the whole suite (`make coverage`, 181 passing runs) is 99.5% of
+the RTL's lines and 98.8% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
@@ -212,10 +212,10 @@ the figures and the revision each run used.
   clears the chain of each reset synchronizer by name at 50 ps, so it depends
   on those instance names. A run without the clearing failed
   top_b.throughput on seed 11 with an assertion of the sideband frame FIFO.
-- CI takes 12,830 s of CPU time (54 minutes on 8 cores, Top-Level Testbench
-  chapter, section 4.3). On a 2-core machine that is about 107 minutes, close
-  to the 120-minute limit of CI and over the half hour the requirements aim
-  at.
+- The CI steps took 28.5 minutes and 9,566 s of CPU time on 8 cores
+  (Top-Level Testbench chapter, section 4.3). By CPU time a 2-core machine
+  needs about 80 minutes, over the 75 minutes aimed at, and no 2-core run
+  has been timed.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
