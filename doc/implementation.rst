@@ -156,7 +156,16 @@ cell outputs along a path, less the launching flip-flop.
 4. Results
 ==========
 
+The architecture sets an implementation budget for ``make synth`` at the
+slow corner: under 1,200,000 cells for ``mc_top_duplex``, and no unit over
+250,000 cells. Register-to-register paths should keep 300 ps of slack before
+placement, because wires take part of it after placement.
+
 The results of every unit synthesized so far are listed in the table below.
+The rows of ``mc_credgen`` and ``mc_rxbuf`` are for their revisions before
+this release. The read-ahead credit state of ``mc_credgen`` and the
+registered credit bits and per-source head flags of ``mc_rxbuf`` have not
+been synthesized.
 Slack is the worst setup slack at the slow corner, over all endpoints
 including ports. Internal slack is the worst register-to-register slack.
 Cells include flip-flops and macros.
