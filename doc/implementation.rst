@@ -162,10 +162,8 @@ slow corner: under 1,200,000 cells for ``mc_top_duplex``, and no unit over
 placement, because wires take part of it after placement.
 
 The results of every unit synthesized so far are listed in the table below.
-The rows of ``mc_credgen`` and ``mc_rxbuf`` are for their revisions before
-this release. The read-ahead credit state of ``mc_credgen`` and the
-registered credit bits and per-source head flags of ``mc_rxbuf`` have not
-been synthesized.
+The rows of ``mc_credgen`` and ``mc_rxbuf`` marked (2) are for this
+release, the others for the revisions before it.
 Slack is the worst setup slack at the slow corner, over all endpoints
 including ports. Internal slack is the worst register-to-register slack.
 Cells include flip-flops and macros.
@@ -183,9 +181,11 @@ mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228
 mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
 mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
 mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
+mc_credgen (2)   ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        357,017  28,837 -83.0    -83.0
 mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            225,830  19,369 -369.1   646.4
 mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            367,780  52,379 -249.9   653.8
 mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            315,197  28,297 -199.7   -114.2
+mc_rxbuf (2)     ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            328,195  28,704 -57.7    428.2
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
@@ -196,6 +196,18 @@ module on its own. Flat ABC mapping of these units did not finish within 40
 minutes. ``mc_csr`` includes ``mc_stats``, and both carry the statistics RAM
 macro (2,751.9 um2 of their areas of 21,467 and 20,476 um2). ``mc_txbuf`` holds
 16 register file macros in 69,585 um2.
+
+The runs of this release (2) took 61 minutes at a 2.1 GB peak for
+``mc_rxbuf`` and 44 minutes at 2.5 GB for ``mc_credgen``, with one core each
+on a machine that also ran CI. In ``mc_rxbuf`` every register-to-register
+path now meets with 428.2 ps, and the worst path, -57.7 ps (40 cells), runs
+from the grant channel register of ``mc_rxbuf_arb`` to the ``evt`` output,
+which is charged the 1,200 ps output budget. The path from ``avail_ge1`` to
+``evt`` is gone. ``mc_credgen`` moved its arithmetic to the event slots and
+lost 86,058 cells, but it now fails by 83.0 ps register to register (59
+cells, total negative slack 17,458 ps), from a register of the update stage
+of ``mc_credgen_state`` into the ``avail_ge1`` registers of the banks, where
+the earlier revision met with 30.3 ps.
 
 Every register-to-register path in the table meets 3,000 ps at the slow
 corner except in ``mc_rxbuf``. A unit measured on its own charges a path from

@@ -565,7 +565,10 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-A run of the same steps on a fresh clone of this release's RTL took 28.5
+A complete run of ``bash .ci/run`` on a fresh clone of this release with an
+empty home folder took 27.9 minutes and 9,570 s of CPU time on the 8-core
+machine, which also ran two unit syntheses at low priority, and passed every
+step. An earlier run of the same steps on this release's RTL took 28.5
 minutes on the 8-core machine, which also ran two unit syntheses at low
 priority and one testbench build. ``make lint`` and ``make coverage``
 took 17.2 minutes and 7,308 s of CPU time, and ``make elab``, ``make
@@ -585,7 +588,7 @@ credgen coverage build in two groups      Not done after 26 min (62 MB of C++)
 Generated files of two credgen mutants    75 of 80 equal
 ========================================= ===================================================
 
-The 9,566 s of CPU time give about 80 minutes on a 2-core machine, which
+The 9,570 s of CPU time give about 80 minutes on a 2-core machine, which
 misses the aim of 75 minutes. No run on 2 cores has been timed, and the
 figure is listed as a known issue.
 

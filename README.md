@@ -131,7 +131,8 @@ Synthesis on ASAP7 at the slow corner before placement (`make synth
 SYN_TOP=<module>`, per-module ABC for the large units and the tops) gave
 positive slack at 333 MHz for the whole of mc_top_tx (+178.6 ps, 831,068
 cells) and for the units mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx,
-mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_stats and mc_csr. The
+mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_stats and mc_csr, and
+every register-to-register path of mc_rxbuf (+428.2 ps). The
 latest whole run of mc_top_rx (986,063 cells, RTL of the previous release)
 fails by 26.2 ps, in mc_rxbuf alone. mc_txbuf and mc_sched fail on their own
 only on paths from input ports, which start at registers of other units at
@@ -146,14 +147,15 @@ the figures and the revision each run used.
 - Timing closure at 333 MHz is not shown for the whole design. The latest
   whole-top run of mc_top_rx, on the RTL of the previous release, fails by
   26.2 ps from a link register file of mc_rxbuf through the head descriptor
-  read and the placement plans into the head registers. This release
-  registers the credit bits at the input of mc_rxbuf, looks up the head
-  flags of each candidate by its registered channel, and reads the credit
-  state of mc_credgen a cycle ahead, but none of these changes has been
-  synthesized. The one whole run of mc_top_duplex (1,709,734 cells, an older
+  read and the placement plans into the head registers. This release's
+  mc_rxbuf on its own meets with 428.2 ps register to register but misses by
+  57.7 ps from its grant channel register to its evt output, and this
+  release's mc_credgen (357,017 cells) fails by 83.0 ps from its update
+  stage into its avail_ge1 registers. Neither has been synthesized in a
+  whole top. The one whole run of mc_top_duplex (1,709,734 cells, an older
   mc_rxbuf) fails by 561.8 ps on an mc_rxbuf path. The implementation budget
   of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not met
-  (mc_credgen 443,075, mc_txbuf 367,780, mc_rxbuf 315,197 in their last runs).
+  (mc_credgen 357,017, mc_txbuf 367,780, mc_rxbuf 328,195 in their last runs).
 - Layout (`make pnr`) has closed on mc_sbfc_rx, and on mc_crc32 with the
   earlier constraints. mc_lane_tx passes clock tree synthesis and global
   routing with the separate hold uncertainty, but its detailed routing did
@@ -212,7 +214,7 @@ the figures and the revision each run used.
   clears the chain of each reset synchronizer by name at 50 ps, so it depends
   on those instance names. A run without the clearing failed
   top_b.throughput on seed 11 with an assertion of the sideband frame FIFO.
-- The CI steps took 28.5 minutes and 9,566 s of CPU time on 8 cores
+- bash .ci/run took 27.9 minutes and 9,570 s of CPU time on 8 cores
   (Top-Level Testbench chapter, section 4.3). By CPU time a 2-core machine
   needs about 80 minutes, over the 75 minutes aimed at, and no 2-core run
   has been timed.
