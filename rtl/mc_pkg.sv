@@ -68,6 +68,27 @@ package mc_pkg;
       sideband:          1
   };
 
+  // Reduced size for layout and gate-level runs. Channel numbers keep their
+  // link width, so traffic must stay on channels below 16.
+  localparam mc_cfg_t CFG_REDUCED = '{
+      channels:          16,
+      cred_bits:         12,
+      seq_bits:          10,
+      replay_entries:    256,
+      replay_window:     256,
+      tx_cells:          128,
+      tx_banks:          8,
+      rx_cells:          256,
+      rx_banks:          8,
+      pack_queue_depth:  8,
+      rx_rec_fifo_depth: 8,
+      lanes:             8,
+      deskew_words:      16,
+      marker_interval:   4096,
+      tx_resv_cells:     2,
+      sideband:          0
+  };
+
   // Reduced size for the proofs of mc_txcred and mc_replay
   localparam mc_cfg_t CFG_FORMAL = '{
       channels:          4,
