@@ -267,6 +267,14 @@ A packet whose head was sent before ``link.init`` loses its tail. The receiver
 discards records that arrive with no open packet and without SOP and returns
 their credit.
 
+mc_rxbuf aborts the open packets one channel per cycle, so its sweep can take
+up to 256 cycles after ``link.init``. A second initialization can be owed in
+that time, for example when the peer is reset again or a lane is lost during
+the handshake. A side that has initialized therefore does not go active while
+the sweep of its previous initialization is still running. It keeps
+exchanging words and goes active in the first cycle in which the handshake is
+complete and the sweep is done. A round that ends in a resume is never held.
+
 7. Bounds
 =========
 

@@ -34,10 +34,9 @@ module mc_link_phy_rx
     output logic         sb_train_en,
     output mc_sb_train_t sb_train,
 
-    // Protocol state and link control. The hold defaults to low for a
-    // receiving end without a receive buffer.
+    // Protocol state and link control
     input  mc_seq_t                     exp_seq,
-    input  logic                        init_hold = 1'b0,
+    input  logic                        init_hold,
     output mc_link_ctl_t                link,
     output mc_status_t                  status,
     output logic                        marker_err_evt,

@@ -127,7 +127,8 @@ module mc_link_phy_tx
           peer_run_full: frame_run == FramesW'(PeerFrames)
       };
 
-  // This end receives no lanes, so rx_lanes and exp are sent as zero
+  // This end receives no lanes and holds no receive buffer, so rx_lanes,
+  // exp and init_hold are sent as zero
   mc_train_fsm u_fsm (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -137,6 +138,7 @@ module mc_link_phy_tx
       .clear_found  (1'b1),
       .retrain_cause(retrain_req || (msg_valid && !msg_benign)),
       .align_err    (1'b0),
+      .init_hold    (1'b0),
       .peer_width_ok(peer_width_ok),
       .peer_exp_now (peer_exp_now),
       .tx_width_next(tx_width_next),

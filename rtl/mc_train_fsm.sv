@@ -34,9 +34,8 @@ module mc_train_fsm
     input mc_seq_t             exp_seq,
     input logic    [Lanes-1:0] rx_lanes,
 
-    // Receive buffer sweep of the last initialization. An end without a
-    // receive buffer leaves it unconnected.
-    input logic init_hold = 1'b0,
+    // Receive buffer sweep of the last initialization
+    input logic init_hold,
 
     // State
     output mc_train_view_t view,

@@ -51,6 +51,7 @@ module tb_trainb_rx_end
       .phy_rx_valid  (phy_rx_valid),
       .phy_rx_lock   (phy_rx_lock),
       .phy_rx_ready  (1'b1),
+      .init_hold     (1'b0),
       .rx_flit_valid (rx_flit_valid),
       .rx_flit       (rx_flit),
       .sb_train_en   (sb_train_en),
