@@ -161,8 +161,13 @@ coverage_report:
 # Mutants: one-line RTL faults of dv/mutants/mutants.tsv against unit tests
 # -----------------------------------------------------------------------------
 
+# Two mutants at least run at once, because one mutant alone leaves a core
+# idle while it is verilated and while its seeds run. The mutant builds are
+# kept out of the jobserver of a parallel make, whose slots they would wait on.
+MUTANT_JOBS := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 2 )))
+
 mutants:
-	dv/mutants/run.sh $(BUILD) $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+	MAKEFLAGS= dv/mutants/run.sh $(BUILD) $(MUTANT_JOBS)
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at reduced size, dv/formal/*.sby
