@@ -67,8 +67,35 @@ run_one() {
   echo $((SECONDS - start)) > "$log.time"
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then echo 1 > "$log.ok"; else echo 0 > "$log.ok"; fi
 }
-export -f run_one
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$list"
+# A run starts as soon as its testbench is built, so a slow build holds back
+# only its own runs. Runs keep list order among those that can start.
+testbench_ready() {
+  [ -z "${BUILDS_DONE:-}" ] || [ -e "$(dirname "$1")/ready" ] || [ -e "$BUILDS_DONE" ]
+}
+mapfile -t pending < "$list"
+while [ ${#pending[@]} -gt 0 ]; do
+  if [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; then
+    wait -n
+    continue
+  fi
+  pick=-1
+  for i in "${!pending[@]}"; do
+    read -r _ exe _ <<< "${pending[$i]}"
+    if testbench_ready "$exe"; then
+      pick=$i
+      break
+    fi
+  done
+  if [ $pick -lt 0 ]; then
+    sleep 2
+    continue
+  fi
+  # shellcheck disable=SC2086
+  run_one ${pending[$pick]} &
+  unset "pending[$pick]"
+  pending=("${pending[@]}")
+done
+wait
 
 passed=0
 failed=0
