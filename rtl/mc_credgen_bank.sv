@@ -45,10 +45,6 @@ module mc_credgen_bank
   typedef logic [CW-1:0] count_t;
   typedef logic [CW-2:0] half_t;
 
-  function automatic logic [1:0] at_least(count_t value);
-    return {!value[CW-1] && (value[CW-2:1] != '0), !value[CW-1] && (value != '0)};
-  endfunction
-
   // ===========================================================================
   // Channels
   // ===========================================================================

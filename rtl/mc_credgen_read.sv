@@ -22,8 +22,8 @@ module mc_credgen_read #(
   logic [Groups-1:0][Width-1:0] group_data;
 
   always_comb begin
-    group_hit = Groups'(1) << index[IndexW-1:LowW];
-    entry_hit = GroupW'(1) << index[LowW-1:0];
+    for (int g = 0; g < Groups; g++) group_hit[g] = index[IndexW-1:LowW] == HighW'(g);
+    for (int e = 0; e < GroupW; e++) entry_hit[e] = index[LowW-1:0] == LowW'(e);
 
     for (int g = 0; g < Groups; g++) begin
       group_data[g] = '0;

@@ -8,10 +8,12 @@ module mc_credgen_rule
     parameter  mc_cfg_t     CFG   = CFG_A,
     localparam int unsigned CW    = CFG.cred_bits,
     localparam int unsigned PoolW = $clog2(CFG.rx_cells + 1),
-    localparam int unsigned RelW  = 6,
-    localparam int unsigned StepW = RelW + 3
+    localparam int unsigned RelW  = 6
 ) (
     // Registers of the channel
+    input  logic [   CW-1:0] limit,
+    input  logic [   CW-1:0] unused,
+    input  logic [   CW-1:0] room,
     input  logic [   CW-1:0] window,
     input  logic [   CW-1:0] borrow,
     input  logic [   CW-1:0] cap,
@@ -31,9 +33,9 @@ module mc_credgen_rule
     input  logic [ RelW-1:0] rel_count,
     input  logic             adj,
     // Results
-    output logic [StepW-1:0] limit_step,
-    output logic [StepW-1:0] unused_step,
-    output logic [StepW-1:0] room_step,
+    output logic [   CW-1:0] limit_next,
+    output logic [   CW-1:0] unused_next,
+    output logic [   CW-1:0] room_next,
     output logic [   CW-1:0] window_next,
     output logic [   CW-1:0] borrow_next,
     output logic [      1:0] grown,
@@ -48,6 +50,8 @@ module mc_credgen_rule
   localparam int unsigned WideW = CW + 1;
   localparam int unsigned WindowMax = (1 << (CW - 1)) - 1;
   localparam int unsigned SmallW = RelW + 1;
+  localparam int unsigned StepW = RelW + 3;
+  localparam int unsigned Outcomes = 5;
 
   typedef logic [WideW-1:0] wide_t;
   typedef logic signed [StepW-1:0] delta_t;
@@ -93,37 +97,84 @@ module mc_credgen_rule
   logic shrink1;
 
   always_comb begin
-    shrink0  = fr0 && (grown == '0) && above1;
-    shrink1  = fr1 && (grown == '0) && (shrink0 ? above2 : above1);
+    shrink0  = fr0 && !grow0 && !grow1 && above1;
+    shrink1  = fr1 && !grow0 && !grow1 && (shrink0 ? above2 : above1);
     returned = 2'(shrink0) + 2'(shrink1);
   end
 
   // ===========================================================================
-  // Release
+  // Outcomes
   // ===========================================================================
 
-  // B less than 64 is the only case where B can limit the fall, so the
-  // minimum is taken on the low bits.
-  logic [  RelW-1:0] count;
-  logic              borrow_big;
-  logic [SmallW-1:0] borrow_left;
+  // Growth and return leave five outcomes, a net change of T from -2 to +2.
+  // The release fall, the reservation step and the move of the registers are
+  // worked out for each of them from the registers alone, so that the share
+  // compare only selects one. B less than 64 is the only case where B can
+  // limit the fall, so the minimum is taken on the low bits.
+  logic   [    RelW-1:0] count;
+  logic                  borrow_big;
+  logic                  adj_up;
+  delta_t                received;
+  delta_t                freed;
+  logic   [  SmallW-1:0] left_of    [Outcomes];
+  logic   [    RelW-1:0] fall_of    [Outcomes];
+  delta_t                move_of    [Outcomes];
+  delta_t                move_add_of[Outcomes];
+  logic   [Outcomes-1:0] add_of;
+  logic   [Outcomes-1:0] changed_of;
 
   always_comb begin
-    count       = rel ? rel_count : '0;
-    borrow_big  = borrow[CW-1:RelW] != '0;
-    borrow_left = SmallW'(borrow[RelW-1:0]) + SmallW'(grown) - SmallW'(returned);
-    if (borrow_big || (SmallW'(count) < borrow_left)) fall = count;
-    else fall = RelW'(borrow_left);
+    count      = rel ? rel_count : '0;
+    borrow_big = borrow[CW-1:RelW] != '0;
+    received   = delta_t'(rx0) + delta_t'(rx1);
+    freed      = delta_t'(fr0) + delta_t'(fr1);
+    adj_up     = adj && (resv < adj_target) && adj_pool_ok;
+    down       = adj && (resv > adj_target);
+
+    for (int i = 0; i < int'(Outcomes); i++) begin
+      delta_t net;
+
+      net = (i < 3) ? delta_t'(i) : delta_t'(2 - i);
+
+      left_of[i] = SmallW'(borrow[RelW-1:0]) + SmallW'(net);
+      if (borrow_big || (SmallW'(count) < left_of[i])) fall_of[i] = count;
+      else fall_of[i] = RelW'(left_of[i]);
+
+      move_of[i]     = net - delta_t'(fall_of[i]);
+      add_of[i]      = adj_up && (window < CW'(WindowMax - ((i < 3) ? i : 0)));
+      move_add_of[i] = move_of[i] + delta_t'(add_of[i]);
+      changed_of[i]  = freed + delta_t'(count) + move_of[i] != '0;
+    end
   end
 
   // ===========================================================================
-  // Reservation change
+  // Selection
   // ===========================================================================
 
+  logic   [Outcomes-1:0] pick;
+  delta_t                move;
+  delta_t                move_add;
+
   always_comb begin
-    add  = adj && (resv < adj_target) && adj_pool_ok &&
-           (WideW'(window) + WideW'(grown) < WideW'(WindowMax));
-    down = adj && (resv > adj_target);
+    pick[0]  = !grow0 && !grow1 && !shrink0 && !shrink1;
+    pick[1]  = grow0 ^ grow1;
+    pick[2]  = grow0 && grow1;
+    pick[3]  = shrink0 ^ shrink1;
+    pick[4]  = shrink0 && shrink1;
+
+    fall     = '0;
+    add      = 1'b0;
+    changed  = 1'b0;
+    move     = '0;
+    move_add = '0;
+    for (int i = 0; i < int'(Outcomes); i++) begin
+      fall |= pick[i] ? fall_of[i] : '0;
+      add |= pick[i] && add_of[i];
+      changed |= pick[i] && changed_of[i];
+      move |= pick[i] ? move_of[i] : '0;
+      move_add |= pick[i] ? move_add_of[i] : '0;
+    end
+
     stop = adj && !add && !down;
   end
 
@@ -131,29 +182,14 @@ module mc_credgen_rule
   // New values
   // ===========================================================================
 
-  delta_t raised;
-  delta_t d_unused;
-  delta_t d_room;
-  delta_t d_window;
-  delta_t d_borrow;
-  delta_t received;
-  delta_t freed;
-
+  // L rises by the frees and the release, U falls by the receives, D by the
+  // receives less the frees, and each takes the move of the outcome
   always_comb begin
-    received    = delta_t'(rx0) + delta_t'(rx1);
-    freed       = delta_t'(fr0) + delta_t'(fr1);
-    raised      = delta_t'(grown) + freed - delta_t'(returned) + delta_t'(count) - delta_t'(fall);
-    d_unused    = raised - received - delta_t'(count);
-    d_window    = delta_t'(grown) - delta_t'(returned) - delta_t'(fall) + delta_t'(add);
-    d_room      = d_window - received + freed;
-    d_borrow    = delta_t'(grown) - delta_t'(returned) - delta_t'(fall) + delta_t'(down);
-
-    limit_step  = raised;
-    unused_step = d_unused;
-    room_step   = d_room;
-    window_next = window + widen(d_window);
-    borrow_next = borrow + widen(d_borrow);
-    changed     = raised != '0;
+    limit_next  = limit + widen(freed) + CW'(count) + widen(move);
+    unused_next = unused + widen(freed) - widen(received) + widen(move);
+    room_next   = room + widen(freed) - widen(received) + widen(move_add);
+    window_next = window + widen(move_add);
+    borrow_next = borrow + CW'(down) + widen(move);
   end
 
 endmodule

@@ -35,12 +35,11 @@ module mc_credgen_state
   localparam int unsigned BufCells = CFG.rx_cells;
   localparam int unsigned PoolW = $clog2(BufCells + 1);
   localparam int unsigned RelW = 6;
-  localparam int unsigned StepW = RelW + 3;
   localparam int unsigned WideW = CW + 1;
   localparam int unsigned WindowMax = (1 << (CW - 1)) - 1;
   localparam int unsigned PoolReset = BufCells - N * int'(DefResvCells);
   localparam int unsigned Early = 3;
-  localparam int unsigned BankChans = 32;
+  localparam int unsigned BankChans = (N < 32) ? N : 32;
   localparam int unsigned Banks = N / BankChans;
   localparam int unsigned Receives = 2;
 
@@ -53,7 +52,6 @@ module mc_credgen_state
   localparam int unsigned SlotAdj = 5;
 
   typedef logic [CW-1:0] count_t;
-  typedef logic [StepW-1:0] step_t;
 
   typedef struct packed {
     count_t limit;
@@ -62,14 +60,6 @@ module mc_credgen_state
     count_t window;
     count_t borrow;
   } chan_regs_t;
-
-  function automatic count_t widen(step_t value);
-    return {{(CW - StepW) {value[StepW-1]}}, value};
-  endfunction
-
-  function automatic logic [1:0] at_least(count_t value);
-    return {!value[CW-1] && (value[CW-2:1] != '0), !value[CW-1] && (value != '0)};
-  endfunction
 
   // ===========================================================================
   // Registers
@@ -205,18 +195,23 @@ module mc_credgen_state
         .data   (stored[s])
     );
 
-    chan_regs_t forwarded;
+    logic       [Slots-1:0] match;
+    chan_regs_t             kept;
+    chan_regs_t             forwarded;
 
-    // An initialization restarts L and U of every channel at D
+    // An initialization restarts L and U of every channel at D. At most one
+    // owner matches, so the forward is an AND-OR and not a priority chain.
     always_comb begin
-      forwarded = stored[s];
+      kept = stored[s];
       if (init_q) begin
-        forwarded.limit  = stored[s].room;
-        forwarded.unused = stored[s].room;
+        kept.limit  = stored[s].room;
+        kept.unused = stored[s].room;
       end
-      for (int j = 0; j < Slots; j++) begin
-        if (owner[j] && ev_chan[j] == next_chan[s]) forwarded = result[j];
-      end
+
+      for (int j = 0; j < Slots; j++) match[j] = owner[j] && ev_chan[j] == next_chan[s];
+
+      forwarded = (match == '0) ? kept : '0;
+      for (int j = 0; j < Slots; j++) forwarded |= match[j] ? result[j] : '0;
     end
 
     assign ahead[s] = forwarded;
@@ -279,24 +274,17 @@ module mc_credgen_state
   // Update stage
   // ===========================================================================
 
-  // The rules see only T, B and the tables. L, U and D move by the steps
-  // that the rules return, added here once per slot.
-  logic [Slots-1:0][StepW-1:0] limit_step;
-  logic [Slots-1:0][StepW-1:0] unused_step;
-  logic [Slots-1:0][StepW-1:0] room_step;
-  logic [Slots-1:0][   CW-1:0] new_window;
-  logic [Slots-1:0][   CW-1:0] new_borrow;
-  logic [Slots-1:0][      1:0] slot_avail;
-  logic [Slots-1:0]            rule_add;
-  logic [Slots-1:0]            rule_down;
-  logic [Slots-1:0]            rule_stop;
-  logic [Slots-1:0][      1:0] rule_grown;
-  logic [Slots-1:0][      1:0] rule_returned;
-  logic [Slots-1:0][ RelW-1:0] rule_fall;
+  logic [Slots-1:0][     1:0] slot_avail;
+  logic [Slots-1:0]           rule_add;
+  logic [Slots-1:0]           rule_down;
+  logic [Slots-1:0]           rule_stop;
+  logic [Slots-1:0][     1:0] rule_grown;
+  logic [Slots-1:0][     1:0] rule_returned;
+  logic [Slots-1:0][RelW-1:0] rule_fall;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     count_t     cap;
-    count_t     room_next;
+    chan_regs_t rule_result;
     chan_regs_t slot_result;
 
     // Only the two receive slots can own a receive
@@ -309,6 +297,9 @@ module mc_credgen_state
     mc_credgen_rule #(
         .CFG(CFG)
     ) u_rule (
+        .limit      (ahead_q[s].limit),
+        .unused     (ahead_q[s].unused),
+        .room       (ahead_q[s].room),
         .window     (ahead_q[s].window),
         .borrow     (ahead_q[s].borrow),
         .cap        (cap),
@@ -325,11 +316,11 @@ module mc_credgen_state
         .rel        (hit[s][SlotRel]),
         .rel_count  (evt_q.rel_count),
         .adj        (hit[s][SlotAdj]),
-        .limit_step (limit_step[s]),
-        .unused_step(unused_step[s]),
-        .room_step  (room_step[s]),
-        .window_next(new_window[s]),
-        .borrow_next(new_borrow[s]),
+        .limit_next (rule_result.limit),
+        .unused_next(rule_result.unused),
+        .room_next  (rule_result.room),
+        .window_next(rule_result.window),
+        .borrow_next(rule_result.borrow),
         .grown      (rule_grown[s]),
         .returned   (rule_returned[s]),
         .fall       (rule_fall[s]),
@@ -341,16 +332,10 @@ module mc_credgen_state
 
     // Initialization keeps T and the occupied cells, so L and U restart at D
     always_comb begin
-      room_next          = ahead_q[s].room + widen(room_step[s]);
-      slot_result.room   = room_next;
-      slot_result.window = new_window[s];
-      slot_result.borrow = new_borrow[s];
+      slot_result = rule_result;
       if (init_q) begin
-        slot_result.limit  = room_next;
-        slot_result.unused = room_next;
-      end else begin
-        slot_result.limit  = ahead_q[s].limit + widen(limit_step[s]);
-        slot_result.unused = ahead_q[s].unused + widen(unused_step[s]);
+        slot_result.limit  = rule_result.room;
+        slot_result.unused = rule_result.room;
       end
     end
 
@@ -483,17 +468,51 @@ module mc_credgen_state
   // Write selects
   // ===========================================================================
 
-  logic [Slots-1:0][N-1:0] slot_sel;
-  logic [Early-1:0][N-1:0] early_sel;
-  logic [    N-1:0]        resv_we;
-  logic [    N-1:0]        cap_we;
+  logic     [Slots-1:0][N-1:0] slot_sel;
+  logic     [Early-1:0][N-1:0] early_sel;
+  logic     [      1:0][N-1:0] table_we;
+  logic     [    N-1:0]        resv_we;
+  logic     [    N-1:0]        cap_we;
+  mc_chan_t [Slots-1:0]        slot_index;
+  mc_chan_t [Early-1:0]        early_index;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) slot_sel[s] = owner[s] ? N'(1) << ev_chan[s] : '0;
-    for (int e = 0; e < Early; e++) early_sel[e] = early_valid[e] ? N'(1) << early_chan[e] : '0;
-    resv_we = adj_on_q ? N'(1) << adj_chan_q : '0;
-    cap_we  = cap_wr_q ? N'(1) << tbl_chan_q : '0;
+    for (int s = 0; s < Slots; s++) slot_index[s] = ev_chan[s];
+    for (int e = 0; e < Early; e++) early_index[e] = early_chan[e];
   end
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(Slots)
+  ) u_slot_sel (
+      .valid(owner),
+      .index(slot_index),
+      .hit  (slot_sel)
+  );
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(Early)
+  ) u_early_sel (
+      .valid(early_valid),
+      .index(early_index),
+      .hit  (early_sel)
+  );
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(2)
+  ) u_table_we (
+      .valid({cap_wr_q, adj_on_q}),
+      .index({tbl_chan_q, adj_chan_q}),
+      .hit  (table_we)
+  );
+
+  assign resv_we = table_we[0];
+  assign cap_we  = table_we[1];
 
   // ===========================================================================
   // Banks

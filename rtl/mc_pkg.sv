@@ -159,6 +159,12 @@ package mc_pkg;
     mc_chan_t  chan;
   } mc_cred_upd_t;
 
+  // Credit of at least two and at least one cell, as {ge2, ge1}. A set top
+  // bit is credit below zero, which has no cell either.
+  function automatic logic [1:0] at_least(mc_limit_t value);
+    return {!value[CredW-1] && (value[CredW-2:1] != '0), !value[CredW-1] && (value != '0)};
+  endfunction
+
   typedef struct packed {
     mc_cred_upd_t cred1;  // bits 63:44
     mc_cred_upd_t cred0;  // bits 43:24

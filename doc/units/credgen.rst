@@ -16,9 +16,9 @@ chapter. The unit is made of seven modules:
 - ``mc_credgen_bank`` holds the registers and table entries of 32 channels
   with their write selects. The state module has eight of them.
 - ``mc_credgen_read`` reads one entry of a table by index through two levels
-  of one-hot AND-OR gates, 16 groups of 16 entries. The read-ahead stage, the
-  table read, the limit read of the offered pair and the head reads of both
-  queues use it.
+  of one-hot AND-OR gates, 16 groups of 16 entries. Each half of the index is
+  decoded by compare. The read-ahead stage, the table read, the limit read of
+  the offered pair and the head reads of both queues use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
 - ``mc_credgen_queue`` holds the changed queue and its pending bits.
@@ -41,10 +41,14 @@ B        Borrowed cells
 ======== ================================================================
 
 The registers are flops. Each slot reads all five registers of its channel a
-cycle ahead. The rule returns the new T and B and the signed steps of L, U and
-D, and the slot adds the steps once and derives the avail bits of the new U.
-A channel only selects the values of the slot that owns it, through one-hot
-decodes of the slot channels, so it holds no adder or compare of its own.
+cycle ahead. Growth and return leave five outcomes for a channel, a net change
+of T from -2 to +2. The rule works out the release fall, the reservation step
+and the move of the registers for each outcome from the read-ahead register
+alone, while the share compare settles, and the compare then selects one
+outcome. Each register takes one adder after that selection, and the slot
+derives the avail bits of the new U. A channel only selects the values of the
+slot that owns it, through one-hot decodes of the slot channels, so it holds no
+adder or compare of its own.
 U, D, T and B never exceed 2,047, so their registers hold 11 bits. All
 state is in flops, about 29,000 of them, including the changed queue and the
 repeat queue of 256 entries each.

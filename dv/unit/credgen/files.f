@@ -1,4 +1,5 @@
 rtl/mc_pkg.sv
+rtl/mc_onehot.sv
 rtl/mc_credgen_read.sv
 rtl/mc_credgen_rule.sv
 rtl/mc_credgen_bank.sv
