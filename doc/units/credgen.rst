@@ -467,13 +467,37 @@ Three choices set the cell count. A channel holds only flops and a one-hot
 select of the six slot results, with no adder or compare. Every table read is
 a two-level one-hot AND-OR, which maps to about half the cells of a
 multiplexer tree. The changed queue and the repeat queue place consecutive
-appends in different columns, so each entry has a single write port.
+appends in different columns, so each entry has a single write port. The
+channel write selects are decoded by compare through ``mc_onehot``, because a
+shift of a constant one maps to a barrel shifter.
 
-The update stage starts from the read-ahead register, so its longest path runs
-from that register through the hit decode, the rule, the slot adder and the
-avail compare to the one-hot select of a channel. The 256-to-1 reads run in
-the cycle before, from the ``evt`` port and the table write register to the
-read-ahead register, next to the update stage rather than in series with it.
+The longest register path of the update stage runs from the ``share_shift``
+register through the share shift, the borrow compare and the outcome select of
+a rule, one adder and the avail compare to the one-hot select of a channel.
+The rule arithmetic of the five outcomes runs from the read-ahead register in
+parallel with the share compare. The 256-to-1 reads run in the cycle before,
+from the ``evt`` port and the table write register to the read-ahead register,
+next to the update stage rather than in series with it.
+
+The results of the run above are listed below. Timing is taken at the slow
+corner before placement, with the port budgets of the synthesis constraints.
+
+================================ ==========================================
+Result                           Value
+================================ ==========================================
+Cells                            347,342
+Flops                            28,837
+Worst register-to-register slack +625.0 ps, 40 cells, ``share_shift``
+                                 register to an ``avail_ge1`` register
+Worst slack                      +497.2 ps, 26 cells, ``evt`` port through
+                                 the early avail to an ``avail_ge2`` register
+Failing endpoints                0
+================================ ==========================================
+
+The unit stays above the unit cell budget of the Implementation Notes (section
+4). The banks take 156,000 cells and the six read-ahead reads 83,000, because
+each channel has six write sources of 56 bits and each update slot reads 56
+bits of any of the 256 channels.
 
 10. Limitations
 ===============
