@@ -16,9 +16,9 @@ chapter. The unit is made of seven modules:
 - ``mc_credgen_bank`` holds the registers and table entries of 32 channels
   with their write selects. The state module has eight of them.
 - ``mc_credgen_read`` reads one entry of a table by index through two levels
-  of one-hot AND-OR gates, 16 groups of 16 entries. The read-ahead stage, the
-  table read, the limit read of the offered pair and the head reads of both
-  queues use it.
+  of one-hot AND-OR gates, 16 groups of 16 entries. Each half of the index is
+  decoded by compare. The read-ahead stage, the table read, the limit read of
+  the offered pair and the head reads of both queues use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
 - ``mc_credgen_queue`` holds the changed queue and its pending bits.
@@ -41,10 +41,14 @@ B        Borrowed cells
 ======== ================================================================
 
 The registers are flops. Each slot reads all five registers of its channel a
-cycle ahead. The rule returns the new T and B and the signed steps of L, U and
-D, and the slot adds the steps once and derives the avail bits of the new U.
-A channel only selects the values of the slot that owns it, through one-hot
-decodes of the slot channels, so it holds no adder or compare of its own.
+cycle ahead. Growth and return leave five outcomes for a channel, a net change
+of T from -2 to +2. The rule works out the release fall, the reservation step
+and the move of the registers for each outcome from the read-ahead register
+alone, while the share compare settles, and the compare then selects one
+outcome. Each register takes one adder after that selection, and the slot
+derives the avail bits of the new U. A channel only selects the values of the
+slot that owns it, through one-hot decodes of the slot channels, so it holds no
+adder or compare of its own.
 U, D, T and B never exceed 2,047, so their registers hold 11 bits. All
 state is in flops, about 29,000 of them, including the changed queue and the
 repeat queue of 256 entries each.
@@ -463,13 +467,37 @@ Three choices set the cell count. A channel holds only flops and a one-hot
 select of the six slot results, with no adder or compare. Every table read is
 a two-level one-hot AND-OR, which maps to about half the cells of a
 multiplexer tree. The changed queue and the repeat queue place consecutive
-appends in different columns, so each entry has a single write port.
+appends in different columns, so each entry has a single write port. The
+channel write selects are decoded by compare through ``mc_onehot``, because a
+shift of a constant one maps to a barrel shifter.
 
-The update stage starts from the read-ahead register, so its longest path runs
-from that register through the hit decode, the rule, the slot adder and the
-avail compare to the one-hot select of a channel. The 256-to-1 reads run in
-the cycle before, from the ``evt`` port and the table write register to the
-read-ahead register, next to the update stage rather than in series with it.
+The longest register path of the update stage runs from the ``share_shift``
+register through the share shift, the borrow compare and the outcome select of
+a rule, one adder and the avail compare to the one-hot select of a channel.
+The rule arithmetic of the five outcomes runs from the read-ahead register in
+parallel with the share compare. The 256-to-1 reads run in the cycle before,
+from the ``evt`` port and the table write register to the read-ahead register,
+next to the update stage rather than in series with it.
+
+The results of the run above are listed below. Timing is taken at the slow
+corner before placement, with the port budgets of the synthesis constraints.
+
+================================ ==========================================
+Result                           Value
+================================ ==========================================
+Cells                            347,342
+Flops                            28,837
+Worst register-to-register slack +625.0 ps, 40 cells, ``share_shift``
+                                 register to an ``avail_ge1`` register
+Worst slack                      +497.2 ps, 26 cells, ``evt`` port through
+                                 the early avail to an ``avail_ge2`` register
+Failing endpoints                0
+================================ ==========================================
+
+The unit stays above the unit cell budget of the Implementation Notes (section
+4). The banks take 156,000 cells and the six read-ahead reads 83,000, because
+each channel has six write sources of 56 bits and each update slot reads 56
+bits of any of the 256 channels.
 
 10. Limitations
 ===============
