@@ -138,8 +138,6 @@ module mc_txbuf
   logic                     tbl_write;
   logic      [        15:0] port_quota;
   count_t                   chan_count     [    N];
-  addr_t                    chan_tail      [    N];
-  addr_t                    chan_prev      [    N];
   count_t                   chan_bad       [    N];
 
   logic                     read_go;
@@ -206,8 +204,6 @@ module mc_txbuf
       .s_tuser   (s_tuser[0]),
       .tkeep_err (tkeep_err),
       .chan_count(chan_count),
-      .chan_tail (chan_tail),
-      .chan_prev (chan_prev),
       .chan_bad  (chan_bad),
       .port_quota(port_quota),
       .upd       (upd),
@@ -286,8 +282,6 @@ module mc_txbuf
       .fill_chan     (fill_chan),
       .fill_bad      (fill_bad),
       .chan_count    (chan_count),
-      .chan_tail     (chan_tail),
-      .chan_prev     (chan_prev),
       .chan_bad      (chan_bad),
       .shared_used   (shared_used),
       .cells_used    (cells_used),

@@ -30,8 +30,6 @@ module mc_txbuf_ingress
     output logic                      tkeep_err,
     // Channel tables, read once for the beat at the port
     input  logic      [   CountW-1:0] chan_count[N],
-    input  logic      [    AddrW-1:0] chan_tail [N],
-    input  logic      [    AddrW-1:0] chan_prev [N],
     input  logic      [   CountW-1:0] chan_bad  [N],
     input  logic      [         15:0] port_quota,
     // Table writes of this cycle and the channels they name
@@ -78,6 +76,14 @@ module mc_txbuf_ingress
   } beat_t;
 
   typedef logic [ChanIdxW-1:0] idx_t;
+  typedef logic [AddrW-1:0] addr_t;
+
+  // Channel state that only the port reads, kept in a register file
+  typedef struct packed {
+    addr_t tail;
+    addr_t prev;
+    logic  open_cls;
+  } chan_word_t;
 
   // The carried state of a channel after this cycle's writes, which name the
   // channel as the hit bits tell: grant (g), append (a), link fill (f), table
@@ -226,7 +232,8 @@ module mc_txbuf_ingress
   idx_t          gi;
   idx_t          wi;
   logic  [N-1:0] open;
-  logic  [N-1:0] open_cls;
+  held_t         in_q;
+  held_t         skid_q;
   held_t         port_st;
   held_t         port_next;
   held_t         skid_next_st;
@@ -238,14 +245,70 @@ module mc_txbuf_ingress
   assign gi = idx_t'(grant_chan);
   assign wi = idx_t'(tbl_chan);
 
+  // Tail, prev and class table
+  logic       word_we;
+  chan_word_t word_wdata;
+  chan_word_t word_rdata;
+  logic       word_fwd;
+  logic       word_late_q;
+  logic       in_late;
+  logic       skid_late;
+
+  assign word_we    = place || in_take;
+  assign word_wdata = '{tail: in_next_st.tail, prev: in_next_st.prev, open_cls: in_next_st.open_cls};
+
+  mc_rf_1r1w #(
+      .DEPTH     (N),
+      .WIDTH     ($bits(chan_word_t)),
+      .HOLD_WRITE(1'b1)
+  ) u_chan_word (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (word_we),
+      .waddr(ai),
+      .wdata(word_wdata),
+      .re   (accept),
+      .raddr(pi),
+      .rdata(word_rdata)
+  );
+
+  // The file returns the word a cycle after the port reads it, without the
+  // write of the read cycle. A beat whose channel is written in that cycle
+  // takes the write data, and any other beat takes the read data in the next
+  // cycle, in whichever register it then sits.
+  assign word_fwd = word_we && ai == pi;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) word_late_q <= 1'b0;
+    else word_late_q <= accept && !word_fwd;
+  end
+
+  assign in_late   = word_late_q && !skid_valid;
+  assign skid_late = word_late_q && skid_valid;
+
+  always_comb begin
+    in_st   = in_q;
+    skid_st = skid_q;
+    if (in_late) begin
+      in_st.tail     = word_rdata.tail;
+      in_st.prev     = word_rdata.prev;
+      in_st.open_cls = word_rdata.open_cls;
+    end
+    if (skid_late) begin
+      skid_st.tail     = word_rdata.tail;
+      skid_st.prev     = word_rdata.prev;
+      skid_st.open_cls = word_rdata.open_cls;
+    end
+  end
+
   assign port_st = '{
           count: chan_count[pi],
-          tail: chan_tail[pi],
-          prev: chan_prev[pi],
+          tail: word_wdata.tail,
+          prev: word_wdata.prev,
           bad: chan_bad[pi],
           quota: port_quota,
           open: open[pi],
-          open_cls: open_cls[pi]
+          open_cls: word_wdata.open_cls
       };
 
   assign port_next = held_step(
@@ -277,10 +340,10 @@ module mc_txbuf_ingress
   );
 
   always_ff @(posedge clk) begin
-    if (!in_valid || in_take) in_st <= skid_valid ? skid_next_st : port_next;
-    else in_st <= in_next_st;
-    if (accept && in_valid && !in_take) skid_st <= port_next;
-    else skid_st <= skid_next_st;
+    if (!in_valid || in_take) in_q <= skid_valid ? skid_next_st : port_next;
+    else in_q <= in_next_st;
+    if (accept && in_valid && !in_take) skid_q <= port_next;
+    else skid_q <= skid_next_st;
   end
 
   // ===========================================================================
@@ -300,14 +363,10 @@ module mc_txbuf_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open     <= '0;
-      open_cls <= '0;
+      open <= '0;
     end else begin
       for (int c = 0; c < N; c++) begin
-        if (take_hot[c]) begin
-          open[c]     <= !in_beat.last;
-          open_cls[c] <= beat_cls;
-        end
+        if (take_hot[c]) open[c] <= !in_beat.last;
       end
     end
   end

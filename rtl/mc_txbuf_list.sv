@@ -69,8 +69,6 @@ module mc_txbuf_list
     output logic     [  CountW-1:0] fill_bad,
     // Tables
     output logic     [  CountW-1:0] chan_count    [N],
-    output logic     [   AddrW-1:0] chan_tail     [N],
-    output logic     [   AddrW-1:0] chan_prev     [N],
     output logic     [  CountW-1:0] chan_bad      [N],
     output logic     [  CountW-1:0] shared_used,
     output logic     [  CountW-1:0] cells_used,
@@ -226,8 +224,9 @@ module mc_txbuf_list
   // Each event's update is computed once for the channel it names. The grant
   // writes its channel's count at once, including the append to the same
   // channel, and its head fields through the fill register in the next
-  // cycle. The append writes the tail fields, and the count and head fields
-  // of any other channel. The fill writes the head fields the append leaves.
+  // cycle. The append writes the count and head fields of any other
+  // channel, and mc_txbuf_ingress keeps its tail fields. The fill writes the
+  // head fields the append leaves.
 
   logic   [ChanIdxW-1:0] ai;
   logic                  a_fwd;
@@ -355,22 +354,6 @@ module mc_txbuf_list
         else if (fill_hot[c]) chan_head[c] <= fill_head;
         if (append_hot[c] && !same_chan && a_head2_we) chan_head2[c] <= a_count == '0 ? new1 : new0;
         else if (fill_hot[c]) chan_head2[c] <= fill_head2;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < N; c++) begin
-        chan_tail[c] <= '0;
-        chan_prev[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < N; c++) begin
-        if (append_hot[c]) begin
-          chan_tail[c] <= (append == 2'd2) ? new1 : new0;
-          chan_prev[c] <= (append == 2'd2) ? new0 : a_tail;
-        end
       end
     end
   end

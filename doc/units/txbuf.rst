@@ -12,10 +12,11 @@ staging RAM when the scheduler grants it. The unit holds ``CFG.tx_cells``
 (1,024) cells in ``CFG.tx_banks`` (8) single-port banks of 128 x 256 bits.
 
 The cells of a channel form a linked list. Per channel the unit keeps, in
-flops, the cell count, the first two cells (head and head2), the last two
-cells (tail and the one before it, prev), the number of adjacent cell pairs
-that share a bank, the packet state (open packet and its class) and the
-quota. Per cell it keeps two links, to the next cell (next1) and to the cell
+flops, the cell count, the first two cells (head and head2), the number of
+adjacent cell pairs that share a bank, the open packet flag and the quota.
+The last two cells (tail and the one before it, prev) and the class of the
+open packet are read only for a beat at the port, and are kept in a register
+file of one word per channel. Per cell it keeps two links, to the next cell (next1) and to the cell
 after that (next2), so that a burst of two can be taken from one channel in
 every cycle with a single lookup. Every bank has a set of free cells, one bit
 per cell, which starts full; the free cell of lowest index is handed out
@@ -128,6 +129,18 @@ every write to the tables that names its channel, so it always equals the
 table entry, and the input register's copy serves the allocator, the link
 writes, the bypass request and the quota check without a 256-way read.
 
+Tail, prev and the class of the open packet are held in a 256 x 21 register
+file (``u_chan_word``, an ``mc_rf_1r1w`` with ``HOLD_WRITE`` set) in
+``mc_txbuf_ingress``. The file is written with the carried state of the input
+register whenever the beat there is placed or taken, and read at
+``s_tdest`` when a beat is accepted. The word arrives one cycle later, when
+the beat sits in the holding register or, behind a full holding register, in
+the skid register, and it replaces the three fields of that register's copy
+for that cycle only. The read does not see a write of the same cycle, so a
+beat accepted while its channel is written takes the write data at once and
+ignores the read. Tail and prev are used only while the channel holds cells
+and the class only while its packet is open, so the file needs no reset.
+
 Per channel, the quota unit keeps three flags telling that a full beat fits
 the channel's quota with the cells it holds, with one more and with two
 more. The flags are recomputed for the channels named by the events of a
@@ -153,7 +166,8 @@ Module                Function
 ===================== =========================================================
 ``mc_txbuf``          Wiring between the modules, bypass request
 ``mc_txbuf_ingress``  Skid and input registers, TKEEP check, beat decode, the
-                      channel state carried with each held beat, packet state
+                      channel state carried with each held beat, packet state,
+                      tail and prev register file
 ``mc_txbuf_list``     Channel lists, grant read and fill register, shared use,
                       stage events, ``head_lat`` and ``head_two_ok``
 ``mc_txbuf_alloc``    Bank and cell choice of the write, placement, bypass hold
@@ -764,10 +778,11 @@ Test                       Seed Figure                                Result
 
 The flip-flops of the unit are counted by register below. The count is taken
 with Yosys after ``proc`` on the unit's file list, with ``MC_FAKERAM`` set and
-the macros as black boxes. It gives 52,362 flip-flops, against 52,379 in the
-synthesis of section 9.4. The last column tells whether the register is
-per-channel list state, another per-channel table, a per-cell table or part of
-the data path.
+the macros as black boxes. It gives 47,040 flip-flops. The revision before
+the tail and prev register file of section 1.3 gave 52,362 in the same count,
+against 52,379 in the synthesis of section 9.4. The last column tells whether
+the register is per-channel list state, another per-channel table, a per-cell
+table or part of the data path.
 
 =================================== ================================ ========= ==============
 Group                               Registers                        Flops     Kind
@@ -781,23 +796,25 @@ Cell links, class file              ``u_link`` ``u_cls``, 8 x 128    1,024     P
 Cell headers                        ``u_hdr``, 8 x 128 x 4           4,096     Per-cell
 Register file pipelines             ``mc_rf_1r1w`` held writes and   915       Per-cell
                                     read data, 32 files
+Tail word file pipeline             ``u_chan_word`` held write and   53        Per-channel
+                                    read data
 List heads                          ``chan_head``, ``chan_head2``    5,120     List state
-List tails                          ``chan_tail``, ``chan_prev``     5,120     List state
 List counts                         ``chan_count``                   2,816     List state
 Same-bank pair counts               ``chan_bad``                     2,816     List state
 Class of the head                   ``head_lat``                     256       List state
 Quota table                         ``quota``, 256 x 16              4,096     Per-channel
 Quota flags                         ``room``, 256 x 3                768       Per-channel
-Packet state                        ``open``, ``open_cls``           512       Per-channel
+Packet state                        ``open``                         256       Per-channel
 Channel ready                       ``tx_chan_ready``                256       Per-channel
 Free sets of the banks              ``free_q``, counts and flags     1,096     Per-cell
 Skid and holding registers          ``skid_beat``, ``in_beat``       1,176     Data path
 Carried channel state               ``skid_st``, ``in_st``           120       Data path
 Read pipeline and output            ``u_out``, ``rec_out``           579       Data path
 Fill register                       ``fill_*``                       49        Data path
-Other                               Stage event, shared use, table   43        Other
-                                    read data, allocator
-Total                                                                52,362
+Other                               Stage event, shared use, table   44        Other
+                                    read data, allocator, tail word
+                                    read flag
+Total                                                                47,040
 =================================== ================================ ========= ==============
 
 The per-cell tables (28,635 flip-flops with their held writes and free sets)
@@ -817,10 +834,12 @@ written at the same cell in the same cycle. It is kept because the link read
 of a one-cell grant reads head2 while the header file of a same-bank pair is
 busy with the data read of head.
 
-``chan_tail`` and ``chan_prev`` are written only by the append and read only
-at the port, for the channel state carried with the beat. They fit a
-256 x 20 register file (5,120 bits, two fakeregfile_128x64 macros) read in
-the cycle of acceptance, with the result taken by the skid or holding
-register in the next cycle. The quota table is read by the port, by the
-grant's quota flag update and by the table read in one cycle, so it needs
-more than one read port as it stands.
+Tail, prev and the class of the open packet are now in the register file of
+section 1.3, which removes 5,376 flip-flops and the 256-way read of 21 bits at
+the port, for 54 flip-flops of file pipeline and read flag. The quota table
+stays in flip-flops for two reasons. The grant's quota flag update reads the
+granted channel's quota in the grant cycle, so the flags of the next cycle
+need it without a cycle of read ahead. The table also resets every entry to
+``DefQuotaCells``, which a register file cannot do. The open packet flag is
+kept for the same reset reason, and the heads, counts and pair counts are
+read in the grant cycle or by a 256-wide output in every cycle.
