@@ -843,3 +843,34 @@ need it without a cycle of read ahead. The table also resets every entry to
 ``DefQuotaCells``, which a register file cannot do. The open packet flag is
 kept for the same reset reason, and the heads, counts and pair counts are
 read in the grant cycle or by a 256-wide output in every cycle.
+
+9.6 Synthesis with the tail register file
+-----------------------------------------
+
+The unit with the register file of section 1.3 was synthesized with ``make
+synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0 SYN_CORES=1`` on a shared machine. The results are
+listed below against the figures of section 9.4.
+
+================= ============ ============
+Figure            Before       After
+================= ============ ============
+Cells (mapped)    367,780      333,233
+Flops             52,379       47,059
+Macros            16           18
+Area (um^2)       \-           68,071
+Worst slack       -249.9 ps    -279.3 ps
+Internal slack    +653.8 ps    +502.8 ps
+================= ============ ============
+
+The two new macros are the fakeregfile_128x64 pair of ``u_chan_word``. The
+worst path still starts at ``grant_onehot`` and ends at the carried pair count
+of the holding register (``in_st``), with a logic depth of 49, and the total
+negative slack is -112.4 ns. The worst internal path now starts at the read
+data of ``u_chan_word``, because the macro output arrives about 160 ps later
+than a flip-flop output. It passes through the allocator into the carried
+count of the holding register. The unit remains above the budget of 250,000
+cells. The link and header files of the banks (26,624 flip-flops with their
+read multiplexers) are the largest remaining group, and moving them into
+fakeregfile macros requires ``mc_rf_1r1w`` to accept a macro below its
+4,096-bit limit.
