@@ -254,8 +254,12 @@ module mc_txbuf_ingress
   logic       in_late;
   logic       skid_late;
 
-  assign word_we    = place || in_take;
-  assign word_wdata = '{tail: in_next_st.tail, prev: in_next_st.prev, open_cls: in_next_st.open_cls};
+  assign word_we = place || in_take;
+  assign word_wdata = '{
+          tail: in_next_st.tail,
+          prev: in_next_st.prev,
+          open_cls: in_next_st.open_cls
+      };
 
   mc_rf_1r1w #(
       .DEPTH     (N),
