@@ -217,10 +217,15 @@ ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/s
        WORK_HOME=$(abspath $(SYN_WORK)) NUM_CORES=$(SYN_CORES)
 
 # A unit not yet in the top file list is read from its own test list, less
-# the testbench files (SYN_UNIT=<name of dv/unit folder>)
+# the testbench files (SYN_UNIT=<name of dv/unit folder>). A large unit is
+# laid out at the reduced configuration through its wrapper in syn/reduced
+# (SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred).
+SYN_WRAPPER = $(wildcard syn/reduced/$(SYN_TOP).sv)
+
 syn-files:
 	@mkdir -p $(SYN_WORK)
 	$(if $(SYN_UNIT),grep -v -e '^dv/' -e '^ *$$' dv/unit/$(SYN_UNIT)/files.f > $(SYN_WORK)/files.f)
+	$(if $(and $(SYN_UNIT),$(SYN_WRAPPER)),echo $(SYN_WRAPPER) >> $(SYN_WORK)/files.f)
 
 synth: syn-files
 	$(ORFS) synth

@@ -58,3 +58,16 @@ export CORE_UTILIZATION    = 40
 # Hold repair aims 20 ps past zero, because the repair after clock tree
 # synthesis otherwise leaves paths a few picoseconds short once routed
 export HOLD_SLACK_MARGIN   = 20
+
+# ===========================================================================
+# Per-unit floorplan
+# ===========================================================================
+
+# Detailed routing of mc_lane_tx at the default density was still repairing
+# thousands of violations after an hour. The unit is spread over a larger
+# core and placed more loosely to give the router room. Its clock is not
+# touched.
+ifeq ($(MC_TOP),mc_lane_tx)
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.45
+endif
