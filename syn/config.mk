@@ -60,7 +60,7 @@ export CORE_UTILIZATION    = 40
 export HOLD_SLACK_MARGIN   = 20
 
 # ===========================================================================
-# Per-unit floorplan
+# Per-unit settings
 # ===========================================================================
 
 # Detailed routing of mc_lane_tx at the default density was still repairing
@@ -70,4 +70,12 @@ export HOLD_SLACK_MARGIN   = 20
 ifeq ($(MC_TOP),mc_lane_tx)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
+endif
+
+# The forwarded clock output sb_tx_clk hangs on the sb_clk net. A port buffer
+# there is taken by clock tree synthesis for an existing clock buffer, and the
+# whole sb_clk tree is skipped, which leaves hold repair on unbalanced flops.
+# Only the inputs of this unit are buffered.
+ifeq ($(MC_TOP),mc_sbfc_tx)
+export BUFFER_PORTS_ARGS   = -inputs
 endif
