@@ -64,9 +64,8 @@ export HOLD_SLACK_MARGIN   = 20
 # ===========================================================================
 
 # Detailed routing of mc_lane_tx at the default density was still repairing
-# thousands of violations after an hour. The unit is spread over a larger
-# core and placed more loosely to give the router room. Its clock is not
-# touched.
+# thousands of violations after an hour, so the unit gets a larger core and a
+# looser placement to leave the router room.
 ifeq ($(MC_TOP),mc_lane_tx)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
