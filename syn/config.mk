@@ -58,3 +58,23 @@ export CORE_UTILIZATION    = 40
 # Hold repair aims 20 ps past zero, because the repair after clock tree
 # synthesis otherwise leaves paths a few picoseconds short once routed
 export HOLD_SLACK_MARGIN   = 20
+
+# ===========================================================================
+# Per-unit settings
+# ===========================================================================
+
+# Detailed routing of mc_lane_tx at the default density was still repairing
+# thousands of violations after an hour, so the unit gets a larger core and a
+# looser placement to leave the router room.
+ifeq ($(MC_TOP),mc_lane_tx)
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.45
+endif
+
+# The forwarded clock output sb_tx_clk hangs on the sb_clk net. A port buffer
+# there is taken by clock tree synthesis for an existing clock buffer, and the
+# whole sb_clk tree is skipped, which leaves hold repair on unbalanced flops.
+# Only the inputs of this unit are buffered.
+ifeq ($(MC_TOP),mc_sbfc_tx)
+export BUFFER_PORTS_ARGS   = -inputs
+endif
