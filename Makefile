@@ -238,6 +238,12 @@ pnr: syn-files
 # Gate-level reset from X (Icarus), outside CI
 # -----------------------------------------------------------------------------
 
+# A reduced whole top is read from the file list of its wrapper. The line
+# replaces the list chosen by the synthesis block, so it must stay below it.
+ifneq ($(wildcard dv/gate/$(SYN_TOP).f),)
+SYN_F         = $(CURDIR)/dv/gate/$(SYN_TOP).f
+endif
+
 GATE_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_WORK     = $(BUILD)/gate/$(SYN_TOP)
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -259,6 +265,63 @@ gatex:
 	  grep -E '^(X|data|PASS|FAIL) ' $(GATE_WORK)/run.log; \
 	  grep -E 'Maximum resident|Elapsed' $(GATE_WORK)/compile.time $(GATE_WORK)/run.time; \
 	  grep -q '^PASS gatex ' $(GATE_WORK)/run.log
+
+# -----------------------------------------------------------------------------
+# Gate-level top test at the reduced size (Verilator), outside CI
+# -----------------------------------------------------------------------------
+
+# Two netlists of mc_top_duplex_reduced run the top testbench on channels
+# below 16. GSIM_RTL=1 builds the same bench on the RTL wrapper instead.
+.PHONY: gatecells gatesim
+
+GSIM_TOP      := mc_top_duplex_reduced
+GSIM_NETLIST  ?= $(BUILD)/flow/$(GSIM_TOP)/results/asap7/$(GSIM_TOP)/base/1_2_yosys.v
+GSIM_RTL      ?=
+GSIM_WORK      = $(BUILD)/gatesim/$(if $(GSIM_RTL),rtl,netlist)
+GSIM_LIBS      = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
+GSIM_TESTS    ?= crc_first latency_idle
+GSIM_SEEDS    ?= 1
+GSIM_DESIGN    = $(if $(GSIM_RTL),-f dv/gate/$(GSIM_TOP).f, \
+                 rtl/mc_pkg.sv $(GSIM_WORK)/cells.v $(GSIM_NETLIST) $(wildcard dv/macros/*.sv))
+
+# The netlist build is compiled without optimization to shorten the gcc run.
+# The tests take a few thousand cycles, so run time matters less.
+GSIM_OPT       = $(if $(GSIM_RTL),,-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+
+# Modules without a timescale are the netlist and the generated cell models
+$(GSIM_WORK)/Vtb: $(if $(GSIM_RTL),$(wildcard rtl/*.sv) syn/reduced/$(GSIM_TOP).sv,$(wildcard $(GSIM_NETLIST))) \
+                  $(wildcard dv/tb/*) $(wildcard dv/gate/*)
+	@mkdir -p $(@D)
+	$(if $(GSIM_RTL),,@test -f "$(GSIM_NETLIST)" || { echo "FAIL gatesim: no netlist $(GSIM_NETLIST)"; exit 1; })
+	$(if $(GSIM_RTL),,@test -n "$(GSIM_LIBS)" || { echo "FAIL gatesim: no ASAP7 Liberty files under FLOW_HOME"; exit 1; })
+	$(if $(GSIM_RTL),,python3 dv/gate/cell_models.py --netlist $(GSIM_NETLIST) --out $(@D)/cells.v $(GSIM_LIBS))
+	$(if $(GSIM_RTL),,$(MAKE) --no-print-directory gatecells GSIM_WORK=$(GSIM_WORK))
+	$(TOP_WRAP) /usr/bin/time -v -o $(@D)/build.time $(VERILATOR) $(SIM_FLAGS) $(GSIM_OPT) --timescale 1ps/1ps \
+	  $(GSIM_DESIGN) -f dv/gate/tb_top_reduced.f $(shell cat dv/tb/vflags) \
+	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# The generated models are compared with the PDK models in Icarus, every
+# input combination of a gate and random clocked sequences of a flip-flop
+gatecells:
+	python3 dv/gate/cell_check.py --models $(GSIM_WORK)/cells.v --out-dir $(GSIM_WORK)
+	iverilog -g2012 -o $(GSIM_WORK)/tb_cells.vvp -s tb_cells $(GSIM_WORK)/tb_cells.v \
+	  $(GSIM_WORK)/cells_gen.v $(GATE_CELLS) > $(GSIM_WORK)/cells.log 2>&1 || { tail -20 $(GSIM_WORK)/cells.log; exit 1; }
+	vvp -n $(GSIM_WORK)/tb_cells.vvp > $(GSIM_WORK)/cells_run.log 2>&1; \
+	  grep -E '^(MISMATCH|PASS|FAIL) ' $(GSIM_WORK)/cells_run.log; \
+	  grep -q '^PASS gatecells ' $(GSIM_WORK)/cells_run.log
+
+gatesim: $(GSIM_WORK)/Vtb
+	@status=0; for test in $(GSIM_TESTS); do for seed in $(GSIM_SEEDS); do \
+	  log=$(GSIM_WORK)/$$test.s$$seed.log; \
+	  /usr/bin/time -v -o $$log.time $(GSIM_WORK)/Vtb +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed +seed=$$seed +TEST=$$test > $$log 2>&1; rc=$$?; \
+	  if [ $$rc = 0 ] && grep -q '^TEST PASSED' $$log; then \
+	    echo "PASS gatesim $$test seed $$seed: $$(grep '^TEST PASSED' $$log)"; \
+	  else \
+	    echo "FAIL gatesim $$test seed $$seed (log $$log)"; tail -5 $$log; status=1; \
+	  fi; \
+	  grep -E 'Maximum resident|Elapsed' $$log.time; \
+	done; done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -8,7 +8,11 @@ module tb_top;
 
   timeunit 1ps; timeprecision 1ps;
 
+`ifdef MC_REDUCED
+  localparam int unsigned N = CFG_REDUCED.channels;
+`else
   localparam int unsigned N = CFG_A.channels;
+`endif
 
   logic clk = 1'b0;
   always #1500 clk = ~clk;
@@ -59,10 +63,15 @@ module tb_top;
   // Instances
   // ===========================================================================
 
+  // The reduced build takes the wrapper, as RTL or as its netlist
   for (genvar i = 0; i < 2; i++) begin : g_dut
+`ifdef MC_REDUCED
+    mc_top_duplex_reduced u_dut (
+`else
     mc_top_duplex #(
         .CFG(CFG_A)
     ) u_dut (
+`endif
         .clk          (clk),
         .rst_n        (rst_n[i]),
         .s_axis_tvalid(s_tvalid[i]),
