@@ -22,6 +22,26 @@ endfunction
 `include "tb_stat_taps.svh"
 
 // =============================================================================
+// Initialization hold of B
+// =============================================================================
+
+// Taken inside B, because the hold shows at the pins only as a late epoch
+logic            b_sweep_busy;
+longint unsigned b_sweep_cycles;
+longint unsigned b_hold_cycles;
+
+assign b_sweep_busy = g_dut[1].u_dut.sweep_busy;
+
+always @(posedge clk) begin
+  if (b_sweep_busy === 1'b1) begin
+    b_sweep_cycles++;
+    if (g_dut[1].u_dut.u_link_phy.u_fsm.state == mc_lane_pkg::T_EXCH &&
+        g_dut[1].u_dut.u_link_phy.u_fsm.init_pending === 1'b1)
+      b_hold_cycles++;
+  end
+end
+
+// =============================================================================
 // Test methods
 // =============================================================================
 
@@ -721,20 +741,26 @@ task automatic bulk_throughput(string label);
   int unsigned window = 5000;
   real ratio[2];
   longint unused_sum[2] = '{0, 0};
+  longint window_sum[2] = '{0, 0};
+  longint records_start[2];
   int unsigned not_ready[2] = '{0, 0};
   for (int k = 0; k < 1800; k++)
     for (int i = 0; i < 2; i++)
       env.source[i].push(tb_packet::make(8'(BulkFirstChan + k % BulkChans), 1'b0, 256));
   cycles(3000);
-  for (int d = 0; d < 2; d++) bytes_start[d] = env.monitor[d].user_bytes;
+  for (int d = 0; d < 2; d++) begin
+    bytes_start[d]   = env.monitor[d].user_bytes;
+    records_start[d] = env.monitor[d].records;
+  end
   start = tb_cycle;
 
-  // Unused credit and staging room of the bulk channels, for triage
+  // Credit window, unused credit and staging room of the bulk channels
   for (int t = 0; t < window / 100; t++) begin
     cycles(100);
     for (int d = 0; d < 2; d++)
       for (int c = BulkFirstChan; c < BulkFirstChan + BulkChans; c++) begin
         unused_sum[d] += unused_credit(d, c);
+        window_sum[d] += env.monitor[d].limit_abs[c] - longint'(env.model.rx_bytes[d][c] / CellBytes);
         if (!tx_chan_ready[d][c]) not_ready[d]++;
       end
   end
@@ -746,6 +772,11 @@ task automatic bulk_throughput(string label);
     $display("bulk dir %0d: mean unused credit %0.1f cells, tx_chan_ready low in %0.1f %% of samples",
              d, real'(unused_sum[d]) / real'(window / 100),
              100.0 * real'(not_ready[d]) / real'(BulkChans * (window / 100)));
+    $display("bulk dir %0d: window %0.1f cells, %0.2f records per cycle, credit loop %0.1f cycles", d,
+             real'(window_sum[d]) / real'(window / 100),
+             real'(env.monitor[d].records - records_start[d]) / real'(tb_cycle - start),
+             real'(window_sum[d]) / real'(window / 100) * real'(tb_cycle - start) /
+             real'(env.monitor[d].records - records_start[d]));
   end
   $display("throughput %s: A to B %0.1f %%, B to A %0.1f %%", label, ratio[0], ratio[1]);
   measure($sformatf("throughput_%s_a_to_b", label), ratio[0], "percent", 92.0, 0);

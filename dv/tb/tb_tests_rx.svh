@@ -250,10 +250,23 @@ endtask
 // reinit_sweep and reinit_lane_loss
 // =============================================================================
 
-localparam int unsigned ReinitChans       = 96;
-localparam int unsigned ReinitOpenMin     = 64;
-localparam int unsigned ReinitDelays[4]   = '{5, 50, 150, 250};
+localparam int unsigned ReinitChans        = 256;
+localparam int unsigned ReinitOpenMin      = 64;
+localparam int unsigned ReinitMinLen       = 40;
+localparam int unsigned ReinitMaxLen       = 256;
+localparam int unsigned ReinitHoldCycles   = 200;
+
+// Shared staging cells that the loader may fill. The margin covers the
+// two-cell beat that tx_chan_ready is computed for.
+localparam int unsigned TxSharedBudget = CFG_A.tx_cells - CFG_A.channels * CFG_A.tx_resv_cells - 32;
+localparam int unsigned ReinitDelays[4]    = '{5, 50, 150, 250};
 localparam int unsigned ReinitKillDelay[4] = '{0, 4, 16, 48};
+
+// Last packet given to each loaded channel, and the records given and sent
+// since the load began
+tb_packet reinit_last[2][ReinitChans];
+longint   reinit_given[2][ReinitChans];
+longint   reinit_base[2][ReinitChans];
 
 function automatic int unsigned open_on_wire(int unsigned dir);
   int unsigned count = 0;
@@ -261,35 +274,80 @@ function automatic int unsigned open_on_wire(int unsigned dir);
   return count;
 endfunction
 
-// Stalled consumers at both ends keep long packets open on the wire
+function automatic longint load_records(int unsigned dir);
+  longint total = 0;
+  for (int c = 0; c < ReinitChans; c++) total += env.monitor[dir].consumed_abs[c];
+  return total;
+endfunction
+
+// Shared staging cells that a channel with this many cells in staging uses
+function automatic longint shared_use(longint cells);
+  longint reserved = longint'(CFG_A.tx_resv_cells);
+  return cells > reserved ? cells - reserved : 0;
+endfunction
+
+// A channel gets its next packet once the last one has left on the wire, and
+// only while the cells given but not sent fit the shared staging space. The
+// source takes one packet at a time and waits inside a packet that finds no
+// staging room, and that wait would keep every later channel from filling
+// its receive window.
+function automatic void feed_open_packets(int unsigned inst, int unsigned min_len,
+                                          int unsigned max_len);
+  longint staged[ReinitChans];
+  longint shared = 0;
+  for (int c = 0; c < ReinitChans; c++) begin
+    staged[c] = reinit_given[inst][c] - (env.monitor[inst].consumed_abs[c] - reinit_base[inst][c]);
+    shared += shared_use(staged[c]);
+  end
+  for (int c = 0; c < ReinitChans; c++) begin
+    tb_packet last = reinit_last[inst][c];
+    if (last == null || last.eop_cycle >= 0) begin
+      int unsigned len = min_len + ($urandom % (max_len - min_len + 1));
+      tb_packet p = tb_packet::make(8'(c), ($urandom % 100) < 10, len);
+      longint growth = shared_use(staged[c] + p.records()) - shared_use(staged[c]);
+      if (shared + growth > TxSharedBudget) continue;
+      shared += growth;
+      env.source[inst].push(p);
+      reinit_last[inst][c] = p;
+      reinit_given[inst][c] += p.records();
+    end
+  end
+endfunction
+
+// Every consumer of both ends is stalled, and the load runs until packets are
+// open on the wire in both directions and the receive windows are full
 task automatic load_open_packets();
   longint start = tb_cycle;
-  for (int c = 0; c < ReinitChans; c++)
-    for (int i = 0; i < 2; i++) env.sink[i].set_mode(c, CR_STALLED);
-  while (open_on_wire(0) < ReinitOpenMin || open_on_wire(1) < ReinitOpenMin) begin
+  longint begin_records[2], last_records = -1;
+  int unsigned flat = 0;
+  int unsigned min_len = ReinitMinLen, max_len = ReinitMaxLen;
+  void'($value$plusargs("reinit_min_len=%d", min_len));
+  void'($value$plusargs("reinit_max_len=%d", max_len));
+
+  for (int i = 0; i < 2; i++) begin
+    begin_records[i] = load_records(i);
+    for (int c = 0; c < ReinitChans; c++) begin
+      env.sink[i].set_mode(c, CR_STALLED);
+      reinit_last[i][c]  = null;
+      reinit_given[i][c] = 0;
+      reinit_base[i][c]  = env.monitor[i].consumed_abs[c];
+    end
+  end
+
+  while (open_on_wire(0) < ReinitOpenMin || open_on_wire(1) < ReinitOpenMin || flat < 4) begin
+    longint records = load_records(0) + load_records(1);
     if (tb_cycle - start > 40000)
       tb_fail($sformatf("open packets on the wire: %0d A to B, %0d B to A, expected %0d",
                         open_on_wire(0), open_on_wire(1), ReinitOpenMin));
-    for (int i = 0; i < 2; i++) top_up(i, 96, 0, ReinitChans, 600, 2048, 10);
-    cycles(16);
+    for (int i = 0; i < 2; i++) feed_open_packets(i, min_len, max_len);
+    flat = records == last_records ? flat + 1 : 0;
+    last_records = records;
+    cycles(100);
   end
-  $display("[%0d] open packets on the wire: %0d A to B, %0d B to A", tb_cycle, open_on_wire(0),
-           open_on_wire(1));
+  $display("[%0d] open packets on the wire: %0d A to B, %0d B to A, records of the load held: %0d at B, %0d at A",
+           tb_cycle, open_on_wire(0), open_on_wire(1), load_records(0) - begin_records[0],
+           load_records(1) - begin_records[1]);
 endtask
-
-// B's receive buffer loses whatever it holds at its reset, so packets of A
-// already on the wire may be lost
-function automatic void receiver_reset(int unsigned inst);
-  int unsigned dir = 1 - inst;
-  for (int c = 0; c < 256; c++)
-    foreach (env.model.expected[dir][c][i]) begin
-      tb_packet p = env.model.expected[dir][c][i];
-      if (p.sop_sent) begin
-        p.must_deliver = 0;
-        p.optional = 1;
-      end
-    end
-endfunction
 
 // First flit of a new epoch at B's transmit port
 task automatic wait_epoch(int unsigned dir, int unsigned prior, int unsigned timeout);
@@ -301,32 +359,64 @@ task automatic wait_epoch(int unsigned dir, int unsigned prior, int unsigned tim
   end
 endtask
 
+// B keeps its consumers stalled across the first reset of A, so its receive
+// buffer has no free cell and the sweep of that initialization waits. The
+// second reset of A makes B owe another initialization during the sweep,
+// which B must hold until the stalls are released and the sweep ends.
 task automatic test_reinit_sweep();
-  tb_apb_req first_apb;
-  tb_packet first_packet;
+  tb_apb_req first_apb, second_apb;
+  tb_packet first_packet, second_packet;
   bring_up();
   foreach (ReinitDelays[r]) begin
     int unsigned delay = ReinitDelays[r] + $urandom % 4;
     int unsigned prior;
-    longint init_cycle;
+    longint init_cycle, start;
+    longint unsigned hold_before, sweep_before;
+
     load_open_packets();
     prior = env.monitor[1].epoch;
     reset_instance(0, 20, first_apb, first_packet);
-    for (int i = 0; i < 2; i++) env.sink[i].all_ready();
+    env.sink[0].all_ready();
     wait_epoch(1, prior, 200000);
     init_cycle = tb_cycle;
+    sweep_before = b_sweep_cycles;
     while (tb_cycle - init_cycle < delay) begin
-      for (int i = 0; i < 2; i++) top_up(i, 32, 0, ReinitChans, 600, 2048, 10);
+      for (int i = 0; i < 2; i++) top_up(i, 32, 0, ReinitChans, 1, 1024, 10);
       cycles(1);
     end
-    $display("[%0d] round %0d: reset of B %0d cycles after B's initialization", tb_cycle, r,
-             tb_cycle - init_cycle);
-    receiver_reset(1);
-    reset_instance(1, 20, first_apb, first_packet);
+    $display("[%0d] round %0d: second reset of A %0d cycles after B's initialization, B's sweep busy for %0d cycles so far",
+             tb_cycle, r, tb_cycle - init_cycle, b_sweep_cycles - sweep_before);
+
+    // Second reset and the hold
+    hold_before = b_hold_cycles;
+    reset_instance(0, 20, second_apb, second_packet);
+    start = tb_cycle;
+    while (b_hold_cycles == hold_before) begin
+      if (!b_sweep_busy)
+        tb_fail($sformatf("B's sweep ended after %0d cycles, before B owed its second initialization",
+                          b_sweep_cycles - sweep_before));
+      if (tb_cycle - start > 100000) tb_fail("B owed no second initialization during its sweep");
+      cycles(1);
+    end
+    cycles(ReinitHoldCycles);
+    $display("[%0d] round %0d: B held its second initialization for %0d cycles, sweep busy for %0d",
+             tb_cycle, r, b_hold_cycles - hold_before, b_sweep_cycles - sweep_before);
+    if (env.monitor[1].epoch != prior + 1)
+      tb_fail("B started an epoch while its second initialization was held");
+    env.sink[1].all_ready();
+
     wait_link_up(200000);
     run_loaded(2000, 32, 0, 256, 1, 1024);
     drain(400000);
-    check_first_access(first_apb, first_packet);
+
+    // The packet of the first reset may be lost with the second one
+    apb_wait(first_apb);
+    if (first_apb.err || first_apb.rdata != IdValue)
+      tb_fail($sformatf("first APB read after the first reset returned %h err %0d",
+                        first_apb.rdata, first_apb.err));
+    if (first_packet.accept_cycle < 0)
+      tb_fail("A did not take the packet presented in the first cycle after its first reset");
+    check_first_access(second_apb, second_packet);
   end
   send_random(0, 200, 0, 256, 1, 1024, 20);
   send_random(1, 200, 0, 256, 1, 1024, 20);

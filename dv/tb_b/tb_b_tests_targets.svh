@@ -112,20 +112,51 @@ endtask
 // Throughput
 // =============================================================================
 
+function automatic longint unused_credit(int unsigned chan);
+  return env.monitor[0].limit_abs[chan] - env.monitor[0].consumed_abs[chan];
+endfunction
+
 // Payload share of 256-byte packets on the 32 bulk channels, after the load
 // has settled
 task automatic bulk_share(string name);
-  longint unsigned bytes_start;
+  longint unsigned bytes_start, records_start, frames_start, updates_start[BulkChans];
   longint start;
-  real ratio;
+  longint window_sum = 0, held_sum = 0, unused_sum = 0;
+  int unsigned samples = 0;
+  real ratio, records_per_cycle, updates_per_chan;
   send_bulk(1800, BulkFirst, BulkChans, 256);
   cycles(3000);
   bytes_start = env.monitor[0].user_bytes;
+  records_start = env.monitor[0].records;
+  frames_start = sb_seen.normal;
+  foreach (updates_start[k]) updates_start[k] = sb_seen.chan_updates[BulkFirst+k];
   start = tb_cycle;
-  cycles(ShareWindow);
+
+  // Credit the bulk channels hold, from the limits that reached mc_top_tx
+  while (tb_cycle - start < ShareWindow) begin
+    cycles(100);
+    samples++;
+    for (int c = BulkFirst; c < BulkFirst + BulkChans; c++) begin
+      longint freed = longint'(env.model.rx_bytes[0][c] / CellBytes);
+      window_sum += env.monitor[0].limit_abs[c] - freed;
+      held_sum   += env.monitor[0].consumed_abs[c] - freed;
+      unused_sum += unused_credit(c);
+    end
+  end
+
   if (env.source[0].pending_count < BulkChans) tb_fail("offered load ran out in the window");
   ratio = 100.0 * real'(env.monitor[0].user_bytes - bytes_start) /
           (real'(PayBytes) * real'(tb_cycle - start));
+  records_per_cycle = real'(env.monitor[0].records - records_start) / real'(tb_cycle - start);
+  updates_per_chan = 0.0;
+  foreach (updates_start[k])
+    updates_per_chan += real'(sb_seen.chan_updates[BulkFirst+k] - updates_start[k]) / BulkChans;
+  $display("bulk: %0.2f records per cycle, window %0.1f cells (held %0.1f, unused %0.1f), credit loop %0.1f cycles",
+           records_per_cycle, real'(window_sum) / samples, real'(held_sum) / samples,
+           real'(unused_sum) / samples, real'(window_sum) / samples / records_per_cycle);
+  $display("bulk: %0d normal frames, %0.1f updates per channel, one every %0.1f cycles",
+           sb_seen.normal - frames_start, updates_per_chan,
+           real'(tb_cycle - start) / updates_per_chan);
   sb_seen.report();
   $display("wire: flits %0d data %0d replayed %0d idle %0d", env.monitor[0].flits,
            env.monitor[0].data_flits, env.monitor[0].replayed_flits, env.monitor[0].idle_flits);
@@ -140,10 +171,6 @@ task automatic test_throughput();
   bulk_share("throughput_b");
   finish_test();
 endtask
-
-function automatic longint unused_credit(int unsigned chan);
-  return env.monitor[0].limit_abs[chan] - env.monitor[0].consumed_abs[chan];
-endfunction
 
 // One channel runs alone at full rate, then idles past the release interval
 // and a round trip before the bulk load starts

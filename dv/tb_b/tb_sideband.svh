@@ -20,8 +20,6 @@ localparam bit [3:0] SbOneCred = 4'h2;
 localparam bit [3:0] SbTwoCred = 4'h3;
 localparam bit [3:0] SbTrain = 4'h8;
 
-localparam longint NeverPs = 64'h7FFF_FFFF_FFFF_FFFF;
-
 // =============================================================================
 // Error injection on the data wires
 // =============================================================================
@@ -70,6 +68,7 @@ endclass
 class tb_sideband_monitor;
   string                       name;
   bit                          checking;
+  bit                          trace;
 
   // Forward wire monitor, which holds sequence and credit state
   tb_wire_monitor              mon;
@@ -92,6 +91,7 @@ class tb_sideband_monitor;
   longint unsigned             training;
   longint unsigned             normal;
   longint unsigned             credit_updates;
+  longint unsigned             chan_updates     [ 256];
   longint                      last_frame_cycle;
   longint                      nak_cycles       [   $];
   longint                      good_cycles      [   $];
@@ -100,7 +100,8 @@ class tb_sideband_monitor;
   bit                          synced;
   bit                          prev_active;
   int unsigned                 seen_epoch;
-  longint                      hold_from_ps             = 0;
+  bit                          hold_normal              = 1;
+  bit                          rx_reset_seen;
   longint                      frame_left_ps;
   bit              [ChanW-1:0] held_chan        [   $];
   bit              [CredW-1:0] held_limit       [   $];
@@ -175,8 +176,13 @@ class tb_sideband_monitor;
     good++;
     good_cycles.push_back(tb_cycle);
     if (frame_type == SbTrain) begin
+      if (trace) $display("[%0d] %s: training frame %h", tb_cycle, name, frame);
       training++;
       synced = 1;
+      if (rx_reset_seen) begin
+        hold_normal   = 1;
+        rx_reset_seen = 0;
+      end
       ack_valid = 0;
       held_chan.delete();
       held_limit.delete();
@@ -188,24 +194,32 @@ class tb_sideband_monitor;
     if (frame[55]) tb_fail($sformatf("%s: reserved frame bit set in %h", name, frame));
 
     // mc_top_tx applies a frame to its current epoch until training frames
-    // arrive. A frame that left mc_top_rx before a core reset of mc_top_rx
-    // alone can reach mc_top_tx several cycles into that reset, so it is
-    // taken by when it left rather than by when it arrived.
-    current = !mon.expect_init || frame_left_ps < hold_from_ps;
+    // arrive. After a core reset of mc_top_rx alone, a normal frame ahead of
+    // the first training frame was built before the reset, even when its last
+    // edges left during it, so it still belongs to the old epoch.
+    current = !mon.expect_init || !hold_normal;
+    if (trace)
+      $display("[%0d] %s: frame %h left at %0d ps, current %0d", tb_cycle, name, frame,
+               frame_left_ps, current);
     process_ack(frame[14:5], current);
     if (frame_type != SbAckOnly) credit(frame[22:15], frame[34:23], current);
     if (frame_type == SbTwoCred) credit(frame[42:35], frame[54:43], current);
   endfunction
 
   // Core resets as seen at the pins. A reset of mc_top_tx holds every later
-  // frame for the next epoch.
+  // normal frame for the next epoch, and a reset of mc_top_rx alone holds
+  // those behind its first training frame.
   function void core_reset(bit at_tx, longint now_ps);
-    hold_from_ps = at_tx ? 0 : now_ps;
+    if (trace) $display("[%0d] %s: core reset of %s at %0d ps", tb_cycle, name,
+                        at_tx ? "mc_top_tx" : "mc_top_rx", now_ps);
+    hold_normal   = at_tx;
+    rx_reset_seen = !at_tx;
   endfunction
 
   function void credit(bit [ChanW-1:0] chan, bit [CredW-1:0] limit, bit current);
     if (!synced) return;
     credit_updates++;
+    chan_updates[chan]++;
     if (!current) begin
       held_chan.push_back(chan);
       held_limit.push_back(limit);
@@ -264,7 +278,8 @@ class tb_sideband_monitor;
     // that arrived after the receiver's training frames
     if (mon.epoch != seen_epoch) begin
       seen_epoch    = mon.epoch;
-      hold_from_ps  = NeverPs;
+      hold_normal   = 0;
+      rx_reset_seen = 0;
       ack_valid     = 0;
       prev_next_abs = 0;
       foreach (mon.limit[c]) begin

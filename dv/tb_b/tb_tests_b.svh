@@ -204,6 +204,7 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
   if ($test$plusargs("wire_trace")) env.monitor[0].trace = 1;
+  if ($test$plusargs("sb_trace")) sb_seen.trace = 1;
   env.monitor[0].window = CFG_B.replay_window;
   env.lane[0].delay  = 96;
   sb_seen.lane_delay = 96;
