@@ -65,6 +65,8 @@ module tb_top_b;
   logic                                 sb_clk;
   logic                                 sb_rst_n;
   logic                                 sb_rx_rst_n;
+  logic                                 sb_rst_pin_n;
+  logic                                 sb_rx_rst_pin_n;
   logic                                 sb_tx_clk;
   logic                                 sb_tx_sync;
   logic               [    SbWires-1:0] sb_tx_data;
@@ -96,7 +98,7 @@ module tb_top_b;
       .phy_tx_valid (phy_tx_valid),
       .phy_tx_ready (phy_tx_ready),
       .sb_rx_clk    (sb_rx_clk),
-      .sb_rx_rst_n  (sb_rx_rst_n),
+      .sb_rx_rst_n  (sb_rx_rst_pin_n),
       .sb_rx_sync   (sb_rx_sync),
       .sb_rx_data   (sb_rx_data),
       .psel         (psel[0]),
@@ -130,7 +132,7 @@ module tb_top_b;
       .phy_rx_lock  (phy_rx_lock),
       .phy_rx_ready (phy_rx_ready),
       .sb_clk       (sb_clk),
-      .sb_rst_n     (sb_rst_n),
+      .sb_rst_n     (sb_rst_pin_n),
       .sb_tx_clk    (sb_tx_clk),
       .sb_tx_sync   (sb_tx_sync),
       .sb_tx_data   (sb_tx_data),
@@ -146,6 +148,36 @@ module tb_top_b;
       .pslverr      (pslverr[1]),
       .irq          (irq[1])
   );
+
+  // ===========================================================================
+  // Sideband reset pins
+  // ===========================================================================
+
+  // Each pin follows its test request (sb_rst_n, sb_rx_rst_n) only after its
+  // own clock has run PowerOnEdges rising edges. The forwarded clock reaches
+  // mc_top_tx one wire delay late, and a synchronizer released before its
+  // first edge would leave the logic behind it unreset.
+  localparam int unsigned PowerOnEdges = 4;
+
+  logic power_up = 1'b1;
+  logic sb_powered = 1'b0;
+  logic sb_rx_powered = 1'b0;
+
+  assign sb_rst_pin_n    = power_up || (sb_powered && sb_rst_n);
+  assign sb_rx_rst_pin_n = power_up || (sb_rx_powered && sb_rx_rst_n);
+
+  // Released after a falling edge, away from the sampling edge
+  initial begin
+    repeat (PowerOnEdges) @(posedge sb_clk);
+    @(negedge sb_clk);
+    sb_powered = 1'b1;
+  end
+
+  initial begin
+    repeat (PowerOnEdges) @(posedge sb_rx_clk);
+    @(negedge sb_rx_clk);
+    sb_rx_powered = 1'b1;
+  end
 
   // ===========================================================================
   // Sideband model
@@ -208,7 +240,7 @@ module tb_top_b;
   always @(sb_rx_clk) begin
     if (sb_rx_clk !== 1'bx) begin
       sb_sent.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data, sb_left_ps());
-      if (sb_rx_rst_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, sb_left_ps());
+      if (sb_rx_rst_pin_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, sb_left_ps());
       else sb_seen.edge_index = -1;
     end
   end
@@ -222,7 +254,7 @@ module tb_top_b;
   // reset has reached the output registers
   int unsigned sb_reset_edges;
   always @(posedge sb_clk) begin
-    if (!sb_rst_n) begin
+    if (!sb_rst_pin_n) begin
       sb_reset_edges++;
       if (sb_reset_edges > 2 && (sb_tx_sync !== 1'b0 || sb_tx_data !== '0))
         tb_fail($sformatf("sideband reset of mc_top_rx: sync %b data %b", sb_tx_sync, sb_tx_data));
@@ -285,67 +317,6 @@ module tb_top_b;
     sb_sent.shadow = env.monitor[1];
   endfunction
 
-  // rst_n falls before the first edge so that every asynchronous reset sees
-  // an edge from its random initial state. A reset synchronizer whose input
-  // is low from time zero gets no such edge, so its output is pulsed and its
-  // chain cleared here, as the level-sensitive clear of the real flops would
-  // do. Without it, a chain that starts at ones released its flops
-  // without a clock edge when the sideband clock started late.
-  initial begin
-    force u_tx.u_rst_sync.held_n = 1'b1;
-    force u_tx.u_sb_rst_sync.held_n = 1'b1;
-    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b1;
-    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b1;
-    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b1;
-    force u_rx.u_rst_sync.held_n = 1'b1;
-    force u_rx.u_sb_rst_sync.held_n = 1'b1;
-    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b1;
-    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b1;
-    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b1;
-    #50;
-    force u_tx.u_rst_sync.held_n = 1'b0;
-    force u_tx.u_sb_rst_sync.held_n = 1'b0;
-    force u_tx.u_sbfc_rx.u_sb_local_rst.held_n = 1'b0;
-    force u_tx.u_sbfc_rx.u_sb_cross_rst.held_n = 1'b0;
-    force u_tx.u_sbfc_rx.u_core_cross_rst.held_n = 1'b0;
-    force u_rx.u_rst_sync.held_n = 1'b0;
-    force u_rx.u_sb_rst_sync.held_n = 1'b0;
-    force u_rx.u_sbfc_tx.u_core_cross_rst.held_n = 1'b0;
-    force u_rx.u_sbfc_tx.u_sb_cross_rst.held_n = 1'b0;
-    force u_rx.u_sbfc_tx.u_sb_local_rst.held_n = 1'b0;
-    force u_tx.u_rst_sync.chain = '0;
-    force u_tx.u_sb_rst_sync.chain = '0;
-    force u_tx.u_sbfc_rx.u_sb_local_rst.chain = '0;
-    force u_tx.u_sbfc_rx.u_sb_cross_rst.chain = '0;
-    force u_tx.u_sbfc_rx.u_core_cross_rst.chain = '0;
-    force u_rx.u_rst_sync.chain = '0;
-    force u_rx.u_sb_rst_sync.chain = '0;
-    force u_rx.u_sbfc_tx.u_core_cross_rst.chain = '0;
-    force u_rx.u_sbfc_tx.u_sb_cross_rst.chain = '0;
-    force u_rx.u_sbfc_tx.u_sb_local_rst.chain = '0;
-    #10;
-    release u_tx.u_rst_sync.chain;
-    release u_tx.u_sb_rst_sync.chain;
-    release u_tx.u_sbfc_rx.u_sb_local_rst.chain;
-    release u_tx.u_sbfc_rx.u_sb_cross_rst.chain;
-    release u_tx.u_sbfc_rx.u_core_cross_rst.chain;
-    release u_rx.u_rst_sync.chain;
-    release u_rx.u_sb_rst_sync.chain;
-    release u_rx.u_sbfc_tx.u_core_cross_rst.chain;
-    release u_rx.u_sbfc_tx.u_sb_cross_rst.chain;
-    release u_rx.u_sbfc_tx.u_sb_local_rst.chain;
-    release u_tx.u_rst_sync.held_n;
-    release u_tx.u_sb_rst_sync.held_n;
-    release u_tx.u_sbfc_rx.u_sb_local_rst.held_n;
-    release u_tx.u_sbfc_rx.u_sb_cross_rst.held_n;
-    release u_tx.u_sbfc_rx.u_core_cross_rst.held_n;
-    release u_rx.u_rst_sync.held_n;
-    release u_rx.u_sb_rst_sync.held_n;
-    release u_rx.u_sbfc_tx.u_core_cross_rst.held_n;
-    release u_rx.u_sbfc_tx.u_sb_cross_rst.held_n;
-    release u_rx.u_sbfc_tx.u_sb_local_rst.held_n;
-  end
-
   initial begin
     join_sideband();
     for (int i = 0; i < 2; i++) begin
@@ -371,16 +342,18 @@ module tb_top_b;
     phy_rx_valid  = '0;
     phy_rx_lock   = '0;
     phy_rx_ready  = 1'b0;
-    sb_rst_n      = 1'b1;
-    sb_rx_rst_n   = 1'b1;
 
-    // Every reset starts high and falls at 100 ps, before any clock edge, so
-    // that each reset flop and synchronizer sees a falling edge from its
+    // The sideband requests start low, as the tests also write them low at
+    // time zero
+    sb_rst_n    = 1'b0;
+    sb_rx_rst_n = 1'b0;
+
+    // Every reset pin starts high and falls at 100 ps, before any clock edge,
+    // so that each reset flop and synchronizer sees a falling edge from its
     // random start value
     #100;
     for (int i = 0; i < 2; i++) rst_n[i] = 1'b0;
-    sb_rst_n    = 1'b0;
-    sb_rx_rst_n = 1'b0;
+    power_up = 1'b0;
   end
 
   // Outputs are taken at the falling edge, where they have settled for the

@@ -617,6 +617,14 @@ module tb_topb;
     pwrite      = '0;
     paddr       = '0;
     pwdata      = '0;
+    rst_tx_n    = 1'b1;
+    rst_rx_n    = 1'b1;
+    sb_rst_tx_n = 1'b1;
+    sb_rst_rx_n = 1'b1;
+
+    // Resets fall before the first clock edge, so that every synchronizer
+    // sees a falling edge from its random start value
+    #100;
     rst_tx_n    = 1'b0;
     rst_rx_n    = 1'b0;
     sb_rst_tx_n = 1'b0;
