@@ -216,7 +216,7 @@ SYN_TOP   ?= mc_top_duplex
 SYN_UNIT  ?=
 SYN_CORES ?= 4
 SYN_WORK   = $(BUILD)/flow/$(SYN_TOP)
-SYN_F      = $(if $(SYN_UNIT),$(abspath $(SYN_WORK))/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(TOP_F)))
+SYN_F      = $(if $(SYN_UNIT),$(abspath $(SYN_WORK))/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(wildcard syn/reduced/$(SYN_TOP).f),$(TOP_F)))
 ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
        MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) MC_FILES=$(SYN_F) \
        WORK_HOME=$(abspath $(SYN_WORK)) NUM_CORES=$(SYN_CORES)
@@ -247,12 +247,6 @@ pnr: syn-files
 # -----------------------------------------------------------------------------
 # Gate-level reset from X (Icarus), outside CI
 # -----------------------------------------------------------------------------
-
-# A reduced whole top is read from the file list of its wrapper. The line
-# replaces the list chosen by the synthesis block, so it must stay below it.
-ifneq ($(wildcard dv/gate/$(SYN_TOP).f),)
-SYN_F         = $(CURDIR)/dv/gate/$(SYN_TOP).f
-endif
 
 GATE_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_WORK     = $(BUILD)/gate/$(SYN_TOP)
@@ -291,7 +285,7 @@ GSIM_WORK      = $(BUILD)/gatesim/$(if $(GSIM_RTL),rtl,netlist)
 GSIM_LIBS      = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 GSIM_TESTS    ?= crc_first latency_idle
 GSIM_SEEDS    ?= 1
-GSIM_DESIGN    = $(if $(GSIM_RTL),-f dv/gate/$(GSIM_TOP).f, \
+GSIM_DESIGN    = $(if $(GSIM_RTL),-f syn/reduced/$(GSIM_TOP).f, \
                  rtl/mc_pkg.sv $(GSIM_WORK)/cells.v $(GSIM_NETLIST) $(wildcard dv/macros/*.sv))
 
 # The netlist build is compiled without optimization to shorten the gcc run.

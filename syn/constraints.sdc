@@ -62,9 +62,10 @@ if {[llength [get_ports -quiet sb_clk]] > 0} {
   set_output_delay -max [expr {$sb_half - 1000}] -clock sb_clk -clock_fall -add_delay $sb_out
   set_output_delay -min 0 -clock sb_clk -clock_fall -add_delay $sb_out
   set_output_delay -max [expr {$sb_half - 1000}] -clock sb_clk [get_ports sb_tx_clk]
-  # The forwarded clock is the capture reference at the far side, so its
-  # port keeps the launch window only. A hold check against its own source
-  # edge would demand 20 ps of delay on a path with no register.
+  set_output_delay -min 0 -clock sb_clk [get_ports sb_tx_clk]
+  # The forwarded clock is the capture reference at the far side and leaves
+  # through no register, so only its launch window is checked. A hold check
+  # against its own source edge would demand 20 ps of delay on the clock net.
   set_false_path -hold -to [get_ports sb_tx_clk]
   # The sideband reset is released through its own synchronizer in the
   # sb_clk domain, so its port is not timed.
