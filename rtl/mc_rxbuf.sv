@@ -419,8 +419,6 @@ module mc_rxbuf
   logic       [1:0] head_direct;
   logic             link_re;
   ptr_t             link_raddr;
-  mc_chan_t         read_chan;
-  logic             read_tail;
   beat_desc_t       link_rdata;
 
   mc_rxbuf_link #(
@@ -436,8 +434,6 @@ module mc_rxbuf
       .head_direct(head_direct),
       .link_re    (link_re),
       .link_raddr (link_raddr),
-      .read_chan  (read_chan),
-      .read_tail  (read_tail),
       .link_rdata (link_rdata)
   );
 
@@ -600,8 +596,6 @@ module mc_rxbuf
       .disc_wait    (disc_wait_q),
       .link_re      (link_re),
       .link_raddr   (link_raddr),
-      .read_chan    (read_chan),
-      .read_tail    (read_tail),
       .link_rdata   (link_rdata),
       .bank_rdata   (bank_rdata),
       .rd_en        (rd_en),
@@ -661,8 +655,19 @@ module mc_rxbuf
     end
   end
 
+  // Free and release events leave one cycle late from registers, to keep the
+  // grant and the placement off the event lookups of mc_credgen. Receive
+  // events stay in the check cycle because the credit check allows for only
+  // one cycle of receives missing from the avail bits.
+  evt_t late_evt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) late_evt_q <= '0;
+    else late_evt_q <= plan_evt[keep_rec];
+  end
+
   always_comb begin
-    evt            = plan_evt[keep_rec];
+    evt            = late_evt_q;
     evt.recv_valid = recv;
     evt.recv_chan  = {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
   end

@@ -26,8 +26,6 @@ module mc_rxbuf_link
     input  logic     [          1:0]                head_direct,
     input  logic                                    link_re,
     input  logic     [     PtrW-1:0]                link_raddr,
-    input  mc_chan_t                                read_chan,
-    output logic                                    read_tail,
     output logic     [BeatDescW-1:0]                link_rdata
 );
 
@@ -88,9 +86,6 @@ module mc_rxbuf_link
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) src_tail[j] = tail_q[src_chan[j]];
   end
-
-  // The beat being read is its channel's last one
-  assign read_tail = tail_q[read_chan] == link_raddr;
 
   // ===========================================================================
   // Link files

@@ -30,8 +30,6 @@ module mc_rxbuf_out
     input  logic                                    disc_wait,
     output logic                                    link_re,
     output logic     [     PtrW-1:0]                link_raddr,
-    output mc_chan_t                                read_chan,
-    input  logic                                    read_tail,
     input  logic     [BeatDescW-1:0]                link_rdata,
     input  mc_cell_t [    Banks-1:0]                bank_rdata,
     output logic     [          2:0]                rd_en,
@@ -187,7 +185,6 @@ module mc_rxbuf_out
 
   assign link_re    = grant_valid;
   assign link_raddr = cur.cell_a;
-  assign read_chan  = grant_chan;
 
   // A beat closed in the read cycle on the channel being read is linked behind
   // its last beat, and that link is forwarded when the read is of that beat.
@@ -195,6 +192,11 @@ module mc_rxbuf_out
   // the tail lookup of the writer stays off this path.
   logic [BeatSrcs-1:0] src_read;
   logic [         1:0] fwd_slot;
+  logic                read_last;
+
+  // The beat being read is its channel's last one when no other beat of the
+  // channel waits for a pick
+  assign read_last = !has_beat[grant_chan];
 
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) src_read[j] = grant_valid && grant_chan == src_chan[j];
@@ -247,7 +249,7 @@ module mc_rxbuf_out
     end else begin
       prev_valid_q <= grant_valid;
       prev_chan_q <= grant_valid ? grant_chan : prev_chan_q;
-      fwd_hit_q    <= read_tail && (fwd_slot != '0);
+      fwd_hit_q    <= read_last && (fwd_slot != '0);
       sec_valid_q <= cur_shared;
       resv_q <= resv_q + OutCntW'(pick) - OutCntW'(pop);
     end
