@@ -88,8 +88,8 @@ Cycle Stage
 a     Parse, records and partial registered
 a+1   Check, receive events, placement, cell write, beat count update
 a+2   Arbiter pick among eligible channels
-a+3   Grant register, cell RAM and link reads, free events
-a+4   RAM data, beat assembled into the output queue
+a+3   Grant register, cell RAM and link reads
+a+4   RAM data, beat assembled into the output queue, free events on ``evt``
 a+5   ``m_tvalid`` with the beat on the port
 ===== ========================================================================
 
@@ -214,10 +214,18 @@ most 3 beats of that channel leave the port, whatever ``m_tready`` does.
 
 Receive events are driven in the check cycle, so the avail bitmaps of the
 next cycle can reflect them. A free event is raised for every cell read from
-the RAM, in the read cycle. A discarded record takes a free slot that the
-reader leaves unused. When it waits for one, the arbiter skips a pick so that
-a slot becomes free. A release record raises one release event when it
-leaves the record FIFO, with ``rel_count`` equal to its length field plus one.
+the RAM, in the cycle after the read. A discarded record takes a free slot
+that the reader leaves unused, and its free event also follows one cycle
+later. When it waits for a slot, the arbiter skips a pick so that one becomes
+free. A release record raises one release event in the cycle after it leaves
+the record FIFO, with ``rel_count`` equal to its length field plus one.
+
+The free and release events are formed in the read and placement cycle and
+registered before ``evt``, because ``mc_credgen`` looks up its channel state
+by the event channels in the cycle it receives them. The grant, the read
+stage and the placement are thus kept off that path. Receive events are not
+registered, because the check of section 4.2 allows for only one cycle of
+receives missing from the registered avail bits.
 
 4.7 Room
 --------
@@ -372,8 +380,11 @@ The forward hit of the reader is decided without the link address. A beat
 that closes on the channel being read is linked behind that channel's last
 beat, so its link is the one being read exactly when the beat being read is
 the channel's last one. The hit is therefore a channel compare of each
-closing beat with the grant, and a compare of the read address with the tail
-register of the granted channel, which only depends on the read side.
+closing beat with the grant, and the busy flag of the granted channel in the
+arbiter. The beat being read is the channel's last one exactly when that flag
+is clear, because the count behind the flag holds every beat closed before
+the read cycle that has not been picked. The test needs neither the tail
+registers nor the read address.
 
 6.4 Synthesis
 -------------
@@ -553,6 +564,55 @@ either.
 The unit test on seeds 1 to 8 printed the same output as the design before
 these changes, cycle counts included, and ``make unit U=rxbuf`` passed.
 
+With these changes the unit met every register-to-register path with
+428.2 ps, but missed 3,000 ps by 57.7 ps from the grant channel register of
+``mc_rxbuf_arb`` to the ``evt`` outputs (40 cells, charged the output budget
+of 1,200 ps). At the top, ``evt`` feeds the event lookups of ``mc_credgen``,
+so that path crosses two units. The free and release events are therefore
+registered before ``evt`` (section 4.6), and the last-beat test of the
+forward hit reads the busy flag of the granted channel (section 6.3). The
+unit was synthesized again with the command above and ``SYN_CORES=1``. The
+results are compared in the table below.
+
+=================================== ================ ================
+Result                              Before           Registered events
+=================================== ================ ================
+Cells                               328,195          334,314
+Flops                               28,704           28,738
+Macros                              40               40
+Worst slack, all paths              -57.7 ps         +118.1 ps
+Worst slack, register to register   +428.2 ps        +393.5 ps
+=================================== ================ ================
+
+No endpoint fails, and no ``evt`` output is among the worst paths. The
+worst path, 33 cells, runs from the ``init`` bit of the ``link`` input
+through the check and the plan choice into the beat counts of the arbiter.
+The worst register-to-register path, 60 cells, runs from the grant channel
+register through the head descriptor read, the bank mask of the read stage
+and the placement plans into the record FIFO. The cells of each module are
+listed below. The budget of 250,000 cells per unit is not met.
+
+======================== ========
+Module                   Cells
+======================== ========
+``mc_rxbuf_out``         110,898
+``mc_rxbuf_place``       66,589
+``mc_rxbuf_link``        50,880
+``mc_rxbuf_arb``         30,569
+``mc_rxbuf``             28,430
+``mc_rxbuf_parse``       23,755
+``mc_onehot`` (six)      20,359
+``mc_rf_1r1w`` (two)     2,826
+Cell banks               8
+======================== ========
+
+The head descriptors in ``mc_rxbuf_out`` are 8,192 of its 10,317 flops. They
+have three writers per cycle, and their writes are indexed by channel number
+instead of the decoded enables from ``mc_onehot`` that the other per-channel
+registers use.
+
+The run took 109 minutes on a shared machine with a peak of 2.1 GB.
+
 7. Verification
 ===============
 
@@ -717,3 +777,9 @@ design, and uneven tilings in depth and width, with 20,000 cycles of random
 reads and writes against a reference model of the contracts in section 6.2.
 It requires reads of an entry written in the same cycle and in the cycle
 before, and checks that read data of ``mc_rf_1r1w`` holds between reads.
+
+The registered events and the last-beat test from the busy flag were checked
+with the unit test on seeds 1 to 3 (``make unit U=rxbuf``), which passed.
+The unit test printed the same output with the registered events alone and
+with both changes, cycle and case counts included, so the last-beat test
+changes no cycle. The latency phase still measures 5 cycles.
