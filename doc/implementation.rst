@@ -162,8 +162,8 @@ slow corner: under 1,200,000 cells for ``mc_top_duplex``, and no unit over
 placement, because wires take part of it after placement.
 
 The results of every unit synthesized so far are listed in the table below.
-The rows of ``mc_credgen`` and ``mc_rxbuf`` marked (2) are for this
-release, the others for the revisions before it.
+The rows of ``mc_credgen`` and ``mc_rxbuf`` marked (3) and of ``mc_txbuf``
+marked (2) are for this release, the others for the revisions before it.
 Slack is the worst setup slack at the slow corner, over all endpoints
 including ports. Internal slack is the worst register-to-register slack.
 Cells include flip-flops and macros.
@@ -182,10 +182,13 @@ mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554
 mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
 mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
 mc_credgen (2)   ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        357,017  28,837 -83.0    -83.0
+mc_credgen (3)   ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        347,342  28,837 497.2    625.0
 mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            225,830  19,369 -369.1   646.4
 mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            367,780  52,379 -249.9   653.8
+mc_txbuf (2)     ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            333,233  47,059 -279.3   502.8
 mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            315,197  28,297 -199.7   -114.2
 mc_rxbuf (2)     ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            328,195  28,704 -57.7    428.2
+mc_rxbuf (3)     ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            334,314  28,738 118.1    393.5
 mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
 mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
 ================ ========================================================= ======== ====== ======== ===========
@@ -197,20 +200,46 @@ minutes. ``mc_csr`` includes ``mc_stats``, and both carry the statistics RAM
 macro (2,751.9 um2 of their areas of 21,467 and 20,476 um2). ``mc_txbuf`` holds
 16 register file macros in 69,585 um2.
 
-The runs of this release (2) took 61 minutes at a 2.1 GB peak for
-``mc_rxbuf`` and 44 minutes at 2.5 GB for ``mc_credgen``, with one core each
-on a machine that also ran CI. In ``mc_rxbuf`` every register-to-register
-path now meets with 428.2 ps, and the worst path, -57.7 ps (40 cells), runs
-from the grant channel register of ``mc_rxbuf_arb`` to the ``evt`` output,
-which is charged the 1,200 ps output budget. The path from ``avail_ge1`` to
-``evt`` is gone. ``mc_credgen`` moved its arithmetic to the event slots and
-lost 86,058 cells, but it now fails by 83.0 ps register to register (59
-cells, total negative slack 17,458 ps), from a register of the update stage
-of ``mc_credgen_state`` into the ``avail_ge1`` registers of the banks, where
-the earlier revision met with 30.3 ps.
+The runs of this release used one core each on a machine that was short of
+memory, so their wall times are long: 47 minutes at a 2.5 GB peak for
+``mc_credgen``, 1 h 49 at 2.1 GB for ``mc_rxbuf`` and 1 h 32 at 2.1 GB for
+``mc_txbuf``. No endpoint fails in ``mc_credgen`` or ``mc_rxbuf``.
 
-Every register-to-register path in the table meets 3,000 ps at the slow
-corner except in ``mc_rxbuf``. A unit measured on its own charges a path from
+``mc_credgen`` (3) works out every register's next value for each of the
+five possible net changes of T in the rule, from the read-ahead registers,
+so that the share compare only selects one. Its worst register-to-register
+path, +625.0 ps over 40 cells, still runs from the update stage of
+``mc_credgen_state`` into the ``avail_ge1`` registers of a bank, where the
+revision before failed by 83.0 ps over 59 cells. The worst path overall,
++497.2 ps, starts at the ``evt`` input with its 1,200 ps budget.
+
+``mc_rxbuf`` (3) drives the free and release events of ``evt`` from a
+register, so the grant channel register no longer reaches the port (that
+path failed by 57.7 ps), and it decides whether a granted beat is the last of
+its channel from the arbiter's busy flag instead of a tail lookup. The worst
+path, +118.1 ps over 33 cells, runs from the ``link`` input into the beat
+counter of ``mc_rxbuf_arb``. Register to register the worst path, +393.5 ps
+over 60 cells, runs from the grant channel register through the head read
+and the placement into the record FIFO. Free and release events now reach
+``mc_credgen`` one cycle later.
+
+``mc_txbuf`` (2) keeps the tail, previous cell and packet class of each
+channel in a 256 by 21 register file (``u_chan_word``) read a cycle ahead,
+which removes 5,320 flip-flops and 34,547 cells and adds two register file
+macros. Register to register it keeps +502.8 ps (from the new register file
+into the ingress state). The unit still fails only on paths from the
+``grant_onehot`` input port, now by 279.3 ps into the carried pair count of
+the ingress state (total negative slack 112,355 ps).
+
+No unit of the three over 250,000 cells meets the budget. In ``mc_credgen``
+the eight banks take about 156,000 cells and the six read-ahead reads about
+83,000. The largest remaining group of ``mc_txbuf`` is the link and header
+files (26,624 flip-flops), which fall below the register file macro size in
+``mc_rf_1r1w`` and are built from flip-flops. In ``mc_rxbuf`` the head
+descriptors of ``mc_rxbuf_out`` hold 8,192 of its 10,317 flip-flops.
+
+In the latest row of every unit, every register-to-register path meets
+3,000 ps at the slow corner. A unit measured on its own charges a path from
 an input port to an output port with both 1,200 ps budgets. In
 ``mc_sched_rr`` the path from ``req_second`` to ``idx`` has 13 cells, about
 640 ps of logic, between the two budgets, and inside ``mc_sched`` it is not a

@@ -30,6 +30,11 @@ logic            b_sweep_busy;
 longint unsigned b_sweep_cycles;
 longint unsigned b_hold_cycles;
 
+// A netlist keeps none of these names, and the reinit tests are not run on
+// the reduced build, so the probe reads low there
+`ifdef MC_REDUCED
+assign b_sweep_busy = 1'b0;
+`else
 assign b_sweep_busy = g_dut[1].u_dut.sweep_busy;
 
 always @(posedge clk) begin
@@ -40,6 +45,7 @@ always @(posedge clk) begin
       b_hold_cycles++;
   end
 end
+`endif
 
 // =============================================================================
 // Test methods
