@@ -432,6 +432,7 @@ Make target                                     Cells  Area   Util  Setup   Setu
                                                        um2    %     WNS     TNS   WNS   TNS
 =============================================== ====== ====== ===== ======= ===== ===== ===== === ========
 ``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``   2,806  381.8  44.6  1,467.1 0.0   18.0  0.0   0   0
+``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``   2,395  327.3  47.3  380.2   0.0   18.5  0.0   0   0
 =============================================== ====== ====== ===== ======= ===== ===== ===== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
@@ -441,6 +442,19 @@ Its worst setup slack over both corners is 1,443.1 ps, at the fast corner on
 an input port path, because the capture clock arrives earlier there while
 the input budget stays the same.
 
+The run of ``mc_sbfc_tx`` used ``SYN_CORES=1`` and took 29 minutes at a peak
+of 1.2 GB. Two settings were needed for it. The forwarded clock output
+``sb_tx_clk`` hangs on the ``sb_clk`` net, and the flow's buffer on that port
+was taken by clock tree synthesis for an existing clock buffer, so the whole
+``sb_clk`` tree was skipped and hold repair on the unbalanced flip-flops
+reached the flow's buffer limit with -19.3 ps left. The flow configuration
+therefore buffers only the inputs of this unit. The run after that routed
+with one hold violation of -9.7 ps, on the path from ``sb_clk`` to the
+``sb_tx_clk`` port itself. That port leaves through no register and is the
+capture reference at the far side, so the constraints keep both its delays
+but exclude it from hold checks, and the table gives the run with that
+exception.
+
 ``mc_lane_tx`` (``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane SYN_CORES=2``)
 passed clock tree synthesis and global routing with 16,917 cells, 1,925.9
 um2 and 43.9% utilization. After global routing its worst slack over both
@@ -448,7 +462,14 @@ corners was 271.5 ps for setup and 34.6 ps for hold. Its detailed routing
 did not finish in the time available for this release, so the unit has no
 routed figures. After an hour at 4.6 GB, on a machine whose memory was
 full with other builds, detailed routing had reached 80% of its first
-iteration with 4,178 violations still to be repaired.
+iteration with 4,178 violations still to be repaired. The unit is now placed
+at 30% utilization and a placement density of 0.45 (flow configuration). A
+second run (``SYN_CORES=3``) reached global routing with 17,617 cells, 1,970.1
+um2 and 33.6% utilization, setup slack of 253.5 ps and hold slack of 37.6 ps
+over both corners, and 1,224 hold buffers from the repair after clock tree
+synthesis. Its detailed routing had reached 50% of the first iteration with
+1,285 violations after 32 minutes when the kernel stopped it for lack of
+machine memory, after 1 h 38 at a 5.0 GB peak of its own.
 
 Hold checks use a smaller clock uncertainty than setup checks. With the
 setup uncertainty on hold as well, hold repair after clock tree synthesis

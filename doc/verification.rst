@@ -333,16 +333,16 @@ Figure                   Test                   Target      Measured Result
 Transmit latency         latency_idle           8 cycles    8        met
 Receive latency          latency_idle           12 cycles   12       met
 Latency behind bulk      latency_bulk           2 cycles    2        met
-Credit return            credit_return          12 cycles   5        met
-Credit return after NAK  credit_return          12 cycles   5        met
+Credit return            credit_return          12 cycles   6        met
+Credit return after NAK  credit_return          12 cycles   6        met
 Corrupted-flit stall     crc_stall              224 cycles  213      met
 Throughput A to B        throughput             92 %        94.1     met
 Throughput B to A        throughput             92 %        94.1     met
 Throughput after burst   throughput_after_burst 92 %        94.1     met
-Throughput, two stalled  throughput_stalled     92 %        94.0     met
+Throughput, two stalled  throughput_stalled     92 %        94.1     met
 Throughput, one channel  throughput_one         92 %        94.1     met
 Credit after lost update nak_last_credit        224 cycles  18       met
-Update and repeat lost   nak_last_credit_repeat 730 cycles  85       met
+Update and repeat lost   nak_last_credit_repeat 730 cycles  81       met
 ======================== ====================== =========== ======== ========
 
 The transmit latency uses a 64-byte latency-class packet on an idle credited
@@ -356,7 +356,7 @@ In nak_last_credit the figure runs from the hit flit's arrival at A to the
 channel's next record on A's lanes. Without a hit the same interval was 16
 cycles, so a lost last update cost 2 cycles, because the repeat of the update
 left B in the next header. With the repeat hit as well, the calendar repaired
-the update and the channel lost 69 cycles.
+the update and the channel lost 65 cycles.
 
 The specification states its targets at x8 only. The figures below were
 measured at x4 and x2 by the tests that ``make test`` runs with seed 1 and are
@@ -370,8 +370,8 @@ Figure                   Test             x4         x2
 Throughput, each way     throughput_x4/x2 94.1 %     94.1 %
 Transmit latency         latency_x4/x2    13 cycles  25 cycles
 Receive latency          latency_x4/x2    14 cycles  18 cycles
-Credit return            credit_return_*  9 cycles   27 cycles
-Credit return after NAK  credit_return_*  11 cycles  26 cycles
+Credit return            credit_return_*  10 cycles  28 cycles
+Credit return after NAK  credit_return_*  12 cycles  26 cycles
 ======================== ================ ========== ==========
 
 In replay_release_stall, seed 1, the first good acknowledge of each burst
@@ -398,13 +398,17 @@ idle with sequence 687.
 
 Every test and seed in ``dv/tests/top_tests.txt`` passes except those listed
 in ``dv/tests/known_issues.txt``. The throughput figures rose from 92.3% to
-94.1%, and throughput_stalled from 90.2% to 94.0%, when the scheduler began to
+94.1%, and throughput_stalled from 90.2% to 94.0% (94.1% in this release), when the scheduler began to
 count the pack queue pops in the cycle they arrive (mc_sched chapter). Before
 that the eight queue places carried exactly 1.5 records a cycle, and with two
 stalled consumers the 14-cell credit windows of the other channels gave single
 records often enough to pad flits. The one-channel figure rose from 82.1% when
 the receive output arbiter stopped limiting a channel to two beats
 outstanding.
+
+The credit returns are one cycle longer than in the release before, because
+the receive buffer now sends its free and release events to the credit
+generator from a register (Receive Buffer chapter).
 
 4.2 Coverage
 ------------
@@ -690,10 +694,14 @@ section 1.5.
 Every reset input of both tops (``rst_n``, ``sb_rst_n`` and ``sb_rx_rst_n``)
 is high at time zero and falls at 100 ps, before the first clock edge, so that
 every reset flop and synchronizer sees a falling edge from its random start
-value. A synchronizer whose input comes from another synchronizer still sees
-no falling input, so the testbench also pulses the output of every reset
-synchronizer of both tops low at 50 ps and clears its chain by instance name
-(section 6.3).
+value. The two sideband reset pins then stay low until their own clock has
+made four rising edges, and only after that follow the requests of the test.
+The forwarded clock reaches ``mc_top_tx`` one wire delay late, up to 288 ns
+in throughput, and a synchronizer released before its first clock edge would
+leave the logic behind it unreset. A synchronizer whose input comes from
+another synchronizer can still see no falling input, and its simulation model
+holds its output low while its input is low, as the level-sensitive clear of
+the real flip-flops does. The testbench forces no signal inside the tops.
 
 6.2 Tests
 ---------
@@ -838,7 +846,8 @@ Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 
 In ``make test`` every build B test and seed of the list passes, except
-reset_rx_core on seeds 112 to 115, which are known issues (below).
+throughput_stalled, which misses its target (section 4 of this chapter and
+the known issues).
 ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
 left about 4,630 cycles after the reset ended. The build B chapter sets no
@@ -879,8 +888,8 @@ every test   17    1,500 ps     ``nak_sent`` low while the core side  ``a_nak_qu
                                 of ``mc_sbfc_tx`` is in reset         fails at the first core edge
 ============ ===== ============ ===================================== ==========================================
 
-The sideband resets are driven low from time zero, so a reset synchronizer
-(``mc_sync_reset``) sees no falling input. A chain that starts at zero then
+The sideband resets were then driven low from time zero, so a reset
+synchronizer (``mc_sync_reset``) saw no falling input. A chain that starts at zero then
 gives its flops no reset edge, and they keep their random start values until
 their first clock edge, where the assertion of seed 17 samples them. A chain
 that starts at ones keeps them, and when the input rises before the first
@@ -891,7 +900,12 @@ so neither failure comes from that change. The testbench then pulsed the
 output of every reset synchronizer of both tops low at 50 ps and cleared its
 chain by instance name. A run with that clearing removed and every reset input
 falling at 100 ps failed throughput on seed 11 with ``a_write_gray_step`` of
-the frame FIFO of ``mc_sbfc_rx`` at 290 ns, so the clearing was kept.
+the frame FIFO of ``mc_sbfc_rx`` at 290 ns. The test drove the sideband
+request low at time zero, after the testbench had set it high, so the pin
+saw no falling edge, and it was released about 60 ns in, before the first
+edge of the forwarded clock. Since the pins follow the requests only after
+four edges of their own clock (section 6.1), the clearing by name is gone and
+throughput passes on seed 11.
 
 Seeds 1 and 2 of sb_reset_no_retrain failed before the frame decoders of the
 testbench followed the next-sync rule of the build B chapter (section 2.2).
@@ -928,8 +942,14 @@ frame. The sideband monitor holds the credit updates of every frame seen
 after the reset began for the next epoch, while ``mc_top_tx`` applies them to
 the current one, so the wire check reports the first record sent on the new
 limit as sent without credit. The fault is in the monitor, which must take
-the frames that left ``mc_top_rx`` before its reset as current. It is listed
-as a known issue until the monitor is changed.
+the frames that left ``mc_top_rx`` before its reset as current. With that
+change seeds 112, 113 and 115 passed, but seed 114 did not. There the core
+reset began in the last two sideband cycles of a frame, after ``mc_sbfc_tx``
+had already loaded the next one, so that frame still left with its sync and
+``mc_top_tx`` applied its credit. The monitor now takes every normal frame
+before the first training frame after a reset of ``mc_top_rx`` alone as
+part of the old epoch, and holds only the frames after that training frame
+for the new one. All four seeds pass.
 
 6.4 Limits
 ----------
@@ -1201,14 +1221,19 @@ drop_burst       Before the link comes up, B raises the reservation of channel 1
                  stalls are released and 200 more packets are sent each way,
                  every packet must be delivered as the model predicts, none on
                  channel 10, and the four packets of each target channel
-reinit_sweep     Four rounds. Consumers of channels 0 to 95 are stalled at both
-                 ends until at least 64 packets of 600 to 2,048 bytes are open on
-                 the wire in each direction. A is reset, the stalls are released,
-                 and B is reset 5, 50, 150 and 250 cycles (plus 0 to 3) after B's
-                 first flit of the new epoch. The link must come up, 2,000 cycles
-                 of traffic on all channels must drain, and the packet and read
-                 presented in the first cycle after B's reset must complete
-reinit_lane_loss Four rounds with the same load and a reset of A. Lane 2 of A to
+reinit_sweep     Four rounds. Consumers of every channel are stalled at both
+                 ends, and each channel is given one packet of 40 to 256 bytes
+                 at a time, within the shared staging space, until at least 64
+                 packets are open on the wire each way and no record moves. A
+                 is reset while B's consumers stay stalled, so B's sweep waits
+                 for free cells, and A is reset again 5, 50, 150 and 250 cycles
+                 (plus 0 to 3) after B's first flit of the new epoch. B must
+                 then owe an initialization while its sweep is busy, hold it
+                 for 200 cycles without a new epoch, and the stalls are
+                 released. The link must come up, 2,000 cycles of traffic on
+                 all channels must drain, and the packet and read presented
+                 after the second reset must complete
+reinit_lane_loss Four rounds with the same load and one reset of A. Lane 2 of A to
                  B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
                  lost 0, 4, 16 and 48 cycles after B first reports the exchange
                  state (or active). The link must come up and traffic must
@@ -1227,9 +1252,10 @@ the receive buffer discards instead of dropping. About half the flits of a
 burst carry two record ends and the rest one, so the drops arrive at about 1.5
 per cycle for the whole burst.
 
-A packet of A whose first record left A before the reset of B may be lost
-with B's receive buffer, so reinit_sweep marks those packets as optional
-before it resets B. Packets started after the reset must be delivered.
+The hold is read inside B: the test counts the cycles in which B's receive
+buffer reports its sweep busy while B's training unit is in the exchange
+state with an initialization owed. A packet that A had started before one of
+its resets loses its tail, and the scoreboard requires B to abort it.
 
 After each exit of seq_loss_exit the test waits until A sends training and
 one wire delay more, and reads COUNT[2], COUNT[4], ERR_LOG and ERR_INFO of B
@@ -1247,10 +1273,16 @@ be delivered exactly once.
 8.3 Results
 -----------
 
-These tests have not yet been run on this revision, so none of them is listed
-in ``dv/tests/known_issues.txt``. The behaviour they require differs from
-section 4.4 of the receive check chapter, where a loss that only one of the
-last two flits reveals is not logged, and from section 4.2 of the receive
-buffer chapter, where drops beyond 15 waiting reports are neither counted nor
-logged. drop_burst and seq_loss_exit are therefore expected to fail until
-both chapters and the design change.
+drop_burst, seq_loss_exit and reinit_sweep pass on seeds 1 and 2 in ``make
+coverage``. In every round of reinit_sweep the load left 194 to 216 packets
+open on the wire each way, with all 2,048 receive cells of B held, and B held
+its second initialization for the 201 cycles of the test while its sweep ran
+for 1,458 to 1,706 cycles in all.
+
+reinit_lane_loss failed on both seeds in its last round, when the wire
+monitor of A to B reported a training word on a lane outside the x4 layout
+27 cycles after the reset of A. The link had degraded to x4 in the round
+before, so A's flits spanned two columns, and the reset cut a flit after its
+first column. The monitor then read A's first training column as the second
+column of that flit. It now starts a new flit slot whenever the sending
+instance is in reset.

@@ -72,7 +72,10 @@ class tb_env;
     if (cycle <= PowerUpCycles) return;
     for (int i = 0; i < 2; i++) begin
       bit tx_fire = out[i].phy_tx_valid && phy_tx_ready[i];
-      if (in_reset[i] && cycle > PowerUpCycles) check_reset_outputs(cycle, i, out[i]);
+      if (in_reset[i] && cycle > PowerUpCycles) begin
+        check_reset_outputs(cycle, i, out[i]);
+        monitor[i].sender_reset();
+      end
       source[i].step(cycle, out[i].s_tready, out[i].tx_chan_ready);
       if (!in_reset[i]) sink[i].step(cycle, out[i].m_tvalid, out[i].m_tdata, out[i].m_tkeep, out[i].m_tlast,
                    out[i].m_tdest, out[i].m_tuser);

@@ -415,6 +415,12 @@ class tb_wire_monitor;
     data_column(cycle, column);
   endfunction
 
+  // A reset of the sender can cut a flit that spans several columns, and the
+  // sender starts again at a column boundary
+  function void sender_reset();
+    slot_col = 0;
+  endfunction
+
   function void data_column(longint cycle, bit [FlitW-1:0] column);
     bit [LaneW-1:0] first = column[tx_lane[0]*LaneW+:LaneW];
 

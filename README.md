@@ -76,7 +76,7 @@ Build B:
 The test command, also run by CI (`.ci/run`), is
 
 ```
-make lint && make -j4 JOBS=2 coverage && make elab mutants formal
+make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 ```
 
 | Target | What it runs |
@@ -110,21 +110,21 @@ as the Build B chapter of the specification defines it.
 | TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 | top.latency_idle | 8 | top_b.latency_idle |
 | First lane word to TLAST, same packet, zero skew | 12 cycles | 12 | top.latency_idle | 12 | top_b.latency_idle |
 | Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | 2 | top_b.latency_bulk |
-| Freed cell to credit in a header, 8 channels pending | 12 cycles | 5 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
-| Same, right after a NAK | 12 cycles | 5 | top.credit_return | 133 at the sideband pins (bound 181) | top_b.credit_after_nak |
+| Freed cell to credit in a header, 8 channels pending | 12 cycles | 6 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
+| Same, right after a NAK | 12 cycles | 6 | top.credit_return | 133 at the sideband pins (bound 181) | top_b.credit_after_nak |
 | Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 158 (target 189) | top_b.crc_stall |
 | Payload, 256-byte packets, 32 bulk channels, each way | 92% | 94.1% | top.throughput | 94.1% | top_b.throughput |
 | Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | 94.1% | top_b.throughput_after_burst |
 | Same, one channel alone | 92% | 94.1% | top.throughput_one | 94.1% | top_b.throughput_one |
-| Same, two stalled consumers holding about 345 cells each | 92% | 94.0% | top.throughput_stalled | 64.5% (missed) | top_b.throughput_stalled |
+| Same, two stalled consumers holding about 345 cells each | 92% | 94.1% | top.throughput_stalled | 58.7% (missed) | top_b.throughput_stalled |
 
 Degraded widths are measured without a target (the requirements state x8
 targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 181 passing runs) is 99.5% of
-the RTL's lines and 98.8% of its branches, with every one of the 22 cover
+Coverage of the whole suite (`make coverage`, 185 passing runs) is 99.5% of
+the RTL's lines and 98.9% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
