@@ -104,9 +104,11 @@ The rules below hold for the return path.
   value and the credit FIFO has supplied a pair of real updates. After
   training it waits for the synchronizer alone. The sideband chapter gives
   the rules (section 3.2), and training frames are sent in the meantime.
-  The frame on the wire when a core reset of ``mc_top_rx`` begins is not
-  followed by a sync, so ``mc_top_tx`` drops it and counts one ``crc_err``
-  (``COUNT[3]``).
+  The frame on the wire when a core reset of ``mc_top_rx`` begins is
+  normally not followed by a sync, so ``mc_top_tx`` drops it and counts one
+  ``crc_err`` (``COUNT[3]``). When the reset begins in the last two sideband
+  cycles of a frame, the next frame has already been loaded and still
+  starts with its sync, so ``mc_top_tx`` applies the frame on the wire.
 - ``mc_credgen`` receives no peer NAK in build B, because a lost sideband
   frame is not reported back. Lost updates are repaired by the calendar slots
   alone.

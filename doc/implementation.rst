@@ -88,6 +88,28 @@ mc_top_rx      ``rtl/mc_top_rx.f``     mc_sync_reset (core and sideband), mc_lin
                                        mc_rx_path, mc_sbfc_tx, mc_csr
 ============== ======================= ==========================================================
 
+1.4 Reduced configuration
+-------------------------
+
+Layout and the gate-level checks of a whole top need a smaller design than
+the full configuration. ``CFG_REDUCED`` in ``mc_pkg`` keeps every format,
+lane and protocol parameter of build A and shrinks the channel count and the
+buffers, as listed in the table below.
+
+=================== ========== ===========
+Parameter           ``CFG_A``  Reduced
+=================== ========== ===========
+Channels            256        16
+Staging cells       1,024      128
+Receive cells       2,048      256
+=================== ========== ===========
+
+Channel numbers keep their 8-bit link width, so traffic at this size must
+stay on channels 0 to 15. Wrappers in ``syn/reduced`` instantiate a unit or a
+top with ``CFG_REDUCED``, and ``make synth`` or ``make pnr`` takes them by
+name (``SYN_TOP=mc_top_duplex_reduced``, ``SYN_TOP=mc_txcred_reduced
+SYN_UNIT=txcred``). The full size is covered by ``make synth`` alone.
+
 2. Constraints
 ==============
 
@@ -586,6 +608,52 @@ to 14 KiB per cell, which points to 10 to 13 GiB for a whole top. The three
 tops can therefore only be checked with ``GATE_MEM_KB`` raised, on a machine
 with that much memory to spare. Their control outputs have not been checked
 at gate level.
+
+4.5 Reduced whole top
+---------------------
+
+``mc_top_duplex`` was synthesized whole at the reduced configuration (``make
+synth SYN_TOP=mc_top_duplex_reduced SYN_CORES=2 SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0``), from the RTL at the start of this release. At
+16 channels the credit state of ``mc_credgen_state`` was built from banks of
+32 channels, which gave no bank at all, so none of its registers was driven.
+The bank size is now the smaller of the channel count and 32, and the run
+used that change. The results are listed in the table below.
+
+================================ ======== ====== ====== ======== ========= =======
+Top                              Cells    Flops  Macros Slack ps Wall time Peak GB
+================================ ======== ====== ====== ======== ========= =======
+mc_top_duplex at ``CFG_REDUCED`` 629,736  86,464 14     280.4    1 h 25    3.5
+================================ ======== ====== ====== ======== ========= =======
+
+The worst path, 52 cells, runs from the update stage of ``mc_credgen_state``
+into the ``avail_ge1`` registers of a bank, the path that this release
+shortened in ``mc_credgen``. Of the flip-flops, 76,371 have no reset. The
+channel count scales only part of the design, so the reduced top keeps more
+than a third of the cells of the full one.
+
+The gate-level checks of this netlist did not complete. Its Icarus compile
+needs an estimated 6 to 9 GB, which the machine did not have free while the
+full-size synthesis and CI ran, so ``make gatex`` was not started. For a
+top-level test on the netlist, ``make gatesim`` builds the top-level
+testbench in Verilator with two instances of the netlist, because Icarus
+cannot run the class-based testbench and Verilator does not take the
+sequential primitives of the ASAP7 cell models. ``dv/gate/cell_models.py``
+writes two-state models of the netlist's cells from the ``function``, ``ff``
+and ``latch`` attributes of the ASAP7 Liberty files at build time, and
+``make gatecells`` compares them in Icarus with the PDK's own models over
+every input combination of each gate and random clocked sequences of each
+flip-flop. The comparison passed on the 74 cell types of this netlist and on
+all 192 RVT cells, and a copy with a broken AND gate and flip-flop model
+failed it with 2,993 mismatches. The Verilator build of the netlist was
+stopped after 38 minutes, still in Verilator at 6.6 GB, when the machine ran
+out of memory. With ``GSIM_RTL=1`` the same testbench built on the RTL of the
+reduced top passed crc_first, latency_idle, bringup, reg_after_reset,
+crc_wrap and wrap on seed 1. reset_mid_a and reset_mid_b failed at that size:
+after a reset of one instance the link came back up, and then no packet was
+accepted or delivered for 100,000 cycles. That run used the RTL at the start
+of this release, and the failures have not been analysed. credit_return uses
+channels up to 57 and cannot run at 16 channels.
 
 5. Not Run
 ==========

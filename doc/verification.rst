@@ -521,7 +521,8 @@ c_latency_in_bulk     Latency-class beat at the output while a bulk packet  211,
 ------------
 
 CI runs ``bash .ci/run`` on a fresh clone. After the packages it runs ``make
-lint``, ``make -j4 JOBS=2 coverage`` and ``make elab mutants formal``. Most of
+lint``, ``make -j4 JOBS=2 coverage`` and ``make -j3 -O elab mutants formal``,
+in which the last three checks run side by side. Most of
 the time goes into compiling testbenches, and the builds are arranged so that
 gcc never works on one very large function or file while other cores wait:
 
@@ -539,7 +540,14 @@ gcc never works on one very large function or file while other cores wait:
   and rxbuf unit tests.
 * Every run starts as soon as its own testbench is built, so the unit runs
   overlap the top builds. Each build writes a ``ready`` file beside its
-  executable, and a run whose testbench was not built fails.
+  executable, and a run whose testbench was not built fails. The runner
+  takes the first run in list order whose testbench is ready, so a slow
+  build holds back only its own runs. Before, it took the runs strictly in
+  list order, and on 2 cores the top-level runs waited 34 minutes behind
+  unit testbenches that were still building.
+* At least two mutants are built and run at once, also on 2 cores, because
+  one mutant alone leaves a core idle while it is verilated and while its
+  seeds run.
 * The coverage builds go through a ccache in the build folder. Mutant builds
   use the same flags and the same cache, so a mutant recompiles only the
   files that its changed line touches. The first mutant of each unit used to
@@ -569,8 +577,15 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-A complete run of ``bash .ci/run`` on a fresh clone of this release with an
-empty home folder took 27.9 minutes and 9,570 s of CPU time on the 8-core
+A complete run of ``bash .ci/run`` on a fresh clone of this release's RTL
+with an empty home folder took 31.4 minutes and 10,220 s of CPU time on the
+8-core machine and passed every step. The machine also ran a whole-top
+synthesis on two cores, a unit layout and two testbench builds during the
+run, so the wall time is longer than the run needs. The runner change and
+the parallel last step were in that run.
+
+A complete run of ``bash .ci/run`` on a fresh clone of the release before
+with an empty home folder took 27.9 minutes and 9,570 s of CPU time on the 8-core
 machine, which also ran two unit syntheses at low priority, and passed every
 step. An earlier run of the same steps on this release's RTL took 28.5
 minutes on the 8-core machine, which also ran two unit syntheses at low

@@ -172,6 +172,8 @@ the figures and the revision each run used.
   channel in two cycles, and a record right behind a release record of its
   channel. Records sent within credit are checked exactly (Receive Buffer
   chapter, section 6.4).
+  The free and release events now leave mc_rxbuf from a register, which
+  makes the window behind a release record one cycle longer.
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
@@ -195,25 +197,18 @@ the figures and the revision each run used.
   frame is chosen, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
-- top_b.reset_rx_core fails on seed 114. The sideband monitor now counts a
-  frame that left mc_top_rx before its core reset in the old epoch, which
-  made seeds 112, 113 and 115 pass, but on seed 114 the wire check still
-  reports one record sent with no credit left just after the reset. The
-  cause has not been found.
-- In build B, 32 bulk channels reach 64.5% of payload capacity while two
+- In build B, 32 bulk channels reach 58.7% of payload capacity while two
   stalled consumers hold about 345 cells each, against the 92% target
-  (top_b.throughput_stalled). Build A reaches 94.0% in the same test. The
-  cause has not been found.
-- The top-level tests of a second initialization during the receive
-  buffer's sweep (top.reinit_sweep, top.reinit_lane_loss) fail their own
-  stimulus check. They do not open the 64 packets they need before the first
-  reset, so the hold of the second initialization is exercised by unit.rxbuf
-  alone.
-- The simulation model of mc_sync_reset does not clear its chain when its
-  input is low from time zero. The build B testbench pulses the output and
-  clears the chain of each reset synchronizer by name at 50 ps, so it depends
-  on those instance names. A run without the clearing failed
-  top_b.throughput on seed 11 with an assertion of the sideband frame FIFO.
+  (top_b.throughput_stalled). Build A reaches 94.1% in the same test. The
+  bulk channels hold a credit window of 252 cells in all against a credit
+  loop of 264 cycles, because the share rule leaves them little of the pool
+  and the sideband carries one pair of credit updates per frame, so each
+  bulk channel is updated only once every 363 cycles.
+- top.reinit_lane_loss failed on seeds 1 and 2 in the release's CI run,
+  when the wire monitor took the first training column after a reset of A
+  for the second column of a flit cut at x4. The monitor now restarts its
+  flit slot at a reset of the sender. Until a run shows both seeds passing,
+  they stay listed.
 - bash .ci/run took 27.9 minutes and 9,570 s of CPU time on 8 cores
   (Top-Level Testbench chapter, section 4.3). By CPU time a 2-core machine
   needs about 80 minutes, over the 75 minutes aimed at, and no 2-core run
