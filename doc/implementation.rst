@@ -362,17 +362,18 @@ of ``mc_top_tx`` used the RTL of this release before the staging buffer's
 register files were folded into ``mc_rf_1r1w``. The results are listed in the
 table below.
 
-============= ========= ======= ====== ======== =========== ========= =======
-Top           Cells     Flops   Macros Slack ps Internal ps Wall time Peak GB
-============= ========= ======= ====== ======== =========== ========= =======
-mc_top_tx     832,188   98,314  21     198.6    198.6       1 h 30    4.8
-mc_top_tx (2) 831,068   99,020  21     178.6    178.6       0 h 54    4.8
-mc_top_rx     962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
-mc_top_rx (2) 991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
-mc_top_rx (3) 993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
-mc_top_rx (4) 986,063   94,934  41     -26.2    -26.2       1 h 59    5.5
-mc_top_duplex 1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
-============= ========= ======= ====== ======== =========== ========= =======
+================= ========= ======= ====== ======== =========== ========= =======
+Top               Cells     Flops   Macros Slack ps Internal ps Wall time Peak GB
+================= ========= ======= ====== ======== =========== ========= =======
+mc_top_tx         832,188   98,314  21     198.6    198.6       1 h 30    4.8
+mc_top_tx (2)     831,068   99,020  21     178.6    178.6       0 h 54    4.8
+mc_top_rx         962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
+mc_top_rx (2)     991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
+mc_top_rx (3)     993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
+mc_top_rx (4)     986,063   94,934  41     -26.2    -26.2       1 h 59    5.5
+mc_top_duplex     1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
+mc_top_duplex (2) 1,624,345 176,281 59     -181.3   -181.3      3 h 42    9.3
+================= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
 51 cells in the second run, runs from the link state register of the training
@@ -424,6 +425,16 @@ the same route as in ``mc_top_rx``, from the record FIFO head of ``mc_rxbuf``
 into the link selector registers. The report lists only the worst paths, so
 whether any unit outside ``mc_rxbuf`` fails in this top was not read.
 
+The second run of ``mc_top_duplex`` used the RTL at the start of this
+release, before this release's changes to ``mc_credgen``, ``mc_rxbuf`` and
+``mc_txbuf`` (same make target, ``SYN_CORES=2``). Its wall time includes an
+hour in which the machine's memory was full with other builds. It fails by
+181.3 ps with a total negative slack of 71,841 ps. Its ten worst paths, 60
+cells each, run from the pool register of ``mc_credgen_state`` into the
+``avail_ge1`` registers of all eight banks, the path that ``mc_credgen`` (3)
+of section 4 meets on its own with 625.0 ps. ``mc_rxbuf`` no longer appears
+among the worst paths. The cell count fell by 85,389 against the first run.
+
 4.3 Layout
 ----------
 
@@ -455,6 +466,7 @@ Make target                                     Cells  Area   Util  Setup   Setu
 =============================================== ====== ====== ===== ======= ===== ===== ===== === ========
 ``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``   2,806  381.8  44.6  1,467.1 0.0   18.0  0.0   0   0
 ``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``   2,395  327.3  47.3  380.2   0.0   18.5  0.0   0   0
+``make pnr SYN_TOP=mc_crc32 SYN_UNIT=pack``     5,230  750.0  43.1  1,322.8 0.0   37.0  0.0   0   0
 =============================================== ====== ====== ===== ======= ===== ===== ===== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
@@ -501,36 +513,37 @@ them were flip-flop to flip-flop paths with no logic. With the hold
 uncertainty, repair after clock tree synthesis added 64 hold buffers in
 ``mc_sbfc_rx`` and 853 in ``mc_lane_tx``.
 
-``mc_crc32`` (unit ``pack``) was routed once with the earlier constraints,
-before the report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
+``mc_crc32`` was laid out with ``SYN_CORES=1`` in 35 minutes at a peak of
+3.3 GB. It was routed once before with the earlier constraints, before the
+report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
 slack and no DRC violation. An earlier run of it without the hold margin
 routed with 31 hold violations of at most 2.5 ps at the fast corner.
 
 The units that were not laid out are listed in the table below, with their
 cell counts after synthesis from section 4. About 30,000 cells route in an
 hour, and 60,000 cells take about 18 GB. A unit over 60,000 cells must be
-laid out in a reduced configuration or in groups of modules, and neither
-exists yet.
+laid out at the reduced configuration of section 1.4. The wrapper of
+``mc_txcred`` exists, but no run has used it yet, and the other large units
+have no wrapper.
 
 ================ ========= ===========================================
 Module           Cells     Reason
 ================ ========= ===========================================
-mc_sbfc_tx       1,550     Not reached in the time available
-mc_crc32         4,281     Laid out only with the earlier constraints
 mc_sched_rr      5,554     Not reached in the time available
 mc_pack_framer   7,616     Not reached in the time available
+mc_lane_tx       14,024    Detailed routing unfinished in two runs (above)
 mc_pack          55,521    Memory near the limit of the shared machine
 mc_txcred        94,109    Size
 mc_lane_rx       108,198   Size
 mc_stats         131,794   Size
 mc_csr           139,794   Size
 mc_sched         225,830   Size
-mc_rxbuf         315,197   Size
-mc_txbuf         367,780   Size
-mc_credgen       443,075   Size
+mc_rxbuf         334,314   Size
+mc_txbuf         333,233   Size
+mc_credgen       347,342   Size
 mc_top_tx        831,068   Size
-mc_top_rx        993,364   Size
-mc_top_duplex    1,709,734 Size
+mc_top_rx        986,063   Size
+mc_top_duplex    1,624,345 Size
 ================ ========= ===========================================
 
 4.4 Gate-level reset from X

@@ -128,34 +128,32 @@ the RTL's lines and 98.9% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
-SYN_TOP=<module>`, per-module ABC for the large units and the tops) gave
-positive slack at 333 MHz for the whole of mc_top_tx (+178.6 ps, 831,068
-cells) and for the units mc_crc32, mc_pack_framer, mc_pack, mc_lane_tx,
-mc_lane_rx, mc_sbfc_tx, mc_sbfc_rx, mc_txcred, mc_stats and mc_csr, and
-every register-to-register path of mc_rxbuf (+428.2 ps). The
-latest whole run of mc_top_rx (986,063 cells, RTL of the previous release)
-fails by 26.2 ps, in mc_rxbuf alone. mc_txbuf and mc_sched fail on their own
+SYN_TOP=<module>`, per-module ABC for the large units and the tops) gives
+positive slack at 333 MHz for every register-to-register path of every unit
+in its latest run, including mc_credgen (+625.0 ps) and mc_rxbuf (+393.5 ps,
+and +118.1 ps over all its paths). mc_txbuf and mc_sched fail on their own
 only on paths from input ports, which start at registers of other units at
-the top. Unit layout (`make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc`) routes
-mc_sbfc_rx with no DRC violation or unrouted net, +1,467.1 ps of setup slack
-at the slow corner and +18.0 ps of hold slack at the fast corner, and
-mc_crc32 routed with the earlier constraints. The Implementation Notes have
-the figures and the revision each run used.
+the top. The whole of mc_top_tx met with +178.6 ps in an earlier release.
+The whole of mc_top_duplex, synthesized from the RTL at the start of this
+release (1,624,345 cells), fails by 181.3 ps on the mc_credgen path that this
+release then fixed at unit level. The reduced configuration `CFG_REDUCED`
+(16 channels) serves layout and gate-level runs: mc_top_duplex at that size
+is 629,736 cells and meets with +280.4 ps. Unit layout (`make pnr`) routes
+mc_sbfc_rx and mc_sbfc_tx with no DRC violation or unrouted net and positive
+setup slack at the slow corner and hold slack at the fast corner. The
+Implementation Notes have the figures and the revision each run used.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design. The latest
-  whole-top run of mc_top_rx, on the RTL of the previous release, fails by
-  26.2 ps from a link register file of mc_rxbuf through the head descriptor
-  read and the placement plans into the head registers. This release's
-  mc_rxbuf on its own meets with 428.2 ps register to register but misses by
-  57.7 ps from its grant channel register to its evt output, and this
-  release's mc_credgen (357,017 cells) fails by 83.0 ps from its update
-  stage into its avail_ge1 registers. Neither has been synthesized in a
-  whole top. The one whole run of mc_top_duplex (1,709,734 cells, an older
-  mc_rxbuf) fails by 561.8 ps on an mc_rxbuf path. The implementation budget
-  of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not met
-  (mc_credgen 357,017, mc_txbuf 367,780, mc_rxbuf 328,195 in their last runs).
+- Timing closure at 333 MHz is not shown for the whole design. The whole
+  run of mc_top_duplex on the RTL at the start of this release fails by
+  181.3 ps (total negative slack 71,841 ps), on 60-cell paths from the update
+  stage of mc_credgen_state into the avail_ge1 registers. mc_credgen was then
+  reworked and meets on its own with 625.0 ps into those registers, but the RTL of
+  this release has not been synthesized as a whole top. The implementation
+  budget of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not
+  met: mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
+  mc_rxbuf 334,314 in their latest runs.
 - Layout (`make pnr`) has closed on mc_sbfc_rx, and on mc_crc32 with the
   earlier constraints. mc_lane_tx passes clock tree synthesis and global
   routing with the separate hold uncertainty, but its detailed routing did
