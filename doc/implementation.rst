@@ -601,6 +601,7 @@ mc_sbfc_rx       2,228    511    3 (56 bits)      Pass     0.04       1
 mc_pack          57,720   4,893  4 (261 bits)     Pass     0.59       16
 mc_csr           139,674  19,258 5 (137 bits)     Pass     1.85       63
 mc_top_rx        993,364  94,923 6 (6 bits)       Not run  7.20       229
+mc_top_duplex    629,736  86,464 7 (22 bits)      Pass     6.29       153
 ================ ======== ====== ================ ======== ========== =======
 
 The units were synthesized from the RTL of this revision with the make
@@ -613,14 +614,16 @@ A copy of the ``mc_sbfc_tx`` netlist with every ``RESETN`` pin of its
 flip-flops tied high fails the check on ``sb_tx_sync``, unknown in all 48
 cycles.
 
+The ``mc_top_duplex`` row is for the reduced configuration (section 4.5).
 The ``mc_top_rx`` netlist was taken from a whole-top synthesis of the RTL of
 this revision with the module hierarchy kept. Its compile did not finish.
 Icarus had reached 7.20 GiB without writing its output when the kernel
 stopped it, because the machine ran out of memory. The unit compiles took 10
 to 14 KiB per cell, which points to 10 to 13 GiB for a whole top. The three
 tops can therefore only be checked with ``GATE_MEM_KB`` raised, on a machine
-with that much memory to spare. Their control outputs have not been checked
-at gate level.
+with that much memory to spare. At full size their control outputs have not
+been checked at gate level. The reduced ``mc_top_duplex`` took 10.5 KiB per
+cell and passes.
 
 4.5 Reduced whole top
 ---------------------
@@ -645,9 +648,12 @@ shortened in ``mc_credgen``. Of the flip-flops, 76,371 have no reset. The
 channel count scales only part of the design, so the reduced top keeps more
 than a third of the cells of the full one.
 
-The gate-level checks of this netlist did not complete. Its Icarus compile
-needs an estimated 6 to 9 GB, which the machine did not have free while the
-full-size synthesis and CI ran, so ``make gatex`` was not started. For a
+``make gatex SYN_TOP=mc_top_duplex_reduced GATE_NETLIST=<netlist>`` passes on
+this netlist (section 4.4): every one of the 7 control outputs (22 bits) is
+known in all 48 samples after reset. The compile took 74 seconds at a peak
+of 6.29 GiB and the run 79 seconds at 2.24 GiB. The AXI4-Stream output data,
+keep, last, destination and user bits were still unknown at the end, which
+the check allows because ``m_axis_tvalid`` was low. For a
 top-level test on the netlist, ``make gatesim`` builds the top-level
 testbench in Verilator with two instances of the netlist, because Icarus
 cannot run the class-based testbench and Verilator does not take the
@@ -673,15 +679,17 @@ channels up to 57 and cannot run at 16 channels.
 
 The following steps were not run:
 
-- Synthesis of ``mc_top_duplex`` and ``mc_top_rx`` with the last two
-  revisions of ``mc_rxbuf``. A whole-top run takes one to three hours. Runs
-  of ``mc_top_rx`` and ``mc_top_tx`` were started on the revision before the
-  selector lookup and were killed out of machine memory during mapping, while
-  testbench compiles of 12 to 13 GB ran beside them.
-- Layout of the units other than those in section 4.3, and of any top.
-- The gate-level check from X on any whole top (section 4.4), because the
-  Icarus compile of a top netlist needs more memory than the machine had free.
-- A top-level test on a synthesized netlist.
+- Synthesis of any whole top with this release's ``mc_credgen``,
+  ``mc_rxbuf`` and ``mc_txbuf``. A whole-top run takes two to four hours,
+  and the one run of this release started from the RTL at its start.
+  ``mc_top_tx`` and ``mc_top_rx`` were last synthesized whole on earlier
+  releases.
+- Layout of the units other than those in section 4.3, of any unit at the
+  reduced configuration, and of any top.
+- The gate-level check from X on a whole top at full size (section 4.4),
+  because the Icarus compile of a full top netlist needs more memory than the
+  machine had free. The reduced ``mc_top_duplex`` passes it.
+- A top-level test on a synthesized netlist (section 4.5).
 - Synthesis of ``mc_tx_path`` and ``mc_rx_path`` on their own. Their units
   are in the results table above, and the path modules add only wiring and
   the statistics taps.

@@ -89,9 +89,11 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 | `make coverage` | The `make test` suite built with line, branch and user coverage in `build/cov`, then `make coverage_report`; exits with the test status, or fails when the report fails |
 | `make coverage_report` | Sums the coverage data of the passing runs of a build folder per source line of `rtl/`, applies `dv/coverage_exclude.txt` (every entry with a reason) and fails under 90% of lines or branches, on a cover point never hit, or on missing or unreadable data |
 | `make model` | The three rumur protocol models in `dv/model/`: credits, link and build B sideband (outside CI) |
-| `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI) |
+| `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI); a wrapper name of `syn/reduced` (`mc_top_duplex_reduced`) gives the reduced configuration |
 | `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, then `syn/pnr_report.py` prints cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, DRC count and unrouted nets, and fails on a missing report or any violation (outside CI) |
 | `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
+| `make gatecells` | Compares the two-state cell models that `dv/gate/cell_models.py` generates from the ASAP7 Liberty files with the PDK's Verilog models in Icarus (outside CI) |
+| `make gatesim` | The build A top-level testbench in Verilator on two instances of the `mc_top_duplex_reduced` netlist, or on its RTL with `GSIM_RTL=1`, tests of `GSIM_TESTS` (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
 package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, Icarus
@@ -154,16 +156,21 @@ Implementation Notes have the figures and the revision each run used.
   budget of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not
   met: mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
   mc_rxbuf 334,314 in their latest runs.
-- Layout (`make pnr`) has closed on mc_sbfc_rx, and on mc_crc32 with the
-  earlier constraints. mc_lane_tx passes clock tree synthesis and global
-  routing with the separate hold uncertainty, but its detailed routing did
-  not finish in the time of the run. Units over about 60,000 cells and the
-  tops need a reduced configuration or grouping before they can be laid out.
-- The gate-level check from X (`make gatex`) has been run on unit netlists
-  only. mc_sbfc_tx, mc_sbfc_rx, mc_pack and mc_csr leave reset with every
-  control output known. The Icarus compile of the mc_top_rx netlist (993,364
-  cells) ran out of memory at 7.2 GiB, and no whole top has been checked
-  (Implementation Notes, section 4.4).
+- Layout (`make pnr`) has closed on mc_sbfc_rx, mc_sbfc_tx and mc_crc32.
+  mc_lane_tx did not finish detailed routing in two runs, one of them
+  stopped by the kernel for lack of memory. The other units, the units over
+  about 60,000 cells at the reduced configuration and the tops have not
+  been laid out.
+- The gate-level check from X (`make gatex`) passes on mc_top_duplex at the
+  reduced configuration (629,736 cells) and on the unit netlists of
+  mc_sbfc_tx, mc_sbfc_rx, mc_pack and mc_csr, but no full-size top has been
+  checked, because the Icarus compile of mc_top_rx ran out of memory at
+  7.2 GiB. No top-level test has run on a synthesized netlist: `make
+  gatesim` builds one on the reduced mc_top_duplex netlist, with cell models
+  generated from the ASAP7 Liberty files and checked against the PDK's own
+  models, but its Verilator build did not finish on this machine. On the
+  RTL of the reduced top, reset_mid_a and reset_mid_b fail (after the reset
+  of one instance no packet moves for 100,000 cycles), not yet analysed.
 - The credit check of mc_rxbuf uses credit bits registered at its input.
   A record from a peer that overruns its credit is stored instead of dropped
   in two cases: a record that would need a third or fourth credit of its
