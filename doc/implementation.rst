@@ -460,14 +460,15 @@ The results are listed in the table below. Cells include the tap and tie
 cells and every buffer added by the flow, but no filler cells. Slack is in
 ps, WNS being the worst slack and TNS the total negative slack.
 
-=============================================== ====== ====== ===== ======= ===== ===== ===== === ========
-Make target                                     Cells  Area   Util  Setup   Setup Hold  Hold  DRC Unrouted
-                                                       um2    %     WNS     TNS   WNS   TNS
-=============================================== ====== ====== ===== ======= ===== ===== ===== === ========
-``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``   2,806  381.8  44.6  1,467.1 0.0   18.0  0.0   0   0
-``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``   2,395  327.3  47.3  380.2   0.0   18.5  0.0   0   0
-``make pnr SYN_TOP=mc_crc32 SYN_UNIT=pack``     5,230  750.0  43.1  1,322.8 0.0   37.0  0.0   0   0
-=============================================== ====== ====== ===== ======= ===== ===== ===== === ========
+================================================= ===== ======= ==== ======= ===== ==== ==== === ========
+Make target                                       Cells Area    Util Setup   Setup Hold Hold DRC Unrouted
+                                                        um2     %    WNS     TNS   WNS  TNS
+================================================= ===== ======= ==== ======= ===== ==== ==== === ========
+``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``     2,806 381.8   44.6 1,467.1 0.0   18.0 0.0  0   0
+``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``     2,395 327.3   47.3 380.2   0.0   18.5 0.0  0   0
+``make pnr SYN_TOP=mc_crc32 SYN_UNIT=pack``       5,230 750.0   43.1 1,322.8 0.0   37.0 0.0  0   0
+``make pnr SYN_TOP=mc_pack_framer SYN_UNIT=pack`` 9,132 1,357.7 43.4 228.3   0.0   34.5 0.0  0   0
+================================================= ===== ======= ==== ======= ===== ==== ==== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
 setup at the slow corner and hold at the fast corner. It took 41 minutes at
@@ -476,7 +477,8 @@ Its worst setup slack over both corners is 1,443.1 ps, at the fast corner on
 an input port path, because the capture clock arrives earlier there while
 the input budget stays the same.
 
-The run of ``mc_sbfc_tx`` used ``SYN_CORES=1`` and took 29 minutes at a peak
+The run of ``mc_pack_framer`` used ``SYN_CORES=1`` and took 1 h 08 at a peak
+of 5.5 GB. The run of ``mc_sbfc_tx`` used ``SYN_CORES=1`` and took 29 minutes at a peak
 of 1.2 GB. Two settings were needed for it. The forwarded clock output
 ``sb_tx_clk`` hangs on the ``sb_clk`` net, and the flow's buffer on that port
 was taken by clock tree synthesis for an existing clock buffer, so the whole
@@ -530,7 +532,6 @@ have no wrapper.
 Module           Cells     Reason
 ================ ========= ===========================================
 mc_sched_rr      5,554     Not reached in the time available
-mc_pack_framer   7,616     Not reached in the time available
 mc_lane_tx       14,024    Detailed routing unfinished in two runs (above)
 mc_pack          55,521    Memory near the limit of the shared machine
 mc_txcred        94,109    Size

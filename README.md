@@ -141,7 +141,8 @@ release (1,624,345 cells), fails by 181.3 ps on the mc_credgen path that this
 release then fixed at unit level. The reduced configuration `CFG_REDUCED`
 (16 channels) serves layout and gate-level runs: mc_top_duplex at that size
 is 629,736 cells and meets with +280.4 ps. Unit layout (`make pnr`) routes
-mc_sbfc_rx and mc_sbfc_tx with no DRC violation or unrouted net and positive
+mc_sbfc_rx, mc_sbfc_tx, mc_crc32 and mc_pack_framer with no DRC violation or
+unrouted net and positive
 setup slack at the slow corner and hold slack at the fast corner. The
 Implementation Notes have the figures and the revision each run used.
 
@@ -156,7 +157,8 @@ Implementation Notes have the figures and the revision each run used.
   budget of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not
   met: mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
   mc_rxbuf 334,314 in their latest runs.
-- Layout (`make pnr`) has closed on mc_sbfc_rx, mc_sbfc_tx and mc_crc32.
+- Layout (`make pnr`) has closed on mc_sbfc_rx, mc_sbfc_tx, mc_crc32 and
+  mc_pack_framer.
   mc_lane_tx did not finish detailed routing in two runs, one of them
   stopped by the kernel for lack of memory. The other units, the units over
   about 60,000 cells at the reduced configuration and the tops have not
