@@ -1300,4 +1300,5 @@ monitor of A to B reported a training word on a lane outside the x4 layout
 before, so A's flits spanned two columns, and the reset cut a flit after its
 first column. The monitor then read A's first training column as the second
 column of that flit. It now starts a new flit slot whenever the sending
-instance is in reset.
+instance is in reset, and reinit_lane_loss passes on both seeds (``bash
+.ci/run`` on two cores, below).

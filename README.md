@@ -211,11 +211,6 @@ Implementation Notes have the figures and the revision each run used.
   loop of 264 cycles, because the share rule leaves them little of the pool
   and the sideband carries one pair of credit updates per frame, so each
   bulk channel is updated only once every 363 cycles.
-- top.reinit_lane_loss failed on seeds 1 and 2 in the release's CI run,
-  when the wire monitor took the first training column after a reset of A
-  for the second column of a flit cut at x4. The monitor now restarts its
-  flit slot at a reset of the sender. Until a run shows both seeds passing,
-  they stay listed.
 - bash .ci/run took 27.9 minutes and 9,570 s of CPU time on 8 cores
   (Top-Level Testbench chapter, section 4.3). By CPU time a 2-core machine
   needs about 80 minutes, over the 75 minutes aimed at, and no 2-core run
