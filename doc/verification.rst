@@ -607,9 +607,16 @@ credgen coverage build in two groups      Not done after 26 min (62 MB of C++)
 Generated files of two credgen mutants    75 of 80 equal
 ========================================= ===================================================
 
-The 9,570 s of CPU time give about 80 minutes on a 2-core machine, which
-misses the aim of 75 minutes. No run on 2 cores has been timed, and the
-figure is listed as a known issue.
+A run of ``bash .ci/run`` on a fresh clone of this release pinned to two
+cores (``taskset -c 0,1``, ``nproc`` 2) with an empty home folder spent 72
+minutes in the packages, ``make lint`` and ``make coverage`` (187 runs
+passed, one known issue). The whole run passed in 93.1 minutes with 10,623 s
+of CPU time, with 41 mutants killed, one waived and nine proofs. This misses
+the aim of 75 minutes on 2 cores, and the figure is listed as a known issue. An earlier 2-core run of
+this release, while the machine's memory was full with other builds, was
+stopped after 89.5 minutes in ``make coverage``. It showed the runner
+holding the top-level runs back for 34 minutes behind unit testbenches that
+were still building, which led to the runner change above.
 
 5. Limits of the Testbench
 ==========================

@@ -211,10 +211,10 @@ Implementation Notes have the figures and the revision each run used.
   loop of 264 cycles, because the share rule leaves them little of the pool
   and the sideband carries one pair of credit updates per frame, so each
   bulk channel is updated only once every 363 cycles.
-- bash .ci/run took 27.9 minutes and 9,570 s of CPU time on 8 cores
-  (Top-Level Testbench chapter, section 4.3). By CPU time a 2-core machine
-  needs about 80 minutes, over the 75 minutes aimed at, and no 2-core run
-  has been timed.
+- bash .ci/run passed in 31.4 minutes on 8 cores, on a machine that also ran
+  a whole-top synthesis and a layout, against an aim of 30, and in 93.1
+  minutes on 2 cores (taskset -c 0,1) against an aim of 75 (Top-Level
+  Testbench chapter, section 4.3).
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
