@@ -216,21 +216,24 @@ SYN_TOP   ?= mc_top_duplex
 SYN_UNIT  ?=
 SYN_CORES ?= 4
 SYN_WORK   = $(BUILD)/flow/$(SYN_TOP)
-SYN_F      = $(if $(SYN_UNIT),$(abspath $(SYN_WORK))/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(wildcard syn/reduced/$(SYN_TOP).f),$(TOP_F)))
+SYN_F      = $(if $(or $(SYN_UNIT),$(SYN_WRAPPER)),$(abspath $(SYN_WORK))/files.f,$(CURDIR)/$(or $(wildcard rtl/$(SYN_TOP).f),$(TOP_F)))
 ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
        MC_ROOT=$(CURDIR) MC_TOP=$(SYN_TOP) MC_FILES=$(SYN_F) \
        WORK_HOME=$(abspath $(SYN_WORK)) NUM_CORES=$(SYN_CORES)
 
 # A unit not yet in the top file list is read from its own test list, less
-# the testbench files (SYN_UNIT=<name of dv/unit folder>). A large unit is
-# laid out at the reduced configuration through its wrapper in syn/reduced
-# (SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred).
+# the testbench files (SYN_UNIT=<name of dv/unit folder>). A wrapper in
+# syn/reduced sets the reduced configuration and is added to the list of its
+# unit (SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred) or of the top it wraps
+# (SYN_TOP=mc_top_duplex_reduced reads rtl/mc_top_duplex.f).
 SYN_WRAPPER = $(wildcard syn/reduced/$(SYN_TOP).sv)
+SYN_BASE_F  = rtl/$(SYN_TOP:_reduced=).f
 
 syn-files:
 	@mkdir -p $(SYN_WORK)
 	$(if $(SYN_UNIT),grep -v -e '^dv/' -e '^ *$$' dv/unit/$(SYN_UNIT)/files.f > $(SYN_WORK)/files.f)
-	$(if $(and $(SYN_UNIT),$(SYN_WRAPPER)),echo $(SYN_WRAPPER) >> $(SYN_WORK)/files.f)
+	$(if $(SYN_UNIT),,$(if $(SYN_WRAPPER),grep -v '^ *$$' $(SYN_BASE_F) > $(SYN_WORK)/files.f))
+	$(if $(SYN_WRAPPER),echo $(SYN_WRAPPER) >> $(SYN_WORK)/files.f)
 
 synth: syn-files
 	$(ORFS) synth
@@ -285,7 +288,7 @@ GSIM_WORK      = $(BUILD)/gatesim/$(if $(GSIM_RTL),rtl,netlist)
 GSIM_LIBS      = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 GSIM_TESTS    ?= crc_first latency_idle
 GSIM_SEEDS    ?= 1
-GSIM_DESIGN    = $(if $(GSIM_RTL),-f syn/reduced/$(GSIM_TOP).f, \
+GSIM_DESIGN    = $(if $(GSIM_RTL),-f rtl/mc_top_duplex.f syn/reduced/$(GSIM_TOP).sv, \
                  rtl/mc_pkg.sv $(GSIM_WORK)/cells.v $(GSIM_NETLIST) $(wildcard dv/macros/*.sv))
 
 # The netlist build is compiled without optimization to shorten the gcc run.

@@ -1,56 +1,0 @@
-rtl/mc_pkg.sv
-rtl/mc_lane_pkg.sv
-rtl/mc_ram_sp.sv
-rtl/mc_rf_1r1w.sv
-rtl/mc_sync_bit.sv
-rtl/mc_sync_reset.sv
-rtl/mc_crc32_table_pkg.sv
-rtl/mc_crc32.sv
-rtl/mc_onehot.sv
-rtl/mc_txbuf_free.sv
-rtl/mc_txbuf_bank.sv
-rtl/mc_txbuf_link.sv
-rtl/mc_txbuf_list.sv
-rtl/mc_txbuf_alloc.sv
-rtl/mc_txbuf_ingress.sv
-rtl/mc_txbuf_out.sv
-rtl/mc_txbuf_quota.sv
-rtl/mc_txbuf.sv
-rtl/mc_sched_tree.sv
-rtl/mc_sched_rr.sv
-rtl/mc_txcred.sv
-rtl/mc_sched_bank.sv
-rtl/mc_sched.sv
-rtl/mc_pack_queue.sv
-rtl/mc_pack.sv
-rtl/mc_pack_framer.sv
-rtl/mc_replay.sv
-rtl/mc_tx_path.sv
-rtl/mc_lane_tx.sv
-rtl/mc_lane_rx.sv
-rtl/mc_train_disc.sv
-rtl/mc_train_fsm.sv
-rtl/mc_train_receive.sv
-rtl/mc_train_send.sv
-rtl/mc_link_phy.sv
-rtl/mc_rxchk.sv
-rtl/mc_rxbuf_parse.sv
-rtl/mc_rxbuf_arb.sv
-rtl/mc_rxbuf_out.sv
-rtl/mc_rxbuf_place.sv
-rtl/mc_rxbuf_link.sv
-rtl/mc_rxbuf.sv
-rtl/mc_credgen_read.sv
-rtl/mc_credgen_rule.sv
-rtl/mc_credgen_bank.sv
-rtl/mc_credgen_state.sv
-rtl/mc_credgen_queue.sv
-rtl/mc_credgen_slot.sv
-rtl/mc_credgen.sv
-rtl/mc_rx_path.sv
-rtl/mc_stats_bank.sv
-rtl/mc_stats.sv
-rtl/mc_csr_events.sv
-rtl/mc_csr.sv
-rtl/mc_top_duplex.sv
-syn/reduced/mc_top_duplex_reduced.sv
