@@ -20,6 +20,7 @@ class tb_axis_source;
   bit               honor_ready = 1;
   int unsigned      gap_pct;
   bit               hold;
+  int unsigned      channels = 256;
 
   // Beat in progress
   tb_packet         current;
@@ -42,13 +43,23 @@ class tb_axis_source;
     this.model = model;
   endfunction
 
+  // A channel past the DUT's count has no tx_chan_ready bit, and its packet
+  // would stall the source for good, so it fails at once
+  function void check_chan(tb_packet p);
+    if (p.chan >= channels)
+      tb_fail($sformatf("inst %0d: packet for chan %0d, the DUT has %0d channels", inst, p.chan,
+                        channels));
+  endfunction
+
   function void push(tb_packet p);
+    check_chan(p);
     p.dir = inst;
     pending[p.chan].push_back(p);
     pending_count++;
   endfunction
 
   function void push_urgent(tb_packet p);
+    check_chan(p);
     p.dir = inst;
     urgent.push_back(p);
     pending_count++;

@@ -176,7 +176,7 @@ task automatic reset_instance(int unsigned inst, int unsigned length, output tb_
 
   // A nonzero +reset_access_delay moves both accesses later, to separate a
   // first-cycle fault from a reset fault
-  first_packet = tb_packet::make(8'd77, 1'b0, 100);
+  first_packet = tb_packet::make(8'(77 % N), 1'b0, 100);
   env.rst_n[inst] = 1;
   if (reset_access_delay > 0) cycles(reset_access_delay);
   env.source[inst].push_urgent(first_packet);
@@ -938,6 +938,7 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   if (!$value$plusargs("reset_access_delay=%d", reset_access_delay)) reset_access_delay = 0;
   void'($urandom(seed));
+  for (int i = 0; i < 2; i++) env.source[i].channels = N;
   if ($test$plusargs("wire_trace")) for (int d = 0; d < 2; d++) env.monitor[d].trace = 1;
   $display("test %s seed %0d", test_name, seed);
   tests.run_selected();
