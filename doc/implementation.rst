@@ -641,6 +641,7 @@ used that change. The results are listed in the table below.
 Top                              Cells    Flops  Macros Slack ps Wall time Peak GB
 ================================ ======== ====== ====== ======== ========= =======
 mc_top_duplex at ``CFG_REDUCED`` 629,736  86,464 14     280.4    1 h 25    3.5
+mc_top_duplex at ``CFG_REDUCED`` 628,894  86,550 14     506.5    31 min    3.5
 ================================ ======== ====== ====== ======== ========= =======
 
 The worst path, 52 cells, runs from the update stage of ``mc_credgen_state``
@@ -648,6 +649,16 @@ into the ``avail_ge1`` registers of a bank, the path that this release
 shortened in ``mc_credgen``. Of the flip-flops, 76,371 have no reset. The
 channel count scales only part of the design, so the reduced top keeps more
 than a third of the cells of the full one.
+
+The second row is the same make target on the RTL of this release, with the
+reworked ``mc_credgen``, ``mc_rxbuf`` and ``mc_txbuf``. Its worst setup path,
++506.5 ps over 29 cells, runs from the ``phy_tx_ready`` input into the latency
+queue of ``mc_pack``, and the worst register-to-register path, +594.1 ps over
+50 cells, from the held forward flag of the ``mc_txbuf`` channel register
+file into the ingress state. The ``mc_credgen`` bank path no longer appears.
+The hold check before placement, with ideal clocks, fails by 11.6 ps from a
+packer register straight into the write data of a replay RAM macro, whose
+library hold time is 50 ps, which is left to hold repair in layout.
 
 ``make gatex SYN_TOP=mc_top_duplex_reduced GATE_NETLIST=<netlist>`` passes on
 this netlist (section 4.4): every one of the 7 control outputs (22 bits) is
@@ -668,12 +679,16 @@ all 192 RVT cells, and a copy with a broken AND gate and flip-flop model
 failed it with 2,993 mismatches. The Verilator build of the netlist was
 stopped after 38 minutes, still in Verilator at 6.6 GB, when the machine ran
 out of memory. With ``GSIM_RTL=1`` the same testbench built on the RTL of the
-reduced top passed crc_first, latency_idle, bringup, reg_after_reset,
-crc_wrap and wrap on seed 1. reset_mid_a and reset_mid_b failed at that size:
-after a reset of one instance the link came back up, and then no packet was
-accepted or delivered for 100,000 cycles. That run used the RTL at the start
-of this release, and the failures have not been analysed. credit_return uses
-channels up to 57 and cannot run at 16 channels.
+reduced top passes crc_first, latency_idle, bringup, reg_after_reset,
+crc_wrap and wrap on seed 1, and reset_mid_a and reset_mid_b on seeds 1 to 3. The two reset tests failed at
+that size until the packet sent in the first cycle after a reset was moved
+from channel 77 to channel 77 modulo the channel count. The source had sent
+the first beat of that packet, which is allowed in that cycle regardless of
+``tx_chan_ready``, and then waited forever on a ready bit the reduced top
+does not have. The testbench now fails a test at once when it queues a packet
+for a channel the DUT does not have, so tests that use higher channels
+(single_packet uses channel 250, credit_return channels up to 57) fail at
+the reduced size with that message instead of running into the watchdog.
 
 5. Not Run
 ==========
