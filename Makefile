@@ -279,7 +279,7 @@ gatex:
 
 # Two netlists of mc_top_duplex_reduced run the top testbench on channels
 # below 16. GSIM_RTL=1 builds the same bench on the RTL wrapper instead.
-.PHONY: gatecells gatesim
+.PHONY: gatecells gatertl gatesim
 
 GSIM_TOP      := mc_top_duplex_reduced
 GSIM_NETLIST  ?= $(BUILD)/flow/$(GSIM_TOP)/results/asap7/$(GSIM_TOP)/base/1_2_yosys.v
@@ -289,20 +289,37 @@ GSIM_LIBS      = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_
 GSIM_TESTS    ?= crc_first latency_idle
 GSIM_SEEDS    ?= 1
 GSIM_DESIGN    = $(if $(GSIM_RTL),-f rtl/mc_top_duplex.f syn/reduced/$(GSIM_TOP).sv, \
-                 rtl/mc_pkg.sv $(GSIM_WORK)/cells.v $(GSIM_NETLIST) $(wildcard dv/macros/*.sv))
+                 rtl/mc_pkg.sv $(GSIM_WORK)/lib/$(GSIM_TOP).sv $(abspath $(GSIM_WORK)/lib/lib$(GSIM_TOP).a))
 
 # The netlist build is compiled without optimization to shorten the gcc run.
 # The tests take a few thousand cycles, so run time matters less.
 GSIM_OPT       = $(if $(GSIM_RTL),,-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
 
-# Modules without a timescale are the netlist and the generated cell models
-$(GSIM_WORK)/Vtb: $(if $(GSIM_RTL),$(wildcard rtl/*.sv) syn/reduced/$(GSIM_TOP).sv,$(wildcard $(GSIM_NETLIST))) \
+# Verilator copies a module into each of its instances, so two netlists in
+# one build need twice the memory of one. The netlist is verilated once into
+# a library instead, in a run of its own ahead of the testbench. The
+# hierarchical mode of Verilator does the same, but its makefile verilates the
+# block twice at once when given two build jobs. Each cell is written out as
+# its model, which saves inlining 630,000 cell instances, and long functions
+# are split to bound the memory of each gcc call.
+GSIM_LIB_FLAGS = $(filter-out --binary --timing,$(SIM_FLAGS)) $(GSIM_OPT) -fno-dfg \
+                 --output-split 20000 --output-split-cfuncs 2000 --timescale 1ps/1ps
+
+$(GSIM_WORK)/lib/lib$(GSIM_TOP).a: $(wildcard $(GSIM_NETLIST)) $(wildcard dv/gate/*.py) $(wildcard dv/macros/*.sv)
+	@mkdir -p $(@D)
+	@test -f "$(GSIM_NETLIST)" || { echo "FAIL gatesim: no netlist $(GSIM_NETLIST)"; exit 1; }
+	@test -n "$(GSIM_LIBS)" || { echo "FAIL gatesim: no ASAP7 Liberty files under FLOW_HOME"; exit 1; }
+	python3 dv/gate/cell_models.py --netlist $(GSIM_NETLIST) --out $(GSIM_WORK)/cells.v $(GSIM_LIBS)
+	$(MAKE) --no-print-directory gatecells GSIM_WORK=$(GSIM_WORK)
+	python3 dv/gate/netlist_rtl.py --netlist $(GSIM_NETLIST) --out $(GSIM_WORK)/netlist.v $(GSIM_LIBS)
+	$(TOP_WRAP) /usr/bin/time -v -o $(@D)/build.time $(VERILATOR) $(GSIM_LIB_FLAGS) --cc --build \
+	  --lib-create $(GSIM_TOP) rtl/mc_pkg.sv $(GSIM_WORK)/netlist.v $(wildcard dv/macros/*.sv) \
+	  --top-module $(GSIM_TOP) -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# The reduced top and the library wrapper carry no timescale
+$(GSIM_WORK)/Vtb: $(if $(GSIM_RTL),$(wildcard rtl/*.sv) syn/reduced/$(GSIM_TOP).sv,$(GSIM_WORK)/lib/lib$(GSIM_TOP).a) \
                   $(wildcard dv/tb/*) $(wildcard dv/gate/*)
 	@mkdir -p $(@D)
-	$(if $(GSIM_RTL),,@test -f "$(GSIM_NETLIST)" || { echo "FAIL gatesim: no netlist $(GSIM_NETLIST)"; exit 1; })
-	$(if $(GSIM_RTL),,@test -n "$(GSIM_LIBS)" || { echo "FAIL gatesim: no ASAP7 Liberty files under FLOW_HOME"; exit 1; })
-	$(if $(GSIM_RTL),,python3 dv/gate/cell_models.py --netlist $(GSIM_NETLIST) --out $(@D)/cells.v $(GSIM_LIBS))
-	$(if $(GSIM_RTL),,$(MAKE) --no-print-directory gatecells GSIM_WORK=$(GSIM_WORK))
 	$(TOP_WRAP) /usr/bin/time -v -o $(@D)/build.time $(VERILATOR) $(SIM_FLAGS) $(GSIM_OPT) --timescale 1ps/1ps \
 	  $(GSIM_DESIGN) -f dv/gate/tb_top_reduced.f $(shell cat dv/tb/vflags) \
 	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -316,6 +333,28 @@ gatecells:
 	vvp -n $(GSIM_WORK)/tb_cells.vvp > $(GSIM_WORK)/cells_run.log 2>&1; \
 	  grep -E '^(MISMATCH|PASS|FAIL) ' $(GSIM_WORK)/cells_run.log; \
 	  grep -q '^PASS gatecells ' $(GSIM_WORK)/cells_run.log
+
+# The cells written out by netlist_rtl.py are compared in Verilator with the
+# same netlist on the generated cell models, both from zero, on a unit
+# netlist without RAM macros (make gatertl SYN_TOP=mc_pack_framer), because
+# the macro models scramble read data with $urandom
+GRTL_WORK = $(BUILD)/gatertl/$(SYN_TOP)
+
+gatertl:
+	@test -f "$(GATE_NETLIST)" || { echo "FAIL gatertl $(SYN_TOP): no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -n "$(GSIM_LIBS)" || { echo "FAIL gatertl: no ASAP7 Liberty files under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GRTL_WORK)
+	python3 dv/gate/cell_models.py --netlist $(GATE_NETLIST) --out $(GRTL_WORK)/cells.v $(GSIM_LIBS)
+	$(MAKE) --no-print-directory gatecells GSIM_WORK=$(GRTL_WORK)
+	python3 dv/gate/netlist_rtl.py --netlist $(GATE_NETLIST) --prefix rtl_ --out $(GRTL_WORK)/netlist_rtl.v $(GSIM_LIBS)
+	python3 dv/gate/rtl_check.py --netlist $(GATE_NETLIST) --top $(SYN_TOP) --prefix rtl_ --out $(GRTL_WORK)/tb_rtl.sv
+	/usr/bin/time -v -o $(GRTL_WORK)/build.time $(VERILATOR) $(SIM_FLAGS) $(GSIM_OPT) --timescale 1ps/1ps \
+	  $(GRTL_WORK)/cells.v $(GATE_NETLIST) $(GRTL_WORK)/netlist_rtl.v $(GRTL_WORK)/tb_rtl.sv \
+	  --top-module tb_rtl -Mdir $(GRTL_WORK)/obj -o ../Vtb_rtl > $(GRTL_WORK)/build.log 2>&1 \
+	  || { tail -20 $(GRTL_WORK)/build.log; exit 1; }
+	$(GRTL_WORK)/Vtb_rtl +verilator+rand+reset+0 > $(GRTL_WORK)/run.log 2>&1; \
+	  grep -E '^(MISMATCH|PASS|FAIL) ' $(GRTL_WORK)/run.log; \
+	  grep -q '^PASS gatertl ' $(GRTL_WORK)/run.log
 
 gatesim: $(GSIM_WORK)/Vtb
 	@status=0; for test in $(GSIM_TESTS); do for seed in $(GSIM_SEEDS); do \

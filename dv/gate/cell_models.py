@@ -183,24 +183,24 @@ def write_state(state, functions):
     lines = [f"  reg {first};"]
 
     # A flip-flop with both clear and preset keeps the state of both
-    # asserted when one is released, until its next clock or control edge
+    # asserted when one is released, until its next clock or control edge.
+    # The control that sets the state of both is tested first, so that every
+    # branch tests one control pin, which Yosys needs to read the model.
     if state["kind"] == "ff":
         events = [edge_of(state["clocked_on"])]
         events += [edge_of(expression) for expression in (clear, preset) if expression]
         lines.append(f"  always @({' or '.join(events)}) begin")
-        branch = "if"
+        controls = [(clear, "1'b0"), (preset, "1'b1")]
         if clear and preset:
             both = LEVELS.get(state.get("clear_preset_var1"))
             if both is None:
                 raise ValueError("clear and preset together need an L or H state")
-            lines.append(f"    if ({verilog(clear)} & {verilog(preset)}) {first} <= {both};")
-            branch = "else if"
-        if clear:
-            lines.append(f"    {branch} ({verilog(clear)}) {first} <= 1'b0;")
-            branch = "else if"
-        if preset:
-            lines.append(f"    {branch} ({verilog(preset)}) {first} <= 1'b1;")
-            branch = "else if"
+            controls.sort(key=lambda control: control[1] != both)
+        branch = "if"
+        for control, level in controls:
+            if control:
+                lines.append(f"    {branch} ({verilog(control)}) {first} <= {level};")
+                branch = "else if"
         update = f"{first} <= {verilog(state['next_state'])};"
         lines.append(f"    else {update}" if branch != "if" else f"    {update}")
         lines.append("  end")
