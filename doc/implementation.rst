@@ -460,15 +460,22 @@ The results are listed in the table below. Cells include the tap and tie
 cells and every buffer added by the flow, but no filler cells. Slack is in
 ps, WNS being the worst slack and TNS the total negative slack.
 
-================================================= ===== ======= ==== ======= ===== ==== ==== === ========
-Make target                                       Cells Area    Util Setup   Setup Hold Hold DRC Unrouted
-                                                        um2     %    WNS     TNS   WNS  TNS
-================================================= ===== ======= ==== ======= ===== ==== ==== === ========
-``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``     2,806 381.8   44.6 1,467.1 0.0   18.0 0.0  0   0
-``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``     2,395 327.3   47.3 380.2   0.0   18.5 0.0  0   0
-``make pnr SYN_TOP=mc_crc32 SYN_UNIT=pack``       5,230 750.0   43.1 1,322.8 0.0   37.0 0.0  0   0
-``make pnr SYN_TOP=mc_pack_framer SYN_UNIT=pack`` 9,132 1,357.7 43.4 228.3   0.0   34.5 0.0  0   0
-================================================= ===== ======= ==== ======= ===== ==== ==== === ========
+====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
+Make target                                            Cells  Area    Util Setup   Setup  Hold Hold DRC Unrouted
+                                                              um2     %    WNS     TNS    WNS  TNS
+====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
+``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``          2,806  381.8   44.6 1,467.1 0.0    18.0 0.0  0   0
+``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``          2,395  327.3   47.3 380.2   0.0    18.5 0.0  0   0
+``make pnr SYN_TOP=mc_crc32 SYN_UNIT=pack``            5,230  750.0   43.1 1,322.8 0.0    37.0 0.0  0   0
+``make pnr SYN_TOP=mc_pack_framer SYN_UNIT=pack``      9,132  1,357.7 43.4 228.3   0.0    34.5 0.0  0   0
+``make pnr SYN_TOP=mc_rxchk SYN_UNIT=rxchk``           8,989  1,488.9 47.6 1,327.3 0.0    17.9 0.0  0   0
+``make pnr SYN_TOP=mc_replay SYN_UNIT=replay``         9,228  6,443.9 42.6 20.0    0.0    35.5 0.0  0   0
+``make pnr SYN_TOP=mc_train_fsm SYN_UNIT=train``       750    81.1    49.3 191.5   0.0    28.6 0.0  0   0
+``make pnr SYN_TOP=mc_train_disc SYN_UNIT=train``      2,422  264.6   44.6 231.1   0.0    27.2 0.0  0   0
+``make pnr SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred`` 7,672  853.6   42.3 191.0   0.0    27.6 0.0  0   0
+``make pnr SYN_TOP=mc_sched_reduced SYN_UNIT=sched``   15,351 1,821.1 42.6 10.5    0.0    27.2 0.0  0   0
+``make pnr SYN_TOP=mc_sched_rr SYN_UNIT=sched``        8,111  808.1   51.9 -120.0  -900.1 32.5 0.0  0   0
+====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
 setup at the slow corner and hold at the fast corner. It took 41 minutes at
@@ -521,31 +528,74 @@ report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
 slack and no DRC violation. An earlier run of it without the hold margin
 routed with 31 hold violations of at most 2.5 ps at the fast corner.
 
-The units that were not laid out are listed in the table below, with their
-cell counts after synthesis from section 4. About 30,000 cells route in an
-hour, and 60,000 cells take about 18 GB. A unit over 60,000 cells must be
-laid out at the reduced configuration of section 1.4. The wrapper of
-``mc_txcred`` exists, but no run has used it yet, and the other large units
-have no wrapper.
+The runs of this release used ``SYN_CORES=2`` and the RTL of this release.
+Each unit was laid out on its own. The three units marked ``_reduced`` were
+laid out at ``CFG_REDUCED`` through their wrappers in ``syn/reduced``, which
+only set the configuration and narrow the per-channel ports, and every other
+row is at full size. The full size of every unit is covered by ``make synth``
+in section 4. ``mc_sched_reduced`` holds the scheduler with its
+``mc_sched_rr``, ``mc_txcred`` and banks at 16 channels and meets with
+10.5 ps, on the port-to-port path from ``byp_req`` to ``byp_gnt``. The
+training unit has no module without lanes other than ``mc_train_fsm`` and
+``mc_train_disc``, because ``mc_train_send`` contains ``mc_lane_tx`` and
+``mc_train_receive`` contains ``mc_lane_rx``, so those two were laid out on
+their own. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
+macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
+peak of 6.9 GB.
 
-================ ========= ===========================================
-Module           Cells     Reason
-================ ========= ===========================================
-mc_sched_rr      5,554     Not reached in the time available
-mc_lane_tx       14,024    Detailed routing unfinished in two runs (above)
-mc_pack          55,521    Memory near the limit of the shared machine
-mc_txcred        94,109    Size
-mc_lane_rx       108,198   Size
-mc_stats         131,794   Size
-mc_csr           139,794   Size
-mc_sched         225,830   Size
-mc_rxbuf         334,314   Size
-mc_txbuf         333,233   Size
-mc_credgen       347,342   Size
-mc_top_tx        831,068   Size
-mc_top_rx        986,063   Size
-mc_top_duplex    1,624,345 Size
-================ ========= ===========================================
+``mc_sched_rr`` on its own fails setup on ten output endpoints (``idx``,
+``data_pick`` and ``any``) by up to 120.0 ps. Each of them is a path from an
+input port straight to an output port, 13 cells of OR and AND gates from
+``req_first`` to ``idx``, which the constraints charge with both port
+budgets of 1,200 ps. Every register of the module meets with 713 ps. Inside
+``mc_sched`` these ports are internal nets, and the layout of
+``mc_sched_reduced`` above meets.
+
+The units and runs without routed figures are listed in the table below.
+Cells are those of ``make synth``, or of the flow after global routing where
+the run got that far. Detailed routing holds nearly all of the time and the
+peak memory of a run, about 5 thread-minutes per 1,000 cells, and its memory
+grows faster than the cell count (``mc_pack`` had reached 11.6 GB at 20% of
+its first pass).
+
+======================== ========= =============================================
+Module                   Cells     Result
+======================== ========= =============================================
+mc_credgen_reduced       38,819    Stopped in detailed routing (iteration 0, 30%,
+                                   4,951 violations, 7.6 GB) at the end of the
+                                   time available. After global routing +393.9
+                                   ps setup, +31.3 ps hold
+mc_csr_reduced           45,566    Stopped in pin access at the end of the time
+                                   available. After global routing +825.3 ps
+                                   setup, +21.4 ps hold
+mc_pack                  58,403    Stopped at 20% of the first detailed routing
+                                   pass at 11.6 GB, still rising. After global
+                                   routing +4.2 ps setup, +32.8 ps hold
+mc_lane_tx               17,617    Detailed routing unfinished in two runs
+                                   (above)
+mc_rxbuf_reduced         87,287    Not run, over 60,000 cells at the reduced
+                                   size (12 macros)
+mc_lane_rx               108,016   Not run, over 60,000 cells and not reduced by
+                                   ``CFG_REDUCED``
+mc_train_send            13,347    Contains ``mc_lane_tx``
+mc_train_receive         109,778   Contains ``mc_lane_rx``
+mc_txbuf_reduced         193,058   Not run. At 128 cells each bank RAM holds
+                                   4,096 bits and is built from flip-flops
+mc_top_tx                831,068   Not run, size
+mc_top_rx                986,063   Not run, size
+mc_top_duplex            1,624,345 Not run, size
+======================== ========= =============================================
+
+``mc_txbuf`` is larger at the reduced size than its register file share
+suggests, because every ``mc_rf_1r1w`` and ``mc_ram_sp`` instance falls below
+the macro size and is built from flip-flops (32,768 storage flip-flops in the
+eight bank RAMs alone). A trial synthesis at 256 staging cells, outside the
+repository, put the bank RAMs into eight ``fakeram7_64x256`` macros and gave
+72,069 cells, still above the limit for a layout run. Most of ``mc_lane_rx``
+is its deskew FIFO of 32 entries of 66 bits in each of the eight lanes, held
+in flip-flops with a 32-to-1 read select per lane, about 86,000 of its cells.
+Of ``mc_pack``, the two shifting input queues take about three quarters of
+its logic.
 
 4.4 Gate-level reset from X
 ---------------------------
@@ -631,7 +681,7 @@ cell and passes.
 
 ``mc_top_duplex`` was synthesized whole at the reduced configuration (``make
 synth SYN_TOP=mc_top_duplex_reduced SYN_CORES=2 SYNTH_HIERARCHICAL=1
-SYNTH_MINIMUM_KEEP_SIZE=0``), from the RTL at the start of this release. At
+SYNTH_MINIMUM_KEEP_SIZE=0``), first from the RTL at the start of the previous release. At
 16 channels the credit state of ``mc_credgen_state`` was built from banks of
 32 channels, which gave no bank at all, so none of its registers was driven.
 The bank size is now the smaller of the channel count and 32, and the run
@@ -645,8 +695,8 @@ mc_top_duplex at ``CFG_REDUCED`` 628,894  86,550 14     506.5    31 min    3.5
 ================================ ======== ====== ====== ======== ========= =======
 
 The worst path, 52 cells, runs from the update stage of ``mc_credgen_state``
-into the ``avail_ge1`` registers of a bank, the path that this release
-shortened in ``mc_credgen``. Of the flip-flops, 76,371 have no reset. The
+into the ``avail_ge1`` registers of a bank, the path that the previous
+release shortened in ``mc_credgen``. Of the flip-flops, 76,371 have no reset. The
 channel count scales only part of the design, so the reduced top keeps more
 than a third of the cells of the full one.
 
@@ -661,51 +711,91 @@ packer register straight into the write data of a replay RAM macro, whose
 library hold time is 50 ps, which is left to hold repair in layout.
 
 ``make gatex SYN_TOP=mc_top_duplex_reduced GATE_NETLIST=<netlist>`` passes on
-this netlist (section 4.4): every one of the 7 control outputs (22 bits) is
+the first netlist (section 4.4): every one of the 7 control outputs (22 bits) is
 known in all 48 samples after reset. The compile took 74 seconds at a peak
 of 6.29 GiB and the run 79 seconds at 2.24 GiB. The AXI4-Stream output data,
 keep, last, destination and user bits were still unknown at the end, which
-the check allows because ``m_axis_tvalid`` was low. For a
-top-level test on the netlist, ``make gatesim`` builds the top-level
-testbench in Verilator with two instances of the netlist, because Icarus
-cannot run the class-based testbench and Verilator does not take the
-sequential primitives of the ASAP7 cell models. ``dv/gate/cell_models.py``
-writes two-state models of the netlist's cells from the ``function``, ``ff``
-and ``latch`` attributes of the ASAP7 Liberty files at build time, and
-``make gatecells`` compares them in Icarus with the PDK's own models over
-every input combination of each gate and random clocked sequences of each
-flip-flop. The comparison passed on the 74 cell types of this netlist and on
-all 192 RVT cells, and a copy with a broken AND gate and flip-flop model
-failed it with 2,993 mismatches. The Verilator build of the netlist was
-stopped after 38 minutes, still in Verilator at 6.6 GB, when the machine ran
-out of memory. With ``GSIM_RTL=1`` the same testbench built on the RTL of the
-reduced top passes crc_first, latency_idle, bringup, reg_after_reset,
-crc_wrap and wrap on seed 1, and reset_mid_a and reset_mid_b on seeds 1 to 3. The two reset tests failed at
-that size until the packet sent in the first cycle after a reset was moved
-from channel 77 to channel 77 modulo the channel count. The source had sent
-the first beat of that packet, which is allowed in that cycle regardless of
-``tx_chan_ready``, and then waited forever on a ready bit the reduced top
-does not have. The testbench now fails a test at once when it queues a packet
-for a channel the DUT does not have, so tests that use higher channels
-(single_packet uses channel 250, credit_return channels up to 57) fail at
-the reduced size with that message instead of running into the watchdog.
+the check allows because ``m_axis_tvalid`` was low.
+
+4.6 Top-level test on the netlist
+---------------------------------
+
+``make gatesim`` runs the build A top-level testbench, with its scoreboard,
+on two instances of the synthesized netlist of ``mc_top_duplex`` at
+``CFG_REDUCED``. The simulator is Verilator, because Icarus cannot run the
+class-based testbench. Verilator does not take the sequential primitives of
+the ASAP7 cell models, so ``dv/gate/cell_models.py`` writes two-state models
+of the netlist's cells from the ``function``, ``ff`` and ``latch`` attributes
+of the ASAP7 Liberty files at build time. ``make gatecells`` compares them in
+Icarus with the PDK's own models over every input combination of each gate
+and random clocked sequences of each flip-flop. The comparison passes on the
+74 cell types of the netlist and on all 192 RVT cells, and a copy with a
+broken AND gate and flip-flop model fails it with 2,993 mismatches.
+
+Verilator copies a module into every instance, so two netlists in one build
+need twice the memory of one, about 14 KB per cell instance, or 17 GB for
+the two. Two earlier builds in that form did not finish (38 minutes at
+6.6 GB, and more than 51 minutes, both still in Verilator). The netlist is
+therefore verilated once into a library (``--lib-create``) in a run of its
+own, and the testbench is built on the library. ``dv/gate/netlist_rtl.py``
+first writes every cell of the netlist as its model, a continuous assignment
+or a clocked block, which removes the inlining of 630,000 cell instances.
+``make gatertl SYN_TOP=mc_pack_framer`` compares that rewrite with the same
+netlist on the cell models, cycle by cycle for 3,000 cycles. It passes, and a
+copy with every tenth AND gate turned into an OR fails from cycle 4. The
+check runs on unit netlists without RAM macros, because the macro models
+scramble their read data with ``$urandom``.
+
+The results on the netlist of the second row of the table in section 4.5
+(628,880 standard cells and 14 macros) are listed in the table below, all on
+seed 1.
+
+================= ====== =============== ======================
+Test              Cycles Run time        Result
+================= ====== =============== ======================
+crc_first         3,560  1 min 08        Pass
+latency_idle      5,032  1 min 33        Pass
+bringup           5,586  1 min 44        Pass
+reg_after_reset   10,623 3 min 13        Pass
+crc_wrap          6,775  2 min 14        Pass
+wrap              13,346 3 min 53        Pass
+================= ====== =============== ======================
+
+The library took 17 minutes at a peak of 4.39 GB (7 minutes in Verilator and
+9.5 minutes in gcc over 466 files), and the testbench 75 seconds at 325 MB.
+The flip-flops inside the library may start at zero rather than at the
+random values of ``+verilator+rand+reset+2``, which has not been checked, so
+this test does not replace the check from X of section 4.4.
+
+With ``GSIM_RTL=1`` the same testbench is built on the RTL of the reduced
+top. It passes crc_first, latency_idle, bringup, reg_after_reset, crc_wrap
+and wrap on seed 1, and reset_mid_a and reset_mid_b on seeds 1 to 3. The two
+reset tests failed at that size until the packet sent in the first cycle
+after a reset was moved from channel 77 to channel 77 modulo the channel
+count. The source had sent the first beat of that packet, which is allowed
+in that cycle regardless of ``tx_chan_ready``, and then waited forever on a
+ready bit the reduced top does not have. The testbench now fails a test at
+once when it queues a packet for a channel the DUT does not have, so tests
+that use higher channels (single_packet uses channel 250, credit_return
+channels up to 57) fail at the reduced size with that message instead of
+running into the watchdog.
 
 5. Not Run
 ==========
 
 The following steps were not run:
 
-- Synthesis of any whole top with this release's ``mc_credgen``,
-  ``mc_rxbuf`` and ``mc_txbuf``. A whole-top run takes two to four hours,
-  and the one run of this release started from the RTL at its start.
-  ``mc_top_tx`` and ``mc_top_rx`` were last synthesized whole on earlier
-  releases.
-- Layout of the units other than those in section 4.3, of any unit at the
-  reduced configuration, and of any top.
+- Synthesis of a full-size whole top with the RTL of this release, whose
+  ``mc_credgen``, ``mc_rxbuf`` and ``mc_txbuf`` date from the previous one.
+  A full-size run takes two to four hours at up to 9.3 GB, and the machine's
+  memory went to the layout runs of section 4.3. The reduced ``mc_top_duplex``
+  of section 4.5 was synthesized from this RTL. ``mc_top_tx`` and
+  ``mc_top_rx`` were last synthesized whole on earlier releases.
+- Layout of the units listed without routed figures in section 4.3, and of
+  any top.
 - The gate-level check from X on a whole top at full size (section 4.4),
   because the Icarus compile of a full top netlist needs more memory than the
   machine had free. The reduced ``mc_top_duplex`` passes it.
-- A top-level test on a synthesized netlist (section 4.5).
 - Synthesis of ``mc_tx_path`` and ``mc_rx_path`` on their own. Their units
   are in the results table above, and the path modules add only wiring and
   the statistics taps.

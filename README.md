@@ -94,6 +94,7 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 | `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
 | `make gatecells` | Compares the two-state cell models that `dv/gate/cell_models.py` generates from the ASAP7 Liberty files with the PDK's Verilog models in Icarus (outside CI) |
 | `make gatesim` | The build A top-level testbench in Verilator on two instances of the `mc_top_duplex_reduced` netlist, or on its RTL with `GSIM_RTL=1`, tests of `GSIM_TESTS` (outside CI) |
+| `make gatertl SYN_TOP=<module>` | Compares a unit netlist with the cells written out as their models (as `make gatesim` builds it) against the same netlist on the cell models, cycle by cycle (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
 package), SymbiYosys, the OpenROAD flow with the ASAP7 platform, Icarus
@@ -136,43 +137,57 @@ in its latest run, including mc_credgen (+625.0 ps) and mc_rxbuf (+393.5 ps,
 and +118.1 ps over all its paths). mc_txbuf and mc_sched fail on their own
 only on paths from input ports, which start at registers of other units at
 the top. The whole of mc_top_tx met with +178.6 ps in an earlier release.
-The whole of mc_top_duplex, synthesized from the RTL at the start of this
-release (1,624,345 cells), fails by 181.3 ps on the mc_credgen path that this
-release then fixed at unit level. The reduced configuration `CFG_REDUCED`
-(16 channels) serves layout and gate-level runs: mc_top_duplex at that size
-is 629,736 cells and meets with +280.4 ps. Unit layout (`make pnr`) routes
-mc_sbfc_rx, mc_sbfc_tx, mc_crc32 and mc_pack_framer with no DRC violation or
-unrouted net and positive
-setup slack at the slow corner and hold slack at the fast corner. The
-Implementation Notes have the figures and the revision each run used.
+The whole of mc_top_duplex, synthesized from the RTL at the start of the
+previous release (1,624,345 cells), failed by 181.3 ps on the mc_credgen path
+that was then fixed at unit level. The reduced configuration `CFG_REDUCED`
+(16 channels, 128 staging cells, 256 receive cells) serves layout and
+gate-level runs: mc_top_duplex at that size, on the RTL of this release, is
+628,894 cells and meets with +506.5 ps (+594.1 ps register to register).
+
+Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
+mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm and mc_train_disc at full
+size, and mc_txcred and mc_sched at `CFG_REDUCED` (`SYN_TOP=mc_txcred_reduced`
+and `mc_sched_reduced`, wrappers in `syn/reduced`), each unit on its own,
+with no DRC violation or unrouted net, positive setup slack at the slow
+corner and positive hold slack at the fast corner. The full size of every
+unit is covered by `make synth`. The netlist of the reduced mc_top_duplex
+passes six top-level tests of two instances in Verilator (`make gatesim`,
+crc_first, latency_idle, bringup, reg_after_reset, crc_wrap and wrap) and
+leaves reset from X with every control output known in Icarus (`make gatex`).
+The Implementation Notes have the figures and the revision each run used.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design. The whole
-  run of mc_top_duplex on the RTL at the start of this release fails by
-  181.3 ps (total negative slack 71,841 ps), on 60-cell paths from the update
-  stage of mc_credgen_state into the avail_ge1 registers. mc_credgen was then
-  reworked and meets on its own with 625.0 ps into those registers, but the RTL of
-  this release has not been synthesized as a whole top. The implementation
-  budget of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not
-  met: mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
+- Timing closure at 333 MHz is not shown for the whole design at full
+  size. The last full-size run of mc_top_duplex, on the RTL at the start of
+  the previous release, fails by 181.3 ps (total negative slack 71,841 ps)
+  on paths into the avail_ge1 registers of mc_credgen, which meets on its
+  own with 625.0 ps since. The RTL of this release is synthesized whole only
+  at the reduced configuration, where it meets. The implementation budget
+  of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not met:
+  mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
   mc_rxbuf 334,314 in their latest runs.
-- Layout (`make pnr`) has closed on mc_sbfc_rx, mc_sbfc_tx, mc_crc32 and
-  mc_pack_framer.
-  mc_lane_tx did not finish detailed routing in two runs, one of them
-  stopped by the kernel for lack of memory. The other units, the units over
-  about 60,000 cells at the reduced configuration and the tops have not
-  been laid out.
-- The gate-level check from X (`make gatex`) passes on mc_top_duplex at the
-  reduced configuration (629,736 cells) and on the unit netlists of
-  mc_sbfc_tx, mc_sbfc_rx, mc_pack and mc_csr, but no full-size top has been
-  checked, because the Icarus compile of mc_top_rx ran out of memory at
-  7.2 GiB. No top-level test has run on a synthesized netlist: `make
-  gatesim` builds one on the reduced mc_top_duplex netlist, with cell models
-  generated from the ASAP7 Liberty files and checked against the PDK's own
-  models, but its Verilator build did not finish on this machine. On the
-  RTL of the reduced top, reset_mid_a and reset_mid_b fail (after the reset
-  of one instance no packet moves for 100,000 cycles), not yet analysed.
+- Layout has not closed on every unit. mc_lane_tx did not finish detailed
+  routing in two runs. mc_pack (58,403 cells) reached 11.6 GB at 20% of its
+  first detailed routing pass and was stopped, and mc_credgen and mc_csr at
+  `CFG_REDUCED` were stopped in detailed routing at the end of the time
+  available, all with positive slack after global routing. mc_lane_rx
+  (108,016 cells), mc_rxbuf at `CFG_REDUCED` (87,287) and mc_txbuf at
+  `CFG_REDUCED` (193,058, its RAMs fall below the macro size) are over the
+  60,000 cells a layout run can take here and were not run, and no top has
+  been laid out. mc_sched_rr laid out on its own fails setup by 120.0 ps on
+  paths from input ports straight to output ports, which are internal nets
+  of mc_sched, whose reduced layout meets.
+- The gate-level check from X (`make gatex`) passes on the reduced
+  mc_top_duplex and on the unit netlists of mc_sbfc_tx, mc_sbfc_rx, mc_pack
+  and mc_csr, but no full-size top has been checked, because the Icarus
+  compile of mc_top_rx ran out of memory at 7.2 GiB. In the netlist tests of
+  `make gatesim` the flip-flops inside the netlist library may start at zero
+  rather than at random values.
+- At `CFG_REDUCED`, Verilator -Wall warns of width truncation where 8-bit
+  channel numbers index 16-entry arrays in mc_credgen, mc_rxbuf and
+  mc_stats, and of unused channel bits in mc_txbuf. The three tops at full
+  size are clean.
 - The credit check of mc_rxbuf uses credit bits registered at its input.
   A record from a peer that overruns its credit is stored instead of dropped
   in two cases: a record that would need a third or fourth credit of its
