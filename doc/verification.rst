@@ -19,7 +19,9 @@ Class                Role
 ==================== ==========================================================
 ``tb_packet``        User packet: channel, class, length and data bytes
 ``tb_axis_source``   AXI4-Stream driver with per-channel queues, urgent queue,
-                     random gaps and optional respect of ``tx_chan_ready``
+                     random gaps and optional respect of ``tx_chan_ready``.
+                     A packet for a channel the DUT does not have fails the
+                     test when it is queued
 ``tb_axis_sink``     AXI4-Stream monitor with random ``m_axis_tready`` and
                      per-channel ready modes (ready, random, stalled)
 ``tb_apb_driver``    APB4 master with queued requests
