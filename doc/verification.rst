@@ -579,15 +579,21 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-A complete run of ``bash .ci/run`` on a fresh clone of this release's RTL
+A complete run of ``bash .ci/run`` on a fresh clone of the latest release,
+with an empty home folder, took 48.0 minutes and 12,891 s of CPU time on the
+8-core machine and passed every step (187 runs passed, one known issue,
+lines 99.5%, branches 98.9%, 22 of 22 cover points, 41 mutants killed, one
+waived, nine proofs). Two unit layouts on two cores each and, later, a third
+on four cores ran beside it for most of that time.
+
+A complete run of ``bash .ci/run`` on a fresh clone of the release before
 with an empty home folder took 31.4 minutes and 10,220 s of CPU time on the
 8-core machine and passed every step. The machine also ran a whole-top
 synthesis on two cores, a unit layout and two testbench builds during the
 run, so the wall time is longer than the run needs. The runner change and
 the parallel last step were in that run.
 
-A complete run of ``bash .ci/run`` on a fresh clone of the release before
-with an empty home folder took 27.9 minutes and 9,570 s of CPU time on the 8-core
+An earlier complete run on a fresh clone with an empty home folder took 27.9 minutes and 9,570 s of CPU time on the 8-core
 machine, which also ran two unit syntheses at low priority, and passed every
 step. An earlier run of the same steps on this release's RTL took 28.5
 minutes on the 8-core machine, which also ran two unit syntheses at low
@@ -609,7 +615,7 @@ credgen coverage build in two groups      Not done after 26 min (62 MB of C++)
 Generated files of two credgen mutants    75 of 80 equal
 ========================================= ===================================================
 
-A run of ``bash .ci/run`` on a fresh clone of this release pinned to two
+A run of ``bash .ci/run`` on a fresh clone of the release before pinned to two
 cores (``taskset -c 0,1``, ``nproc`` 2) with an empty home folder spent 72
 minutes in the packages, ``make lint`` and ``make coverage`` (187 runs
 passed, one known issue). The whole run passed in 93.1 minutes with 10,623 s

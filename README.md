@@ -226,10 +226,10 @@ The Implementation Notes have the figures and the revision each run used.
   loop of 264 cycles, because the share rule leaves them little of the pool
   and the sideband carries one pair of credit updates per frame, so each
   bulk channel is updated only once every 363 cycles.
-- bash .ci/run passed in 31.4 minutes on 8 cores, on a machine that also ran
-  a whole-top synthesis and a layout, against an aim of 30, and in 93.1
-  minutes on 2 cores (taskset -c 0,1) against an aim of 75 (Top-Level
-  Testbench chapter, section 4.3).
+- bash .ci/run passed in 48.0 minutes on 8 cores while unit layouts ran
+  beside it, and in 31.4 minutes on the release before, against an aim of
+  30, and in 93.1 minutes on 2 cores (taskset -c 0,1) on the release before,
+  against an aim of 75 (Top-Level Testbench chapter, section 4.3).
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
