@@ -474,6 +474,7 @@ Make target                                            Cells  Area    Util Setup
 ``make pnr SYN_TOP=mc_train_disc SYN_UNIT=train``      2,422  264.6   44.6 231.1   0.0    27.2 0.0  0   0
 ``make pnr SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred`` 7,672  853.6   42.3 191.0   0.0    27.6 0.0  0   0
 ``make pnr SYN_TOP=mc_sched_reduced SYN_UNIT=sched``   15,351 1,821.1 42.6 10.5    0.0    27.2 0.0  0   0
+``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane``          17,617 1,970.0 33.6 246.6   0.0    36.7 0.0  0   0
 ``make pnr SYN_TOP=mc_sched_rr SYN_UNIT=sched``        8,111  808.1   51.9 -120.0  -900.1 32.5 0.0  0   0
 ====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
 
@@ -502,7 +503,7 @@ exception.
 passed clock tree synthesis and global routing with 16,917 cells, 1,925.9
 um2 and 43.9% utilization. After global routing its worst slack over both
 corners was 271.5 ps for setup and 34.6 ps for hold. Its detailed routing
-did not finish in the time available for this release, so the unit has no
+did not finish in the time available for an earlier release, which left no
 routed figures. After an hour at 4.6 GB, on a machine whose memory was
 full with other builds, detailed routing had reached 80% of its first
 iteration with 4,178 violations still to be repaired. The unit is now placed
@@ -512,7 +513,11 @@ um2 and 33.6% utilization, setup slack of 253.5 ps and hold slack of 37.6 ps
 over both corners, and 1,224 hold buffers from the repair after clock tree
 synthesis. Its detailed routing had reached 50% of the first iteration with
 1,285 violations after 32 minutes when the kernel stopped it for lack of
-machine memory, after 1 h 38 at a 5.0 GB peak of its own.
+machine memory, after 1 h 38 at a 5.0 GB peak of its own. The third run, of this
+release with the same settings and ``SYN_CORES=4`` on a mostly quiet
+machine, routed in 1 h 09 at a peak of 6.9 GB. Detailed routing took about
+45 minutes and seven iterations, from 6,271 violations after the first to
+none.
 
 Hold checks use a smaller clock uncertainty than setup checks. With the
 setup uncertainty on hold as well, hold repair after clock tree synthesis
@@ -528,7 +533,8 @@ report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
 slack and no DRC violation. An earlier run of it without the hold margin
 routed with 31 hold violations of at most 2.5 ps at the fast corner.
 
-The runs of this release used ``SYN_CORES=2`` and the RTL of this release.
+The runs of this release used ``SYN_CORES=2``, except ``mc_lane_tx`` with
+``SYN_CORES=4``, and the RTL of this release.
 Each unit was laid out on its own. The three units marked ``_reduced`` were
 laid out at ``CFG_REDUCED`` through their wrappers in ``syn/reduced``, which
 only set the configuration and narrow the per-channel ports, and every other
@@ -539,7 +545,7 @@ in section 4. ``mc_sched_reduced`` holds the scheduler with its
 training unit has no module without lanes other than ``mc_train_fsm`` and
 ``mc_train_disc``, because ``mc_train_send`` contains ``mc_lane_tx`` and
 ``mc_train_receive`` contains ``mc_lane_rx``, so those two were laid out on
-their own. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
+their own, and ``mc_lane_tx`` is in the table as well. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
 macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
 peak of 6.9 GB.
 
@@ -571,8 +577,6 @@ mc_csr_reduced           45,566    Stopped in pin access at the end of the time
 mc_pack                  58,403    Stopped at 20% of the first detailed routing
                                    pass at 11.6 GB, still rising. After global
                                    routing +4.2 ps setup, +32.8 ps hold
-mc_lane_tx               17,617    Detailed routing unfinished in two runs
-                                   (above)
 mc_rxbuf_reduced         87,287    Not run, over 60,000 cells at the reduced
                                    size (12 macros)
 mc_lane_rx               108,016   Not run, over 60,000 cells and not reduced by

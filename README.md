@@ -145,8 +145,8 @@ gate-level runs: mc_top_duplex at that size, on the RTL of this release, is
 628,894 cells and meets with +506.5 ps (+594.1 ps register to register).
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
-mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm and mc_train_disc at full
-size, and mc_txcred and mc_sched at `CFG_REDUCED` (`SYN_TOP=mc_txcred_reduced`
+mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc and
+mc_lane_tx at full size, and mc_txcred and mc_sched at `CFG_REDUCED` (`SYN_TOP=mc_txcred_reduced`
 and `mc_sched_reduced`, wrappers in `syn/reduced`), each unit on its own,
 with no DRC violation or unrouted net, positive setup slack at the slow
 corner and positive hold slack at the fast corner. The full size of every
@@ -167,8 +167,7 @@ The Implementation Notes have the figures and the revision each run used.
   of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not met:
   mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
   mc_rxbuf 334,314 in their latest runs.
-- Layout has not closed on every unit. mc_lane_tx did not finish detailed
-  routing in two runs. mc_pack (58,403 cells) reached 11.6 GB at 20% of its
+- Layout has not closed on every unit. mc_pack (58,403 cells) reached 11.6 GB at 20% of its
   first detailed routing pass and was stopped, and mc_credgen and mc_csr at
   `CFG_REDUCED` were stopped in detailed routing at the end of the time
   available, all with positive slack after global routing. mc_lane_rx
