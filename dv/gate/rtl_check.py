@@ -4,33 +4,26 @@
 # =============================================================================
 
 import argparse
-import re
 import sys
 from pathlib import Path
 
-PORT_DECL = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+# The port reader comes from the script next to this one, and no byte code is
+# left in the source tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import gate_tb  # noqa: E402
+
 CLOCK = "clk"
 RESET = "rst_n"
 RESET_CYCLES = 4
 SEED = "64'h0123456789abcdef"
 
 
+# The port list is read as the reset check from X reads it, and only inputs
+# and outputs take part
 def read_ports(netlist, top):
-    start = re.compile(r"^module\s+" + re.escape(top) + r"\s*\(")
-    ports = []
-    inside = False
-    with open(netlist) as source:
-        for line in source:
-            if not inside:
-                inside = bool(start.match(line))
-                continue
-            if line.startswith("endmodule"):
-                break
-            match = PORT_DECL.match(line)
-            if match:
-                direction, high, low, name = match.groups()
-                width = abs(int(high) - int(low)) + 1 if high else 1
-                ports.append((direction, width, name))
+    ports = [(direction, width, name) for direction, name, width in gate_tb.read_ports(netlist, top)
+             if direction in ("input", "output")]
     if not ports:
         sys.exit(f"rtl_check: no ports of {top} in {netlist}")
     return ports
