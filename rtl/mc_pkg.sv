@@ -68,17 +68,19 @@ package mc_pkg;
       sideband:          1
   };
 
-  // Reduced size for layout and gate-level runs. Channel numbers keep their
-  // link width, so traffic must stay on channels below 16.
+  // Reduced size for layout and gate-level runs. Only the channel count is
+  // cut, so the buffers keep the RAM and register file macros of the full
+  // size. Channel numbers keep their link width, so traffic must stay on
+  // channels below 16.
   localparam mc_cfg_t CFG_REDUCED = '{
       channels:          16,
       cred_bits:         12,
       seq_bits:          10,
       replay_entries:    256,
       replay_window:     256,
-      tx_cells:          128,
+      tx_cells:          1024,
       tx_banks:          8,
-      rx_cells:          256,
+      rx_cells:          2048,
       rx_banks:          8,
       pack_queue_depth:  8,
       rx_rec_fifo_depth: 8,

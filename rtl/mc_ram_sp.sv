@@ -5,6 +5,10 @@
 module mc_ram_sp #(
     parameter  int unsigned DEPTH = 256,
     parameter  int unsigned WIDTH = 256,
+    // Read only in macro builds
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          MACRO = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AddrW = $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -19,9 +23,9 @@ module mc_ram_sp #(
   // undefined otherwise, as on the macros.
 
 `ifdef MC_FAKERAM
-  // Arrays above the flow's flip-flop array limit
+  // Arrays above the flow's flip-flop array limit, and smaller ones on request
   localparam int unsigned MacroBits = 4096;
-  localparam bit UseMacro = DEPTH * WIDTH > MacroBits;
+  localparam bit UseMacro = MACRO || (DEPTH * WIDTH > MacroBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif

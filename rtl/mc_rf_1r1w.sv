@@ -6,6 +6,10 @@ module mc_rf_1r1w #(
     parameter  int unsigned DEPTH      = 64,
     parameter  int unsigned WIDTH      = 64,
     parameter  bit          HOLD_WRITE = 1'b0,
+    // Read only in macro builds
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          MACRO      = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AddrW      = $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -25,9 +29,9 @@ module mc_rf_1r1w #(
   // address written in the same cycle returns the old word.
 
 `ifdef MC_FAKERAM
-  // Files above the flow's flip-flop array limit
+  // Files above the flow's flip-flop array limit, and smaller ones on request
   localparam int unsigned MacroBits = 4096;
-  localparam bit UseMacro = DEPTH * WIDTH > MacroBits;
+  localparam bit UseMacro = MACRO || (DEPTH * WIDTH > MacroBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
