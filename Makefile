@@ -21,11 +21,11 @@ SIM_FLAGS  += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLO
 # the credgen unit test was two gcc calls on 26 MB of C++ each.
 SIM_FLAGS  += --output-groups 0
 
-# Split long functions in coverage builds. The coverage point table of
-# tb_top is one function of about 39,000 calls otherwise, and gcc takes over
-# 40 minutes on it.
-COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 2000)
-SIM_FLAGS  += $(COV_FLAGS)
+# Split long functions in every build. The coverage point table of tb_top is
+# one function of about 39,000 calls otherwise, and gcc takes over 40 minutes
+# on it, and without coverage single files of tb_top need 8 GB each in gcc.
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
 
 # Command placed in front of the top testbench builds, such as a lock that
 # keeps two of them from sharing a machine with little memory
