@@ -82,6 +82,39 @@ foreach path_end $internal {
 }
 
 # ===========================================================================
+# Failing endpoints per unit
+# ===========================================================================
+
+# A unit is the first two levels of the endpoint's instance name, which
+# separate the units of a whole top (u_rx_path/u_rxbuf)
+set failing [find_timing_paths -path_delay max -corner $corner -slack_max 0.0 \
+               -group_path_count 10000000 -endpoint_path_count 1]
+array set fail_count {}
+array set fail_worst {}
+foreach path_end $failing {
+  set pin [get_property [lindex [get_property $path_end points] end] pin]
+  set parts [split [file dirname [get_full_name $pin]] "/."]
+  if {[is_port $pin]} {
+    set unit ports
+  } elseif {[llength $parts] > 2} {
+    set unit [join [lrange $parts 0 1] /]
+  } else {
+    set unit top
+  }
+  set slack [get_property $path_end slack]
+  if {![info exists fail_count($unit)]} {
+    set fail_count($unit) 0
+    set fail_worst($unit) $slack
+  }
+  incr fail_count($unit)
+  if {$slack < $fail_worst($unit)} { set fail_worst($unit) $slack }
+}
+puts [format "failing endpoints %d" [llength $failing]]
+foreach unit [lsort [array names fail_count]] {
+  puts [format "failing %-40s %7d %8.1f" $unit $fail_count($unit) $fail_worst($unit)]
+}
+
+# ===========================================================================
 # Detail of the worst path
 # ===========================================================================
 
