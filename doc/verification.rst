@@ -1216,7 +1216,7 @@ The tests of this section change flits of A to B inside the lane model. An
 edit is made in the delay line after the wire monitor has decoded the column
 and before the column leaves for B, and the flit CRC is computed again, so B
 receives a good flit that differs from the one A sent. The edits need x8,
-where one column is one flit. Two edits are used:
+where one column is one flit. Three edits are used:
 
 - Redirect. Every data record of one channel in the flit is given another
   channel and SOP. Release records are left alone. The position of the first
@@ -1226,6 +1226,15 @@ where one column is one flit. Two edits are used:
 - Loss. A data flit becomes an idle flit with the same sequence, acknowledge
   and credit fields (IDLE_NAK for DATA_NAK) and a zero payload. B then sees
   the data flit lost without a CRC error, and A still holds it for replay.
+- Forge. A single-record packet of a victim channel is given the faulty
+  channel, or two adjacent ones become a release record of the faulty channel
+  followed by one data record over the same bytes, so the record ends of every
+  flit stay as A sent them. The test parses the records itself and edits a
+  header while its flit is still in the delay line, which can be the flit
+  before the one where the record ends. A replayed flit gets the edited
+  payload again. Each rewritten victim packet is removed from the scoreboard,
+  and each forged record becomes a packet of the faulty channel that must be
+  delivered when it had credit and must never be delivered otherwise.
 
 8.2 Tests
 ---------
@@ -1251,6 +1260,17 @@ drop_burst       Before the link comes up, B raises the reservation of channel 1
                  stalls are released and 200 more packets are sent each way,
                  every packet must be delivered as the model predicts, none on
                  channel 10, and the four packets of each target channel
+overrun_peer     A to B forges records of channel 30 (section 8.4) from the
+                 single-record packets of channel 31, while eight channels carry
+                 traffic each way. A sends nothing on channel 30 and B's
+                 consumer of it is stalled except between the groups of the
+                 table in section 8.4. After each group COUNT[10] of B must rise
+                 by exactly the forged records beyond credit, ERR_LOG, ERR_INFO,
+                 INT_STATUS and ``irq`` must hold the drop as in the
+                 drop_burst row (or nothing without a drop), channel 30 must
+                 deliver exactly its records within credit, and its limit must
+                 then move as the credit rules give. Limits of the other
+                 channels are checked as in section 8.4
 reinit_sweep     Four rounds. Consumers of every channel are stalled at both
                  ends, and each channel is given one packet of 40 to 256 bytes
                  at a time, within the shared staging space, until at least 64
@@ -1317,3 +1337,58 @@ first column. The monitor then read A's first training column as the second
 column of that flit. It now starts a new flit slot whenever the sending
 instance is in reset, and reinit_lane_loss passes on both seeds (``bash
 .ci/run`` on two cores, below).
+
+8.4 Overrun Peer
+----------------
+
+In overrun_peer the lane model of A to B acts as a peer that ignores its
+credit on channel 30, the faulty channel. Its records are forged from those
+of channel 31, the victim, which carries packets of 4 to 16 bytes. B's limit
+for channel 30 is read from the credit updates of B to A. B gives channel 31
+a reservation of 256 cells and a cap of zero, because every forged record
+leaves A's credit for it one cell short. A keeps its idle credit
+(RELEASE_IDLE of 65,535 and RELEASE_FLOOR of 4,095) and gives channel 31 a
+DRR quantum of 1,024 bytes, so victim records gather during the turns of the
+other channels and leave two to a flit.
+
+Channel 30 first gets a cap of 6 and six records within credit, so that it
+borrows 6 cells, and then a cap of zero, so that no later record grows its
+window. Its unused credit after every drain is therefore its window of 4
+cells plus the borrowed cells that releases have not given back. Each group
+uses the credit down to the level in the table below with forged records
+that fit it, waits 24 data flits and then forges its shape. The outcome of
+every record follows from the credit left before it, as section 3 of the
+credit rules chapter states, and a release of N credits with N at most the
+borrowed cells lowers the unused credit by N. The table below lists the
+groups.
+
+========================= ====== ================================================ =====
+Group                     Credit Shape                                            Drops
+========================= ====== ================================================ =====
+Growth                    4      Six records within credit, cap 6                 0
+Two in a flit             1      Two records ending in one flit                   1
+Two in a flit             0      Two records ending in one flit                   2
+One and one               1      One record in each of two flits in a row         1
+One, one and one          2      One record in each of three flits in a row       1
+Two and one               2      Two records in a flit, one in the next           1
+Two and two               2      Two records in each of two flits in a row        2
+One and two               2      One record in a flit, two in the next            1
+Release, credit left      3      Release of 2 and a record in the same flit       0
+Release, none left        2      Release of 2 and a record in the same flit       1
+Release, next flit        1      Release of 1, its record ends in the next flit   1
+Release and next flit     1      Release of 1 and a record in the same flit, one  2
+                                 more record in the next flit
+========================= ====== ================================================ =====
+
+The limits that B advertises for channels 40 to 47, which carry traffic from
+A under a cap of 48, and for channels 60 to 63, which carry none, are
+compared with the credit rules rather than with a second run, because the
+cycle in which a limit is sent is not fixed by the specification. Every
+window stays below the share, so each limit is the reservation plus the
+cells grown plus the cells freed. Each advertised limit may never run ahead
+of that sum with the records A has sent and the cells B has delivered, plus
+the 8 cells that the output queue can hold, and after the drain each one
+must equal it exactly. The limit of channel 31 must end at 256 cells plus
+the cells it delivered. In every cycle the credit that B leaves open over all
+channels, advertised less delivered, must stay within the 2,048 cells of the
+buffer plus the same 8 cells.

@@ -872,6 +872,7 @@ endtask
 `include "tb_tests_stress.svh"
 `include "tb_tests_stats.svh"
 `include "tb_tests_rx.svh"
+`include "tb_tests_overrun.svh"
 
 // =============================================================================
 // Selection
@@ -925,6 +926,7 @@ task automatic run_selected();
     "reinit_sweep":           test_reinit_sweep();
     "reinit_lane_loss":       test_reinit_lane_loss();
     "seq_loss_exit":          test_seq_loss_exit();
+    "overrun_peer":           test_overrun_peer();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
