@@ -1392,3 +1392,39 @@ must equal it exactly. The limit of channel 31 must end at 256 cells plus
 the cells it delivered. In every cycle the credit that B leaves open over all
 channels, advertised less delivered, must stay within the 2,048 cells of the
 buffer plus the same 8 cells.
+
+The plusarg ``+overrun_credit_bias=N`` makes the model grant N credits that B
+never advertised. With N of 1, seed 1 fails in the second group, where B
+drops the record that the model wrongly counts as within credit, so the drop,
+log and delivery checks are seen to fail when they disagree with the design.
+
+On seeds 1 and 2 the first five groups pass. In the sixth, B stores the
+third record, the one that ends in the flit after the two-record flit, and
+the assertion ``a_top_bit_clear`` of ``mc_credgen_bank`` for channel 30 ends
+the run in cycle 7,370 (seed 1) or 7,354 (seed 2). Both runs are listed in
+``dv/tests/known_issues.txt``. With the design's assertions turned off
+(``+verilator+noassert``), both seeds run every group and give the results
+in the table below, the same on both seeds. Each record stored beyond credit
+is delivered when the channel drains, and none of the shapes that fail was
+reported by ``drop_evt``.
+
+========================= ============== ============== ========================
+Group                     Drops expected Drops counted  Stored beyond credit
+========================= ============== ============== ========================
+Growth                    0              0              0
+Two in a flit, 1 left     1              1              0
+Two in a flit, 0 left     2              2              0
+One and one               1              1              0
+One, one and one          1              1              0
+Two and one               1              0              1
+Two and two               2              0              2
+One and two               1              0              1
+Release, credit left      0              0              0
+Release, none left        1              0              1
+Release, next flit        1              0              1
+Release and next flit     2              1              1, in the release's flit
+========================= ============== ============== ========================
+
+Each seed forged 116 records, and no flit of A to B was replayed. The final
+limits of channels 40 to 47 and 60 to 63 equal the credit rules on both
+seeds, and no limit ran ahead of its events.

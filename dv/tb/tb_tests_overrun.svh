@@ -737,10 +737,6 @@ task automatic test_overrun_peer();
   // A bias makes the model grant credit that B never advertised, which the
   // drop and delivery checks must then report
   if (!$value$plusargs("overrun_credit_bias=%d", credit_bias)) credit_bias = 0;
-
-  // A stored overrun trips the credit assertions of B, which end the run. A
-  // diagnostic run turns them off to see every group.
-  if ($test$plusargs("overrun_assert_off")) $assertoff;
   for (int d = 0; d < 2; d++) env.lane[d].randomize_skew(8);
   reset_both();
   cycles(2);
