@@ -1405,8 +1405,8 @@ the run in cycle 7,370 (seed 1) or 7,354 (seed 2). Both runs are listed in
 ``dv/tests/known_issues.txt``. With the design's assertions turned off
 (``+verilator+noassert``), both seeds run every group and give the results
 in the table below, the same on both seeds. Each record stored beyond credit
-is delivered when the channel drains, and none of the shapes that fail was
-reported by ``drop_evt``.
+is delivered when the channel drains and is missing from COUNT[10] and the
+error log.
 
 ========================= ============== ============== ========================
 Group                     Drops expected Drops counted  Stored beyond credit
@@ -1425,6 +1425,6 @@ Release, next flit        1              0              1
 Release and next flit     2              1              1, in the release's flit
 ========================= ============== ============== ========================
 
-Each seed forged 116 records, and no flit of A to B was replayed. The final
+Each seed forged 116 records, releases included, and no flit of A to B was replayed. The final
 limits of channels 40 to 47 and 60 to 63 equal the credit rules on both
 seeds, and no limit ran ahead of its events.
