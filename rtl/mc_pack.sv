@@ -63,20 +63,37 @@ module mc_pack
   size_t [Heads-1:0] bulk_head_size;
   logic [CountW-1:0] bulk_count;
 
+  bytes_t [1:0] in_bytes;
+  size_t [1:0] in_size;
+
   assign lat_in_valid  = (link.init || !rec_in.lat) ? 2'b00 : rec_in.valid;
   assign bulk_in_valid = (link.init || rec_in.lat) ? 2'b00 : rec_in.valid;
+
+  // Records trimmed to their length, shared by both queues
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      if (rec_is_release(rec_in.rec[r].hdr)) in_size[r] = size_t'(RecHdrBytes);
+      else in_size[r] = size_t'(rec_in.rec[r].hdr.len_m1) + size_t'(RecHdrBytes + 1);
+      for (int b = 0; b < int'(RecBytes); b++) begin
+        if (b < int'(RecHdrBytes)) in_bytes[r][8*b+:8] = rec_in.rec[r].hdr[8*b+:8];
+        else if (b < int'(in_size[r]))
+          in_bytes[r][8*b+:8] = rec_in.rec[r].data[8*(b-RecHdrBytes)+:8];
+        else in_bytes[r][8*b+:8] = 8'h00;
+      end
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Channel occupancy of the latency queue is not needed by the scheduler
   mc_pack_queue #(
-      .CFG  (CFG),
-      .rec_t(rec_t)
+      .CFG(CFG)
   ) u_lat_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (link.init),
       .in_valid  (lat_in_valid),
-      .in_rec    (rec_in.rec),
+      .in_bytes  (in_bytes),
+      .in_size   (in_size),
       .pop       (lat_pop_d),
       .head_valid(lat_head_valid),
       .head_bytes(lat_head_bytes),
@@ -87,14 +104,14 @@ module mc_pack
   /* verilator lint_on PINCONNECTEMPTY */
 
   mc_pack_queue #(
-      .CFG  (CFG),
-      .rec_t(rec_t)
+      .CFG(CFG)
   ) u_bulk_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (link.init),
       .in_valid  (bulk_in_valid),
-      .in_rec    (rec_in.rec),
+      .in_bytes  (in_bytes),
+      .in_size   (in_size),
       .pop       (bulk_pop_d),
       .head_valid(bulk_head_valid),
       .head_bytes(bulk_head_bytes),
