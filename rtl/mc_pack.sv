@@ -172,8 +172,25 @@ module mc_pack
         slot_valid[s] = 1'b1;
         slot_index[s] = index_t'(rank - lat_left + int'(bulk_skip));
       end
-      slot_bytes[s] = slot_lat[s] ? lat_head_bytes[slot_index[s]] : bulk_head_bytes[slot_index[s]];
-      slot_size[s]  = slot_lat[s] ? pos_t'(lat_head_size[slot_index[s]]) : pos_t'(bulk_head_size[slot_index[s]]);
+    end
+  end
+
+  // Slot s takes latency head s - 1 or s, or a bulk head up to s, so the
+  // selects are built from those heads alone
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      slot_bytes[s] = '0;
+      slot_size[s]  = '0;
+      for (int h = 0; h < int'(Heads); h++) begin
+        if (h >= s - 1 && h <= s && slot_lat[s] && slot_index[s] == index_t'(h)) begin
+          slot_bytes[s] |= lat_head_bytes[h];
+          slot_size[s] |= pos_t'(lat_head_size[h]);
+        end
+        if (h <= s && !slot_lat[s] && slot_index[s] == index_t'(h)) begin
+          slot_bytes[s] |= bulk_head_bytes[h];
+          slot_size[s] |= pos_t'(bulk_head_size[h]);
+        end
+      end
     end
   end
 
@@ -307,6 +324,11 @@ module mc_pack
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_in.lat && rec_in.valid[0] |-> !bulk_busy[rec_in.rec[0].hdr.chan] &&
       (!rec_in.valid[1] || !bulk_busy[rec_in.rec[1].hdr.chan]));
+
+  a_slot_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_index[0] == '0 && slot_index[1] <= index_t'(1) && slot_index[2] <= index_t'(2) &&
+      (!slot_lat[2] || slot_index[2] >= index_t'(1)));
 
   a_part_header_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
