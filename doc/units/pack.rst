@@ -11,8 +11,8 @@ payloads, and ``mc_pack_framer`` turns the flits from ``mc_replay`` into
 either side of ``mc_replay``, so a replayed flit gets a fresh header and CRC.
 
 The packer holds two input queues of ``CFG.pack_queue_depth`` records each, one
-for the latency class and one for bulk, built as shift registers in
-``mc_pack_queue``. Each queue shows its first three records to the packer,
+for the latency class and one for bulk, built as rings in ``mc_pack_queue``
+(section 3). Each queue shows its first three records to the packer,
 counting records that arrive on ``rec_in`` in the same cycle, so a record can
 be packed in the cycle it arrives. Every cycle in which the payload register is
 free, the packer fills one payload from up to three records and loads it into
@@ -82,7 +82,40 @@ nak_evt        out   1        Pulse, that flit carried a NAK
 ``txf_ready``, ``nak_sent`` and ``hdr_cred_take`` are combinational from
 ``flit_ready`` and the link state.
 
-3. Packing Rules
+3. Input Queues
+===============
+
+Each queue is a ring of ``CFG.pack_queue_depth`` entries, which must be a
+power of two of at least 4. An entry holds one record, trimmed to its length
+in ``mc_pack``, and its size in bytes. Records are written at the tail and
+never move. The head and tail pointers are one-hot rings, and a valid bit per
+entry marks the stored records. ``rec_in.rec[0]`` is written at the tail and
+``rec_in.rec[1]`` at the entry after it, so the two always land in entries of
+opposite parity and the write data is chosen once for the even entries and
+once for the odd ones. A record that is packed in the cycle it arrives is
+still written, and the head moves past it.
+
+Each head view is an AND-OR select. View h takes the entry at head + h when h
+is below the stored count, ``rec_in.rec[0]`` when h equals the count and
+``rec_in.rec[1]`` when h is one above it. The selects come from registers
+only, so only record data passes through the views in the packing cycle.
+
+The packer's three slots read only the views they can take, as listed below.
+Slot 0 is the partly sent record or the first record of the flit.
+
+====== ============== ==========
+Slot   Latency views  Bulk views
+====== ============== ==========
+0      0              0
+1      0, 1           0, 1
+2      1, 2           0, 1, 2
+====== ============== ==========
+
+Arriving records are written before the pops of the same cycle free their
+entries. The stored count plus the records on ``rec_in`` must therefore never
+exceed the depth, which the scheduler's credits ensure (section 2.1).
+
+4. Packing Rules
 ================
 
 Records are packed into the payload in the order below. Each rule holds in
@@ -108,7 +141,7 @@ A full stream of 34-byte records fills every payload without padding, because
 record starts fall on even byte positions. The user data rate is then 32/34 of
 the payload, 94.1%.
 
-4. Header Fill
+5. Header Fill
 ==============
 
 The framer commits a header in each cycle in which ``txf_valid`` and
@@ -130,7 +163,7 @@ cred1   ``hdr_cred[1]``, zero in build B
 ``nak_req`` is high. ``hdr_cred_take`` is high in every commit cycle of build A
 and never in build B.
 
-5. Pipeline and Latency
+6. Pipeline and Latency
 =======================
 
 The latencies on an idle link with no stall are given below.
@@ -143,19 +176,17 @@ Path                                            Cycles
 =============================================== ========
 
 The packer has one register stage, the payload register. Its combinational
-path runs from the ``rec_in`` register through the head selection, two
-position adders and three byte shifters of up to 52 positions, and from the
-placement decision through the pop counts to the shift selects of every queue
-entry. A quick technology map with Yosys and ABC to the ASAP7 RVT cells gave a
-worst path of 22 cells, on which four nets fan out to between 160 and 1,900
-inputs. That map has no fanout buffering, so its delay says nothing about the
-3.0 ns clock, and the path has not yet been timed.
+path runs from the ``rec_in`` register through the head views and slot
+selects, two position adders and three byte shifters of up to 52 positions,
+and from the placement decision through the pop counts to the head rings,
+the stored counts and the entry valid bits. Its size and timing after
+synthesis are given in the Implementation Notes.
 
 The framer stages move together. When the lanes stall with ``flit_ready``
 low and the output stage is full, both stages and the CRC hold and
 ``txf_ready`` is low. A stalled output flit is held stable.
 
-6. Initialization and Link Loss
+7. Initialization and Link Loss
 ===============================
 
 On ``link.init`` the packer empties both queues, drops the records on
@@ -166,7 +197,7 @@ While ``link.active`` is low or ``link.init`` is high, the framer holds
 ``flit_valid`` and ``txf_ready`` low, commits no header and empties both
 stages. Flits in the stages are lost, and replay resends them.
 
-7. Verification
+8. Verification
 ===============
 
 ``tb_pack`` in the unit tests drives the packer and framer together, with a
@@ -177,7 +208,7 @@ after each grant, and checks the following:
 
 - every record arrives once and in order per channel, parsed back from the
   payload bytes, with bytes beyond its length ignored;
-- the packing rules of section 3, including that padding only appears when no
+- the packing rules of section 4, including that padding only appears when no
   record could have been placed, and that a payload appears whenever a record
   was ready and the payload register was free;
 - ``lat_pop``, ``bulk_pop`` and ``bulk_busy`` against the model's queue
@@ -185,7 +216,7 @@ after each grant, and checks the following:
 - every flit's CRC against zlib ``crc32`` over DPI-C, every header field
   against the values at commit, and that each NAK request is sent in exactly
   one header;
-- stable outputs while stalled, and the latencies of section 5.
+- stable outputs while stalled, and the latencies of section 6.
 
 The phases are a latency probe, a full stream of 34-byte bulk records on 32
 channels, random mixed records on 16 channels, small and release records on 8
