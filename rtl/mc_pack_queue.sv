@@ -39,9 +39,9 @@ module mc_pack_queue
     bytes_t bytes;
   } entry_t;
 
-  // The write halves split by entry parity
-  if (Depth < Heads || (Depth & (Depth - 1)) != 0) begin : g_depth_check
-    $error("mc_pack_queue: pack_queue_depth must be a power of two of at least 4");
+  // Even and odd entries take separate write data
+  if (Depth % 2 != 0) begin : g_depth_check
+    $error("mc_pack_queue: pack_queue_depth must be even");
   end
 
   // ===========================================================================

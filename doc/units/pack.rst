@@ -85,8 +85,8 @@ nak_evt        out   1        Pulse, that flit carried a NAK
 3. Input Queues
 ===============
 
-Each queue is a ring of ``CFG.pack_queue_depth`` entries, which must be a
-power of two of at least 4. An entry holds one record, trimmed to its length
+Each queue is a ring of ``CFG.pack_queue_depth`` entries, which must be an
+even number. An entry holds one record, trimmed to its length
 in ``mc_pack``, and its size in bytes. Records are written at the tail and
 never move. The head and tail pointers are one-hot rings, and a valid bit per
 entry marks the stored records. ``rec_in.rec[0]`` is written at the tail and
