@@ -63,20 +63,37 @@ module mc_pack
   size_t [Heads-1:0] bulk_head_size;
   logic [CountW-1:0] bulk_count;
 
+  bytes_t [1:0] in_bytes;
+  size_t [1:0] in_size;
+
   assign lat_in_valid  = (link.init || !rec_in.lat) ? 2'b00 : rec_in.valid;
   assign bulk_in_valid = (link.init || rec_in.lat) ? 2'b00 : rec_in.valid;
+
+  // Records trimmed to their length, shared by both queues
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      if (rec_is_release(rec_in.rec[r].hdr)) in_size[r] = size_t'(RecHdrBytes);
+      else in_size[r] = size_t'(rec_in.rec[r].hdr.len_m1) + size_t'(RecHdrBytes + 1);
+      for (int b = 0; b < int'(RecBytes); b++) begin
+        if (b < int'(RecHdrBytes)) in_bytes[r][8*b+:8] = rec_in.rec[r].hdr[8*b+:8];
+        else if (b < int'(in_size[r]))
+          in_bytes[r][8*b+:8] = rec_in.rec[r].data[8*(b-RecHdrBytes)+:8];
+        else in_bytes[r][8*b+:8] = 8'h00;
+      end
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Channel occupancy of the latency queue is not needed by the scheduler
   mc_pack_queue #(
-      .CFG  (CFG),
-      .rec_t(rec_t)
+      .CFG(CFG)
   ) u_lat_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (link.init),
       .in_valid  (lat_in_valid),
-      .in_rec    (rec_in.rec),
+      .in_bytes  (in_bytes),
+      .in_size   (in_size),
       .pop       (lat_pop_d),
       .head_valid(lat_head_valid),
       .head_bytes(lat_head_bytes),
@@ -87,14 +104,14 @@ module mc_pack
   /* verilator lint_on PINCONNECTEMPTY */
 
   mc_pack_queue #(
-      .CFG  (CFG),
-      .rec_t(rec_t)
+      .CFG(CFG)
   ) u_bulk_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (link.init),
       .in_valid  (bulk_in_valid),
-      .in_rec    (rec_in.rec),
+      .in_bytes  (in_bytes),
+      .in_size   (in_size),
       .pop       (bulk_pop_d),
       .head_valid(bulk_head_valid),
       .head_bytes(bulk_head_bytes),
@@ -155,8 +172,25 @@ module mc_pack
         slot_valid[s] = 1'b1;
         slot_index[s] = index_t'(rank - lat_left + int'(bulk_skip));
       end
-      slot_bytes[s] = slot_lat[s] ? lat_head_bytes[slot_index[s]] : bulk_head_bytes[slot_index[s]];
-      slot_size[s]  = slot_lat[s] ? pos_t'(lat_head_size[slot_index[s]]) : pos_t'(bulk_head_size[slot_index[s]]);
+    end
+  end
+
+  // Slot s takes latency head s - 1 or s, or a bulk head up to s, so the
+  // selects are built from those heads alone
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      slot_bytes[s] = '0;
+      slot_size[s]  = '0;
+      for (int h = 0; h < int'(Heads); h++) begin
+        if (h >= s - 1 && h <= s && slot_lat[s] && slot_index[s] == index_t'(h)) begin
+          slot_bytes[s] |= lat_head_bytes[h];
+          slot_size[s] |= pos_t'(lat_head_size[h]);
+        end
+        if (h <= s && !slot_lat[s] && slot_index[s] == index_t'(h)) begin
+          slot_bytes[s] |= bulk_head_bytes[h];
+          slot_size[s] |= pos_t'(bulk_head_size[h]);
+        end
+      end
     end
   end
 
@@ -290,6 +324,11 @@ module mc_pack
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_in.lat && rec_in.valid[0] |-> !bulk_busy[rec_in.rec[0].hdr.chan] &&
       (!rec_in.valid[1] || !bulk_busy[rec_in.rec[1].hdr.chan]));
+
+  a_slot_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_index[0] == '0 && slot_index[1] <= index_t'(1) && slot_index[2] <= index_t'(2) &&
+      (!slot_lat[2] || slot_index[2] >= index_t'(1)));
 
   a_part_header_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
