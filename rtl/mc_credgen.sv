@@ -9,27 +9,27 @@ module mc_credgen
     parameter  type         evt_t     = mc_rx_evt_t,
     parameter  type         upd_t     = mc_cred_upd_t,
     parameter  type         tbl_req_t = mc_tbl_req_t,
-    localparam int unsigned N         = CFG.channels
+    localparam int unsigned N         = CFG.channels,
+    localparam int unsigned UnusedW   = CFG.cred_bits - 1
 ) (
-    input  logic                 clk,
+    input  logic                              clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                 rst_n,
+    input  logic                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Only active, init and resume are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mc_link_ctl_t         link,
+    input  mc_link_ctl_t                      link,
     // Only share_shift is used
-    input  mc_ctrl_t             ctrl,
+    input  mc_ctrl_t                          ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  evt_t                 evt,
-    output logic         [N-1:0] avail_ge1,
-    output logic         [N-1:0] avail_ge2,
-    input  logic                 peer_nak,
-    output upd_t         [  1:0] hdr_cred,
-    input  logic                 hdr_cred_take,
-    input  tbl_req_t             tbl_req,
-    output logic         [ 15:0] tbl_rdata
+    input  evt_t                              evt,
+    output logic         [N-1:0][UnusedW-1:0] unused,
+    input  logic                              peer_nak,
+    output upd_t         [  1:0]              hdr_cred,
+    input  logic                              hdr_cred_take,
+    input  tbl_req_t                          tbl_req,
+    output logic         [ 15:0]              tbl_rdata
 );
 
   localparam int unsigned CW = CFG.cred_bits;
@@ -64,8 +64,7 @@ module mc_credgen
       .evt        (evt),
       .tbl_req    (tbl_req),
       .limit      (limit),
-      .avail_ge1  (avail_ge1),
-      .avail_ge2  (avail_ge2),
+      .unused     (unused),
       .tbl_rdata  (tbl_rdata),
       .init_apply (init_apply),
       .upd_valid  (upd_valid),
@@ -164,10 +163,45 @@ module mc_credgen
     end
   end
 
+  // R is counted from the receive and release fields of the events, in the
+  // cycle the update stage applies them, so that L - R is checked apart from U
+  /* verilator lint_off UNUSEDSIGNAL */
+  evt_t          evt_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CW-1:0] received     [N];
+  logic [CW-1:0] received_next[N];
+
+  always_comb begin
+    for (int c = 0; c < N; c++) received_next[c] = received[c];
+    for (int k = 0; k < 2; k++) begin
+      if (evt_seen.recv_valid[k]) received_next[evt_seen.recv_chan[k]] += CW'(1);
+    end
+    if (evt_seen.rel_valid) received_next[evt_seen.rel_chan] += CW'(evt_seen.rel_count);
+    if (init_apply) for (int c = 0; c < N; c++) received_next[c] = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_seen <= '0;
+      for (int c = 0; c < N; c++) received[c] <= '0;
+    end else begin
+      evt_seen <= evt;
+      for (int c = 0; c < N; c++) received[c] <= received_next[c];
+    end
+  end
+
   for (genvar c = 0; c < N; c++) begin : g_check
+    logic [CW-1:0] left;
+
+    assign left = limit[c] - received[c];
+
     a_unsent_limit_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
       limit[c] != sent[c] && (CFG.sideband == 0 || swept[c]) |-> pending[c]);
+
+    // L - R stays below 2,048, so a fall below zero sets its top bit
+    a_unused_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n) !left[CW-1]);
   end
 `endif
 

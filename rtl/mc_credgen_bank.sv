@@ -9,8 +9,7 @@ module mc_credgen_bank
     parameter  int unsigned Chans = 32,
     localparam int unsigned CW    = CFG.cred_bits,
     localparam int unsigned Regs  = 5,
-    localparam int unsigned Slots = 6,
-    localparam int unsigned Early = 3
+    localparam int unsigned Slots = 6
 ) (
     input  logic                          clk,
     // Assertions use the reset in their disable condition
@@ -21,10 +20,6 @@ module mc_credgen_bank
     // Update stage, one-hot per slot
     input  logic [Slots-1:0][  Chans-1:0] slot_sel,
     input  logic [Slots-1:0][Regs*CW-1:0] slot_regs,
-    input  logic [Slots-1:0][        1:0] slot_avail,
-    // Early avail, one-hot per event
-    input  logic [Early-1:0][  Chans-1:0] early_sel,
-    input  logic [Early-1:0][        1:0] early_avail,
     // Tables
     input  logic [Chans-1:0]              resv_we,
     input  logic [   CW-1:0]              resv_wdata,
@@ -37,9 +32,7 @@ module mc_credgen_bank
     output logic [Chans-1:0][     CW-1:0] window,
     output logic [Chans-1:0][     CW-1:0] borrow,
     output logic [Chans-1:0][     CW-1:0] resv,
-    output logic [Chans-1:0][     CW-1:0] cap,
-    output logic [Chans-1:0]              avail_ge1,
-    output logic [Chans-1:0]              avail_ge2
+    output logic [Chans-1:0][     CW-1:0] cap
 );
 
   typedef logic [CW-1:0] count_t;
@@ -53,10 +46,7 @@ module mc_credgen_bank
   // of the slot that owns it.
   for (genvar c = 0; c < Chans; c++) begin : g_chan
     logic   [  Slots-1:0] sel;
-    logic   [  Early-1:0] early_hit;
     logic   [Regs*CW-1:0] regs_w;
-    logic   [        1:0] avail_w;
-    logic   [        1:0] early_w;
     count_t               limit_new;
     count_t               unused_new;
     count_t               room_new;
@@ -69,16 +59,9 @@ module mc_credgen_bank
 
     always_comb begin
       for (int s = 0; s < Slots; s++) sel[s] = slot_sel[s][c];
-      for (int e = 0; e < Early; e++) early_hit[e] = early_sel[e][c];
 
-      regs_w  = '0;
-      avail_w = '0;
-      early_w = '0;
-      for (int s = 0; s < Slots; s++) begin
-        regs_w |= sel[s] ? slot_regs[s] : '0;
-        avail_w |= sel[s] ? slot_avail[s] : '0;
-      end
-      for (int e = 0; e < Early; e++) early_w |= early_hit[e] ? early_avail[e] : '0;
+      regs_w = '0;
+      for (int s = 0; s < Slots; s++) regs_w |= sel[s] ? slot_regs[s] : '0;
     end
 
     assign {limit_new, unused_new, room_new, window_new, borrow_new} = regs_w;
@@ -92,13 +75,11 @@ module mc_credgen_bank
     // Initialization keeps T and the occupied cells, so L and U restart at D
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        limit[c]     <= count_t'(DefResvCells);
-        unused_bits  <= half_t'(DefResvCells);
-        room_bits    <= half_t'(DefResvCells);
-        window_bits  <= half_t'(DefResvCells);
-        borrow_bits  <= '0;
-        avail_ge1[c] <= DefResvCells >= 16'd1;
-        avail_ge2[c] <= DefResvCells >= 16'd2;
+        limit[c]    <= count_t'(DefResvCells);
+        unused_bits <= half_t'(DefResvCells);
+        room_bits   <= half_t'(DefResvCells);
+        window_bits <= half_t'(DefResvCells);
+        borrow_bits <= '0;
       end else begin
         if (sel != '0) begin
           limit[c]    <= limit_new;
@@ -110,10 +91,6 @@ module mc_credgen_bank
           limit[c]    <= room[c];
           unused_bits <= room_bits;
         end
-
-        if (early_hit != '0) {avail_ge2[c], avail_ge1[c]} <= early_w;
-        else if (sel != '0) {avail_ge2[c], avail_ge1[c]} <= avail_w;
-        else if (init) {avail_ge2[c], avail_ge1[c]} <= at_least(room[c]);
       end
     end
 

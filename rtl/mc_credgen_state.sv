@@ -12,33 +12,30 @@ module mc_credgen_state
     localparam int unsigned CW        = CFG.cred_bits,
     localparam int unsigned Slots     = 6
 ) (
-    input  logic                 clk,
+    input  logic                         clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                 rst_n,
+    input  logic                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                 init,
-    input  logic                 active,
-    input  logic     [      3:0] share_shift,
-    input  evt_t                 evt,
-    input  tbl_req_t             tbl_req,
-    output logic     [   CW-1:0] limit      [    N],
-    output logic     [    N-1:0] avail_ge1,
-    output logic     [    N-1:0] avail_ge2,
-    output logic     [     15:0] tbl_rdata,
-    output logic                 init_apply,
-    output logic     [Slots-1:0] upd_valid,
-    output mc_chan_t             upd_chan   [Slots],
-    output logic     [Slots-1:0] upd_changed
+    input  logic                         init,
+    input  logic                         active,
+    input  logic     [      3:0]         share_shift,
+    input  evt_t                         evt,
+    input  tbl_req_t                     tbl_req,
+    output logic     [   CW-1:0]         limit      [    N],
+    output logic     [    N-1:0][CW-2:0] unused,
+    output logic     [     15:0]         tbl_rdata,
+    output logic                         init_apply,
+    output logic     [Slots-1:0]         upd_valid,
+    output mc_chan_t                     upd_chan   [Slots],
+    output logic     [Slots-1:0]         upd_changed
 );
 
   localparam int unsigned BufCells = CFG.rx_cells;
   localparam int unsigned PoolW = $clog2(BufCells + 1);
   localparam int unsigned RelW = 6;
-  localparam int unsigned WideW = CW + 1;
   localparam int unsigned WindowMax = (1 << (CW - 1)) - 1;
   localparam int unsigned PoolReset = BufCells - N * int'(DefResvCells);
-  localparam int unsigned Early = 3;
   localparam int unsigned BankChans = (N < 32) ? N : 32;
   localparam int unsigned Banks = N / BankChans;
   localparam int unsigned Receives = 2;
@@ -274,7 +271,6 @@ module mc_credgen_state
   // Update stage
   // ===========================================================================
 
-  logic [Slots-1:0][     1:0] slot_avail;
   logic [Slots-1:0]           rule_add;
   logic [Slots-1:0]           rule_down;
   logic [Slots-1:0]           rule_stop;
@@ -339,76 +335,19 @@ module mc_credgen_state
       end
     end
 
-    assign result[s]     = slot_result;
-    assign slot_avail[s] = at_least(slot_result.unused);
-    assign upd_chan[s]   = ev_chan[s];
+    assign result[s]   = slot_result;
+    assign upd_chan[s] = ev_chan[s];
   end
 
   assign upd_valid = owner;
 
   // ===========================================================================
-  // Early avail
+  // Unused credit
   // ===========================================================================
 
-  // Receives and releases lower the unused credit of the avail bitmaps at the
-  // next edge, ahead of the update stage, so that the receive buffer never
-  // sees credit that its records have already used. Increases reach the
-  // bitmaps a cycle later. No record can depend on them that early, because
-  // they first have to travel to the peer in a header.
-  logic     [Early-1:0]           early_valid;
-  mc_chan_t                       early_chan   [Early];
-  logic     [Early-1:0][RelW+1:0] early_dec;
-  logic     [Slots-1:0][RelW+1:0] slot_dec;
-  logic     [Early-1:0][  CW-1:0] early_unused;
-  logic     [Early-1:0][     1:0] early_avail;
-
-  always_comb begin
-    logic same01;
-    logic same0r;
-    logic same1r;
-
-    for (int s = 0; s < Slots; s++) begin
-      slot_dec[s] = (RelW + 2)'(hit[s][SlotRx0]) + (RelW + 2)'(hit[s][SlotRx1]) +
-                    (hit[s][SlotRel] ? (RelW + 2)'(evt_q.rel_count) : '0);
-    end
-
-    same01 = evt.recv_valid[0] && evt.recv_chan[0] == evt.recv_chan[1];
-    same0r = evt.recv_valid[0] && evt.recv_chan[0] == evt.rel_chan;
-    same1r = evt.recv_valid[1] && evt.recv_chan[1] == evt.rel_chan;
-
-    early_chan[0] = evt.recv_chan[0];
-    early_chan[1] = evt.recv_chan[1];
-    early_chan[2] = evt.rel_chan;
-    early_valid[0] = evt.recv_valid[0];
-    early_valid[1] = evt.recv_valid[1] && !same01;
-    early_valid[2] = evt.rel_valid && !same0r && !same1r;
-    early_dec[0]   = (RelW + 2)'(1) + (RelW + 2)'(evt.recv_valid[1] && same01) +
-                     ((evt.rel_valid && same0r) ? (RelW + 2)'(evt.rel_count) : '0);
-    early_dec[1] = (RelW + 2)'(1) + ((evt.rel_valid && same1r) ? (RelW + 2)'(evt.rel_count) : '0);
-    early_dec[2] = (RelW + 2)'(evt.rel_count);
-
-    // The receive and release slots read the same channels ahead
-    early_unused[0] = stored[SlotRx0].unused;
-    early_unused[1] = stored[SlotRx1].unused;
-    early_unused[2] = stored[SlotRel].unused;
-  end
-
-  // A channel owned in the update stage still holds its U of the last cycle,
-  // so the decrements of the owning slot are taken off here. U is compared
-  // with the sum of the decrements, to keep the adder off the read path.
-  for (genvar e = 0; e < Early; e++) begin : g_early
-    logic [RelW+1:0] flight;
-    logic [  CW-1:0] taken;
-
-    always_comb begin
-      flight = '0;
-      for (int s = 0; s < Slots; s++) begin
-        flight |= (owner[s] && ev_chan[s] == early_chan[e]) ? slot_dec[s] : '0;
-      end
-      taken = CW'(flight) + CW'(early_dec[e]);
-      early_avail[e] = init_q ? 2'b00 : {early_unused[e] > taken + 1'b1, early_unused[e] > taken};
-    end
-  end
+  // U leaves straight from its registers, two cycles after its events are on
+  // evt. The receive buffer takes off what it has received and released since.
+  always_comb for (int c = 0; c < N; c++) unused[c] = unused_q[c][CW-2:0];
 
   // ===========================================================================
   // Pool
@@ -469,16 +408,13 @@ module mc_credgen_state
   // ===========================================================================
 
   logic     [Slots-1:0][N-1:0] slot_sel;
-  logic     [Early-1:0][N-1:0] early_sel;
   logic     [      1:0][N-1:0] table_we;
   logic     [    N-1:0]        resv_we;
   logic     [    N-1:0]        cap_we;
   mc_chan_t [Slots-1:0]        slot_index;
-  mc_chan_t [Early-1:0]        early_index;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) slot_index[s] = ev_chan[s];
-    for (int e = 0; e < Early; e++) early_index[e] = early_chan[e];
   end
 
   mc_onehot #(
@@ -489,16 +425,6 @@ module mc_credgen_state
       .valid(owner),
       .index(slot_index),
       .hit  (slot_sel)
-  );
-
-  mc_onehot #(
-      .W      (ChanW),
-      .Outputs(N),
-      .Sources(Early)
-  ) u_early_sel (
-      .valid(early_valid),
-      .index(early_index),
-      .hit  (early_sel)
   );
 
   mc_onehot #(
@@ -522,38 +448,31 @@ module mc_credgen_state
     localparam int unsigned Base = b * BankChans;
 
     logic [Slots-1:0][BankChans-1:0] bank_sel;
-    logic [Early-1:0][BankChans-1:0] bank_early;
 
     always_comb begin
       for (int s = 0; s < Slots; s++) bank_sel[s] = slot_sel[s][Base+:BankChans];
-      for (int e = 0; e < Early; e++) bank_early[e] = early_sel[e][Base+:BankChans];
     end
 
     mc_credgen_bank #(
         .CFG  (CFG),
         .Chans(BankChans)
     ) u_bank (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .init       (init_q),
-        .slot_sel   (bank_sel),
-        .slot_regs  (result),
-        .slot_avail (slot_avail),
-        .early_sel  (bank_early),
-        .early_avail(early_avail),
-        .resv_we    (resv_we[Base+:BankChans]),
-        .resv_wdata (adj_resv_next),
-        .cap_we     (cap_we[Base+:BankChans]),
-        .cap_wdata  (tbl_wdata_q[CW-1:0]),
-        .limit      (limit_q[Base+:BankChans]),
-        .unused     (unused_q[Base+:BankChans]),
-        .room       (room_q[Base+:BankChans]),
-        .window     (window_q[Base+:BankChans]),
-        .borrow     (borrow_q[Base+:BankChans]),
-        .resv       (resv_q[Base+:BankChans]),
-        .cap        (cap_q[Base+:BankChans]),
-        .avail_ge1  (avail_ge1[Base+:BankChans]),
-        .avail_ge2  (avail_ge2[Base+:BankChans])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .init      (init_q),
+        .slot_sel  (bank_sel),
+        .slot_regs (result),
+        .resv_we   (resv_we[Base+:BankChans]),
+        .resv_wdata(adj_resv_next),
+        .cap_we    (cap_we[Base+:BankChans]),
+        .cap_wdata (tbl_wdata_q[CW-1:0]),
+        .limit     (limit_q[Base+:BankChans]),
+        .unused    (unused_q[Base+:BankChans]),
+        .room      (room_q[Base+:BankChans]),
+        .window    (window_q[Base+:BankChans]),
+        .borrow    (borrow_q[Base+:BankChans]),
+        .resv      (resv_q[Base+:BankChans]),
+        .cap       (cap_q[Base+:BankChans])
     );
   end
 
@@ -649,18 +568,6 @@ module mc_credgen_state
     a_window_below_half :
     assert property (@(posedge clk) disable iff (!rst_n) window_q[c] <= count_t'(WindowMax));
 
-    // The bitmaps never show credit beyond what the events in flight leave
-    logic [RelW+1:0] flight_dec;
-
-    always_comb begin
-      flight_dec = '0;
-      for (int s = 0; s < Slots; s++) flight_dec |= slot_sel[s][c] ? slot_dec[s] : '0;
-    end
-
-    a_avail_within_unused :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (!avail_ge1[c] || WideW'(unused_q[c]) > WideW'(flight_dec)) &&
-      (!avail_ge2[c] || WideW'(unused_q[c]) > WideW'(flight_dec) + 1'b1));
   end
 `endif
 

@@ -86,9 +86,8 @@ module mc_rx_path
   // Receive buffer
   // ===========================================================================
 
-  mc_rx_evt_t         rx_evt;
-  logic       [N-1:0] avail_ge1;
-  logic       [N-1:0] avail_ge2;
+  mc_rx_evt_t                            rx_evt;
+  logic       [N-1:0][CFG.cred_bits-2:0] unused;
 
   mc_rxbuf #(
       .CFG(CFG)
@@ -99,8 +98,7 @@ module mc_rx_path
       .acc_valid    (acc_valid),
       .acc_payload  (acc_payload),
       .room         (rxbuf_room),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
+      .unused       (unused),
       .evt          (rx_evt),
       .m_tvalid     (m_tvalid),
       .m_tready     (m_tready),
@@ -136,8 +134,7 @@ module mc_rx_path
       .link         (link),
       .ctrl         (ctrl),
       .evt          (rx_evt),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
+      .unused       (unused),
       .peer_nak     (peer_nak),
       .hdr_cred     (hdr_cred),
       .hdr_cred_take(hdr_cred_take),

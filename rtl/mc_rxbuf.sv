@@ -8,35 +8,35 @@ module mc_rxbuf
     parameter mc_cfg_t CFG = CFG_A,
     parameter type link_t = mc_link_ctl_t,
     parameter type evt_t = mc_rx_evt_t,
-    localparam int unsigned N = CFG.channels
+    localparam int unsigned N = CFG.channels,
+    localparam int unsigned UnusedW = CFG.cred_bits - 1
 ) (
-    input  logic                        clk,
+    input  logic                                     clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_n,
+    input  logic                                     rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Only the initialization pulse is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_t                       link,
+    input  link_t                                    link,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        acc_valid,
-    input  mc_payload_t                 acc_payload,
-    output logic                        room,
-    input  logic        [        N-1:0] avail_ge1,
-    input  logic        [        N-1:0] avail_ge2,
-    output evt_t                        evt,
-    output logic                        m_tvalid,
-    input  logic                        m_tready,
-    output logic        [    BeatW-1:0] m_tdata,
-    output logic        [BeatBytes-1:0] m_tkeep,
-    output logic                        m_tlast,
-    output logic        [    ChanW-1:0] m_tdest,
-    output logic        [          1:0] m_tuser,
-    input  logic        [        N-1:0] rx_chan_ready,
-    output logic                        drop_evt,
-    output logic                        drop_second,
-    output mc_chan_t                    drop_chan,
-    output logic                        sweep_busy
+    input  logic                                     acc_valid,
+    input  mc_payload_t                              acc_payload,
+    output logic                                     room,
+    input  logic        [        N-1:0][UnusedW-1:0] unused,
+    output evt_t                                     evt,
+    output logic                                     m_tvalid,
+    input  logic                                     m_tready,
+    output logic        [    BeatW-1:0]              m_tdata,
+    output logic        [BeatBytes-1:0]              m_tkeep,
+    output logic                                     m_tlast,
+    output logic        [    ChanW-1:0]              m_tdest,
+    output logic        [          1:0]              m_tuser,
+    input  logic        [        N-1:0]              rx_chan_ready,
+    output logic                                     drop_evt,
+    output logic                                     drop_second,
+    output mc_chan_t                                 drop_chan,
+    output logic                                     sweep_busy
 );
 
   // ===========================================================================
@@ -118,27 +118,92 @@ module mc_rxbuf
   // Credit and packet checks
   // ===========================================================================
 
-  logic     [N-1:0] open_q;
-  logic     [N-1:0] abort_req_q;
-  logic     [N-1:0] avail_ge1_q;
-  logic     [N-1:0] avail_ge2_q;
-  logic     [  1:0] recv_q;
-  mc_chan_t [  1:0] recv_chan_q;
-  logic     [  1:0] after_recv;
-  logic     [  1:0] open_upd;
-  logic     [  1:0] open_val;
-  logic     [  1:0] recv;
-  logic     [  1:0] drop;
-  logic     [  1:0] keep_rec;
-  kind_e    [  1:0] kind;
-  logic     [  1:0] dec_n;
-  entry_t   [  1:0] dec_ent;
+  localparam int unsigned UseW = UnusedW + 1;
+  localparam int unsigned Lag = 2;
+  localparam int unsigned Terms = 3 * Lag + FifoDepth + 2;
 
+  typedef logic [UseW-1:0] use_t;
+  typedef logic [5:0] count_t;
+
+  typedef struct packed {
+    logic     valid;
+    mc_chan_t chan;
+    count_t   count;
+  } taken_t;
+
+  entry_t [FifoDepth-1:0]              fifo_q;
+  logic   [ FifoCntW-1:0]              fifo_cnt_q;
+  evt_t                                late_evt_q;
+  logic   [        N-1:0]              open_q;
+  logic   [        N-1:0]              abort_req_q;
+  logic   [        N-1:0][UnusedW-1:0] unused_q;
+  taken_t [      Lag-1:0][        2:0] lag_q;
+  taken_t [          2:0]              taken_now;
+  count_t [          1:0]              need;
+  use_t   [          1:0]              total;
+  logic   [          1:0]              fits_alone;
+  logic                                fits_behind;
+  logic   [          1:0]              open_upd;
+  logic   [          1:0]              open_val;
+  logic   [          1:0]              recv;
+  logic   [          1:0]              drop;
+  logic   [          1:0]              keep_rec;
+  kind_e  [          1:0]              kind;
+  logic   [          1:0]              dec_n;
+  entry_t [          1:0]              dec_ent;
+
+  // Balanced adder tree, node n adds nodes 2n and 2n+1
+  function automatic use_t add_terms(count_t [Terms-1:0] term);
+    use_t [2*Terms-1:1] node;
+    for (int t = 0; t < int'(Terms); t++) node[int'(Terms)+t] = use_t'(term[t]);
+    for (int n = int'(Terms) - 1; n >= 1; n--) node[n] = node[2*n] + node[2*n+1];
+    return node[1];
+  endfunction
+
+  // A release uses its whole count at once, every other record one credit
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      after_recv[i] = (recv_q[0] && recv_chan_q[0] == prs_rec[i].hdr.chan) ||
-                      (recv_q[1] && recv_chan_q[1] == prs_rec[i].hdr.chan);
+      need[i] = rec_is_release(prs_rec[i].hdr) ? count_t'(prs_rec[i].hdr.len_m1) + 6'd1 : 6'd1;
     end
+  end
+
+  // Credit a record needs, plus the credit used ahead of it that unused_q
+  // does not show yet: receives and releases on evt in this cycle and the two
+  // before, and the releases still waiting in the record FIFO
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      mc_chan_t             chan;
+      count_t   [Terms-1:0] term;
+      chan = prs_rec[i].hdr.chan;
+      term = '0;
+
+      for (int l = 0; l < int'(Lag); l++) begin
+        for (int k = 0; k < 3; k++) begin
+          term[3*l+k] = (lag_q[l][k].valid && lag_q[l][k].chan == chan) ? lag_q[l][k].count : '0;
+        end
+      end
+      term[3*Lag] = (late_evt_q.rel_valid && late_evt_q.rel_chan == chan) ?
+          late_evt_q.rel_count : '0;
+      for (int e = 0; e < int'(FifoDepth); e++) begin
+        term[3*Lag+1+e] = (FifoCntW'(e) < fifo_cnt_q && fifo_q[e].kind == K_REL &&
+                           fifo_q[e].rec.hdr.chan == chan) ?
+            count_t'(fifo_q[e].rec.hdr.len_m1) + 6'd1 : '0;
+      end
+      term[Terms-1] = need[i];
+      total[i] = add_terms(term);
+    end
+  end
+
+  // Both answers for the second record are ready before the first record's
+  // outcome selects one
+  always_comb begin
+    use_t left0;
+    use_t left1;
+    left0         = use_t'(unused_q[prs_rec[0].hdr.chan]);
+    left1         = use_t'(unused_q[prs_rec[1].hdr.chan]);
+    fits_alone[0] = left0 >= total[0];
+    fits_alone[1] = left1 >= total[1];
+    fits_behind   = left1 >= total[1] + use_t'(need[0]);
   end
 
   always_comb begin
@@ -155,19 +220,19 @@ module mc_rxbuf
       mc_rec_hdr_t hdr;
       logic        same;
       logic        is_open;
-      logic        behind;
       logic        credit;
       hdr     = prs_rec[i].hdr;
       same    = (i == 1) && (hdr.chan == prs_rec[0].hdr.chan);
       is_open = (same && open_upd[0]) ? first_open : open_q[hdr.chan];
-      behind  = (same && recv[0]) || after_recv[i];
-      credit  = behind ? avail_ge2_q[hdr.chan] : avail_ge1_q[hdr.chan];
+      credit  = (same && keep_rec[0]) ? fits_behind : fits_alone[i];
 
       if (prs_valid[i] && !link.init) begin
-        if (rec_is_release(hdr)) begin
+        if (!credit) begin
+          drop[i] = 1'b1;
+        end else if (rec_is_release(hdr)) begin
           keep_rec[i] = 1'b1;
           kind[i]     = K_REL;
-        end else if (!credit || (hdr.sop && is_open)) begin
+        end else if (hdr.sop && is_open) begin
           drop[i] = 1'b1;
         end else if (!hdr.sop && !is_open) begin
           recv[i]     = 1'b1;
@@ -195,22 +260,27 @@ module mc_rxbuf
     end
   end
 
-  // The avail bits are registered to keep the credit lookup of mc_credgen out
-  // of the event path, so they lack the receives and releases of the last
-  // cycle. A record behind such a receive on its channel, or behind the first
-  // record of its flit, needs avail_ge2. No wider bit is offered, so a peer
-  // overrun behind two receives or behind a release is not dropped.
+  // The unused credit is registered to keep its lookup out of the event
+  // path. mc_credgen shows an event two cycles after it is on evt, so behind
+  // this register the check lacks the events of its own cycle and the two
+  // before.
+  always_comb begin
+    taken_now[0] = '{valid: recv[0], chan: prs_rec[0].hdr.chan, count: count_t'(1)};
+    taken_now[1] = '{valid: recv[1], chan: prs_rec[1].hdr.chan, count: count_t'(1)};
+    taken_now[2] = '{
+        valid: late_evt_q.rel_valid,
+        chan: late_evt_q.rel_chan,
+        count: late_evt_q.rel_count
+    };
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avail_ge1_q <= '0;
-      avail_ge2_q <= '0;
-      recv_q      <= '0;
-      recv_chan_q <= '0;
+      unused_q <= '0;
+      lag_q    <= '0;
     end else begin
-      avail_ge1_q <= avail_ge1;
-      avail_ge2_q <= avail_ge2;
-      recv_q      <= recv;
-      recv_chan_q <= {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
+      unused_q <= unused;
+      lag_q    <= {lag_q[Lag-2:0], taken_now};
     end
   end
 
@@ -220,10 +290,8 @@ module mc_rxbuf
 
   // Entry 0 is the head, so the two oldest records come straight from
   // registers
-  entry_t [FifoDepth-1:0] fifo_q;
-  logic   [ FifoCntW-1:0] fifo_cnt_q;
-  logic   [ FifoCntW-1:0] barrier_q;
-  logic                   sweep_pend;
+  logic [FifoCntW-1:0] barrier_q;
+  logic                sweep_pend;
 
   assign sweep_pend = |abort_req_q;
 
@@ -231,7 +299,7 @@ module mc_rxbuf
   // Candidates for each check outcome
   // ===========================================================================
 
-  // The check outcome arrives late, behind the avail lookup. Placement is
+  // The check outcome arrives late, behind the credit lookup. Placement is
   // therefore planned for all four keep outcomes of the two parsed records,
   // from registers only, and the outcome just selects one plan.
   localparam int unsigned SrcFifo0 = 0;
@@ -656,11 +724,7 @@ module mc_rxbuf
   end
 
   // Free and release events leave one cycle late from registers, to keep the
-  // grant and the placement off the event lookups of mc_credgen. Receive
-  // events stay in the check cycle because the credit check allows for only
-  // one cycle of receives missing from the avail bits.
-  evt_t late_evt_q;
-
+  // grant and the placement off the event lookups of mc_credgen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) late_evt_q <= '0;
     else late_evt_q <= plan_evt[keep_rec];

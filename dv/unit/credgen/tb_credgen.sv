@@ -29,18 +29,17 @@ module tb_credgen;
   // Device under test
   // ===========================================================================
 
-  logic                 clk;
-  logic                 rst_n;
-  mc_link_ctl_t         link;
-  mc_ctrl_t             ctrl;
-  mc_rx_evt_t           evt;
-  logic         [N-1:0] avail_ge1;
-  logic         [N-1:0] avail_ge2;
-  logic                 peer_nak;
-  mc_cred_upd_t [  1:0] hdr_cred;
-  logic                 hdr_cred_take;
-  mc_tbl_req_t          tbl_req;
-  logic         [ 15:0] tbl_rdata;
+  logic                       clk;
+  logic                       rst_n;
+  mc_link_ctl_t               link;
+  mc_ctrl_t                   ctrl;
+  mc_rx_evt_t                 evt;
+  logic         [N-1:0][10:0] unused_now;
+  logic                       peer_nak;
+  mc_cred_upd_t [  1:0]       hdr_cred;
+  logic                       hdr_cred_take;
+  mc_tbl_req_t                tbl_req;
+  logic         [ 15:0]       tbl_rdata;
 
   mc_credgen #(
       .CFG(CFG)
@@ -50,8 +49,7 @@ module tb_credgen;
       .link         (link),
       .ctrl         (ctrl),
       .evt          (evt),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
+      .unused       (unused_now),
       .peer_nak     (peer_nak),
       .hdr_cred     (hdr_cred),
       .hdr_cred_take(hdr_cred_take),
@@ -59,13 +57,12 @@ module tb_credgen;
       .tbl_rdata    (tbl_rdata)
   );
 
-  logic         [N-1:0] avail_ge1_b;
-  logic         [N-1:0] avail_ge2_b;
-  mc_cred_upd_t [  1:0] hdr_cred_b;
-  logic                 hdr_cred_take_b;
-  logic         [ 15:0] tbl_rdata_b;
+  logic         [N-1:0][10:0] unused_now_b;
+  mc_cred_upd_t [  1:0]       hdr_cred_b;
+  logic                       hdr_cred_take_b;
+  logic         [ 15:0]       tbl_rdata_b;
 
-  // Same events as u_dut, so its state, bitmaps and limits must match the
+  // Same events as u_dut, so its state, unused credit and limits must match the
   // model. Only its slot choice differs.
   mc_credgen #(
       .CFG(CFG_FRAME)
@@ -75,8 +72,7 @@ module tb_credgen;
       .link         (link),
       .ctrl         (ctrl),
       .evt          (evt),
-      .avail_ge1    (avail_ge1_b),
-      .avail_ge2    (avail_ge2_b),
+      .unused       (unused_now_b),
       .peer_nak     (peer_nak),
       .hdr_cred     (hdr_cred_b),
       .hdr_cred_take(hdr_cred_take_b),
@@ -102,16 +98,11 @@ module tb_credgen;
   int mCap [N];
   int mPool;
 
-  // The update stage lags the events by one cycle. The bitmaps lower the
-  // unused credit of a receive or release at once and raise it a cycle
-  // later, so their expected values need the two steps before.
+  // The update stage lags the events by one cycle, so the registers seen
+  // at the outputs hold the model state of the step before
   int mU1  [N];
-  int mU2  [N];
   int mL1  [N];
-  int dec0 [N];
-  int dec1 [N];
   bit init0;
-  bit init1;
   bit adj_on;
   int adj_chan;
   int adj_target;
@@ -142,16 +133,12 @@ module tb_credgen;
       mR[c]    = 0;
       mF[c]    = 0;
     end
-    mPool      = BufCells - N * int'(DefResvCells);
+    mPool = BufCells - N * int'(DefResvCells);
     for (int c = 0; c < N; c++) begin
-      mU1[c]  = DefResvCells;
-      mU2[c]  = DefResvCells;
-      mL1[c]  = DefResvCells;
-      dec0[c] = 0;
-      dec1[c] = 0;
+      mU1[c] = DefResvCells;
+      mL1[c] = DefResvCells;
     end
     init0      = 1'b0;
-    init1      = 1'b0;
     adj_on     = 1'b0;
     adj_chan   = 0;
     adj_target = 0;
@@ -480,16 +467,10 @@ module tb_credgen;
 
     for (int c = 0; c < N; c++) begin
       old_limit[c] = mL[c];
-      mU2[c]       = mU1[c];
       mU1[c]       = wrap(mL[c] - mR[c]);
       mL1[c]       = mL[c];
-      dec1[c]      = dec0[c];
-      dec0[c]      = 0;
     end
-    init1      = init0;
     init0      = nx_init;
-    for (int k = 0; k < 2; k++) if (nx_evt.recv_valid[k]) dec0[nx_evt.recv_chan[k]]++;
-    if (nx_evt.rel_valid) dec0[nx_evt.rel_chan] += int'(nx_evt.rel_count);
     share      = mPool >> share_shift;
     grown      = 0;
     returned   = 0;
@@ -588,21 +569,11 @@ module tb_credgen;
   // ===========================================================================
 
   function automatic void check_outputs();
-    int diff;
     int expect_limit;
     for (int c = 0; c < N; c++) begin
-      if (dec0[c] == 0) diff = (mU1[c] >= Half) ? 0 : mU1[c];
-      else if (init1) diff = 0;
-      else diff = ((mU2[c] >= Half) ? mU2[c] - Modulus : mU2[c]) - dec1[c] - dec0[c];
-      if (avail_ge1[c] !== (diff >= 1) || avail_ge2[c] !== (diff >= 2))
-        $fatal(
-            1,
-            "avail of channel %0d is %b%b, expected credit %0d",
-            c,
-            avail_ge2[c],
-            avail_ge1[c],
-            diff
-        );
+      if (mU1[c] >= Half) $fatal(1, "model: channel %0d unused credit below zero", c);
+      if (unused_now[c] !== 11'(mU1[c]))
+        $fatal(1, "unused credit of channel %0d is %0d, expected %0d", c, unused_now[c], mU1[c]);
     end
     if (active) begin
       for (int k = 0; k < 2; k++) begin
@@ -618,8 +589,7 @@ module tb_credgen;
           );
       end
     end
-    if (avail_ge1_b !== avail_ge1 || avail_ge2_b !== avail_ge2)
-      $fatal(1, "build B bitmaps differ from build A");
+    if (unused_now_b !== unused_now) $fatal(1, "build B unused credit differs from build A");
     if (active) begin
       for (int k = 0; k < 2; k++) begin
         expect_limit = init0 ? 0 : mL1[hdr_cred_b[k].chan];

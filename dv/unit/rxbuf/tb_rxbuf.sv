@@ -18,6 +18,9 @@ module tb_rxbuf;
   localparam int DrainLimit = 40000;
   localparam int BurstLengths[2] = '{40, 200};
   localparam int SweepChans = 200;
+  localparam int ShapeBase = 224;
+  localparam mc_chan_t WaitChan = 8'd240;
+  localparam int unsigned Shapes = 11;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -29,8 +32,7 @@ module tb_rxbuf;
   logic                         acc_valid;
   mc_payload_t                  acc_payload;
   logic                         room;
-  logic         [        N-1:0] avail_ge1;
-  logic         [        N-1:0] avail_ge2;
+  logic         [N-1:0][10:0] unused;
   mc_rx_evt_t                   evt;
   logic                         m_tvalid;
   logic                         m_tready;
@@ -66,8 +68,7 @@ module tb_rxbuf;
       .acc_valid    (acc_valid),
       .acc_payload  (acc_payload),
       .room         (room),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
+      .unused       (unused),
       .evt          (evt),
       .m_tvalid     (m_tvalid),
       .m_tready     (m_tready),
@@ -105,7 +106,7 @@ module tb_rxbuf;
   } rel_t;
 
   bit overdraw[N];  // sender ignores credit, model counts it
-  int od_held[N];
+  int od_left[N];  // credit left by the check rule on overdraw channels
   rec_t txq[N][$];  // records not yet placed in a flit, per channel
   beat_t expq[N][$];  // beats still expected at the output
   rel_t relq[$];
@@ -158,21 +159,28 @@ module tb_rxbuf;
     return bt;
   endfunction
 
-  // Reference rules for one complete record reaching the check
+  // Credits a record takes at the check
+  function automatic int record_need(rec_t r);
+    return rec_is_release(r.hdr) ? int'(r.hdr.len_m1) + 1 : 1;
+  endfunction
+
+  // Reference rules for one complete record reaching the check, in arrival
+  // order. A release takes its count, any other record one credit, and a
+  // record that finds less credit left is dropped.
   function automatic void model_record(rec_t r);
     mc_chan_t c;
     c = r.hdr.chan;
-    if (rec_is_release(r.hdr)) begin
-      relq.push_back('{chan: c, count: 6'(r.hdr.len_m1) + 6'd1});
-      return;
-    end
-    if (window[c] == 0 || (overdraw[c] && od_held[c] >= window[c])) begin
+    if (window[c] == 0 || (overdraw[c] && od_left[c] < record_need(r))) begin
       drops_expected++;
       dropq.push_back(c);
       if (burst_armed && burst_first_expected < 0) burst_first_expected = int'(c);
       return;
     end
-    if (overdraw[c]) od_held[c]++;
+    if (overdraw[c]) od_left[c] -= record_need(r);
+    if (rec_is_release(r.hdr)) begin
+      relq.push_back('{chan: c, count: 6'(r.hdr.len_m1) + 6'd1});
+      return;
+    end
     if (!r.hdr.sop && !open_m[c]) return;
     open_m[c] = !r.hdr.eop;
     if (half_m[c]) begin
@@ -228,7 +236,7 @@ module tb_rxbuf;
     end
   endfunction
 
-  function automatic void queue_release(mc_chan_t c, int count);
+  function automatic rec_t release_rec(mc_chan_t c, int count);
     rec_t r;
     r.hdr.chan   = c;
     r.hdr.len_m1 = 5'(count - 1);
@@ -236,7 +244,11 @@ module tb_rxbuf;
     r.hdr.sop    = 1'b1;
     r.hdr.eop    = 1'b0;
     r.data       = '0;
-    txq[c].push_front(r);
+    return r;
+  endfunction
+
+  function automatic void queue_release(mc_chan_t c, int count);
+    txq[c].push_front(release_rec(c, count));
   endfunction
 
   function automatic int random_size();
@@ -265,8 +277,7 @@ module tb_rxbuf;
       int c;
       c = (start + i) % N;
       if (txq[c].size() != 0) begin
-        if (rec_is_release(txq[c][0].hdr) || credit[c] > 0 || window[c] == 0 || overdraw[c])
-          return c;
+        if (credit[c] >= record_need(txq[c][0]) || window[c] == 0 || overdraw[c]) return c;
       end
     end
     return -1;
@@ -304,7 +315,7 @@ module tb_rxbuf;
       len = rec_is_release(r.hdr) ? 0 : int'(r.hdr.len_m1) + 1;
       if (pos + 2 + len <= int'(PayBytes) && ends == 2) break;
       void'(txq[c].pop_front());
-      if (!rec_is_release(r.hdr) && window[c] != 0) credit[c]--;
+      if (window[c] != 0) credit[c] -= record_need(r);
       pay[8*pos+:16] = r.hdr;
       any = 1'b1;
       pos += 2;
@@ -329,6 +340,7 @@ module tb_rxbuf;
   // Drivers and monitors
   // ===========================================================================
 
+  mc_rx_evt_t       evt_seen;
   bit               send_en;
   int               ready_pct;
   int               tready_pct;
@@ -348,26 +360,36 @@ module tb_rxbuf;
     mc_payload_t pay;
     cycle <= cycle + 1;
 
-    // Credit model, registered like mc_credgen
+    // Credit model. Events apply a cycle after evt and unused follows them at
+    // the next edge, as in mc_credgen. The sender takes its returns at the
+    // same time, which is the earliest the check can show them. A release
+    // gives its count back at once, except on overdraw channels, where it
+    // returns borrowed cells and lowers the window instead.
     for (int i = 0; i < 2; i++) begin
-      if (rst_n && evt.recv_valid[i]) begin
-        held[evt.recv_chan[i]]++;
-        if (held[evt.recv_chan[i]] > window[evt.recv_chan[i]])
-          fail($sformatf("channel %0d received beyond its window", evt.recv_chan[i]));
+      if (evt_seen.recv_valid[i]) begin
+        held[evt_seen.recv_chan[i]]++;
+        if (held[evt_seen.recv_chan[i]] > window[evt_seen.recv_chan[i]])
+          fail($sformatf("channel %0d received beyond its window", evt_seen.recv_chan[i]));
       end
     end
     for (int i = 0; i < 2; i++) begin
-      if (rst_n && evt.free_valid[i]) begin
-        held[evt.free_chan[i]]--;
-        credit[evt.free_chan[i]]++;
-        if (held[evt.free_chan[i]] < 0)
-          fail($sformatf("channel %0d freed below zero", evt.free_chan[i]));
+      if (evt_seen.free_valid[i]) begin
+        held[evt_seen.free_chan[i]]--;
+        credit[evt_seen.free_chan[i]]++;
+        if (held[evt_seen.free_chan[i]] < 0)
+          fail($sformatf("channel %0d freed below zero", evt_seen.free_chan[i]));
       end
+    end
+    if (evt_seen.rel_valid) begin
+      if (overdraw[evt_seen.rel_chan]) window[evt_seen.rel_chan] -= int'(evt_seen.rel_count);
+      else credit[evt_seen.rel_chan] += int'(evt_seen.rel_count);
+      if (window[evt_seen.rel_chan] < held[evt_seen.rel_chan])
+        fail($sformatf("channel %0d released beyond its credit", evt_seen.rel_chan));
     end
     for (int c = 0; c < int'(N); c++) begin
-      avail_ge1[c] <= (window[c] - held[c]) >= 1;
-      avail_ge2[c] <= (window[c] - held[c]) >= 2;
+      unused[c] <= (window[c] > held[c]) ? 11'(window[c] - held[c]) : '0;
     end
+    evt_seen <= rst_n ? evt : '0;
     if (rst_n && evt.rel_valid) begin
       if (relq.size() == 0) fail("unexpected release event");
       else begin
@@ -474,6 +496,9 @@ module tb_rxbuf;
   int               cov_append_read;
   int               cov_link_follow;
   int               cov_drop_pair;
+  int               cov_third_credit;
+  int               cov_behind_release;
+  int               cov_release_waiting;
 
   logic [1:0]       link_we_q;
   logic [1:0][10:0] link_waddr_q;
@@ -496,6 +521,31 @@ module tb_rxbuf;
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
       cov_full_cycles += int'(dut.u_place.bank_free == '0);
+      // Records checked while credit their channel used is not yet in
+      // unused: two receives, a release on evt, a release in the FIFO
+      for (int i = 0; i < 2; i++) begin
+        int       receives;
+        bit       released;
+        bit       waiting;
+        mc_chan_t c;
+        c        = dut.prs_rec[i].hdr.chan;
+        receives = 0;
+        released = dut.late_evt_q.rel_valid && dut.late_evt_q.rel_chan == c;
+        waiting  = 1'b0;
+        for (int l = 0; l < 2; l++) begin
+          for (int k = 0; k < 2; k++) receives += int'(dut.lag_q[l][k].valid && dut.lag_q[l][k].chan == c);
+          released |= dut.lag_q[l][2].valid && dut.lag_q[l][2].chan == c;
+        end
+        for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++) begin
+          waiting |= e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 1 &&
+                     dut.fifo_q[e].rec.hdr.chan == c;
+        end
+        if (dut.prs_valid[i]) begin
+          cov_third_credit += int'(receives >= 2);
+          cov_behind_release += int'(released);
+          cov_release_waiting += int'(waiting);
+        end
+      end
       // A beat closes on the channel whose last beat is being read
       for (int i = 0; i < 2; i++) begin
         cov_append_read += int'(dut.beat_done[i] && dut.u_out.grant_valid &&
@@ -609,8 +659,8 @@ module tb_rxbuf;
     link           = '0;
     acc_valid      = 1'b0;
     acc_payload    = '0;
-    avail_ge1      = '0;
-    avail_ge2      = '0;
+    unused         = '0;
+    evt_seen       = '0;
     m_tready       = 1'b0;
     rx_chan_ready  = '1;
     send_en        = 1'b0;
@@ -685,8 +735,10 @@ module tb_rxbuf;
       c = 8'($urandom_range(0, 255));
       if ($urandom_range(0, 3) == 0) c = 8'($urandom_range(0, 7));
       queue_packet(c, random_size(), $urandom_range(0, 4) == 0);
+      // A release waits for its whole count, and the first cell of an open
+      // beat may hold one credit of its channel meanwhile
       if ($urandom_range(0, 30) == 0)
-        queue_release(8'($urandom_range(0, 255)), $urandom_range(1, 31));
+        queue_release(8'($urandom_range(0, 255)), $urandom_range(1, Window - 1));
       if (p % 100 == 99) begin
         while (pending_records() > 200) @(posedge clk);
       end
@@ -703,7 +755,7 @@ module tb_rxbuf;
       window[c]     = 1;
       credit[c]     = 1;
       overdraw[c]   = 1'b1;
-      od_held[c]    = 0;
+      od_left[c]    = 1;
       for (int p = 0; p < 4; p++) queue_packet(8'(c), 20, 1'b0);
       while (pending_records() != 0) @(posedge clk);
     end
@@ -713,6 +765,62 @@ module tb_rxbuf;
     end
     drain("credit");
     for (int c = 204; c < 208; c++) begin
+      overdraw[c] = 1'b0;
+      window[c]   = Window;
+      credit[c]   = Window;
+    end
+
+    // Records of one channel that need a third and fourth credit within two
+    // cycles, and records right behind a release of their channel, each
+    // shape once beyond and once within the channel's credit. Items are
+    // 20-byte one-cell packets (0) or releases of the given count, so two
+    // items end in every flit.
+    begin
+      int   shape_window[Shapes];
+      int   shape_stored[Shapes];
+      int   shape_items [Shapes][$];
+      int   at;
+      shape_window = '{2, 3, 4, 5, 7, 5, 6, 3, 33, 8, 9};
+      shape_stored = '{2, 3, 4, 2, 4, 3, 4, 3, 2, 3, 4};
+      shape_items[0] = '{0, 0, 0, 0};
+      shape_items[1] = '{0, 0, 0, 0};
+      shape_items[2] = '{0, 0, 0, 0};
+      shape_items[3] = '{3, 0, 0, 0, 0};
+      shape_items[4] = '{3, 0, 0, 0, 0};
+      shape_items[5] = '{0, 0, 2, 0, 0};
+      shape_items[6] = '{0, 0, 2, 0, 0};
+      shape_items[7] = '{4, 0, 0, 0, 0};
+      shape_items[8] = '{31, 0, 0, 0, 0};
+      shape_items[9] = '{2, 3, 0, 0, 0, 0};
+      shape_items[10] = '{2, 3, 0, 0, 0, 0};
+      for (int sh = 0; sh < int'(Shapes); sh++) begin
+        mc_chan_t c;
+        c             = mc_chan_t'(ShapeBase + sh);
+        ready_mask[c] = 1'b0;
+        window[c]     = shape_window[sh];
+        credit[c]     = shape_window[sh];
+        overdraw[c]   = 1'b1;
+        od_left[c]    = shape_window[sh];
+        foreach (shape_items[sh][k]) begin
+          if (shape_items[sh][k] == 0) queue_packet(c, 20, 1'b0);
+          else txq[c].push_back(release_rec(c, shape_items[sh][k]));
+        end
+        at = cycle;
+        while (pending_records() != 0) @(posedge clk);
+        if (cycle - at > (shape_items[sh].size() + 1) / 2 + 2)
+          fail($sformatf("shape %0d took %0d cycles to send", sh, cycle - at));
+      end
+      repeat (30) @(posedge clk);
+      for (int sh = 0; sh < int'(Shapes); sh++) begin
+        mc_chan_t c;
+        c = mc_chan_t'(ShapeBase + sh);
+        if (expq[c].size() != shape_stored[sh])
+          fail($sformatf("shape %0d: %0d records stored, expected %0d", sh, expq[c].size(),
+                         shape_stored[sh]));
+      end
+    end
+    drain("overrun");
+    for (int c = ShapeBase; c < ShapeBase + int'(Shapes); c++) begin
       overdraw[c] = 1'b0;
       window[c]   = Window;
       credit[c]   = Window;
@@ -896,6 +1004,22 @@ module tb_rxbuf;
       repeat (2) @(posedge clk);
       if (!sweep_busy) fail("sweep_busy low after an initialization with open packets");
 
+      // A release and four records behind it on a channel with credit for
+      // the release and two records. The release waits in the record FIFO
+      // while the records are checked.
+      ready_mask[WaitChan] = 1'b0;
+      overdraw[WaitChan]   = 1'b1;
+      window[WaitChan]     = 5;
+      credit[WaitChan]     = 5;
+      od_left[WaitChan]    = 5;
+      txq[WaitChan].push_back(release_rec(WaitChan, 3));
+      for (int k = 0; k < 4; k++) queue_packet(WaitChan, 20, 1'b0);
+      send_en = 1'b1;
+      while (pending_records() > 0) @(posedge clk);
+      if (expq[WaitChan].size() != 2)
+        fail($sformatf("%0d records stored behind a waiting release, expected 2",
+                       expq[WaitChan].size()));
+
       // A complete packet of two cells, one of one cell, and an open packet
       queue_packet(8'(SweepChans - 3), 64, 1'b0);
       queue_packet(8'(SweepChans - 1), 32, 1'b1);
@@ -927,6 +1051,9 @@ module tb_rxbuf;
       send_en = 1'b1;
     end
     drain("sweep");
+    overdraw[WaitChan] = 1'b0;
+    window[WaitChan]   = Window;
+    credit[WaitChan]   = Window;
 
     // Reset in mid-traffic, then a flit in the first cycle after it
     ready_force = 1'b0;
@@ -961,11 +1088,14 @@ module tb_rxbuf;
     $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
              cov_release, cov_full_cycles);
     $display("cases: cycles dropping records of two channels %0d", cov_drop_pair);
+    $display("cases: records checked behind two receives %0d, a release event %0d, a waiting release %0d",
+             cov_third_credit, cov_behind_release, cov_release_waiting);
     $display("cases: beats appended to a channel being read %0d, links read after their write %0d",
              cov_append_read, cov_link_follow);
     if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0 ||
         cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0 ||
-        cov_drop_pair == 0)
+        cov_drop_pair == 0 || cov_third_credit == 0 || cov_behind_release == 0 ||
+        cov_release_waiting == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
