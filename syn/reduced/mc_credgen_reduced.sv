@@ -8,18 +8,17 @@ module mc_credgen_reduced
     localparam mc_cfg_t     CFG = CFG_REDUCED,
     localparam int unsigned N   = CFG.channels
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  mc_link_ctl_t         link,
-    input  mc_ctrl_t             ctrl,
-    input  mc_rx_evt_t           evt,
-    output logic         [N-1:0] avail_ge1,
-    output logic         [N-1:0] avail_ge2,
-    input  logic                 peer_nak,
-    output mc_cred_upd_t [  1:0] hdr_cred,
-    input  logic                 hdr_cred_take,
-    input  mc_tbl_req_t          tbl_req,
-    output logic         [ 15:0] tbl_rdata
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  mc_link_ctl_t                            link,
+    input  mc_ctrl_t                                ctrl,
+    input  mc_rx_evt_t                              evt,
+    output logic         [N-1:0][CFG.cred_bits-2:0] unused,
+    input  logic                                    peer_nak,
+    output mc_cred_upd_t [  1:0]                    hdr_cred,
+    input  logic                                    hdr_cred_take,
+    input  mc_tbl_req_t                             tbl_req,
+    output logic         [ 15:0]                    tbl_rdata
 );
 
   mc_credgen #(
@@ -30,8 +29,7 @@ module mc_credgen_reduced
       .link         (link),
       .ctrl         (ctrl),
       .evt          (evt),
-      .avail_ge1    (avail_ge1),
-      .avail_ge2    (avail_ge2),
+      .unused       (unused),
       .peer_nak     (peer_nak),
       .hdr_cred     (hdr_cred),
       .hdr_cred_take(hdr_cred_take),
