@@ -11,8 +11,8 @@ for every outgoing header. The rules themselves are given in the credit rules
 chapter. The unit is made of seven modules:
 
 - ``mc_credgen_state`` holds the event register, the slot owners, the
-  read-ahead stage, the update stage, the early avail update, the pool count
-  and the reservation change.
+  read-ahead stage, the update stage, the pool count and the reservation
+  change.
 - ``mc_credgen_bank`` holds the registers and table entries of 32 channels
   with their write selects. The state module has eight of them.
 - ``mc_credgen_read`` reads one entry of a table by index through two levels
@@ -28,7 +28,8 @@ chapter. The unit is made of seven modules:
 
 Each channel has five 12-bit registers that the events change, listed below,
 and its two table entries. R and F are not kept, because the rules, the
-initialization and the avail bitmaps need only their differences.
+initialization and the credit check of the receive buffer need only their
+differences.
 
 ======== ================================================================
 Register Content
@@ -45,10 +46,9 @@ cycle ahead. Growth and return leave five outcomes for a channel, a net change
 of T from -2 to +2. The rule works out the release fall, the reservation step
 and the move of the registers for each outcome from the read-ahead register
 alone, while the share compare settles, and the compare then selects one
-outcome. Each register takes one adder after that selection, and the slot
-derives the avail bits of the new U. A channel only selects the values of the
-slot that owns it, through one-hot decodes of the slot channels, so it holds no
-adder or compare of its own.
+outcome. Each register takes one adder after that selection. A channel only
+selects the values of the slot that owns it, through one-hot decodes of the
+slot channels, so it holds no adder or compare of its own.
 U, D, T and B never exceed 2,047, so their registers hold 11 bits. All
 state is in flops, about 29,000 of them, including the changed queue and the
 repeat queue of 256 entries each.
@@ -66,8 +66,7 @@ rst_n           in    logic                Active-low asynchronous reset
 link            in    mc_link_ctl_t        ``active``, ``init`` and ``resume`` used
 ctrl            in    mc_ctrl_t            ``share_shift`` used
 evt             in    mc_rx_evt_t          Receives, frees and release of the cycle
-avail_ge1       out   logic [255:0]        Channel c may take one more record
-avail_ge2       out   logic [255:0]        Channel c may take two more records
+unused          out   logic [255:0][10:0]  U of each channel, from its register
 peer_nak        in    logic                A good header with the NAK bit arrived
 hdr_cred        out   mc_cred_upd_t [1:0]  Updates offered for the next header
 hdr_cred_take   in    logic                The framer commits ``hdr_cred``
@@ -111,15 +110,11 @@ grants and returns. The second receive of a cycle grows only when pool_free is
 at least 2, whether or not the first one grew, because the rule slots do not
 see each other's results.
 
-The avail bitmaps are written twice. In the event cycle, each channel with a
-receive or a release gets bits computed from its U less all decrements of that
-cycle and of the event still in the update stage, which the update stage
-forwards. Increases reach the bitmaps a cycle later, from the update stage.
-A bit is therefore never set for a credit that a record has already used, and
-a credit raised in the last two cycles is not yet shown. No legal record can
-depend on it that early, because a raised limit first has to reach the peer in
-a header. In the cycle after an initialization is applied, channels with a
-receive or a release show no credit.
+``unused`` is driven straight from the U registers, with no logic between
+them and the port. The receive buffer takes off the receives and releases
+that U does not show yet (chapter Receive buffer, section 4.2), so this unit
+needs no early update of its own and no lookup lies between ``evt`` and
+``unused``.
 
 The timing of the unit is listed below, counted from the cycle t in which an
 event is on ``evt``.
@@ -127,9 +122,8 @@ event is on ``evt``.
 =============================================================== ==========
 Result                                                          Cycle
 =============================================================== ==========
-``avail_ge1``/``avail_ge2`` lowered by receives and releases    t+1
 L, U, D, T, B, pool_free and the pending bit updated             edge of t+1
-``avail_ge1``/``avail_ge2`` reflect every event of cycle t       t+2
+``unused`` reflects every event of cycle t                       t+2
 New limit visible on ``hdr_cred``                                t+2
 Changed channel written into the changed queue                   edge of t+2
 Channel offered on ``hdr_cred`` (empty queue, earliest take)     t+4
@@ -314,8 +308,8 @@ a_limit_within_window                       U is at most D (L - F is at most T),
 a_room_within_window                        D is at most T (occupied cells are not negative)
 a_borrow_within_window                      B is at most T, per channel
 a_window_below_half                         T is at most 2,047, per channel
-a_avail_within_unused                       An avail bit never exceeds U less the receives
-                                            and releases still in the update stage
+a_unused_not_negative                       L - R, with R counted from the receive and
+                                            release events, is never below zero
 a_one_owner_per_channel                     No two update slots own the same channel
 a_adj_one_owner                             One slot at most applies the reservation step
 a_ahead_matches                             The read-ahead register of an owning slot
@@ -338,7 +332,7 @@ a_calendar_gap                              A header after 7 without a calendar 
 
 The unit testbench ``tb_credgen`` holds its own model of the credit rules, written
 from the credit rules chapter, and drives the unit through a model framer. Every
-cycle it checks ``avail_ge1`` and ``avail_ge2`` of all channels and the limit of
+cycle it checks ``unused`` of all channels and the limit of
 both offered updates against the model, with the timing of section 3, and the
 model checks the global and per-channel invariants. For every committed header it checks that each channel's
 limits never move back, that a changed limit reaches a header within 12 cycles
@@ -348,7 +342,7 @@ that a boosted sweep covers every channel within 512 headers.
 
 A second instance, built with the build B configuration, receives the same
 events, tables and link controls, and its framer takes one pair in cycles 0, 21
-and 42 of every 64. Its bitmaps and table reads must equal those of the first
+and 42 of every 64. Its unused credit and table reads must equal those of the first
 instance, and its offered limits are checked against the model with the same
 timing. For each of its takes the testbench checks that limits never move
 back, that a change reaches a take within 258 takes, that a boosted sweep

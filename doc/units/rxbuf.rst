@@ -58,8 +58,7 @@ link             in    struct   ``mc_link_ctl_t``, only ``init`` is used
 acc_valid        in    1        An accepted data flit payload is present
 acc_payload      in    416      Payload bytes 0 to 51, byte j at bits 8j+7:8j
 room             out   1        Two more records fit behind everything accepted
-avail_ge1        in    N        Channel has at least one unused credit
-avail_ge2        in    N        Channel has at least two unused credits
+unused           in    N x 11   Unused credit U of each channel (section 4.2)
 evt              out   struct   ``mc_rx_evt_t`` credit events to ``mc_credgen``
 m_tvalid         out   1        Beat valid, held with stable data until accepted
 m_tready         in    1        Beat accepted when both are high
@@ -129,19 +128,20 @@ the cycle that finds the partial record only selects its header and offset.
 4.2 Credit and packet checks
 ----------------------------
 
-Each complete record is checked in order. The second record of a flit on the
-same channel as a kept first record needs ``avail_ge2`` instead of
-``avail_ge1``. The outcomes are listed below.
+Each complete record is checked in order. A release record takes its count of
+credit, which is its length field plus one, and every other record takes one
+credit. The outcomes are listed below, and the first row that applies is
+taken. The credit left on the channel is defined after the table.
 
-========================================= ======================================
-Record                                    Outcome
-========================================= ======================================
-Release (SOP, no EOP, length below 32)    No cell, one release event
-No credit left on the channel             Dropped, ``drop_evt``, no event
-SOP while the channel has an open packet  Dropped, ``drop_evt``, no event
-No SOP and no open packet                 Discarded, receive and free event
-Otherwise                                 Stored, receive event
-========================================= ======================================
+============================================ ===================================
+Record                                       Outcome
+============================================ ===================================
+Takes more credit than is left               Dropped, ``drop_evt``, no event
+Release (SOP, no EOP, length field below 31) No cell, one release event
+SOP while the channel has an open packet     Dropped, ``drop_evt``, no event
+No SOP and no open packet                    Discarded, receive and free event
+Otherwise                                    Stored, receive event
+============================================ ===================================
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
 record leaves the channel state unchanged. The drops of a check cycle are
@@ -151,6 +151,31 @@ records were dropped, ``drop_second`` is high as well when both were, and
 for a later cycle, so a burst of any length is reported in full. The
 statistics count both records of a cycle and log the channel on
 ``drop_chan`` (chapter mc_csr Registers, section 5).
+
+``mc_credgen`` drives ``unused`` from its U registers, and U in cycle t
+includes every event on ``evt`` up to cycle t-2. The unit registers the input
+to keep the lookup by channel out of the event path, so the check in cycle t
+reads U as of the events up to cycle t-3. The credit left for a record is that
+value less the credit taken by the items below, all on the record's channel:
+
+- the receive events of cycles t-2 and t-1, one credit each;
+- the release events of cycles t-2, t-1 and t, ``rel_count`` each;
+- the release records waiting in the record FIFO, their count each;
+- the first record of the same flit, when it is kept.
+
+A release lowers U only by the cells that it returns to the pool and raises L
+by the rest (chapter Credit Rules, section 3.3). The check takes its whole
+count until U shows it, because the peer has given up the whole count.
+Increases of U reach the check up to three cycles after their event. A legal
+record cannot depend on them that early, because a raised limit first has to
+reach the peer in a header. The check therefore keeps every record that the
+peer sends within its credit, and it never keeps a record beyond U, so no
+channel receives more than its limit whatever the peer sends.
+
+The items are summed from registers by a balanced adder tree while U is looked
+up by the registered channel, and only the compare follows the lookup. The
+second record is compared both with and without the first record's credit,
+and the first record's outcome selects the result.
 
 4.3 Cell placement
 ------------------
@@ -212,8 +237,7 @@ most 3 beats of that channel leave the port, whatever ``m_tready`` does.
 4.6 Credit events
 -----------------
 
-Receive events are driven in the check cycle, so the avail bitmaps of the
-next cycle can reflect them. A free event is raised for every cell read from
+Receive events are driven in the check cycle. A free event is raised for every cell read from
 the RAM, in the cycle after the read. A discarded record takes a free slot
 that the reader leaves unused, and its free event also follows one cycle
 later. When it waits for a slot, the arbiter skips a pick so that one becomes
@@ -223,9 +247,7 @@ the record FIFO, with ``rel_count`` equal to its length field plus one.
 The free and release events are formed in the read and placement cycle and
 registered before ``evt``, because ``mc_credgen`` looks up its channel state
 by the event channels in the cycle it receives them. The grant, the read
-stage and the placement are thus kept off that path. Receive events are not
-registered, because the check of section 4.2 allows for only one cycle of
-receives missing from the registered avail bits.
+stage and the placement are thus kept off that path.
 
 4.7 Room
 --------
@@ -350,7 +372,7 @@ the read cycle itself is forwarded by the reader, so the selector bit that
 this write changes is never used for that read.
 
 The check result of the two parsed records is known late in the check cycle,
-because it waits for the lookup of ``avail_ge1`` and ``avail_ge2`` by
+because it waits for the lookup of the unused credit by
 channel. The placement does not wait for it. The two candidates of a cycle
 come from four sources: the two oldest record FIFO entries and the two parsed
 records. For each of the four outcomes (each parsed record kept or not), a
@@ -536,19 +558,10 @@ descriptor read of the granted channel, the bank mask of the read stage and
 the placement plans into the head registers of ``mc_rxbuf_out``.
 
 The check and the read stage were then taken off the failing paths. The
-``avail_ge1`` and ``avail_ge2`` inputs are registered at the unit boundary
-and read by the registered channel of each parsed record, so no path runs
-from an input port to ``evt``. The registered bits lack the receives and
-releases of the cycle before. A record whose channel had a receive in that
-cycle is therefore checked against ``avail_ge2``, like the second record of a
-flit behind a kept first record of its channel. This gives the result of
-section 4.2 for every record that the peer sends within its credit. A record
-that would need three or four credits by this rule is still checked against
-``avail_ge2``, and a record behind a release of its channel is checked as if
-no release had been made. A peer overrun in these two cases is therefore
-stored rather than dropped. Credit increases reach the check one cycle later
-than before. No legal record can depend on them that early, because a new
-limit first has to reach the peer in a header.
+credit input is registered at the unit boundary and read by the registered
+channel of each parsed record, so no path runs from an input port to ``evt``.
+The credit that the registered input does not show yet is taken off as
+section 4.2 describes, so the check is exact for every record.
 
 Three changes shorten the path from the grant register into the head
 registers. The bank mask of the read stage no longer waits for the compare of
@@ -620,8 +633,14 @@ The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
 does, with interleaving at record boundaries, at most two record ends per
 flit, headers that never straddle, random padding and release records. A
 reference model written from these rules predicts every beat per channel, the
-release events and the drops. A model of the avail bitmaps of ``mc_credgen``
-tracks receive and free events per channel. The test is built with
+release events and the drops. A model of ``mc_credgen`` applies the receive,
+free and release events one cycle after ``evt`` and drives ``unused`` at the
+next edge, as section 4.2 states. The sender takes back freed and released
+credit in the same cycle, which is the earliest cycle in which the check can
+show it, and sends a release only within its credit. On the channels of the
+credit and overrun phases a release returns borrowed cells, so it lowers the
+window by its count, and the sender ignores its credit there. The model then
+drops each record that takes more than the credit left in arrival order. The test is built with
 ``MC_FAKERAM`` defined, so the cell banks and link files run on the
 simulation models of the ASAP7 macros in ``dv/macros``, as in synthesis. The
 top-level tests run the behavioural models of the same wrappers. The phases
@@ -635,10 +654,14 @@ Latency                64-byte latency packet into an idle buffer, 5 cycles
 Rate                   256-byte packets over 32 channels, a flit every cycle,
                        no flit refused for room
 Random                 2,500 packets of 1 to 600 bytes on 256 channels, random
-                       ``rx_chan_ready`` and ``m_tready``, releases, padding,
-                       four channels without credit (every record dropped)
+                       ``rx_chan_ready`` and ``m_tready``, releases of 1 to 7
+                       credits, padding, four channels without credit (every
+                       record dropped)
 Credit                 Two records of one channel in one flit with one credit
                        left, the second is dropped
+Overrun                Eleven shapes of one-cell records and releases on
+                       stalled channels, sent in back-to-back flits of two
+                       record ends, listed in the table below
 Drop                   Records of two channels without credit end in one flit
                        and are both dropped, eight times
 Burst                  Bursts of 40 and 200 records of 20 bytes on eight
@@ -657,7 +680,10 @@ Initialization         Open packets on 40 channels and a partial record at
 Second initialization  Open packets on 200 channels at ``link.init``. During
                        the sweep, a complete two-cell packet, a complete
                        one-cell packet and an open packet on channels 197 to
-                       199, which are swept last. A second ``link.init`` is
+                       199, which are swept last. Before them, a release of
+                       3 and four records on a channel with 5 credits, checked
+                       while the release waits in the record FIFO, of which
+                       two are stored. A second ``link.init`` is
                        requested at once and waits for ``sweep_busy`` to
                        fall. Each packet open at either pulse ends with one
                        aborted beat, the complete packets are delivered whole,
@@ -666,6 +692,28 @@ Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
 ====================== ========================================================
+
+The shapes of the overrun phase are listed below. R is a 20-byte record that
+is a whole packet, and Ln a release of n credits. The stored count is worked
+out from section 4.2 by hand and checked against both the model and the
+output.
+
+===== ======= ==================== ======= ======================================
+Shape Credits Records in order     Stored  Case
+===== ======= ==================== ======= ======================================
+0     2       R R R R              2       Third and fourth credit in two cycles
+1     3       R R R R              3       Fourth credit in two cycles
+2     4       R R R R              4       Within credit
+3     5       L3 R R R R           2       Records behind a release
+4     7       L3 R R R R           4       Within credit
+5     5       R R L2 R R           3       Release between records
+6     6       R R L2 R R           4       Within credit
+7     3       L4 R R R R           3       Release beyond credit, dropped
+8     33      L31 R R R R          2       Largest release
+9     8       L2 L3 R R R R        3       Two releases, the second waits in
+                                           the record FIFO
+10    9       L2 L3 R R R R        4       Within credit
+===== ======= ==================== ======= ======================================
 
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
 and exactly once, the ready bound of section 4.5, that no channel receives
@@ -683,7 +731,19 @@ were reached:
 - a link read in the cycle after it was written, served by the held write of
   the register file wrapper;
 - marker beats, aborted half beats and discards;
-- a cycle in which records of two channels are dropped.
+- a cycle in which records of two channels are dropped;
+- a record checked behind two receives of its channel that ``unused`` does not
+  show yet, behind a release event of its channel, and behind a release of its
+  channel waiting in the record FIFO.
+
+The overrun phase fails on the design before the exact check, which read two
+registered bits per channel (at least one and at least two credits left) and
+ignored releases. In that run the testbench model drove the two bits with the
+timing of the earlier ``mc_credgen``, and random releases were kept off the
+channels without credit, because that design keeps such a release. On seeds 1
+to 3 none of the 11 drops of the phase was made. The channels of shapes 0, 1,
+3, 5, 7, 8 and 9 received beyond their window, and the release of shape 7
+raised an event. The shapes within credit were stored on both designs.
 
 The burst phase fails on the earlier drop report, which held up to 15 drops
 in a shift register and sent one pulse per cycle. On seed 1, 28 of the 40
