@@ -42,6 +42,7 @@ rtl/mc_crc8.sv
 rtl/mc_ddr_out.sv
 rtl/mc_ddr_in.sv
 rtl/mc_sbfc_rx.sv
+rtl/mc_lane_rx_deskew.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_receive.sv

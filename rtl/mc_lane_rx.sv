@@ -48,18 +48,14 @@ module mc_lane_rx
     output flit_t                rx_flit
 );
 
-  localparam int unsigned Depth = 2 * CFG.deskew_words;
-  localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned PtrW = AddrW + 1;
   localparam int unsigned MarkW = $clog2(CFG.marker_interval + 1);
   localparam logic [MarkW-1:0] MarkCount = MarkW'(CFG.marker_interval);
 
   // Deskew entry: word plus its classification, decoded at write time
   typedef struct packed {
-    logic                is_train;
-    logic                is_marker;
-    logic [LaneIdxW-1:0] lane;
-    logic [LaneW-1:0]    data;
+    logic             is_train;
+    logic             is_marker;
+    logic [LaneW-1:0] data;
   } entry_t;
 
   // ===========================================================================
@@ -84,7 +80,7 @@ module mc_lane_rx
     in_data <= phy_rx_data;
   end
 
-  // Lane decode, only the lane and count fields are needed here
+  // Lane decode, only the count field is needed here
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t [Lanes-1:0]             in_entry;
   logic   [Lanes-1:0][CountW-1:0] in_count;
@@ -95,7 +91,6 @@ module mc_lane_rx
       fields                = in_data[p];
       in_entry[p].is_train  = is_train_word(in_data[p]);
       in_entry[p].is_marker = is_marker_word(in_data[p]);
-      in_entry[p].lane      = fields.lane;
       in_entry[p].data      = in_data[p];
       in_count[p]           = fields.count;
     end
@@ -119,13 +114,11 @@ module mc_lane_rx
   // A lane starts writing at the training word numbered align_count, so the
   // lanes line up at their FIFO heads without any later pointer adjustment.
 
-  entry_t             mem      [Lanes] [Depth];
-  logic   [ PtrW-1:0] wr_ptr   [Lanes];
-  logic   [ PtrW-1:0] rd_ptr   [Lanes];
   logic   [Lanes-1:0] started;
   logic   [Lanes-1:0] hunt_hit;
   logic   [Lanes-1:0] wr_en;
   logic   [Lanes-1:0] rd_en;
+  logic   [Lanes-1:0] clear;
   logic   [Lanes-1:0] nonempty;
   logic   [Lanes-1:0] full;
   logic   [Lanes-1:0] overflow;
@@ -137,11 +130,8 @@ module mc_lane_rx
       hunt_hit[p] = lanes_used[p] && !started[p] && in_valid[p] && lane_train[p] &&
           (in_count[p] == align_count);
       wr_en[p] = in_valid[p] && lanes_used[p] && !align_start && (started[p] || hunt_hit[p]);
-      nonempty[p] = wr_ptr[p] != rd_ptr[p];
-      full[p]     = (wr_ptr[p][AddrW-1:0] == rd_ptr[p][AddrW-1:0]) &&
-          (wr_ptr[p][AddrW] != rd_ptr[p][AddrW]);
       overflow[p] = wr_en[p] && full[p];
-      head[p] = mem[p][rd_ptr[p][AddrW-1:0]];
+      clear[p] = align_start || !lanes_used[p];
     end
   end
 
@@ -153,30 +143,30 @@ module mc_lane_rx
     if (!rst_n) begin
       started   <= '0;
       align_err <= 1'b0;
-      for (int p = 0; p < Lanes; p++) begin
-        wr_ptr[p] <= '0;
-        rd_ptr[p] <= '0;
-      end
     end else begin
       align_err <= |overflow;
       for (int p = 0; p < Lanes; p++) begin
-        if (align_start || !lanes_used[p]) begin
-          started[p] <= 1'b0;
-          wr_ptr[p]  <= '0;
-          rd_ptr[p]  <= '0;
-        end else begin
-          if (hunt_hit[p]) started[p] <= 1'b1;
-          if (wr_en[p] && !full[p]) wr_ptr[p] <= wr_ptr[p] + 1'b1;
-          if (rd_en[p]) rd_ptr[p] <= rd_ptr[p] + 1'b1;
-        end
+        if (clear[p]) started[p] <= 1'b0;
+        else if (hunt_hit[p]) started[p] <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < Lanes; p++) begin
-      if (wr_en[p] && !full[p]) mem[p][wr_ptr[p][AddrW-1:0]] <= in_entry[p];
-    end
+  for (genvar p = 0; p < Lanes; p++) begin : g_deskew
+    mc_lane_rx_deskew #(
+        .CFG    (CFG),
+        .entry_t(entry_t)
+    ) u_deskew (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (clear[p]),
+        .push      (wr_en[p]),
+        .push_entry(in_entry[p]),
+        .full      (full[p]),
+        .pop       (rd_en[p]),
+        .nonempty  (nonempty[p]),
+        .head      (head[p])
+    );
   end
 
   // ===========================================================================
@@ -196,15 +186,20 @@ module mc_lane_rx
   logic                  data_col;
   logic                  lead_train;
 
+  // Only the lane field of a marker is read here
+  /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
+      mc_train_word_t fields;
       column[k]      = head[lane_phys[k]];
+      fields         = column[k].data;
       slot_on[k]     = k < width_words(width);
       col_train[k]   = column[k].is_train;
-      marker_good[k] = column[k].is_marker && (column[k].lane == LaneIdxW'(k));
+      marker_good[k] = column[k].is_marker && (fields.lane == LaneIdxW'(k));
       marker_bad[k]  = slot_on[k] && !marker_good[k];
     end
   end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Physical lane of the lowest failing logical lane
   always_comb begin

@@ -27,6 +27,7 @@ rtl/mc_pack_framer.sv
 rtl/mc_replay.sv
 rtl/mc_tx_path.sv
 rtl/mc_lane_tx.sv
+rtl/mc_lane_rx_deskew.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_fsm.sv

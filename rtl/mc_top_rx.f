@@ -7,6 +7,7 @@ rtl/mc_sync_reset.sv
 rtl/mc_crc32_table_pkg.sv
 rtl/mc_crc32.sv
 rtl/mc_onehot.sv
+rtl/mc_lane_rx_deskew.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_fsm.sv

@@ -2,6 +2,7 @@ rtl/mc_pkg.sv
 rtl/mc_lane_pkg.sv
 rtl/mc_rf_1r1w.sv
 rtl/mc_lane_tx.sv
+rtl/mc_lane_rx_deskew.sv
 rtl/mc_lane_rx.sv
 rtl/mc_train_disc.sv
 rtl/mc_train_fsm.sv
