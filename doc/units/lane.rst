@@ -192,9 +192,10 @@ so the receiver never sees a flit cut short by a retrain.
 
 Each lane word is registered with its valid and lock. A word is valid when
 both ``phy_rx_valid`` and ``phy_rx_lock`` of its lane are high. Each lane has
-its own FIFO of ``2 * CFG.deskew_words`` (32) entries in flops. The entry
-holds the word and its classification (training word, marker, lane field),
-which is decoded at the input register so that the read path stays short.
+its own FIFO of ``2 * CFG.deskew_words`` (32) entries of 66 bits
+(``mc_lane_rx_deskew``). The entry holds the word and two flags (training
+word, marker), which are decoded at the input register so that the read path
+stays short. The lane field of a marker is read from the word itself.
 
 Alignment starts when ``mc_train`` pulses ``align_start`` with a column number
 some columns ahead of the training words being received. Each lane in
@@ -211,6 +212,27 @@ less than 256 - 17 ahead, so that the earliest lane has not seen it wrap. It
 uses 32. Skew of up to 16 words together with the valid gaps of the PHY model
 is absorbed. An overflow drops the word and pulses ``align_err``, which
 ``mc_train`` answers with a retrain.
+
+Each FIFO is a head of two flop entries in front of a 32 x 66 register file
+(``mc_rf_1r1w`` with its held write). In the ASAP7 build the file of each lane
+is placed as two ``fakeregfile_32x46`` macros, 16 in the unit. A word is
+written into the head when the file holds no word and the head will have
+room after this cycle's read. Otherwise it is written into the file, which
+refills the head whenever the head will have room one cycle later. The head
+feeds the crossbar, so the register file read is never on the path to the
+flit register.
+
+A word written into the file can be read one cycle later and reaches the head
+two cycles after that. The file is used only while two words are held ahead
+of it in the head or in the read in flight, so the head is never empty while
+the FIFO holds a word. At its ports the FIFO therefore behaves exactly as a
+flop FIFO of 32 entries, including the cycle in which it overflows.
+
+The depth of 32 words is kept because the macro has 32 rows in any case. The
+earliest lane holds up to 16 words of skew, and a valid gap on another lane
+stops every read while the earliest lane keeps writing, so its fill can grow
+past the skew. In flops the eight FIFOs took about 86,000 cells, and even
+half the depth would have left the unit too large to lay out as one block.
 
 5.2 Lane crossbar
 -----------------
@@ -311,5 +333,10 @@ After each phase it expects a training slot to be reported and the stream to
 close. In direction
 1 it checks that every flit leaves exactly three cycles after its last column
 reached the PHY pins.
+
+In direction 0 the skew and the gaps fill the register files of the early
+lanes, while in direction 1 every word passes through the FIFO heads alone.
+Assertions in ``mc_lane_rx_deskew`` check that the head is never empty while
+the FIFO holds a word and that no read is taken from an empty FIFO.
 
 The test ran on seeds 1, 2 and 3, and passed on each.
