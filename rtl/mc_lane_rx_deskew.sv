@@ -30,11 +30,8 @@ module mc_lane_rx_deskew
   localparam int unsigned HeadDepth = 2;
   localparam int unsigned HeadW = $clog2(HeadDepth + 1);
 
-  // The FIFO is split into a head of two flop entries, which feeds the read
-  // path, and a register file behind it. A word goes straight to the head
-  // while the file is empty and the head has room, and to the file otherwise.
-  // The file refills the head whenever the head will have room for the word
-  // a cycle later. While the file holds words the head and the read in flight
+  // Two flop entries in front of the file keep its registered read off the
+  // column path. While the file holds words the head and the read in flight
   // hold two, so the head is never empty while the FIFO is not.
 
   logic   [CountW-1:0] count;
