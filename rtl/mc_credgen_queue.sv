@@ -18,6 +18,10 @@ module mc_credgen_queue
     input  logic     [Events-1:0] upd_valid,
     input  mc_chan_t              upd_chan   [Events],
     input  logic     [Events-1:0] upd_changed,
+    // Only build B orders the head by the limit steps
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [       5:0] upd_step   [Events],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [       1:0] pop_valid,
     input  mc_chan_t [       1:0] pop_chan,
     output logic     [     N-1:0] pending,
@@ -33,10 +37,20 @@ module mc_credgen_queue
   // A refill of 256 entries there would hold changed channels for 128 frames.
   localparam bit Refill = CFG.sideband == 0;
 
+  // Build B also moves a head entry with a small return to the tail once,
+  // while more than RotateMin channels wait, so that the few updates per
+  // frame go to the channels with the most cells to return.
+  localparam bit Ordered = CFG.sideband != 0;
+  localparam int unsigned GainW = 4;
+  localparam int unsigned GainMax = (1 << GainW) - 1;
+  localparam int unsigned RotateMin = 8;
+  localparam int unsigned Sources = Events + 1;
+
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] cnt_t;
 
   mc_chan_t              entry       [     N];
+  mc_chan_t              ahead       [     4];
   ptr_t                  rd_ptr;
   ptr_t                  wr_ptr;
   cnt_t                  count;
@@ -50,6 +64,9 @@ module mc_credgen_queue
   logic     [     N-1:0] pending_q;
   logic     [Events-1:0] app_valid_q;
   mc_chan_t              app_chan_q  [Events];
+  logic                  rot_valid_q;
+  mc_chan_t              rot_chan_q;
+  logic                  rotate;
   logic     [     N-1:0] taken;
   logic     [     N-1:0] set;
   logic     [Events-1:0] app_valid_d;
@@ -74,13 +91,18 @@ module mc_credgen_queue
     if (!rst_n) begin
       pending_q   <= {N{Refill}};
       app_valid_q <= '0;
+      rot_valid_q <= 1'b0;
+      rot_chan_q  <= '0;
       for (int k = 0; k < Events; k++) app_chan_q[k] <= '0;
     end else if (init) begin
       pending_q   <= {N{Refill}};
       app_valid_q <= '0;
+      rot_valid_q <= 1'b0;
     end else begin
       pending_q   <= (pending_q & ~taken) | set;
       app_valid_q <= app_valid_d;
+      rot_valid_q <= rotate;
+      rot_chan_q  <= ahead[0];
       for (int k = 0; k < Events; k++) app_chan_q[k] <= upd_chan[k];
     end
   end
@@ -98,7 +120,9 @@ module mc_credgen_queue
   localparam int unsigned ColumnW = $clog2(Columns);
   localparam int unsigned RowW = PtrW - ColumnW;
 
-  logic     [        2:0]           earlier     [Events];
+  logic     [Sources-1:0]           src_valid;
+  mc_chan_t                         src_chan    [Sources];
+  logic     [        2:0]           earlier     [Sources];
   logic     [        2:0]           app_count;
   mc_chan_t [Columns-1:0]           packed_chan;
   logic     [Columns-1:0]           column_we;
@@ -106,16 +130,20 @@ module mc_credgen_queue
   mc_chan_t [Columns-1:0]           column_chan;
 
   always_comb begin
+    src_valid = {rot_valid_q, app_valid_q};
+    for (int k = 0; k < Events; k++) src_chan[k] = app_chan_q[k];
+    src_chan[Events] = rot_chan_q;
+
     app_count = '0;
-    for (int k = 0; k < Events; k++) begin
+    for (int k = 0; k < Sources; k++) begin
       earlier[k] = app_count;
-      app_count += 3'(app_valid_q[k]);
+      app_count += 3'(src_valid[k]);
     end
 
     packed_chan = '0;
-    for (int j = 0; j < Events; j++) begin
-      for (int k = j; k < Events; k++) begin
-        if (app_valid_q[k] && earlier[k] == 3'(j)) packed_chan[j] |= app_chan_q[k];
+    for (int j = 0; j < Sources; j++) begin
+      for (int k = j; k < Sources; k++) begin
+        if (src_valid[k] && earlier[k] == 3'(j)) packed_chan[j] |= src_chan[k];
       end
     end
 
@@ -133,11 +161,10 @@ module mc_credgen_queue
   // FIFO
   // ===========================================================================
 
-  logic     [  1:0]                       pop_count;
-  cnt_t                                   left;
-  ptr_t                                   head_ptr;
-  logic     [N-1:0][$bits(mc_chan_t)-1:0] entry_table;
-  mc_chan_t                               ahead       [4];
+  logic [  1:0]                       pop_count;
+  cnt_t                               left;
+  ptr_t                               head_ptr;
+  logic [N-1:0][$bits(mc_chan_t)-1:0] entry_table;
 
   always_comb for (int i = 0; i < N; i++) entry_table[i] = entry[i];
 
@@ -154,14 +181,78 @@ module mc_credgen_queue
     );
   end
 
+  logic [1:0] skip_count;
+
   always_comb begin
     pop_count     = 2'(pop_valid[0]) + 2'(pop_valid[1]);
-    left          = count - cnt_t'(pop_count);
-    head_ptr      = rd_ptr + ptr_t'(pop_count);
+    skip_count    = pop_count + 2'(rotate);
+    left          = count - cnt_t'(skip_count);
+    head_ptr      = rd_ptr + ptr_t'(skip_count);
     head_valid[0] = left >= cnt_t'(1);
     head_valid[1] = left >= cnt_t'(2);
-    head_chan[0]  = ahead[pop_count];
-    head_chan[1]  = ahead[pop_count+1'b1];
+    head_chan[0]  = ahead[skip_count];
+    head_chan[1]  = ahead[skip_count+1'b1];
+  end
+
+  // ===========================================================================
+  // Head order
+  // ===========================================================================
+
+  // gain counts the limit rise of a channel since its last take, saturating
+  // at 15, so bit 3 marks a return of 8 cells or more. A rotated channel is
+  // marked and goes out when it reaches the head again, whatever its gain.
+  if (Ordered) begin : g_order
+    logic [N-1:0][GainW-1:0] gain;
+    logic [N-1:0]            moved;
+    logic [N-1:0][      1:0] head_flags;
+    logic [  1:0]            first_flags;
+
+    always_comb for (int c = 0; c < N; c++) head_flags[c] = {gain[c][GainW-1], moved[c]};
+
+    mc_credgen_read #(
+        .Entries(N),
+        .Width  (2)
+    ) u_read_flags (
+        .entries(head_flags),
+        .index  (ahead[0]),
+        .data   (first_flags)
+    );
+
+    assign rotate = !init && pop_count == '0 && count > cnt_t'(RotateMin) && first_flags == 2'b00;
+
+    logic [N-1:0][GainW-1:0] gain_d;
+
+    always_comb begin
+      for (int c = 0; c < N; c++) begin
+        logic [5:0] step;
+        logic [6:0] sum;
+
+        step = '0;
+        for (int k = 0; k < Events; k++) begin
+          if (upd_valid[k] && upd_changed[k] && upd_chan[k] == mc_chan_t'(c)) step |= upd_step[k];
+        end
+        sum       = 7'(step) + (taken[c] ? 7'd0 : 7'(gain[c]));
+        gain_d[c] = (sum > 7'(GainMax)) ? GainW'(GainMax) : GainW'(sum);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gain  <= '0;
+        moved <= '0;
+      end else if (init) begin
+        gain  <= '0;
+        moved <= '0;
+      end else begin
+        gain <= gain_d;
+        for (int c = 0; c < N; c++) begin
+          if (taken[c]) moved[c] <= 1'b0;
+          else if (rotate && ahead[0] == mc_chan_t'(c)) moved[c] <= 1'b1;
+        end
+      end
+    end
+  end else begin : g_fifo
+    assign rotate = 1'b0;
   end
 
   // Initialization queues every channel in channel order, so the entries are
@@ -209,6 +300,9 @@ module mc_credgen_queue
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     !init |-> int'(left) + int'(app_count) <= int'(N));
+
+  a_rotate_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rotate |-> pop_valid == '0 && !init);
 
   a_popped_was_pending :
   assert property (@(posedge clk) disable iff (!rst_n) !init |-> (taken & ~pending_q) == '0);

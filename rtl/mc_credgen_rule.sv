@@ -5,10 +5,12 @@
 module mc_credgen_rule
   import mc_pkg::*;
 #(
-    parameter  mc_cfg_t     CFG   = CFG_A,
-    localparam int unsigned CW    = CFG.cred_bits,
-    localparam int unsigned PoolW = $clog2(CFG.rx_cells + 1),
-    localparam int unsigned RelW  = 6
+    parameter  mc_cfg_t     CFG        = CFG_A,
+    parameter  int unsigned HoldWeight = 4,
+    localparam int unsigned CW         = CFG.cred_bits,
+    localparam int unsigned PoolW      = $clog2(CFG.rx_cells + 1),
+    localparam int unsigned HoldW      = PoolW + 4,
+    localparam int unsigned RelW       = 6
 ) (
     // Registers of the channel
     input  logic [   CW-1:0] limit,
@@ -20,6 +22,7 @@ module mc_credgen_rule
     input  logic [   CW-1:0] resv,
     // Cycle-wide terms
     input  logic [PoolW-1:0] share,
+    input  logic [HoldW-1:0] hold_room,
     input  logic             pool_ok0,
     input  logic             pool_ok1,
     input  logic             adj_pool_ok,
@@ -44,7 +47,8 @@ module mc_credgen_rule
     output logic             add,
     output logic             down,
     output logic             stop,
-    output logic             changed
+    output logic             changed,
+    output logic [      5:0] step
 );
 
   localparam int unsigned WideW = CW + 1;
@@ -52,6 +56,7 @@ module mc_credgen_rule
   localparam int unsigned SmallW = RelW + 1;
   localparam int unsigned StepW = RelW + 3;
   localparam int unsigned Outcomes = 5;
+  localparam int unsigned HoldMin = 16;
 
   typedef logic [WideW-1:0] wide_t;
   typedef logic signed [StepW-1:0] delta_t;
@@ -73,12 +78,31 @@ module mc_credgen_rule
   logic  grow0;
   logic  grow1;
 
+  // A channel that holds many occupied cells grows only while its occupied
+  // cells plus four times the cells borrowed by every other channel stay below
+  // pool_free. hold_room is pool_free less four times the sum of B, so the
+  // compare needs only this channel's own registers.
+  typedef logic signed [HoldW-1:0] hold_t;
+
+  hold_t occupied;
+  hold_t held_level;
+  logic  hold_ok1;
+  logic  hold_ok2;
+
+  always_comb begin
+    occupied = hold_t'(window) - hold_t'(room);
+    held_level = occupied - hold_t'(HoldWeight) * hold_t'(borrow);
+    hold_ok1 = (occupied < hold_t'(HoldMin)) || (held_level < hold_t'(hold_room));
+    hold_ok2   = (occupied + hold_t'(1) < hold_t'(HoldMin)) ||
+                 (held_level + hold_t'(1) < hold_t'(hold_room));
+  end
+
   always_comb begin
     borrow_w = WideW'(borrow);
     share_w = WideW'(share);
-    below1 = (borrow_w < share_w) && (borrow < cap) && (window < CW'(WindowMax));
+    below1 = (borrow_w < share_w) && (borrow < cap) && (window < CW'(WindowMax)) && hold_ok1;
     below2   = (borrow_w + 1'b1 < share_w) && (borrow_w + 1'b1 < WideW'(cap)) &&
-               (WideW'(window) + 1'b1 < WideW'(WindowMax));
+               (WideW'(window) + 1'b1 < WideW'(WindowMax)) && hold_ok2;
     above1 = borrow_w > share_w;
     above2 = borrow_w > share_w + 1'b1;
 
@@ -122,6 +146,7 @@ module mc_credgen_rule
   delta_t                move_add_of[Outcomes];
   logic   [Outcomes-1:0] add_of;
   logic   [Outcomes-1:0] changed_of;
+  delta_t                raise_of   [Outcomes];
 
   always_comb begin
     count      = rel ? rel_count : '0;
@@ -143,7 +168,8 @@ module mc_credgen_rule
       move_of[i]     = net - delta_t'(fall_of[i]);
       add_of[i]      = adj_up && (window < CW'(WindowMax - ((i < 3) ? i : 0)));
       move_add_of[i] = move_of[i] + delta_t'(add_of[i]);
-      changed_of[i]  = freed + delta_t'(count) + move_of[i] != '0;
+      raise_of[i]    = freed + delta_t'(count) + move_of[i];
+      changed_of[i]  = raise_of[i] != '0;
     end
   end
 
@@ -154,6 +180,7 @@ module mc_credgen_rule
   logic   [Outcomes-1:0] pick;
   delta_t                move;
   delta_t                move_add;
+  delta_t                raise;
 
   always_comb begin
     pick[0]  = !grow0 && !grow1 && !shrink0 && !shrink1;
@@ -167,8 +194,10 @@ module mc_credgen_rule
     changed  = 1'b0;
     move     = '0;
     move_add = '0;
+    raise    = '0;
     for (int i = 0; i < int'(Outcomes); i++) begin
       fall |= pick[i] ? fall_of[i] : '0;
+      raise |= pick[i] ? raise_of[i] : '0;
       add |= pick[i] && add_of[i];
       changed |= pick[i] && changed_of[i];
       move |= pick[i] ? move_of[i] : '0;
@@ -176,6 +205,7 @@ module mc_credgen_rule
     end
 
     stop = adj && !add && !down;
+    step = 6'(raise);
   end
 
   // ===========================================================================
