@@ -40,6 +40,7 @@ module mc_credgen
   logic     [Slots-1:0] upd_valid;
   mc_chan_t             upd_chan    [Slots];
   logic     [Slots-1:0] upd_changed;
+  logic     [      5:0] upd_step    [Slots];
   logic     [    N-1:0] pending;
   logic     [      1:0] queue_valid;
   mc_chan_t [      1:0] queue_chan;
@@ -70,7 +71,8 @@ module mc_credgen
       .init_apply (init_apply),
       .upd_valid  (upd_valid),
       .upd_chan   (upd_chan),
-      .upd_changed(upd_changed)
+      .upd_changed(upd_changed),
+      .upd_step   (upd_step)
   );
 
   // ===========================================================================
@@ -88,6 +90,7 @@ module mc_credgen
       .upd_valid  (upd_valid),
       .upd_chan   (upd_chan),
       .upd_changed(upd_changed),
+      .upd_step   (upd_step),
       .pop_valid  (queue_pop),
       .pop_chan   (slot_chan),
       .pending    (pending),
