@@ -89,20 +89,11 @@ The receive buffer has 2,048 cells. Every channel owns a reservation of cells
 (register ``CHAN_RESV``, default 4) and may borrow further cells from the pool
 up to its cap (register ``CHAN_CAP``, default 512). The pool is 2,048 cells
 less the sum of reservations. The free pool (pool_free) is 2,048 less the sum
-of T over all channels, and the share is pool_free shifted right by
-``SHARE_SHIFT`` (default 0). The share is a dynamic threshold on B. A single
-active channel can borrow enough for full rate, several active or stalled
-channels split the pool, and a newly active channel always finds part of it
-free. Every channel keeps its reservation, so every channel makes progress.
-
-A second threshold, the hold rule, applies to a channel that holds 16 or more
-occupied cells (R - F). Such a channel grows only while its occupied cells
-plus four times the cells borrowed by all other channels (the sum of B less
-its own) stay below pool_free. A channel whose consumer reads its cells keeps
-few of them occupied and is not affected. A stalled channel alone can still
-borrow about half of the pool, but while other channels borrow it stops
-early, because its cells cannot serve them until the consumer resumes. Two
-stalled channels alone stop at about 146 borrowed cells each instead of 341.
+of T over all channels, and the share is pool_free shifted right by ``SHARE_SHIFT`` (default 0). The
+share is a dynamic threshold on B. A single active channel can borrow enough
+for full rate, several active or stalled channels split the pool, and a newly
+active channel always finds part of it free. Every channel keeps its
+reservation, so every channel makes progress.
 
 3.3 Events
 ----------
@@ -110,17 +101,14 @@ stalled channels alone stop at about 146 borrowed cells each instead of 341.
 Every cycle the receive buffer reports up to two cells received, up to two
 cells freed and one release record. The events of a cycle are applied in the
 order of the table below. Each rule reads B as left by the events before it in
-the same cycle. The share, pool_free and the sum of B are taken from the start
-of the cycle. The hold rule reads the channel's own occupied cells as left by
-the receives before it, and its own B from the start of the cycle.
+the same cycle. The share and pool_free are taken from the start of the cycle.
 
 ============== =============================================================
 Event          Action
 ============== =============================================================
 Cell received  R rises by 1. For the n-th valid receive of the cycle (n = 1
                or 2), if B is below the share, B is below the cap, T is below
-               2,047, pool_free is at least n and the hold rule allows it,
-               then B, T and L rise by 1.
+               2,047 and pool_free is at least n, then B, T and L rise by 1.
 Cell freed     F rises by 1. If B is above the share, B and T fall by 1 and
                the cell returns to the pool. Otherwise L rises by 1.
 Release of N   R and F rise by N. B and T fall by d, the smaller of N and B,
@@ -213,15 +201,6 @@ updates, and an update reads the channel's limit as it stands when the header
 is committed. A channel whose L changes in the cycle its entry is taken is appended
 again, so no change waits for the calendar. A channel whose L differs from the
 last limit sent for it is always pending.
-
-Build B sends only two updates per sideband frame, so there each update
-should carry as many cells as it can. While more than 8 channels are
-pending, a head entry whose L has risen by fewer than 8 since the channel was
-last taken from the queue is moved to the tail instead of being offered. One
-entry moves per cycle, in cycles without a take from the queue. A moved entry
-is not moved again, and it is offered when it next reaches the head. Build A
-keeps the arrival order, because its 12-cycle bound leaves no room for a
-detour.
 
 5.2 Repeat
 ----------

@@ -68,8 +68,6 @@ RESV               1       reservation per channel
 CAP                1       borrow cap per channel
 WIN_MAX            2       largest window T
 SHARE_DIV          1       share shift of zero
-HOLD_MIN           1       occupied cells from which the hold rule applies
-HOLD_MUL           4       weight of the other channels' borrowing
 FLOOR              1       credit kept by an idle channel
 REL_MAX            1       largest release record
 SLOTS              2       updates on the wire at once
@@ -167,11 +165,6 @@ The model leaves out the following, each for the reason given.
   on them. The calendar fills the slots the queue leaves.
 - The reservation step and the TBL_CAP write of the update stage are not
   modelled.
-- The hold rule of the credit rules chapter is modelled (``HOLD_MIN`` of 1,
-  ``HOLD_MUL`` of 4), but at these sizes the pool is empty whenever the other
-  channel borrows, so the rule never stops a growth that the pool allows and
-  the state count is the same as without it. It only ever removes a growth,
-  which no checked property depends on.
 - At these sizes no channel ever holds more than one unused credit, because
   growing a window empties the pool. The avail bit for two records, two
   records of one channel in one cycle, and the staged decrements of the early

@@ -5,12 +5,10 @@
 module mc_credgen_rule
   import mc_pkg::*;
 #(
-    parameter  mc_cfg_t     CFG        = CFG_A,
-    parameter  int unsigned HoldWeight = 4,
-    localparam int unsigned CW         = CFG.cred_bits,
-    localparam int unsigned PoolW      = $clog2(CFG.rx_cells + 1),
-    localparam int unsigned HoldW      = PoolW + 4,
-    localparam int unsigned RelW       = 6
+    parameter  mc_cfg_t     CFG   = CFG_A,
+    localparam int unsigned CW    = CFG.cred_bits,
+    localparam int unsigned PoolW = $clog2(CFG.rx_cells + 1),
+    localparam int unsigned RelW  = 6
 ) (
     // Registers of the channel
     input  logic [   CW-1:0] limit,
@@ -22,7 +20,6 @@ module mc_credgen_rule
     input  logic [   CW-1:0] resv,
     // Cycle-wide terms
     input  logic [PoolW-1:0] share,
-    input  logic [HoldW-1:0] hold_room,
     input  logic             pool_ok0,
     input  logic             pool_ok1,
     input  logic             adj_pool_ok,
@@ -56,7 +53,6 @@ module mc_credgen_rule
   localparam int unsigned SmallW = RelW + 1;
   localparam int unsigned StepW = RelW + 3;
   localparam int unsigned Outcomes = 5;
-  localparam int unsigned HoldMin = 16;
 
   typedef logic [WideW-1:0] wide_t;
   typedef logic signed [StepW-1:0] delta_t;
@@ -78,31 +74,12 @@ module mc_credgen_rule
   logic  grow0;
   logic  grow1;
 
-  // A channel that holds many occupied cells grows only while its occupied
-  // cells plus four times the cells borrowed by every other channel stay below
-  // pool_free. hold_room is pool_free less four times the sum of B, so the
-  // compare needs only this channel's own registers.
-  typedef logic signed [HoldW-1:0] hold_t;
-
-  hold_t occupied;
-  hold_t held_level;
-  logic  hold_ok1;
-  logic  hold_ok2;
-
-  always_comb begin
-    occupied = hold_t'(window) - hold_t'(room);
-    held_level = occupied - hold_t'(HoldWeight) * hold_t'(borrow);
-    hold_ok1 = (occupied < hold_t'(HoldMin)) || (held_level < hold_t'(hold_room));
-    hold_ok2   = (occupied + hold_t'(1) < hold_t'(HoldMin)) ||
-                 (held_level + hold_t'(1) < hold_t'(hold_room));
-  end
-
   always_comb begin
     borrow_w = WideW'(borrow);
     share_w = WideW'(share);
-    below1 = (borrow_w < share_w) && (borrow < cap) && (window < CW'(WindowMax)) && hold_ok1;
+    below1 = (borrow_w < share_w) && (borrow < cap) && (window < CW'(WindowMax));
     below2   = (borrow_w + 1'b1 < share_w) && (borrow_w + 1'b1 < WideW'(cap)) &&
-               (WideW'(window) + 1'b1 < WideW'(WindowMax)) && hold_ok2;
+               (WideW'(window) + 1'b1 < WideW'(WindowMax));
     above1 = borrow_w > share_w;
     above2 = borrow_w > share_w + 1'b1;
 

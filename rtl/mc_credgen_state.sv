@@ -35,8 +35,6 @@ module mc_credgen_state
 
   localparam int unsigned BufCells = CFG.rx_cells;
   localparam int unsigned PoolW = $clog2(BufCells + 1);
-  localparam int unsigned HoldW = PoolW + 4;
-  localparam int unsigned HoldWeight = 4;
   localparam int unsigned RelW = 6;
   localparam int unsigned WideW = CW + 1;
   localparam int unsigned WindowMax = (1 << (CW - 1)) - 1;
@@ -259,9 +257,7 @@ module mc_credgen_state
   // Cycle-wide terms
   // ===========================================================================
 
-  logic [PoolW-1:0] borrow_sum_q;
   logic [PoolW-1:0] share;
-  logic [HoldW-1:0] hold_room;
   logic             pool_ok0;
   logic             pool_ok1;
   logic             adj_pool_ok;
@@ -269,7 +265,6 @@ module mc_credgen_state
 
   always_comb begin
     share       = pool_q >> shift_q;
-    hold_room   = HoldW'(pool_q) - HoldW'(borrow_sum_q) * HoldW'(HoldWeight);
     recv_count  = 2'(evt_q.recv_valid[0]) + 2'(evt_q.recv_valid[1]);
     pool_ok0    = pool_q >= PoolW'(1);
     pool_ok1    = pool_q >= (evt_q.recv_valid[0] ? PoolW'(2) : PoolW'(1));
@@ -301,8 +296,7 @@ module mc_credgen_state
     end
 
     mc_credgen_rule #(
-        .CFG       (CFG),
-        .HoldWeight(HoldWeight)
+        .CFG(CFG)
     ) u_rule (
         .limit      (ahead_q[s].limit),
         .unused     (ahead_q[s].unused),
@@ -312,7 +306,6 @@ module mc_credgen_state
         .cap        (cap),
         .resv       (adj_resv_q),
         .share      (share),
-        .hold_room  (hold_room),
         .pool_ok0   (pool_ok0),
         .pool_ok1   (pool_ok1),
         .adj_pool_ok(adj_pool_ok),
@@ -424,16 +417,12 @@ module mc_credgen_state
   // ===========================================================================
 
   logic [PoolW-1:0] pool_d;
-  logic [PoolW-1:0] borrow_sum_d;
 
   always_comb begin
     pool_d = pool_q;
-    borrow_sum_d = borrow_sum_q;
     for (int s = 0; s < Slots; s++) begin
       pool_d = pool_d - PoolW'(rule_grown[s]) - PoolW'(rule_add[s]) +
                PoolW'(rule_returned[s]) + PoolW'(rule_fall[s]);
-      borrow_sum_d = borrow_sum_d + PoolW'(rule_grown[s]) + PoolW'(rule_down[s]) -
-                     PoolW'(rule_returned[s]) - PoolW'(rule_fall[s]);
     end
   end
 
@@ -459,14 +448,12 @@ module mc_credgen_state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_q       <= PoolW'(PoolReset);
-      borrow_sum_q <= '0;
       adj_on_q     <= 1'b0;
       adj_chan_q   <= '0;
       adj_target_q <= '0;
       adj_resv_q   <= count_t'(DefResvCells);
     end else begin
-      pool_q       <= pool_d;
-      borrow_sum_q <= borrow_sum_d;
+      pool_q <= pool_d;
       if (resv_wr_q) begin
         adj_on_q     <= 1'b1;
         adj_chan_q   <= tbl_chan_q;
@@ -630,16 +617,6 @@ module mc_credgen_state
 
   a_pool_matches_windows :
   assert property (@(posedge clk) disable iff (!rst_n) int'(pool_q) == int'(BufCells) - int'(window_sum));
-
-  int unsigned borrow_total;
-
-  always_comb begin
-    borrow_total = 0;
-    for (int c = 0; c < N; c++) borrow_total += int'(borrow_q[c]);
-  end
-
-  a_borrow_sum_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(borrow_sum_q) == int'(borrow_total));
 
   for (genvar s = 1; s < Slots; s++) begin : g_owner_check
     for (genvar j = 0; j < s; j++) begin : g_pair

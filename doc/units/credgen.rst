@@ -21,8 +21,7 @@ chapter. The unit is made of seven modules:
   the offered pair and the head reads of both queues use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
-- ``mc_credgen_queue`` holds the changed queue and its pending bits, and in
-  build B the order of its head entries.
+- ``mc_credgen_queue`` holds the changed queue and its pending bits.
 - ``mc_credgen_slot`` holds the repeat queue, the calendar and the choice of
   the next header pair.
 - ``mc_credgen`` joins them and reads the limits of the two offered channels.
@@ -156,16 +155,7 @@ round trip. With a reservation of 4 and a round trip of about 220 cycles (96
 cycles of lane delay each way, as in the top-level testbench), a stalled
 channel alone takes about 28,000 cycles to hold 500 cells. It stops growing
 when B reaches half of the pool that was free when it started (one cell more
-when two cells arrive in the last growing cycle), or its cap. While other
-channels borrow, the hold rule of the credit rules chapter (section 3.2) stops
-it earlier, once its occupied cells plus four times their borrowed cells reach
-pool_free.
-
-The hold rule needs the sum of B over all channels, which the state module
-keeps in a register beside pool_free and updates by the same slot results.
-The rule compares the occupied cells T - D less four times B, both from the
-read-ahead register, with pool_free less four times that sum, so the compare
-runs in parallel with the share compare.
+when two cells arrive in the last growing cycle), or its cap.
 
 4. Slot Allocation
 ==================
@@ -259,13 +249,10 @@ Slot   Source in build B, first that applies
 ====== =============================================================
 
 Slot 0 serves the changed queue whenever it holds an entry, so a changed
-channel leaves after at most as many takes as there are entries ahead of it.
-The head order of section 5 may move an entry to the tail once, while more
-than 8 channels are pending, so a change leaves within 514 takes in any case.
-With 8 or fewer channels pending the queue keeps its arrival order, and the
-bounds of the Build B chapter (section 6) hold as before. An update lost with
-a bad frame is repaired by the next change of its channel, by a repeat in a
-spare slot, or by the calendar within 2,048 takes.
+channel leaves after at most as many takes as there are entries ahead of it,
+and within 258 takes in any case. An update lost with a bad frame is repaired
+by the next change of its channel, by a repeat in a spare slot, or by the
+calendar within 2,048 takes.
 
 The payload test ``top_b.throughput`` (``make JOBS=2 top_b``, then
 ``build/top_b/Vtb +TEST=throughput +seed=1``) measures 94.1% with these rules
@@ -287,17 +274,6 @@ arranged in eight columns by position modulo 8, and each column takes at most
 one of the appends of a cycle, so every entry has a single write port. A take pops up to two entries from the
 head. The four head entries are read before the take arrives, and the take only
 selects among them.
-
-In build B the queue also keeps, for every channel, the rise of L since its
-last take from the queue (gain), saturating at 15, and a moved bit. The rule
-of each update slot reports the rise of L, and a take clears both values of
-its channels. In a cycle without a take from the queue, the head entry is
-moved to the tail when the queue holds more than 8 entries, its gain is below
-8 and its moved bit is clear. The head pointer then advances by one, the
-channel is written back through the append stage as a seventh source in the
-next cycle, and its moved bit is set. The offered pair is chosen from the new
-head. The gain and moved bits are read at the head through one 256-to-1 read
-of 2 bits. Build A has neither.
 
 6. Tables and Reset
 ===================
@@ -353,10 +329,6 @@ a_sweep_reaches_all                         When a boosted sweep ends, every cha
                                             been sent since the initialization
 a_pop_from_head, a_second_pop_in_order      Queue takes are the head entries in order
 a_no_overflow, a_no_underflow               The changed queue stays within 0 to 256 entries
-a_rotate_alone                              A head entry is moved only in a cycle without a
-                                            take from the queue or an initialization
-a_borrow_sum_matches                        The register of the sum of B equals the sum of
-                                            B over all channels
 a_repeat_no_overflow, a_repeat_no_underflow The repeat queue stays within 0 to 256 entries
 a_calendar_gap                              A header after 7 without a calendar slot has one
 =========================================== =================================================
@@ -379,10 +351,9 @@ events, tables and link controls, and its framer takes one pair in cycles 0, 21
 and 42 of every 64. Its bitmaps and table reads must equal those of the first
 instance, and its offered limits are checked against the model with the same
 timing. For each of its takes the testbench checks that limits never move
-back, that a change reaches a take within 514 takes, that a boosted sweep
+back, that a change reaches a take within 258 takes, that a boosted sweep
 covers every channel within 512 takes and that no channel goes more than 2,048
-takes without being sent. At the end every final limit must have been sent,
-and the head order of section 5 must have moved at least one entry.
+takes without being sent. At the end every final limit must have been sent.
 
 The test runs the phases below, on seeds 1, 2 and 3.
 
@@ -401,10 +372,10 @@ Back-to-back                  Two receives, two frees and a release per cycle on
                               then on two channels, for 1,500 cycles each
 Low load                      Random events on 8 channels with the 12-cycle bound checked
 Stalled channel               Channel 250 receives two cells a cycle without frees until its
-                              credit runs out. B must end where the share rule, the hold
-                              rule or the cap stops it, computed from the pool free and the
-                              borrowed cells at the start, with L raised by the same count.
-                              Release records must then return every borrowed cell
+                              credit runs out. B must end where the share rule or the cap
+                              stops it, computed from the pool free at the start, with L
+                              raised by the same count. Release records must then return
+                              every borrowed cell
 Pool                          pool_free of 2, 0 and 1 with two growing receives in one cycle,
                               then an exhausted pool under traffic on 192 channels
 Busy queue                    16 channels keep the queue full for 6,000 cycles while single
@@ -426,11 +397,9 @@ after an initialization until every channel has been sent once, because the
 calendar may carry a channel long before its entry in the refilled queue leaves,
 and the rules repeat only the queue entry.
 
-In the stalled-channel phase the pool free at the start was 638, 732 and 661
-cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed. The
-hold rule stopped channel 250 at 16 borrowed cells on every seed, when its
-occupied cells reached 16, because the other channels still held borrowed
-cells.
+In the stalled-channel phase the pool free at the start was 527, 606 and 535
+cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed, and
+channel 250 ended with 264, 304 and 268 borrowed cells.
 
 The results of ``make unit U=credgen`` are listed below. The worst figures are
 those of the checked updates. The calendar gap is the longest run of headers
@@ -439,22 +408,21 @@ without a channel, over the whole test.
 ===== ======= ======= ======= ============ ============ ============ ======
 Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
-1     72,794  64,113  1,548   6 cycles     97 cycles    2,047        Pass
-2     72,858  64,141  1,600   6 cycles     90 cycles    2,047        Pass
-3     72,790  64,103  1,633   6 cycles     97 cycles    2,047        Pass
+1     72,916  64,328  1,548   6 cycles     97 cycles    2,047        Pass
+2     73,124  64,414  1,600   6 cycles     97 cycles    2,047        Pass
+3     73,034  64,380  1,633   6 cycles     91 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
 
 The build B instance of the same runs gave the figures below, in takes. The
-wait is the longest from a change to its first take, over the whole test, and
-Moved counts the head entries moved to the tail.
+wait is the longest from a change to its first take, over the whole test.
 
-===== ======= ========= ============ ============ ====== ======
-Seed  Takes   Credits   Worst wait   Calendar gap Moved  Result
-===== ======= ========= ============ ============ ====== ======
-1     3,225   3,607     240          930          869    Pass
-2     3,229   3,605     254          942          817    Pass
-3     3,226   3,585     236          912          872    Pass
-===== ======= ========= ============ ============ ====== ======
+===== ======= ========= ============ ============ ======
+Seed  Takes   Credits   Worst wait   Calendar gap Result
+===== ======= ========= ============ ============ ======
+1     3,230   3,584     167          912          Pass
+2     3,241   3,590     165          930          Pass
+3     3,237   3,663     167          943          Pass
+===== ======= ========= ============ ============ ======
 
 To confirm that the checks can fail, four one-line faults were put into copies
 of the RTL and run on seed 1. Each one stopped the test, as listed below.
@@ -526,11 +494,6 @@ Worst slack                      +497.2 ps, 26 cells, ``evt`` port through
 Failing endpoints                0
 ================================ ==========================================
 
-The hold rule and the head order of build B were added after this run and
-have not been synthesized since. The hold rule adds a 12-bit register, a
-subtraction of 16 bits to each update slot and one compare beside the share
-compare, and the head order adds about 1,300 flops to build B only.
-
 The unit stays above the unit cell budget of the Implementation Notes (section
 4). The banks take 156,000 cells and the six read-ahead reads 83,000, because
 each channel has six write sources of 56 bits and each update slot reads 56
@@ -548,11 +511,7 @@ The testbench checks the credit bound only under the conditions above, and it
 does not identify which slot source carried an update, so the slot priorities
 are checked through their bounds rather than directly. The build B instance
 checks that its rules are safe and bounded, not that they leave the slots to
-the changed queue, which only ``top_b.throughput`` shows. Nor does it check
-which entries the head order moves, only that some are moved and that every
-change still leaves within its bound. The stalled-channel phase ends at the
-hold rule on every seed, so a stalled channel stopped by the share rule alone
-is no longer checked there. The credit pipeline
+the changed queue, which only ``top_b.throughput`` shows. The credit pipeline
 model of the credit model chapter follows the registered event stage, the
 early bitmaps and the append stage, at a size where no channel holds more than
 one credit, and without the repeat and calendar tables.

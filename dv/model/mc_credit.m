@@ -15,8 +15,6 @@ const
   CAP       : 1;   -- borrow cap per channel
   WIN_MAX   : 2;   -- RESV + CAP, must stay below HALF
   SHARE_DIV : 1;   -- 2^share_shift
-  HOLD_MIN  : 1;   -- occupied cells from which the hold rule applies
-  HOLD_MUL  : 4;   -- weight of the other channels' borrowing
   FLOOR     : 1;   -- credit kept by an idle channel
   REL_MAX   : 1;   -- largest release record
   SLOTS     : 2;   -- updates on the wire, two as the transmit rule expects
@@ -123,19 +121,6 @@ begin
   end;
   assert sum <= BUF_CELLS "sum of windows exceeds buffer";
   return BUF_CELLS - sum;
-end;
-
--- borrowed cells of every channel other than c
-function others_borrow(c: chan_t): 0..BUF_CELLS;
-var sum: 0..BUF_CELLS;
-begin
-  sum := 0;
-  for j: chan_t do
-    if j != c then
-      sum := sum + rx[j].window - RESV;
-    end;
-  end;
-  return sum;
 end;
 
 function receives(r0: opt_t; r1: opt_t; c: chan_t): 0..2;
@@ -360,7 +345,6 @@ var owned   : boolean;
 var spare   : 0..BUF_CELLS;
 var share   : 0..BUF_CELLS;
 var borrow  : 0..CAP + 2;
-var occ     : 0..BUF_CELLS + 1;
 var nth     : 0..2;
 var early   : -(2 * WIN_MAX)..WIN_MAX;
 var c       : chan_t;
@@ -426,12 +410,7 @@ begin
       nth := nth + 1;
       c := evt.recv[k];
       borrow := rx[c].window - RESV + grow[c];
-      occ := rx[c].held;
-      if k = 1 & evt.recv[0] = c then
-        occ := occ + 1;
-      end;
-      if borrow < share & borrow < CAP & spare >= nth &
-         (occ < HOLD_MIN | occ + HOLD_MUL * others_borrow(c) < spare) then
+      if borrow < share & borrow < CAP & spare >= nth then
         grow[c] := grow[c] + 1;
       end;
     end;

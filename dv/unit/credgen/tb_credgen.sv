@@ -13,8 +13,6 @@ module tb_credgen;
   localparam int Half = 2048;
   localparam int WindowMax = 2047;
   localparam int RelMax = 31;
-  localparam int HoldMin = 16;
-  localparam int HoldWeight = 4;
   localparam int CreditBound = 12;
   localparam int RepeatBound = 200;
   localparam int SweepNormal = 2048;
@@ -68,7 +66,7 @@ module tb_credgen;
   logic         [ 15:0] tbl_rdata_b;
 
   // Head entries of build B moved to the tail
-  int unsigned          moves_b = 0;
+  int unsigned moves_b = 0;
 
   always @(posedge clk) if (u_dut_b.u_queue.rotate) moves_b++;
 
@@ -139,19 +137,6 @@ module tb_credgen;
     return wrap(mR[chan] - mF[chan]);
   endfunction
 
-  function automatic int borrow_sum();
-    int sum = 0;
-    for (int c = 0; c < N; c++) sum += mB[c];
-    return sum;
-  endfunction
-
-  // A channel holding HoldMin or more cells grows only while its occupied
-  // cells plus HoldWeight times the borrowing of all other channels stay
-  // below pool_free
-  function automatic bit hold_ok(int held, int others, int pool);
-    return held < HoldMin || held + HoldWeight * others < pool;
-  endfunction
-
   function automatic void model_reset();
     for (int c = 0; c < N; c++) begin
       mResv[c] = DefResvCells;
@@ -162,7 +147,7 @@ module tb_credgen;
       mR[c]    = 0;
       mF[c]    = 0;
     end
-    mPool = BufCells - N * int'(DefResvCells);
+    mPool      = BufCells - N * int'(DefResvCells);
     for (int c = 0; c < N; c++) begin
       mU1[c]  = DefResvCells;
       mU2[c]  = DefResvCells;
@@ -496,11 +481,7 @@ module tb_credgen;
     int chan;
     int count;
     int fall;
-    int borrowed;
-    int held;
-    bit may_hold;
     int old_limit[N];
-    int start_borrow[N];
 
     for (int c = 0; c < N; c++) begin
       old_limit[c] = mL[c];
@@ -510,16 +491,14 @@ module tb_credgen;
       dec1[c]      = dec0[c];
       dec0[c]      = 0;
     end
-    init1 = init0;
-    init0 = nx_init;
+    init1      = init0;
+    init0      = nx_init;
     for (int k = 0; k < 2; k++) if (nx_evt.recv_valid[k]) dec0[nx_evt.recv_chan[k]]++;
     if (nx_evt.rel_valid) dec0[nx_evt.rel_chan] += int'(nx_evt.rel_count);
-    share    = mPool >> share_shift;
-    grown    = 0;
-    returned = 0;
-    nth      = 0;
-    borrowed = borrow_sum();
-    for (int c = 0; c < N; c++) start_borrow[c] = mB[c];
+    share      = mPool >> share_shift;
+    grown      = 0;
+    returned   = 0;
+    nth        = 0;
 
     adj_window = mT[adj_chan];
 
@@ -528,11 +507,8 @@ module tb_credgen;
       if (nx_evt.recv_valid[k]) begin
         nth++;
         chan = int'(nx_evt.recv_chan[k]);
-        held = occupied(chan);
-        may_hold = hold_ok(held, borrowed - start_borrow[chan], mPool);
         mR[chan] = wrap(mR[chan] + 1);
-        if (mB[chan] < share && mB[chan] < mCap[chan] && mT[chan] < WindowMax && mPool >= nth &&
-            may_hold) begin
+        if (mB[chan] < share && mB[chan] < mCap[chan] && mT[chan] < WindowMax && mPool >= nth) begin
           mB[chan]++;
           mT[chan]++;
           mL[chan] = wrap(mL[chan] + 1);
@@ -998,8 +974,7 @@ module tb_credgen;
         shown = hdr_cred[0].chan == mc_chan_t'(target) || hdr_cred[1].chan == mc_chan_t'(target);
         if (shown && (!early || freed)) begin
           nx_take = 1'b1;
-          if (!early && !add_free(target))
-            $fatal(1, "re-queue test ran out of cells on %0d", target);
+          if (!early && !add_free(target)) $fatal(1, "re-queue test ran out of cells on %0d", target);
           if (early) landed++;
           commit();
           break;
@@ -1054,9 +1029,7 @@ module tb_credgen;
       next_cycle();
       while (!(mB[chan] < (mPool >> share_shift) && mB[chan] < mCap[chan] && unused(
           chan
-      ) >= 1 && hold_ok(
-          occupied(chan), borrow_sum() - mB[chan], mPool
-      ))) begin
+      ) >= 1)) begin
         chan++;
         if (chan == N) $fatal(1, "no channel left to borrow");
       end
@@ -1067,8 +1040,7 @@ module tb_credgen;
   endtask
 
   function automatic int fresh_channel(int from);
-    for (int c = from; c < N; c++)
-    if (mB[c] == 0 && unused(c) >= 2 && mCap[c] > 0 && occupied(c) + 1 < HoldMin) return c;
+    for (int c = from; c < N; c++) if (mB[c] == 0 && unused(c) >= 2 && mCap[c] > 0) return c;
     $fatal(1, "no fresh channel");
     return 0;
   endfunction
@@ -1104,34 +1076,18 @@ module tb_credgen;
     int expect_borrow;
     int share;
     int count;
-    int others;
-    int held;
-    int credit;
 
     pool_start = mPool;
     limit_start = mL[chan];
-    others = borrow_sum() - mB[chan];
 
     // Two receives a cycle, and the second one compares against the share of
-    // the cycle start, so the channel can end one cell past half of the pool.
-    // Once the channel holds HoldMin cells, the borrowing of the other
-    // channels holds it back as well.
+    // the cycle start, so the channel can end one cell past half of the pool
     expect_borrow = 0;
-    held = occupied(chan);
-    credit = unused(chan);
-    while (credit > 0) begin
-      int receives;
-      bit grow0;
-      bit grow1;
-
+    forever begin
       share = pool_start - expect_borrow;
-      receives = (credit > 1) ? 2 : 1;
-      grow0 = expect_borrow < share && expect_borrow < mCap[chan] && hold_ok(held, others, share);
-      grow1 = receives == 2 && grow0 && expect_borrow + 1 < share &&
-              expect_borrow + 1 < mCap[chan] && hold_ok(held + 1, others, share);
-      expect_borrow += int'(grow0) + int'(grow1);
-      held += receives;
-      credit += int'(grow0) + int'(grow1) - receives;
+      if (expect_borrow >= share || expect_borrow >= mCap[chan]) break;
+      if (expect_borrow + 1 < share && expect_borrow + 1 < mCap[chan]) expect_borrow += 2;
+      else expect_borrow += 1;
     end
     if (mB[chan] != 0) $fatal(1, "stalled channel %0d starts with %0d borrowed", chan, mB[chan]);
 
