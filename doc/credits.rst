@@ -202,6 +202,15 @@ is committed. A channel whose L changes in the cycle its entry is taken is appen
 again, so no change waits for the calendar. A channel whose L differs from the
 last limit sent for it is always pending.
 
+Build B sends only two updates per sideband frame, so there each update
+should carry as many cells as it can. While more than 8 channels are
+pending, a head entry whose L has risen by fewer than 8 since the channel was
+last taken from the queue is moved to the tail instead of being offered. One
+entry moves per cycle, in cycles without a take from the queue. A moved entry
+is not moved again, and it is offered when it next reaches the head. Build A
+keeps the arrival order, because its 12-cycle bound leaves no room for a
+detour.
+
 5.2 Repeat
 ----------
 

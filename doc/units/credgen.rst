@@ -21,7 +21,8 @@ chapter. The unit is made of seven modules:
   the offered pair and the head reads of both queues use it.
 - ``mc_credgen_rule`` applies the credit rules to the events of one channel.
   The update stage has six of them.
-- ``mc_credgen_queue`` holds the changed queue and its pending bits.
+- ``mc_credgen_queue`` holds the changed queue and its pending bits, and in
+  build B the order of its head entries.
 - ``mc_credgen_slot`` holds the repeat queue, the calendar and the choice of
   the next header pair.
 - ``mc_credgen`` joins them and reads the limits of the two offered channels.
@@ -249,10 +250,13 @@ Slot   Source in build B, first that applies
 ====== =============================================================
 
 Slot 0 serves the changed queue whenever it holds an entry, so a changed
-channel leaves after at most as many takes as there are entries ahead of it,
-and within 258 takes in any case. An update lost with a bad frame is repaired
-by the next change of its channel, by a repeat in a spare slot, or by the
-calendar within 2,048 takes.
+channel leaves after at most as many takes as there are entries ahead of it.
+The head order of section 5 may move an entry to the tail once, while more
+than 8 channels are pending, so a change leaves within 514 takes in any case.
+With 8 or fewer channels pending the queue keeps its arrival order, and the
+bounds of the Build B chapter (section 6) hold as before. An update lost with
+a bad frame is repaired by the next change of its channel, by a repeat in a
+spare slot, or by the calendar within 2,048 takes.
 
 The payload test ``top_b.throughput`` (``make JOBS=2 top_b``, then
 ``build/top_b/Vtb +TEST=throughput +seed=1``) measures 94.1% with these rules
@@ -274,6 +278,17 @@ arranged in eight columns by position modulo 8, and each column takes at most
 one of the appends of a cycle, so every entry has a single write port. A take pops up to two entries from the
 head. The four head entries are read before the take arrives, and the take only
 selects among them.
+
+In build B the queue also keeps, for every channel, the rise of L since its
+last take from the queue (gain), saturating at 15, and a moved bit. The rule
+of each update slot reports the rise of L, and a take clears both values of
+its channels. In a cycle without a take from the queue, the head entry is
+moved to the tail when the queue holds more than 8 entries, its gain is below
+8 and its moved bit is clear. The head pointer then advances by one, the
+channel is written back through the append stage as a seventh source in the
+next cycle, and its moved bit is set. The offered pair is chosen from the new
+head. The gain and moved bits are read at the head through one 256-to-1 read
+of 2 bits. Build A has neither.
 
 6. Tables and Reset
 ===================
@@ -329,6 +344,8 @@ a_sweep_reaches_all                         When a boosted sweep ends, every cha
                                             been sent since the initialization
 a_pop_from_head, a_second_pop_in_order      Queue takes are the head entries in order
 a_no_overflow, a_no_underflow               The changed queue stays within 0 to 256 entries
+a_rotate_alone                              A head entry is moved only in a cycle without a
+                                            take from the queue or an initialization
 a_repeat_no_overflow, a_repeat_no_underflow The repeat queue stays within 0 to 256 entries
 a_calendar_gap                              A header after 7 without a calendar slot has one
 =========================================== =================================================
@@ -351,9 +368,10 @@ events, tables and link controls, and its framer takes one pair in cycles 0, 21
 and 42 of every 64. Its bitmaps and table reads must equal those of the first
 instance, and its offered limits are checked against the model with the same
 timing. For each of its takes the testbench checks that limits never move
-back, that a change reaches a take within 258 takes, that a boosted sweep
+back, that a change reaches a take within 514 takes, that a boosted sweep
 covers every channel within 512 takes and that no channel goes more than 2,048
-takes without being sent. At the end every final limit must have been sent.
+takes without being sent. At the end every final limit must have been sent,
+and the head order of section 5 must have moved at least one entry.
 
 The test runs the phases below, on seeds 1, 2 and 3.
 
@@ -414,15 +432,16 @@ Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
 
 The build B instance of the same runs gave the figures below, in takes. The
-wait is the longest from a change to its first take, over the whole test.
+wait is the longest from a change to its first take, over the whole test, and
+Moved counts the head entries moved to the tail.
 
-===== ======= ========= ============ ============ ======
-Seed  Takes   Credits   Worst wait   Calendar gap Result
-===== ======= ========= ============ ============ ======
-1     3,230   3,584     167          912          Pass
-2     3,241   3,590     165          930          Pass
-3     3,237   3,663     167          943          Pass
-===== ======= ========= ============ ============ ======
+===== ======= ========= ============ ============ ====== ======
+Seed  Takes   Credits   Worst wait   Calendar gap Moved  Result
+===== ======= ========= ============ ============ ====== ======
+1     3,230   3,588     232          921          949    Pass
+2     3,241   3,599     226          917          911    Pass
+3     3,237   3,659     243          966          955    Pass
+===== ======= ========= ============ ============ ====== ======
 
 To confirm that the checks can fail, four one-line faults were put into copies
 of the RTL and run on seed 1. Each one stopped the test, as listed below.
@@ -494,6 +513,11 @@ Worst slack                      +497.2 ps, 26 cells, ``evt`` port through
 Failing endpoints                0
 ================================ ==========================================
 
+The head order of build B was added after this run and has not been
+synthesized since. It adds about 1,300 flops and a 2-bit read of 256 entries
+to build B only, and its head read runs from the read pointer through the
+entry read and the flag read to the offered pair register.
+
 The unit stays above the unit cell budget of the Implementation Notes (section
 4). The banks take 156,000 cells and the six read-ahead reads 83,000, because
 each channel has six write sources of 56 bits and each update slot reads 56
@@ -511,7 +535,9 @@ The testbench checks the credit bound only under the conditions above, and it
 does not identify which slot source carried an update, so the slot priorities
 are checked through their bounds rather than directly. The build B instance
 checks that its rules are safe and bounded, not that they leave the slots to
-the changed queue, which only ``top_b.throughput`` shows. The credit pipeline
+the changed queue, which only ``top_b.throughput`` shows. Nor does it check
+which entries the head order moves, only that some are moved and that every
+change still leaves within its bound. The credit pipeline
 model of the credit model chapter follows the registered event stage, the
 early bitmaps and the append stage, at a size where no channel holds more than
 one credit, and without the repeat and calendar tables.
