@@ -281,8 +281,8 @@ selects among them.
 
 In build B the queue also keeps, for every channel, the rise of L since its
 last take from the queue (gain), saturating at 15, and a moved bit. The rule
-of each update slot reports the rise of L, and a take clears both values of
-its channels. In a cycle without a take from the queue, the head entry is
+of each update slot reports the rise of L, and a take from the queue clears
+both values of its channels. In a cycle without a take from the queue, the head entry is
 moved to the tail when the queue holds more than 8 entries, its gain is below
 8 and its moved bit is clear. The head pointer then advances by one, the
 channel is written back through the append stage as a seventh source in the
