@@ -270,6 +270,60 @@ of it, so a bulk channel that has freed cells is not held behind idle
 channels. The scheduler counts the pack queue pops in the cycle they arrive
 (mc_sched chapter), which lets the link carry more than 1.5 records a cycle.
 
+The same target applies while two consumers are stalled
+(``top_b.throughput_stalled``), and there build B falls short. A bulk channel
+never runs out of credit when its window covers the cells it sends during one
+credit loop plus those it frees while it waits for its next update. The
+credit loop is the wire and PHY round trip of 192 cycles plus the 70 cycles
+from the take to ``mc_txcred``, 262 cycles in all, and with the calendar in
+one slot of 16 each of the 32 bulk channels is updated once every 364 cycles
+(mc_credgen chapter, section 4.1). At the payload rate of 1.50 records per
+cycle the 32 bulk channels therefore need a window of
+
+  1.50 x (262 + 364) = 939 cells, or 29 cells per channel.
+
+The window they get is set by the share rule (Credit Rules chapter, section
+3.2). The pool outside the reservations holds 1,024 cells. Each of the two
+stalled channels borrows while B is below pool_free and stops at about 341
+borrowed cells, so each holds about 345 cells and 342 cells of the pool stay
+free. The 32 bulk channels then borrow while B is below pool_free and stop at
+10 or 11 cells each, which gives them
+
+  32 x 4 + 332 = 460 cells, or about 14 cells per channel.
+
+The share rule cannot close this gap, because the cells that the stalled
+channels do not hold in the receive buffer stay in ``mc_txbuf``. The test
+queues 256 packets of 2 cells on each stalled channel, 1,024 cells in all,
+and the shared space of ``mc_txbuf`` holds 512 cells. The receive buffer must
+therefore hold at least 512 of them, or the staging buffer fills with stalled
+packets and the bulk channels cannot be staged. The bulk channels can thus get
+at most about 1,024 - 512 + 128 = 640 cells, which is still below 939, and
+that only with no shared staging space left for them. A hold rule that
+stopped each stalled channel at about 146 borrowed cells while other channels
+borrow was tried first. With it the stalled channels held 148 and 156 cells,
+the staging buffer filled, and the bulk channels carried nothing (0.0% in
+``top_b.throughput_stalled`` and in ``top.throughput_stalled``), so it was
+removed.
+
+The other term is the interval. The head order of the build B changed queue
+(Credit Rules chapter, section 5.1) offers first the channels with the
+largest returns when more than 8 are pending, so that each update carries as
+many cells as it can. It cannot shorten the interval below 341 cycles, the
+time the sideband needs to send 32 updates, so the window needed stays above
+1.50 x (262 + 341) = 905 cells. Meeting the target with two stalled
+consumers in build B needs more updates per frame or larger buffers.
+
+The results of the three designs are listed below, measured with ``make
+top_b`` on seed 1.
+
+================================= ======================= ==================
+Design                            throughput_stalled      throughput
+================================= ======================= ==================
+Share rule, arrival order         58.7%                   94.1%
+Hold rule and head order          0.0%                    94.1%
+Share rule and head order         not run                 not run
+================================= ======================= ==================
+
 7. Verification
 ===============
 
