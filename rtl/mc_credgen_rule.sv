@@ -44,7 +44,8 @@ module mc_credgen_rule
     output logic             add,
     output logic             down,
     output logic             stop,
-    output logic             changed
+    output logic             changed,
+    output logic [      5:0] step
 );
 
   localparam int unsigned WideW = CW + 1;
@@ -122,6 +123,7 @@ module mc_credgen_rule
   delta_t                move_add_of[Outcomes];
   logic   [Outcomes-1:0] add_of;
   logic   [Outcomes-1:0] changed_of;
+  delta_t                raise_of   [Outcomes];
 
   always_comb begin
     count      = rel ? rel_count : '0;
@@ -143,7 +145,8 @@ module mc_credgen_rule
       move_of[i]     = net - delta_t'(fall_of[i]);
       add_of[i]      = adj_up && (window < CW'(WindowMax - ((i < 3) ? i : 0)));
       move_add_of[i] = move_of[i] + delta_t'(add_of[i]);
-      changed_of[i]  = freed + delta_t'(count) + move_of[i] != '0;
+      raise_of[i]    = freed + delta_t'(count) + move_of[i];
+      changed_of[i]  = raise_of[i] != '0;
     end
   end
 
@@ -154,6 +157,7 @@ module mc_credgen_rule
   logic   [Outcomes-1:0] pick;
   delta_t                move;
   delta_t                move_add;
+  delta_t                raise;
 
   always_comb begin
     pick[0]  = !grow0 && !grow1 && !shrink0 && !shrink1;
@@ -167,8 +171,10 @@ module mc_credgen_rule
     changed  = 1'b0;
     move     = '0;
     move_add = '0;
+    raise    = '0;
     for (int i = 0; i < int'(Outcomes); i++) begin
       fall |= pick[i] ? fall_of[i] : '0;
+      raise |= pick[i] ? raise_of[i] : '0;
       add |= pick[i] && add_of[i];
       changed |= pick[i] && changed_of[i];
       move |= pick[i] ? move_of[i] : '0;
@@ -176,6 +182,7 @@ module mc_credgen_rule
     end
 
     stop = adj && !add && !down;
+    step = 6'(raise);
   end
 
   // ===========================================================================

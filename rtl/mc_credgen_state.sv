@@ -28,7 +28,8 @@ module mc_credgen_state
     output logic                         init_apply,
     output logic     [Slots-1:0]         upd_valid,
     output mc_chan_t                     upd_chan   [Slots],
-    output logic     [Slots-1:0]         upd_changed
+    output logic     [Slots-1:0]         upd_changed,
+    output logic     [      5:0]         upd_step   [Slots]
 );
 
   localparam int unsigned BufCells = CFG.rx_cells;
@@ -323,7 +324,8 @@ module mc_credgen_state
         .add        (rule_add[s]),
         .down       (rule_down[s]),
         .stop       (rule_stop[s]),
-        .changed    (upd_changed[s])
+        .changed    (upd_changed[s]),
+        .step       (upd_step[s])
     );
 
     // Initialization keeps T and the occupied cells, so L and U restart at D

@@ -23,7 +23,7 @@ module tb_credgen;
   localparam mc_cfg_t CFG_FRAME = CFG_B;
   localparam int FramePattern = 64;
   localparam int FrameTakes = 3;
-  localparam int QueueBoundB = N + 2;
+  localparam int QueueBoundB = 2 * N + 2;
 
   // ===========================================================================
   // Device under test
@@ -61,6 +61,11 @@ module tb_credgen;
   mc_cred_upd_t [  1:0]       hdr_cred_b;
   logic                       hdr_cred_take_b;
   logic         [ 15:0]       tbl_rdata_b;
+
+  // Head entries of build B moved to the tail
+  int unsigned moves_b = 0;
+
+  always @(posedge clk) if (u_dut_b.u_queue.rotate) moves_b++;
 
   // Same events as u_dut, so its state, unused credit and limits must match the
   // model. Only its slot choice differs.
@@ -1386,6 +1391,8 @@ module tb_credgen;
         worst_credit, worst_repeat, worst_gap);
     $display("build B: takes %0d sweeps %0d credits %0d worst wait %0d takes, worst gap %0d takes",
              takes_b, sweeps_b, waits_b, worst_wait_b, worst_gap_b);
+    $display("build B: %0d head entries moved to the tail", moves_b);
+    if (moves_b == 0) $fatal(1, "build B never moved a head entry with a small return");
     $display("TEST PASSED");
     $finish;
   end
