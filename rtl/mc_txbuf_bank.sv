@@ -77,7 +77,8 @@ module mc_txbuf_bank
   mc_rf_1r1w #(
       .DEPTH     (DEPTH),
       .WIDTH     ($bits(cell_flags_t)),
-      .HOLD_WRITE(1'b1)
+      .HOLD_WRITE(1'b1),
+      .MACRO     (1'b1)
   ) u_hdr (
       .clk  (clk),
       .rst_n(rst_n),

@@ -139,7 +139,8 @@ module mc_txbuf_link #(
     mc_rf_1r1w #(
         .DEPTH     (Depth),
         .WIDTH     (1),
-        .HOLD_WRITE(1'b1)
+        .HOLD_WRITE(1'b1),
+        .MACRO     (1'b1)
     ) u_cls (
         .clk  (clk),
         .rst_n(rst_n),
@@ -154,7 +155,8 @@ module mc_txbuf_link #(
     mc_rf_1r1w #(
         .DEPTH     (Depth),
         .WIDTH     (NearW),
-        .HOLD_WRITE(1'b1)
+        .HOLD_WRITE(1'b1),
+        .MACRO     (1'b1)
     ) u_near (
         .clk  (clk),
         .rst_n(rst_n),
@@ -169,7 +171,8 @@ module mc_txbuf_link #(
     mc_rf_1r1w #(
         .DEPTH     (Depth),
         .WIDTH     (AddrW),
-        .HOLD_WRITE(1'b1)
+        .HOLD_WRITE(1'b1),
+        .MACRO     (1'b1)
     ) u_far (
         .clk  (clk),
         .rst_n(rst_n),
