@@ -10,17 +10,20 @@ module tb_mem;
 
   // Register files: receive links (128 x 64 tiles in depth), staging headers
   // (flip-flops with the held write), tilings in width and in an uneven depth,
-  // a macro asked for the held write, and plain flip-flops
-  localparam int unsigned RfShapes = 7;
-  localparam int unsigned RfDepth[RfShapes] = '{2048, 128, 64, 48, 200, 200, 64};
-  localparam int unsigned RfWidth[RfShapes] = '{32, 20, 100, 90, 70, 70, 16};
-  localparam bit RfHold[RfShapes] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+  // a macro asked for the held write, plain flip-flops, and small files forced
+  // into macros (staging near links and class, and a 32 x 46 tile)
+  localparam int unsigned RfShapes = 10;
+  localparam int unsigned RfDepth[RfShapes] = '{2048, 128, 64, 48, 200, 200, 64, 128, 128, 24};
+  localparam int unsigned RfWidth[RfShapes] = '{32, 20, 100, 90, 70, 70, 16, 11, 1, 8};
+  localparam bit RfHold[RfShapes] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0};
+  localparam bit RfMacro[RfShapes] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
 
   // RAMs: receive banks, staging banks, replay of both builds, an uneven
-  // tiling and a small array in flip-flops
-  localparam int unsigned RamShapes = 6;
-  localparam int unsigned RamDepth[RamShapes] = '{256, 128, 256, 512, 100, 16};
-  localparam int unsigned RamWidth[RamShapes] = '{256, 256, 416, 416, 300, 32};
+  // tiling, a small array in flip-flops and a small array forced into a macro
+  localparam int unsigned RamShapes = 7;
+  localparam int unsigned RamDepth[RamShapes] = '{256, 128, 256, 512, 100, 16, 16};
+  localparam int unsigned RamWidth[RamShapes] = '{256, 256, 416, 416, 300, 32, 32};
+  localparam bit RamMacro[RamShapes] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned WatchdogCycles = 4 * Cycles;
@@ -58,6 +61,7 @@ module tb_mem;
         .DEPTH     (RfDepth[i]),
         .WIDTH     (RfWidth[i]),
         .HOLD_WRITE(RfHold[i]),
+        .MACRO     (RfMacro[i]),
         .CYCLES    (Cycles)
     ) u_check (
         .clk       (clk),
@@ -75,6 +79,7 @@ module tb_mem;
     tb_mem_ram #(
         .DEPTH (RamDepth[i]),
         .WIDTH (RamWidth[i]),
+        .MACRO (RamMacro[i]),
         .CYCLES(Cycles)
     ) u_check (
         .clk    (clk),
@@ -108,8 +113,10 @@ module tb_mem;
     @(posedge clk);
 
     for (int i = 0; i < int'(RfShapes); i++) begin
-      $display("rf %0dx%0d hold %0d: %0d reads, %0d same-cycle writes, %0d reads after a write",
-               RfDepth[i], RfWidth[i], RfHold[i], rf_checks[i], rf_collisions[i], rf_follows[i]);
+      $display(
+          "rf %0dx%0d hold %0d macro %0d: %0d reads, %0d same-cycle writes, %0d reads after a write",
+          RfDepth[i], RfWidth[i], RfHold[i], RfMacro[i], rf_checks[i], rf_collisions[i],
+          rf_follows[i]);
       errors += rf_errors[i];
       if (rf_checks[i] < int'(Cycles) / 4 || rf_collisions[i] == 0 || rf_follows[i] == 0) begin
         $display("ERROR rf %0dx%0d: traffic missed a case", RfDepth[i], RfWidth[i]);
@@ -134,6 +141,10 @@ module tb_mem;
     if ($bits(g_rf[5].u_check.dut.g_macro.wide_wdata) < RfWidth[5]) errors++;
     if ($bits(g_rf[6].u_check.dut.g_flops.mem[0]) != RfWidth[6]) errors++;
     if ($bits(g_ram[0].u_check.dut.g_macro.row_q) == 0) errors++;
+    if ($bits(g_rf[7].u_check.dut.g_macro.wide_wdata) != 64) errors++;
+    if ($bits(g_rf[8].u_check.dut.g_macro.wide_wdata) != 64) errors++;
+    if ($bits(g_rf[9].u_check.dut.g_macro.wide_wdata) != 46) errors++;
+    if ($bits(g_ram[6].u_check.dut.g_macro.row_q) == 0) errors++;
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);

@@ -5,6 +5,7 @@
 module tb_mem_ram #(
     parameter int unsigned DEPTH  = 256,
     parameter int unsigned WIDTH  = 256,
+    parameter bit          MACRO  = 1'b0,
     parameter int unsigned CYCLES = 20000
 ) (
     input  logic clk,
@@ -25,7 +26,8 @@ module tb_mem_ram #(
 
   mc_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO(MACRO)
   ) dut (
       .clk  (clk),
       .ce   (ce),

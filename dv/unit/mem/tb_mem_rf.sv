@@ -6,6 +6,7 @@ module tb_mem_rf #(
     parameter int unsigned DEPTH      = 64,
     parameter int unsigned WIDTH      = 64,
     parameter bit          HOLD_WRITE = 1'b0,
+    parameter bit          MACRO      = 1'b0,
     parameter int unsigned CYCLES     = 20000
 ) (
     input  logic clk,
@@ -30,7 +31,8 @@ module tb_mem_rf #(
   mc_rf_1r1w #(
       .DEPTH     (DEPTH),
       .WIDTH     (WIDTH),
-      .HOLD_WRITE(HOLD_WRITE)
+      .HOLD_WRITE(HOLD_WRITE),
+      .MACRO     (MACRO)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -58,10 +60,11 @@ module tb_mem_rf #(
   int               count;
   logic [AddrW-1:0] base;
 
+  // Filled in whole 32-bit draws, then cut to the width
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
+    logic [WIDTH+31:0] word;
     for (int k = 0; k < int'(WIDTH); k += 32) word[k+:32] = $urandom;
-    return word;
+    return word[WIDTH-1:0];
   endfunction
 
   // Most addresses fall near a moving base so that reads meet writes
