@@ -261,10 +261,23 @@ module mc_rxbuf_out
   end
 
   // Head descriptors: the writer fills an empty channel, the reader advances
+  logic [2:0][N-1:0] head_we;
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(3)
+  ) u_head_dec (
+      .valid({head_direct[1], head_direct[0], head_upd}),
+      .index({beat_chan[1], beat_chan[0], prev_chan_q}),
+      .hit  (head_we)
+  );
+
   always_ff @(posedge clk) begin
-    if (head_upd) head_q[prev_chan_q] <= next_beat;
-    for (int i = 0; i < 2; i++) begin
-      if (head_direct[i]) head_q[beat_chan[i]] <= written[i];
+    for (int c = 0; c < int'(N); c++) begin
+      if (head_we[0][c]) head_q[c] <= next_beat;
+      if (head_we[1][c]) head_q[c] <= written[0];
+      if (head_we[2][c]) head_q[c] <= written[1];
     end
   end
 
