@@ -36,8 +36,10 @@ module mc_ram_sp #(
     // ASAP7 fakeram tiling: 256 x 256 or 64 x 256 macros
     // =========================================================================
 
+    // A fakeram7_256x256 is smaller than two fakeram7_64x256 and needs no row
+    // select, so any depth from 65 to 255 takes one partly used 256-entry macro
     localparam int unsigned MacroW = 256;
-    localparam int unsigned MacroD = (DEPTH % 256 == 0) ? 256 : 64;
+    localparam int unsigned MacroD = (DEPTH % 256 == 0 || (DEPTH > 64 && DEPTH < 256)) ? 256 : 64;
     localparam int unsigned MacroA = $clog2(MacroD);
     localparam int unsigned Rows = (DEPTH + MacroD - 1) / MacroD;
     localparam int unsigned Cols = (WIDTH + MacroW - 1) / MacroW;

@@ -264,7 +264,8 @@ module mc_txbuf_ingress
   mc_rf_1r1w #(
       .DEPTH     (N),
       .WIDTH     ($bits(chan_word_t)),
-      .HOLD_WRITE(1'b1)
+      .HOLD_WRITE(1'b1),
+      .MACRO     (1'b1)
   ) u_chan_word (
       .clk  (clk),
       .rst_n(rst_n),

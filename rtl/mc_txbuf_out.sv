@@ -64,8 +64,13 @@ module mc_txbuf_out
   cell_hdr_t                  rd_hdr1;
   cell_flags_t                rd_flags0;
   cell_flags_t                rd_flags1;
-  logic        [   CellW-1:0] rd_data0;
-  logic        [   CellW-1:0] rd_data1;
+  logic        [CellLenW-1:0] rd_len0;
+  logic        [CellLenW-1:0] rd_len1;
+  logic        [   Banks-1:0] data0_sel;
+  logic        [   Banks-1:0] data1_sel;
+  logic                       data_bypass;
+  logic                       data1_hold;
+  logic                       rd_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,18 +94,37 @@ module mc_txbuf_out
     end
   end
 
+  // Data selects of the output register, one per bank and one for the bypass
+  assign rd_take = grant_valid && !link.init;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data0_sel   <= '0;
+      data1_sel   <= '0;
+      data_bypass <= 1'b1;
+      data1_hold  <= 1'b0;
+    end else begin
+      for (int b = 0; b < int'(Banks); b++) begin
+        data0_sel[b] <= rd_take && !grant.rel && read_bank0 == bank_t'(b);
+        data1_sel[b] <= rd_take && !grant.rel && read_bank1 == bank_t'(b);
+      end
+      data_bypass <= !rd_take;
+      data1_hold  <= rd_take && grant.rel;
+    end
+  end
+
   assign rd_flags0 = flags_rdata[rd_bank0];
   assign rd_flags1 = flags_rdata[rd_bank1];
-  assign rd_data0 = ram_rdata[rd_bank0];
-  assign rd_data1 = ram_rdata[rd_bank1];
+  assign rd_len0 = ram_rdata[rd_bank0][LenByteLo+:CellLenW];
+  assign rd_len1 = ram_rdata[rd_bank1][LenByteLo+:CellLenW];
   assign rd_hdr0 = '{
-          len_m1: rd_flags0.full ? '1 : rd_data0[LenByteLo+:CellLenW],
+          len_m1: rd_flags0.full ? '1 : rd_len0,
           cls: rd_flags0.cls,
           eop: rd_flags0.eop,
           sop: rd_flags0.sop
       };
   assign rd_hdr1 = '{
-          len_m1: rd_flags1.full ? '1 : rd_data1[LenByteLo+:CellLenW],
+          len_m1: rd_flags1.full ? '1 : rd_len1,
           cls: rd_flags1.cls,
           eop: rd_flags1.eop,
           sop: rd_flags1.sop
@@ -125,10 +149,26 @@ module mc_txbuf_out
     end
   end
 
+  // The data is an AND-OR over the registered selects, so no bank number is
+  // decoded behind the RAM read. A release selects nothing for the first
+  // record and holds the second.
+  logic [CellW-1:0] data0_next;
+  logic [CellW-1:0] data1_next;
+
+  always_comb begin
+    data0_next = first_data & {CellW{data_bypass}};
+    data1_next = (data_hi & {CellW{data_bypass}}) | (out_rec[1].data & {CellW{data1_hold}});
+    for (int b = 0; b < int'(Banks); b++) begin
+      data0_next = data0_next | (ram_rdata[b] & {CellW{data0_sel[b]}});
+      data1_next = data1_next | (ram_rdata[b] & {CellW{data1_sel[b]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
+    out_rec[0].data <= data0_next;
+    out_rec[1].data <= data1_next;
     if (rd_valid && rd_release) begin
-      out_rec[0].hdr  <= '{chan: rd_chan, len_m1: rd_rel_m1, cls: 1'b0, eop: 1'b0, sop: 1'b1};
-      out_rec[0].data <= '0;
+      out_rec[0].hdr <= '{chan: rd_chan, len_m1: rd_rel_m1, cls: 1'b0, eop: 1'b0, sop: 1'b1};
     end else if (rd_valid) begin
       out_rec[0].hdr <= '{
           chan: rd_chan,
@@ -137,7 +177,6 @@ module mc_txbuf_out
           eop: rd_hdr0.eop,
           sop: rd_hdr0.sop
       };
-      out_rec[0].data <= rd_data0;
       out_rec[1].hdr <= '{
           chan: rd_chan,
           len_m1: rd_hdr1.len_m1,
@@ -145,7 +184,6 @@ module mc_txbuf_out
           eop: rd_hdr1.eop,
           sop: rd_hdr1.sop
       };
-      out_rec[1].data <= rd_data1;
     end else begin
       out_rec[0].hdr <= '{
           chan: ac,
@@ -154,7 +192,6 @@ module mc_txbuf_out
           eop: first_hdr.eop,
           sop: first_hdr.sop
       };
-      out_rec[0].data <= first_data;
       out_rec[1].hdr <= '{
           chan: ac,
           len_m1: hdr_hi.len_m1,
@@ -162,7 +199,6 @@ module mc_txbuf_out
           eop: hdr_hi.eop,
           sop: hdr_hi.sop
       };
-      out_rec[1].data <= data_hi;
     end
   end
 
@@ -179,5 +215,11 @@ module mc_txbuf_out
 
   a_out_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && bypass_take));
+
+  a_data_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data0_sel == ((rd_valid && !rd_release) ? Banks'(1) << rd_bank0 : '0) &&
+        data1_sel == ((rd_valid && !rd_release) ? Banks'(1) << rd_bank1 : '0) &&
+        data_bypass == !rd_valid && data1_hold == (rd_valid && rd_release));
 
 endmodule
