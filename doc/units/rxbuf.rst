@@ -286,6 +286,8 @@ Link selector      2,048 x 1          flip-flops
 Free bitmap        2,048 x 1          flip-flops
 Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
                                                    first cell, tail cell
+Head descriptors   256 x 32           flip-flops   descriptor of each channel's head
+                                                   beat
 Record FIFO        8 x 274            flip-flops
 ================== ================== ============ ====================================
 
@@ -333,7 +335,10 @@ The lowest free address of a bank is found by a binary tree of 2:1 choices
 over its 256 bitmap bits, and the lowest channel with an abort pending by the
 same tree over 256 bits. Allocations, frees and the per-channel bits are
 applied as decoded masks, the second slot after the first, and each
-per-channel pointer register has its own decoded enable. Each mask is the
+per-channel pointer register has its own decoded enable. The head descriptor
+of a channel has one decoded enable for each of its three writers (the
+reader's advance and the two beats closed directly into an empty channel),
+and at most one of them is set in a cycle. Each mask is the
 AND of two predecoded halves of the number, because a shift of a constant one
 would be mapped as a barrel shifter.
 
@@ -610,6 +615,15 @@ The head descriptors in ``mc_rxbuf_out`` are 8,192 of its 10,317 flops. They
 have three writers per cycle, and their writes are indexed by channel number
 instead of the decoded enables from ``mc_onehot`` that the other per-channel
 registers use.
+
+The head descriptors are now written through one ``mc_onehot`` decoder of
+three sources, the reader's channel and the two beat channels, which gives
+each channel register one enable per writer (section 6.3). The read by the
+grant channel is unchanged. A register file would need three write ports, or
+three files and a selector as for the links, and a read address one cycle
+ahead of the grant, which is the late pick of the arbiter, so the descriptors
+stay in flip-flops. The unit test on seeds 1 to 3 (``make unit U=rxbuf``)
+printed the same cycle and case counts as before the change.
 
 The run took 109 minutes on a shared machine with a peak of 2.1 GB.
 

@@ -46,11 +46,14 @@ appends when its channel's last two cells share a bank (see 1.2).
 
 The links are held per data bank in three register files of 128 entries
 (``mc_txbuf_link``), so that no file takes more than one write in a cycle.
-Each file is an ``mc_rf_1r1w`` with ``HOLD_WRITE`` set, which holds its write
-in a register for one cycle and applies it in the next, so that the late write
-enable from the allocator ends at one flop. A read of the held entry takes the
-held word, so a read sees every write of earlier cycles, as a plain file
-would. The files are listed below.
+Each file is an ``mc_rf_1r1w`` with ``HOLD_WRITE`` and ``MACRO`` set. With
+``MC_FAKERAM`` defined, as in synthesis, every file is one
+``fakeregfile_128x64`` macro, of which it uses 1 to 11 bits. The wrapper holds
+each write in a register for one cycle and applies it in the next, so the
+late write enable from the allocator ends at one flop and the macro never
+sees a read and a write of one entry at the same edge. A read of the held
+entry takes the held word, so a read sees every write of earlier cycles, as a
+plain file would. The files are listed below.
 
 ========= ======= ============================================================
 File      Bits    Written
@@ -117,8 +120,9 @@ only after banks ran short.
 ---------------
 
 Each cell's header is held beside its bank in a 128 x 4 register file
-(``mc_rf_1r1w`` with ``HOLD_WRITE`` set): a flag for a full cell, class, eop
-and sop. A cell shorter than 32 bytes keeps ``len_m1`` in its last data byte,
+(``mc_rf_1r1w`` with ``HOLD_WRITE`` and ``MACRO`` set, one
+``fakeregfile_128x64`` macro in synthesis): a flag for a full cell, class,
+eop and sop. A cell shorter than 32 bytes keeps ``len_m1`` in its last data byte,
 which is beyond the record, and the header is rebuilt from both when the cell
 is read.
 
@@ -376,6 +380,8 @@ a_skid_order               The skid register is used only behind a full holding 
 a_half_held                The split-beat flag is set only with a beat in the holding register
 a_tvalid_held              ``s_tvalid`` stays high until the beat is accepted
 a_out_one_source           A RAM read and a bypass never load ``rec_out`` together
+a_data_select              The registered data selects of ``rec_out`` match the
+                           registered grant
 a_shared_bound             Shared use never exceeds the shared space
 a_reserve_ready            An empty channel with no held beat is ready
 a_room                     The stored quota flags of every channel match its count and quota
@@ -469,6 +475,12 @@ Cells that share a bank           One-cell grants of one channel read a bank in 
                                   counted (required in cfg_formal, where there are two banks)
 ================================= ============================================================
 
+The test is built with ``MC_FAKERAM`` defined, so the bank RAMs and register
+files run on the simulation models of the ASAP7 macros in ``dv/macros``, as
+in synthesis. These models return a scrambled word for a register file read
+of an entry written at the same edge, and after a RAM write. The top-level
+tests run the behavioural models of the same wrappers.
+
 The results below are from the Verilator 5.052 build with the flags of
 ``make unit U=txbuf`` (assertions on, random initial state). The counts are
 for the whole run of cfg_formal, random traffic and scenarios together.
@@ -486,7 +498,8 @@ Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
 
 The counts are the same for the revision with the exact charge of the beat
 at the port (section 5), the shared decoder and the held register file
-writes. The model's ready check follows the exact rule, and the previous
+writes, and for the link and header files in macros (section 9.7), which
+was the first revision run on the macro models. The model's ready check follows the exact rule, and the previous
 ``mc_txbuf_quota``, which charged the beat at the port with all its cells,
 fails it on seed 1 at cycle 90 of ``cfg_small`` (a ready bit low with 13
 shared cells in use).
@@ -874,3 +887,73 @@ cells. The link and header files of the banks (26,624 flip-flops with their
 read multiplexers) are the largest remaining group, and moving them into
 fakeregfile macros requires ``mc_rf_1r1w`` to accept a macro below its
 4,096-bit limit.
+
+9.7 Register file macros
+------------------------
+
+Every register file of the unit is now placed in a fakeregfile macro whatever
+its size, through the ``MACRO`` parameter of ``mc_rf_1r1w``. Each cls, near,
+far and header file takes one ``fakeregfile_128x64``, 32 macros in all, and
+the channel word file of section 1.3 takes two ``fakeregfile_128x64`` at the
+full size and one ``fakeregfile_32x46`` at ``CFG_REDUCED``. These files
+already held their writes for one cycle, so no cycle at the ports moves.
+
+Two changes around the RAMs go with them. A bank of 128 cells takes one
+``fakeram7_256x256``, of which it uses half, instead of two
+``fakeram7_64x256``, because the larger macro has less area (2,751.9 against
+3,034.8 um^2 in the liberty views) and needs no row select on its 256 read
+bits. ``mc_rf_1r1w`` and ``mc_ram_sp`` are listed in the table below as they
+now map. The record data of ``rec_out`` is an AND-OR of the eight bank outputs
+and the bypass data. One select per bank and record, and one for the bypass,
+is registered with the grant, so no bank number is decoded after the RAM read.
+A release selects no bank for the first record and holds the second.
+
+==================== ================ =========================================
+Wrapper              Shape            Macros
+==================== ================ =========================================
+``mc_ram_sp``        Depth 65 to 255  One ``fakeram7_256x256`` per 256 bits of
+                                      width
+``mc_ram_sp``        Other depths     ``fakeram7_256x256`` for a multiple of
+                                      256, else ``fakeram7_64x256``, in rows
+``mc_rf_1r1w``       ``MACRO`` set or ``fakeregfile_128x64``, ``_64x64`` or
+                     over 4,096 bits  ``_32x46`` by depth, in rows and columns
+==================== ================ =========================================
+
+The reduced wrapper was synthesized with ``make synth
+SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf SYN_CORES=2`` after the first change
+alone and after all three. At ``CFG_REDUCED`` the unit keeps all 1,024 cells
+and 8 banks at 16 channels. The results are listed below.
+
+=============================== ======= ====== ====== ======== ===========
+Revision                        Cells   Flops  Macros Slack ps Internal ps
+=============================== ======= ====== ====== ======== ===========
+Link and header files in macros 54,597  5,154  48     +300.5   +988.4
+All three changes               41,772  4,800  41     +218.4   +901.8
+=============================== ======= ====== ====== ======== ===========
+
+The second run took 10 minutes at a peak of 0.55 GB. Its worst path, 35
+cells, runs from the ``grant_onehot`` input into the carried state of the
+holding register, and its worst register-to-register path, 37 cells, from the
+read data of the channel word macro into the free count of a bank. The unit
+is still 1,772 cells above the 40,000 cells that a layout run can take.
+
+The same wrapper synthesized with ``SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0`` added gives 44,113 cells, shared among the
+modules as listed below. In that run the path from ``grant_onehot`` to the
+holding register fails by 80.7 ps, which is the unit budget of that input
+port, as in section 9.4.
+
+======================================= ======== =========================================
+Group                                   Cells    Content
+======================================= ======== =========================================
+``mc_txbuf_ingress``                    8,070    Skid and holding registers of 588 bits
+                                                 with their enables and selects
+``mc_txbuf_free`` (eight)               7,416    Free bits, lowest-cell tree and decoders
+``mc_txbuf_list``                       6,343    Lists of 16 channels, fill and shared use
+``mc_txbuf_quota``                      5,476    Quota table, flags and placement check
+``mc_txbuf_bank`` (eight)               4,928    Write data select of 256 bits per bank
+``mc_txbuf_out``                        4,350    Output register and record data select
+``mc_txbuf_alloc``                      2,787    Bank and cell choice
+Register file pipelines (33)            3,330    Held writes, forwards and read data
+``mc_txbuf_link`` and the rest          1,413
+======================================= ======== =========================================
