@@ -623,7 +623,10 @@ grant channel is unchanged. A register file would need three write ports, or
 three files and a selector as for the links, and a read address one cycle
 ahead of the grant, which is the late pick of the arbiter, so the descriptors
 stay in flip-flops. The unit test on seeds 1 to 3 (``make unit U=rxbuf``)
-printed the same cycle and case counts as before the change.
+printed the same cycle and case counts as before the change, and the build A
+tests ``latency_idle``, ``throughput``, ``reset_mid_a`` (seeds 1 and 2) and
+``random_traffic`` (seeds 1 to 3) passed with 12 cycles from the first lane
+word to TLAST and 94.1% of payload.
 
 The run took 109 minutes on a shared machine with a peak of 2.1 GB.
 

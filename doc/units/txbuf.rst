@@ -962,3 +962,17 @@ At the full size, the count of section 9.5 (Yosys after ``proc`` with
 ``MC_FAKERAM`` set and the macros as black boxes) gives 20,258 flip-flops and
 42 macros, 8 ``fakeram7_256x256`` and 34 ``fakeregfile_128x64``, against
 47,040 flip-flops and 18 macros before.
+
+``make unit U=txbuf`` passes seeds 1 to 5 with the counts of section 8, and
+``make unit U=mem`` passes seeds 1 and 2 with shapes forced into macros. The
+build A top of this revision (``make top``) gives the results below.
+
+====================== ======== ===================================== ========
+Test                   Seeds    Figure                                Result
+====================== ======== ===================================== ========
+``latency_idle``       1        TVALID to last lane word, lane word   8, 12
+                                to TLAST (cycles)
+``throughput``         1        Payload each way                      94.1 %
+``reset_mid_a``        1, 2     Scoreboard                            Pass
+``random_traffic``     1, 2, 3  Scoreboard                            Pass
+====================== ======== ===================================== ========
