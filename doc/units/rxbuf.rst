@@ -626,7 +626,8 @@ stay in flip-flops. The unit test on seeds 1 to 3 (``make unit U=rxbuf``)
 printed the same cycle and case counts as before the change, and the build A
 tests ``latency_idle``, ``throughput``, ``reset_mid_a`` (seeds 1 and 2) and
 ``random_traffic`` (seeds 1 to 3) passed with 12 cycles from the first lane
-word to TLAST and 94.1% of payload.
+word to TLAST and 94.1% of payload. The unit has not been synthesized with
+this change, so the figures above are for the indexed writes.
 
 The run took 109 minutes on a shared machine with a peak of 2.1 GB.
 

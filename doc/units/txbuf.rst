@@ -958,7 +958,10 @@ Register file pipelines (33)            3,330    Held writes, forwards and read 
 ``mc_txbuf_link`` and the rest          1,413
 ======================================= ======== =========================================
 
-At the full size, the count of section 9.5 (Yosys after ``proc`` with
+The full-size unit (``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf
+SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 SYN_CORES=1``) has not been
+synthesized with this revision, so its cell count and timing are still those
+of section 9.6. At the full size, the count of section 9.5 (Yosys after ``proc`` with
 ``MC_FAKERAM`` set and the macros as black boxes) gives 20,258 flip-flops and
 42 macros, 8 ``fakeram7_256x256`` and 34 ``fakeregfile_128x64``, against
 47,040 flip-flops and 18 macros before.
