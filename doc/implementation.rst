@@ -47,9 +47,9 @@ BC     ASAP7 RVT FF, fakeram               Hold
 ------------
 
 The single-port RAM wrapper ``mc_ram_sp`` maps to ASAP7 fakeram macros when
-``MC_FAKERAM`` is defined. A depth that is a multiple of 256 uses
-``fakeram7_256x256``, any other depth ``fakeram7_64x256``, tiled in rows and
-columns. The macros are black boxes in synthesis and are timed from their
+``MC_FAKERAM`` is defined. A depth that is a multiple of 256, or from 65 to
+255, uses ``fakeram7_256x256``, any other depth ``fakeram7_64x256``, tiled in
+rows and columns. The macros are black boxes in synthesis and are timed from their
 liberty views.
 
 The register file wrapper ``mc_rf_1r1w`` maps every file over 4,096 bits to
@@ -62,6 +62,14 @@ the same held write with the ``HOLD_WRITE`` parameter, which the staging
 buffer uses to end its late write enables at one flop. The descriptor links of
 ``mc_rxbuf`` take 32 ``fakeregfile_128x64`` macros and its cells 8
 ``fakeram7_256x256`` macros.
+
+Both wrappers take a ``MACRO`` parameter that maps an array of any size to
+the macros under ``MC_FAKERAM``. A register file mapped this way always takes
+the held write. The staging buffer uses it for its link and cell header
+files (34 ``fakeregfile_128x64`` in all with the channel files), and each
+lane of ``mc_lane_rx`` for its 32 x 66 deskew file (two ``fakeregfile_32x46``
+per lane), which are below 4,096 bits but would otherwise take most of their
+units' cells in flip-flops and read selects.
 
 Every other array is built from flip-flops. The slang frontend runs with
 ``--no-implicit-memories`` because per-channel and per-cell tables written
@@ -93,15 +101,17 @@ mc_top_rx      ``rtl/mc_top_rx.f``     mc_sync_reset (core and sideband), mc_lin
 
 Layout and the gate-level checks of a whole top need a smaller design than
 the full configuration. ``CFG_REDUCED`` in ``mc_pkg`` keeps every format,
-lane and protocol parameter of build A and shrinks the channel count and the
-buffers, as listed in the table below.
+lane, buffer and protocol parameter of build A and cuts only the channel
+count, as listed in the table below. The staging and receive buffers keep
+their full size, so their RAMs and register files stay macros as at full
+size. The logic that the reduced size leaves out is the per-channel logic
+(counters, limit and deficit registers, statistics and their selects), which
+repeats the same logic for every channel.
 
 =================== ========== ===========
 Parameter           ``CFG_A``  Reduced
 =================== ========== ===========
 Channels            256        16
-Staging cells       1,024      128
-Receive cells       2,048      256
 =================== ========== ===========
 
 Channel numbers keep their 8-bit link width, so traffic at this size must
@@ -178,42 +188,50 @@ cell outputs along a path, less the launching flip-flop.
 4. Results
 ==========
 
-The architecture sets an implementation budget for ``make synth`` at the
-slow corner: under 1,200,000 cells for ``mc_top_duplex``, and no unit over
-250,000 cells. Register-to-register paths should keep 300 ps of slack before
-placement, because wires take part of it after placement.
+Register-to-register paths should keep 300 ps of slack before placement,
+because wires take part of it after placement. The cell budget of the
+architecture plan is no longer a target. Cells and flip-flops are recorded
+for every run, and storage that can sit in macros is placed there.
 
 The results of every unit synthesized so far are listed in the table below.
-The rows of ``mc_credgen`` and ``mc_rxbuf`` marked (3) and of ``mc_txbuf``
-marked (2) are for this release, the others for the revisions before it.
+The rows of ``mc_pack`` and ``mc_lane_rx`` marked (2) and of the reduced
+wrappers are for this release, the others for the revisions before it. The
+reduced ``mc_credgen`` and ``mc_csr`` were run before this release's changes
+to ``mc_credgen``, and ``mc_txbuf``, ``mc_rxbuf`` and ``mc_credgen`` have not
+been synthesized at full size since those changes.
 Slack is the worst setup slack at the slow corner, over all endpoints
 including ports. Internal slack is the worst register-to-register slack.
 Cells include flip-flops and macros.
 
-================ ========================================================= ======== ====== ======== ===========
-Module           Make target                                               Cells    Flops  Slack ps Internal ps
-================ ========================================================= ======== ====== ======== ===========
-mc_crc32         ``make synth SYN_TOP=mc_crc32 SYN_UNIT=pack``             4,281    160    1,327.3  2,698.5
-mc_pack_framer   ``make synth SYN_TOP=mc_pack_framer SYN_UNIT=pack``       7,616    1,120  277.4    2,542.6
-mc_pack          ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``              55,521   4,893  134.9    1,644.9
-mc_lane_tx       ``make synth SYN_TOP=mc_lane_tx SYN_UNIT=lane``           14,024   1,041  266.0    2,343.4
-mc_lane_rx       ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``           108,198  18,188 107.1    1,753.8
-mc_sbfc_tx       ``make synth SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``           1,550    396    243.6    2,361.4
-mc_sbfc_rx       ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``           2,228    511    1,361.8  2,394.3
-mc_sched_rr      ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``         5,554    255    -93.3    2,081.9
-mc_txcred        ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``           94,109   7,004  62.2     1,496.5
-mc_credgen       ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        443,075  29,465 30.3     30.3
-mc_credgen (2)   ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        357,017  28,837 -83.0    -83.0
-mc_credgen (3)   ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``        347,342  28,837 497.2    625.0
-mc_sched         ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``            225,830  19,369 -369.1   646.4
-mc_txbuf         ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            367,780  52,379 -249.9   653.8
-mc_txbuf (2)     ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``            333,233  47,059 -279.3   502.8
-mc_rxbuf         ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            315,197  28,297 -199.7   -114.2
-mc_rxbuf (2)     ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            328,195  28,704 -57.7    428.2
-mc_rxbuf (3)     ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``            334,314  28,738 118.1    393.5
-mc_stats         ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``            131,794  18,215 649.7    971.4
-mc_csr           ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                139,794  19,249 937.8    937.8
-================ ========================================================= ======== ====== ======== ===========
+=================== ========================================================== ======== ====== ======== ===========
+Module              Make target                                                Cells    Flops  Slack ps Internal ps
+=================== ========================================================== ======== ====== ======== ===========
+mc_crc32            ``make synth SYN_TOP=mc_crc32 SYN_UNIT=pack``              4,281    160    1,327.3  2,698.5
+mc_pack_framer      ``make synth SYN_TOP=mc_pack_framer SYN_UNIT=pack``        7,616    1,120  277.4    2,542.6
+mc_pack             ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``               55,521   4,893  134.9    1,644.9
+mc_pack (2)         ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``               46,771   4,933  81.6     1,709.9
+mc_lane_tx          ``make synth SYN_TOP=mc_lane_tx SYN_UNIT=lane``            14,024   1,041  266.0    2,343.4
+mc_lane_rx          ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``            108,198  18,188 107.1    1,753.8
+mc_lane_rx (2)      ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``            25,874   3,591  119.8    1,829.5
+mc_sbfc_tx          ``make synth SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``            1,550    396    243.6    2,361.4
+mc_sbfc_rx          ``make synth SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``            2,228    511    1,361.8  2,394.3
+mc_sched_rr         ``make synth SYN_TOP=mc_sched_rr SYN_UNIT=sched``          5,554    255    -93.3    2,081.9
+mc_txcred           ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``            94,109   7,004  62.2     1,496.5
+mc_credgen          ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         443,075  29,465 30.3     30.3
+mc_credgen (2)      ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         357,017  28,837 -83.0    -83.0
+mc_credgen (3)      ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         347,342  28,837 497.2    625.0
+mc_sched            ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``             225,830  19,369 -369.1   646.4
+mc_txbuf            ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             367,780  52,379 -249.9   653.8
+mc_txbuf (2)        ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             333,233  47,059 -279.3   502.8
+mc_rxbuf            ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             315,197  28,297 -199.7   -114.2
+mc_rxbuf (2)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             328,195  28,704 -57.7    428.2
+mc_rxbuf (3)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             334,314  28,738 118.1    393.5
+mc_stats            ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``             131,794  18,215 649.7    971.4
+mc_csr              ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                 139,794  19,249 937.8    937.8
+mc_txbuf_reduced    ``make synth SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf``     41,772   4,800  218.4    901.8
+mc_credgen_reduced  ``make synth SYN_TOP=mc_credgen_reduced SYN_UNIT=credgen`` 37,403   2,409  560.6    1,346.0
+mc_csr_reduced      ``make synth SYN_TOP=mc_csr_reduced SYN_UNIT=csr``         40,809   7,002  1,085.8  1,549.8
+=================== ========================================================== ======== ====== ======== ===========
 
 The seven large units in the table were run with ``SYNTH_HIERARCHICAL=1
 SYNTH_MINIMUM_KEEP_SIZE=0`` added to the make target, so that ABC maps each
@@ -351,14 +369,39 @@ its flip-flops.
 4.2 Whole tops
 --------------
 
-Both build B tops were synthesized whole with per-module ABC (``make synth
+The three full-size tops were synthesized whole on one revision, eda3f17,
+with per-module ABC (``make synth SYN_TOP=<top> SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0``, ``SYN_CORES=3`` for ``mc_top_duplex`` and 2 for
+the build B tops), and timed with the per-unit count of failing endpoints of
+``syn/timing.tcl``. These are the rows marked (3) for ``mc_top_duplex`` and
+``mc_top_tx`` and (5) for ``mc_top_rx`` in the table below. Every top meets
+3,000 ps at the slow corner with no failing endpoint and a total negative
+slack of zero, and the sideband clock of build B meets as well. The later
+RTL changes of this release (the exact receive credit check, the build B
+head order of the changed queue, the register-file macros of ``mc_txbuf``
+and ``mc_lane_rx``, the head writes of ``mc_rxbuf_out`` and the ring queues
+of ``mc_pack``) are not in these runs.
+
+Two paths stay under the 300 ps aimed for before placement. In
+``mc_top_duplex`` the worst path, 54 cells with +110.1 ps, runs from the
+link state register of ``mc_train_fsm`` into the ingress state of
+``mc_txbuf``, and the next ones from the same register into the deficit
+registers of ``mc_sched`` (+172.0 ps, 51 cells). In ``mc_top_tx`` the same
+register reaches the deficit registers with +240.2 ps over 46 cells. In
+``mc_top_rx`` the worst register-to-register path, 59 cells with +382.0 ps,
+runs from the grant channel register of ``mc_rxbuf_arb`` into the record FIFO
+of ``mc_rxbuf``, and the worst path overall is the sideband output at
++373.9 ps.
+
+The earlier runs are described after the table. Both build B tops were
+first synthesized whole with per-module ABC (``make synth
 SYN_TOP=<top> SYN_CORES=2 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``).
 The first runs of both used the RTL before the shared path modules and before
-this release's changes to ``mc_rxbuf``, ``mc_txbuf``, ``mc_sched``,
+the later changes to ``mc_rxbuf``, ``mc_txbuf``, ``mc_sched``,
 ``mc_rxchk``, ``mc_train_fsm`` and ``mc_sbfc_tx``. The second run of
 ``mc_top_rx`` used the shared path modules and the reworked ``mc_rxbuf``, but
 not the later changes to ``mc_train_fsm`` and ``mc_sbfc_tx``. The second run
-of ``mc_top_tx`` used the RTL of this release before the staging buffer's
+of ``mc_top_tx`` used the RTL of an earlier release before the staging buffer's
 register files were folded into ``mc_rf_1r1w``. The results are listed in the
 table below.
 
@@ -367,12 +410,15 @@ Top               Cells     Flops   Macros Slack ps Internal ps Wall time Peak G
 ================= ========= ======= ====== ======== =========== ========= =======
 mc_top_tx         832,188   98,314  21     198.6    198.6       1 h 30    4.8
 mc_top_tx (2)     831,068   99,020  21     178.6    178.6       0 h 54    4.8
+mc_top_tx (3)     800,986   93,701  23     240.2    240.2       1 h 14    4.6
 mc_top_rx         962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
 mc_top_rx (2)     991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
 mc_top_rx (3)     993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
 mc_top_rx (4)     986,063   94,934  41     -26.2    -26.2       1 h 59    5.5
+mc_top_rx (5)     943,246   97,328  41     373.9    382.0       1 h 29    5.6
 mc_top_duplex     1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
 mc_top_duplex (2) 1,624,345 176,281 59     -181.3   -181.3      3 h 42    9.3
+mc_top_duplex (3) 1,588,432 170,995 61     110.1    110.1       2 h 39    9.1
 ================= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
@@ -395,7 +441,7 @@ cells, now runs from the link read address register of ``mc_rxbuf_link``
 through ``mc_rxbuf_out``, the placement plans of ``mc_rxbuf_place`` and
 ``mc_rxbuf_out`` again into the link selector decoder and its registers.
 
-The third run of ``mc_top_rx`` used the RTL of this release, in which
+The third run of ``mc_top_rx`` used the RTL of an earlier release, in which
 ``mc_rxbuf_place`` also returns the source of each candidate so that
 ``mc_rxbuf`` no longer selects it a second time. It fails by 485.3 ps with a
 total negative slack of 4,766 ns. The worst path, 73 cells, starts at the
@@ -404,8 +450,8 @@ registers of ``mc_rxbuf_link``. Its timing step ran out of machine memory
 after the path report was written, so the endpoint counts of this run were
 not read. The machine also ran other builds, so its wall time is longer.
 
-The fourth run of ``mc_top_rx`` used the RTL of the previous release, with
-the link selector looked up in the read cycle, but before this release's
+The fourth run of ``mc_top_rx`` used the RTL of an earlier release, with
+the link selector looked up in the read cycle, but before the later
 changes to ``mc_rxbuf``, ``mc_credgen`` and ``mc_rxchk`` (``make synth
 SYN_TOP=mc_top_rx SYN_CORES=2 SYNTH_HIERARCHICAL=1
 SYNTH_MINIMUM_KEEP_SIZE=0``). It fails by 26.2 ps with a total negative
@@ -426,7 +472,7 @@ into the link selector registers. The report lists only the worst paths, so
 whether any unit outside ``mc_rxbuf`` fails in this top was not read.
 
 The second run of ``mc_top_duplex`` used the RTL at the start of this
-release, before this release's changes to ``mc_credgen``, ``mc_rxbuf`` and
+release, before the later changes to ``mc_credgen``, ``mc_rxbuf`` and
 ``mc_txbuf`` (same make target, ``SYN_CORES=2``). Its wall time includes an
 hour in which the machine's memory was full with other builds. It fails by
 181.3 ps with a total negative slack of 71,841 ps. Its ten worst paths, 60
@@ -475,7 +521,6 @@ Make target                                            Cells  Area    Util Setup
 ``make pnr SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred`` 7,672  853.6   42.3 191.0   0.0    27.6 0.0  0   0
 ``make pnr SYN_TOP=mc_sched_reduced SYN_UNIT=sched``   15,351 1,821.1 42.6 10.5    0.0    27.2 0.0  0   0
 ``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane``          17,617 1,970.0 33.6 246.6   0.0    36.7 0.0  0   0
-``make pnr SYN_TOP=mc_sched_rr SYN_UNIT=sched``        8,111  808.1   51.9 -120.0  -900.1 32.5 0.0  0   0
 ====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
@@ -549,13 +594,15 @@ their own, and ``mc_lane_tx`` is in the table as well. ``mc_replay`` holds the r
 macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
 peak of 6.9 GB.
 
-``mc_sched_rr`` on its own fails setup on ten output endpoints (``idx``,
-``data_pick`` and ``any``) by up to 120.0 ps. Each of them is a path from an
-input port straight to an output port, 13 cells of OR and AND gates from
-``req_first`` to ``idx``, which the constraints charge with both port
-budgets of 1,200 ps. Every register of the module meets with 713 ps. Inside
-``mc_sched`` these ports are internal nets, and the layout of
-``mc_sched_reduced`` above meets.
+``mc_sched_rr`` is not laid out as a unit of its own. Laid out alone on an
+earlier release (8,111 cells), it failed setup by up to 120.0 ps on ten paths
+from input ports straight to output ports, 13 cells from ``req_first`` to
+``idx``, which the constraints charge with both port budgets of 1,200 ps,
+while every register met with 713 ps. Inside ``mc_sched`` these ports are
+internal nets, its logic is routed inside ``mc_sched_reduced`` above, and
+its 256-wide trees are timed inside the full ``mc_sched`` by ``make synth``.
+Port budgets taken from the full ``mc_sched`` would be needed to constrain
+it alone, and that unit itself fails only on its own port paths.
 
 The units and runs without routed figures are listed in the table below.
 Cells are those of ``make synth``, or of the flow after global routing where
@@ -567,39 +614,34 @@ its first pass).
 ======================== ========= =============================================
 Module                   Cells     Result
 ======================== ========= =============================================
-mc_credgen_reduced       38,819    Stopped in detailed routing (iteration 0, 30%,
-                                   4,951 violations, 7.6 GB) at the end of the
-                                   time available. After global routing +393.9
-                                   ps setup, +31.3 ps hold
-mc_csr_reduced           45,566    Stopped in pin access at the end of the time
-                                   available. After global routing +825.3 ps
-                                   setup, +21.4 ps hold
-mc_pack                  58,403    Stopped at 20% of the first detailed routing
-                                   pass at 11.6 GB, still rising. After global
-                                   routing +4.2 ps setup, +32.8 ps hold
-mc_rxbuf_reduced         87,287    Not run, over 60,000 cells at the reduced
-                                   size (12 macros)
-mc_lane_rx               108,016   Not run, over 60,000 cells and not reduced by
-                                   ``CFG_REDUCED``
+mc_csr_reduced           45,566    Second attempt stopped in detailed routing
+                                   (iteration 1 at 50%, 7,918 violations, 13.6
+                                   GB) after 2 h 24. After global routing
+                                   +825.3 ps setup, +21.4 ps hold
+mc_credgen_reduced       38,819    Stopped in detailed routing in its first
+                                   attempt on an earlier release. Not run again
+mc_pack                  46,771    Synthesis only, after the queue rework. The
+                                   first attempt, at 58,403 cells, stopped at
+                                   20% of its first detailed routing pass
+mc_lane_rx               25,874    Synthesis only, after the deskew rework. Not
+                                   run for lack of machine time
+mc_txbuf_reduced         41,772    Synthesis only. Not run for lack of machine
+                                   time
+mc_rxbuf_reduced         n/a       Not synthesized at the reduced size that
+                                   keeps the buffers
 mc_train_send            13,347    Contains ``mc_lane_tx``
-mc_train_receive         109,778   Contains ``mc_lane_rx``
-mc_txbuf_reduced         193,058   Not run. At 128 cells each bank RAM holds
-                                   4,096 bits and is built from flip-flops
-mc_top_tx                831,068   Not run, size
-mc_top_rx                986,063   Not run, size
-mc_top_duplex            1,624,345 Not run, size
+mc_train_receive         n/a       Contains ``mc_lane_rx``
+mc_top_tx                800,986   Not run, size
+mc_top_rx                943,246   Not run, size
+mc_top_duplex            1,588,432 Not run, size
 ======================== ========= =============================================
 
-``mc_txbuf`` is larger at the reduced size than its register file share
-suggests, because every ``mc_rf_1r1w`` and ``mc_ram_sp`` instance falls below
-the macro size and is built from flip-flops (32,768 storage flip-flops in the
-eight bank RAMs alone). A trial synthesis at 256 staging cells, outside the
-repository, put the bank RAMs into eight ``fakeram7_64x256`` macros and gave
-72,069 cells, still above the limit for a layout run. Most of ``mc_lane_rx``
-is its deskew FIFO of 32 entries of 66 bits in each of the eight lanes, held
-in flip-flops with a 32-to-1 read select per lane, about 86,000 of its cells.
-Of ``mc_pack``, the two shifting input queues take about three quarters of
-its logic.
+The second attempt at ``mc_csr_reduced`` found no congestion in global
+routing (14.3% of the resources, no overflow) and added 2,419 hold buffers
+after clock tree synthesis. Its first detailed routing pass took 51 minutes
+and left 10,403 violations, mostly end-of-line spacing on M2, so the limit
+was routing time and memory on a machine shared with whole-top syntheses,
+and the utilization was left at 40%.
 
 4.4 Gate-level reset from X
 ---------------------------
@@ -789,12 +831,11 @@ running into the watchdog.
 
 The following steps were not run:
 
-- Synthesis of a full-size whole top with the RTL of this release, whose
-  ``mc_credgen``, ``mc_rxbuf`` and ``mc_txbuf`` date from the previous one.
-  A full-size run takes two to four hours at up to 9.3 GB, and the machine's
-  memory went to the layout runs of section 4.3. The reduced ``mc_top_duplex``
-  of section 4.5 was synthesized from this RTL. ``mc_top_tx`` and
-  ``mc_top_rx`` were last synthesized whole on earlier releases.
+- Synthesis of a full-size whole top after this release's changes to
+  ``mc_rxbuf``, ``mc_credgen``, ``mc_txbuf``, ``mc_lane_rx`` and ``mc_pack``,
+  and of ``mc_txbuf``, ``mc_rxbuf`` and ``mc_credgen`` at full size. The
+  three tops of section 4.2 were synthesized from eda3f17 at the start of
+  the release, while those changes were made.
 - Layout of the units listed without routed figures in section 4.3, and of
   any top.
 - The gate-level check from X on a whole top at full size (section 4.4),

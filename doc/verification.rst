@@ -579,7 +579,12 @@ Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
 ``make formal``             1.5 min    Nine proofs in parallel
 =========================== ========== ===============================================
 
-A complete run of ``bash .ci/run`` on a fresh clone of the latest release,
+The CI run of revision eda3f17, on a fresh clone on the 8-core machine
+with nothing else running, passed in 1,168 s (19.5 minutes). That is the
+only run of the suite measured on a quiet machine. No quiet 2-core run was
+made, because whole-top syntheses and layouts used the machine throughout.
+
+A complete run of ``bash .ci/run`` on a fresh clone of an earlier release,
 with an empty home folder, took 48.0 minutes and 12,891 s of CPU time on the
 8-core machine and passed every step (187 runs passed, one known issue,
 lines 99.5%, branches 98.9%, 22 of 22 cover points, 41 mutants killed, one

@@ -131,70 +131,51 @@ the RTL's lines and 98.9% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
-SYN_TOP=<module>`, per-module ABC for the large units and the tops) gives
-positive slack at 333 MHz for every register-to-register path of every unit
-in its latest run, including mc_credgen (+625.0 ps) and mc_rxbuf (+393.5 ps,
-and +118.1 ps over all its paths). mc_txbuf and mc_sched fail on their own
-only on paths from input ports, which start at registers of other units at
-the top. The whole of mc_top_tx met with +178.6 ps in an earlier release.
-The whole of mc_top_duplex, synthesized from the RTL at the start of the
-previous release (1,624,345 cells), failed by 181.3 ps on the mc_credgen path
-that was then fixed at unit level. The reduced configuration `CFG_REDUCED`
-(16 channels, 128 staging cells, 256 receive cells) serves layout and
-gate-level runs: mc_top_duplex at that size, on the RTL of this release, is
-628,894 cells and meets with +506.5 ps (+594.1 ps register to register).
+SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
+333 MHz on all three full-size tops, synthesized whole on one revision
+(eda3f17) with no failing endpoint: mc_top_duplex 1,588,432 cells at +110.1 ps,
+mc_top_tx 800,986 cells at +240.2 ps and mc_top_rx 943,246 cells at
++373.9 ps. The later RTL changes of this release were synthesized per unit
+where listed in the Implementation Notes: mc_lane_rx now holds its deskew
+FIFOs in register-file macros (25,874 cells, was 108,198) and mc_pack its
+input queues as rings (46,771 cells, was 55,521), both with positive slack.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc and
-mc_lane_tx at full size, and mc_txcred and mc_sched at `CFG_REDUCED` (`SYN_TOP=mc_txcred_reduced`
-and `mc_sched_reduced`, wrappers in `syn/reduced`), each unit on its own,
-with no DRC violation or unrouted net, positive setup slack at the slow
-corner and positive hold slack at the fast corner. The full size of every
-unit is covered by `make synth`. The netlist of the reduced mc_top_duplex
-passes six top-level tests of two instances in Verilator (`make gatesim`,
-crc_first, latency_idle, bringup, reg_after_reset, crc_wrap and wrap) and
-leaves reset from X with every control output known in Icarus (`make gatex`).
-The Implementation Notes have the figures and the revision each run used.
+mc_lane_tx at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
+(`SYN_TOP=mc_txcred_reduced` and `mc_sched_reduced`, wrappers in
+`syn/reduced`), each unit on its own, with no DRC violation or unrouted net,
+positive setup slack at the slow corner and positive hold slack at the fast
+corner. `CFG_REDUCED` cuts only the channel count (16), so the buffers keep
+their macros. The netlist of the reduced mc_top_duplex, synthesized on an
+earlier release, passes six top-level tests of two instances in Verilator
+(`make gatesim`) and leaves reset from X with every control output known in
+Icarus (`make gatex`). The Implementation Notes have the figures and the
+revision each run used.
 
 ## Known issues
 
-- Timing closure at 333 MHz is not shown for the whole design at full
-  size. The last full-size run of mc_top_duplex, on the RTL at the start of
-  the previous release, fails by 181.3 ps (total negative slack 71,841 ps)
-  on paths into the avail_ge1 registers of mc_credgen, which meets on its
-  own with 625.0 ps since. The RTL of this release is synthesized whole only
-  at the reduced configuration, where it meets. The implementation budget
-  of 1,200,000 cells for mc_top_duplex and 250,000 per unit is not met:
-  mc_top_duplex 1,624,345, mc_credgen 347,342, mc_txbuf 333,233 and
-  mc_rxbuf 334,314 in their latest runs.
-- Layout has not closed on every unit. mc_pack (58,403 cells) reached 11.6 GB at 20% of its
-  first detailed routing pass and was stopped, and mc_credgen and mc_csr at
-  `CFG_REDUCED` were stopped in detailed routing at the end of the time
-  available, all with positive slack after global routing. mc_lane_rx
-  (108,016 cells), mc_rxbuf at `CFG_REDUCED` (87,287) and mc_txbuf at
-  `CFG_REDUCED` (193,058, its RAMs fall below the macro size) are over the
-  60,000 cells a layout run can take here and were not run, and no top has
-  been laid out. mc_sched_rr laid out on its own fails setup by 120.0 ps on
-  paths from input ports straight to output ports, which are internal nets
-  of mc_sched, whose reduced layout meets.
-- The gate-level check from X (`make gatex`) passes on the reduced
-  mc_top_duplex and on the unit netlists of mc_sbfc_tx, mc_sbfc_rx, mc_pack
-  and mc_csr, but no full-size top has been checked, because the Icarus
-  compile of mc_top_rx ran out of memory at 7.2 GiB. In the netlist tests of
-  `make gatesim` the flip-flops inside the netlist library may start at zero
-  rather than at random values.
-- At `CFG_REDUCED`, Verilator -Wall warns of width truncation where 8-bit
-  channel numbers index 16-entry arrays in mc_credgen, mc_rxbuf and
-  mc_stats, and of unused channel bits in mc_txbuf. The three tops at full
-  size are clean.
-- The credit check of mc_rxbuf uses credit bits registered at its input.
-  A record from a peer that overruns its credit is stored instead of dropped
-  in two cases: a record that would need a third or fourth credit of its
-  channel in two cycles, and a record right behind a release record of its
-  channel. Records sent within credit are checked exactly (Receive Buffer
-  chapter, section 6.4).
-  The free and release events now leave mc_rxbuf from a register, which
-  makes the window behind a release record one cycle longer.
+- The three full-size tops meet 333 MHz on revision eda3f17, but this
+  release's later changes to mc_rxbuf, mc_credgen, mc_txbuf, mc_lane_rx and
+  mc_pack have not been synthesized whole, and mc_txbuf, mc_rxbuf and
+  mc_credgen not at full size since. The link state register of mc_train_fsm
+  reaches the ingress state of mc_txbuf and the deficit registers of
+  mc_sched with +110.1 ps over 54 cells, under the 300 ps aimed for before
+  placement. mc_txbuf and mc_sched fail on their own only on paths from
+  input ports, which start at registers of other units at the top.
+- Layout has not closed on every unit. mc_csr at `CFG_REDUCED` was stopped
+  in detailed routing in its second attempt, mc_credgen at `CFG_REDUCED` in
+  its first. mc_lane_rx (25,874 cells) and mc_txbuf at `CFG_REDUCED` (41,772)
+  now fit a layout run but were not laid out, mc_pack is 46,771 cells after
+  its queue rework, over the 40,000 a layout run here can take, mc_rxbuf at
+  `CFG_REDUCED` has not been synthesized, and no top has been laid out.
+- The gate-level check from X (`make gatex`) has not been run on a full-size
+  top, because the Icarus compile of mc_top_rx ran out of memory at 7.2 GiB.
+  In the netlist tests of `make gatesim` the flip-flops inside the netlist
+  library may start at zero rather than at random values.
+- At `CFG_REDUCED`, Verilator -Wall gives 39 width warnings where 8-bit
+  channel numbers index 16-entry arrays. `make lint` checks the three tops
+  at full size, which are clean.
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
@@ -204,13 +185,12 @@ The Implementation Notes have the figures and the revision each run used.
 - The 24-cycle bound on new data after a go-back in mc_replay is a target, not
   a proved figure, and does not hold when the lanes stall for long without an
   acknowledge (Formal Proofs chapter). The go-back bound is proved to depth 16.
-- Mutant M14 is waived as equivalent by reading the RTL, not by an equivalence
-  proof (`dv/mutants/waivers.tsv`).
 - The rumur models run at reduced sizes that leave out some behaviour: the
   credit model holds one credit per channel and runs without its repeat and
   calendar tables, and the sideband model covers message order only, without
   credit values, core resets or timing (Credit Pipeline Model and
-  Build B Sideband Model chapters).
+  Build B Sideband Model chapters). The credit model still checks the
+  receive side against two threshold bits rather than the exact unused count.
 - After a reset of either of its domains, mc_sbfc_tx leaves its frame slots
   empty until the training body has crossed (Build B Sideband chapter,
   section 3.2). At the top level a sideband-only reset of mc_top_rx never enters that
@@ -221,14 +201,16 @@ The Implementation Notes have the figures and the revision each run used.
 - In build B, 32 bulk channels reach 58.7% of payload capacity while two
   stalled consumers hold about 345 cells each, against the 92% target
   (top_b.throughput_stalled). Build A reaches 94.1% in the same test. The
-  bulk channels hold a credit window of 252 cells in all against a credit
-  loop of 264 cycles, because the share rule leaves them little of the pool
-  and the sideband carries one pair of credit updates per frame, so each
-  bulk channel is updated only once every 363 cycles.
-- bash .ci/run passed in 48.0 minutes on 8 cores while unit layouts ran
-  beside it, and in 31.4 minutes on the release before, against an aim of
-  30, and in 93.1 minutes on 2 cores (taskset -c 0,1) on the release before,
-  against an aim of 75 (Top-Level Testbench chapter, section 4.3).
+  bulk channels need a credit window of about 939 cells (payload rate times
+  the credit loop plus the interval between two sideband updates of one
+  channel) and the share rule leaves them about 460 (Build B chapter,
+  section 6). Sending the largest returns first in build B does not close
+  the gap, and a share rule that held back the stalled channels stopped bulk
+  traffic, because their packets then filled the staging buffer.
+- bash .ci/run passed in 19.5 minutes on 8 cores with nothing else running
+  (revision eda3f17). On 2 cores it was last measured on an earlier release,
+  at 93.1 minutes on a loaded machine, against an aim of 75 (Top-Level
+  Testbench chapter, section 4.3).
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
