@@ -203,6 +203,7 @@ initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
+  env.source[0].channels = N;
   if ($test$plusargs("wire_trace")) env.monitor[0].trace = 1;
   if ($test$plusargs("sb_trace")) sb_seen.trace = 1;
   env.monitor[0].window = CFG_B.replay_window;

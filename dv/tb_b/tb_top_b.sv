@@ -9,7 +9,11 @@ module tb_top_b;
 
   timeunit 1ps; timeprecision 1ps;
 
+`ifdef MC_REDUCED
+  localparam int unsigned N = CFG_REDUCED.channels;
+`else
   localparam int unsigned N = CFG_B.channels;
+`endif
   localparam int unsigned SbClockDelayPs = 2000;
   localparam longint CycleLimit = 2_000_000;
 
@@ -81,9 +85,14 @@ module tb_top_b;
   // Instances
   // ===========================================================================
 
+  // The reduced build takes the wrappers, as RTL or as netlists
+`ifdef MC_REDUCED
+  mc_top_tx_reduced u_tx (
+`else
   mc_top_tx #(
       .CFG(CFG_B)
   ) u_tx (
+`endif
       .clk          (clk),
       .rst_n        (rst_n[0]),
       .s_axis_tvalid(s_tvalid),
@@ -114,9 +123,13 @@ module tb_top_b;
       .irq          (irq[0])
   );
 
+`ifdef MC_REDUCED
+  mc_top_rx_reduced u_rx (
+`else
   mc_top_rx #(
       .CFG(CFG_B)
   ) u_rx (
+`endif
       .clk          (clk),
       .rst_n        (rst_n[1]),
       .m_axis_tvalid(m_tvalid),
