@@ -278,51 +278,84 @@ gatex:
 # -----------------------------------------------------------------------------
 
 # Two netlists of mc_top_duplex_reduced run the top testbench on channels
-# below 16. GSIM_RTL=1 builds the same bench on the RTL wrapper instead.
+# below 16, or with GSIM_BUILD=b the netlists of mc_top_tx_reduced and
+# mc_top_rx_reduced run the build B testbench. GSIM_NET names the tops taken
+# as netlists, and the other top of the build is built from RTL. GSIM_RTL=1
+# builds the bench on RTL alone. GSIM_NETLIST_<top> replaces the netlist that
+# make synth wrote for that top.
 .PHONY: gatecells gatertl gatesim
 
-GSIM_TOP      := mc_top_duplex_reduced
-GSIM_NETLIST  ?= $(BUILD)/flow/$(GSIM_TOP)/results/asap7/$(GSIM_TOP)/base/1_2_yosys.v
+GSIM_BUILD    ?= a
+GSIM_TOPS      = $(if $(filter b,$(GSIM_BUILD)),mc_top_tx_reduced mc_top_rx_reduced,mc_top_duplex_reduced)
 GSIM_RTL      ?=
-GSIM_WORK      = $(BUILD)/gatesim/$(if $(GSIM_RTL),rtl,netlist)
+GSIM_NET      ?= $(if $(GSIM_RTL),,$(GSIM_TOPS))
+GSIM_RTL_TOPS  = $(filter-out $(GSIM_NET),$(GSIM_TOPS))
+GSIM_MODE      = $(if $(GSIM_NET),$(if $(GSIM_RTL_TOPS),$(GSIM_NET:mc_top_%_reduced=%)_netlist,netlist),rtl)
+GSIM_WORK      = $(BUILD)/gatesim/$(GSIM_BUILD)_$(GSIM_MODE)
+GSIM_LIB_DIR   = $(BUILD)/gatesim/lib
 GSIM_LIBS      = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 GSIM_TESTS    ?= crc_first latency_idle
 GSIM_SEEDS    ?= 1
-GSIM_DESIGN    = $(if $(GSIM_RTL),-f rtl/mc_top_duplex.f syn/reduced/$(GSIM_TOP).sv, \
-                 rtl/mc_pkg.sv $(GSIM_WORK)/lib/$(GSIM_TOP).sv $(abspath $(GSIM_WORK)/lib/lib$(GSIM_TOP).a))
+gsim_netlist   = $(or $(GSIM_NETLIST_$(1)),$(BUILD)/flow/$(1)/results/asap7/$(1)/base/1_2_yosys.v)
+
+# Testbench of each build
+ifeq ($(GSIM_BUILD),b)
+GSIM_RTL_F     = rtl/mc_build_b.f
+GSIM_TB        = tb_top_b
+GSIM_TB_F      = dv/gate/tb_top_b_reduced.f
+GSIM_TB_SRC    = $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
+GSIM_VFLAGS    = dv/tb_b/vflags
+else
+GSIM_RTL_F     = rtl/mc_top_duplex.f
+GSIM_TB        = tb_top
+GSIM_TB_F      = dv/gate/tb_top_reduced.f
+GSIM_TB_SRC    = $(wildcard dv/tb/*)
+GSIM_VFLAGS    = dv/tb/vflags
+endif
+
+GSIM_DESIGN    = $(if $(GSIM_RTL_TOPS),-f $(GSIM_RTL_F) $(GSIM_RTL_TOPS:%=syn/reduced/%.sv),rtl/mc_pkg.sv) \
+                 $(foreach t,$(GSIM_NET),$(GSIM_LIB_DIR)/$(t)/$(t).sv $(abspath $(GSIM_LIB_DIR)/$(t)/lib$(t).a))
 
 # The netlist build is compiled without optimization to shorten the gcc run.
-# The tests take a few thousand cycles, so run time matters less.
-GSIM_OPT       = $(if $(GSIM_RTL),,-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+# The tests take a few thousand cycles, so run time matters less. Long
+# functions are split in every testbench build, because gcc took more than
+# 8 GB on one combinational function of the reduced RTL with full-size
+# buffers.
+GSIM_O0        = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+GSIM_OPT       = $(if $(GSIM_NET),$(GSIM_O0)) --output-split-cfuncs 2000
 
 # Verilator copies a module into each of its instances, so two netlists in
-# one build need twice the memory of one. The netlist is verilated once into
+# one build need twice the memory of one. Each netlist is verilated once into
 # a library instead, in a run of its own ahead of the testbench. The
 # hierarchical mode of Verilator does the same, but its makefile verilates the
 # block twice at once when given two build jobs. Each cell is written out as
 # its model, which saves inlining 630,000 cell instances, and long functions
 # are split to bound the memory of each gcc call.
-GSIM_LIB_FLAGS = $(filter-out --binary --timing,$(SIM_FLAGS)) $(GSIM_OPT) -fno-dfg \
+GSIM_LIB_FLAGS = $(filter-out --binary --timing,$(SIM_FLAGS)) $(GSIM_O0) -fno-dfg \
                  --output-split 20000 --output-split-cfuncs 2000 --timescale 1ps/1ps
 
-$(GSIM_WORK)/lib/lib$(GSIM_TOP).a: $(wildcard $(GSIM_NETLIST)) $(wildcard dv/gate/*.py) $(wildcard dv/macros/*.sv)
-	@mkdir -p $(@D)
-	@test -f "$(GSIM_NETLIST)" || { echo "FAIL gatesim: no netlist $(GSIM_NETLIST)"; exit 1; }
-	@test -n "$(GSIM_LIBS)" || { echo "FAIL gatesim: no ASAP7 Liberty files under FLOW_HOME"; exit 1; }
-	python3 dv/gate/cell_models.py --netlist $(GSIM_NETLIST) --out $(GSIM_WORK)/cells.v $(GSIM_LIBS)
-	$(MAKE) --no-print-directory gatecells GSIM_WORK=$(GSIM_WORK)
-	python3 dv/gate/netlist_rtl.py --netlist $(GSIM_NETLIST) --out $(GSIM_WORK)/netlist.v $(GSIM_LIBS)
-	$(TOP_WRAP) /usr/bin/time -v -o $(@D)/build.time $(VERILATOR) $(GSIM_LIB_FLAGS) --cc --build \
-	  --lib-create $(GSIM_TOP) rtl/mc_pkg.sv $(GSIM_WORK)/netlist.v $(wildcard dv/macros/*.sv) \
-	  --top-module $(GSIM_TOP) -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+define gsim_library
+$$(GSIM_LIB_DIR)/$(1)/lib$(1).a: $$(wildcard $$(call gsim_netlist,$(1))) $$(wildcard dv/gate/*.py) $$(wildcard dv/macros/*.sv)
+	@mkdir -p $$(@D)
+	@test -f "$$(call gsim_netlist,$(1))" || { echo "FAIL gatesim: no netlist $$(call gsim_netlist,$(1))"; exit 1; }
+	@test -n "$$(GSIM_LIBS)" || { echo "FAIL gatesim: no ASAP7 Liberty files under FLOW_HOME"; exit 1; }
+	python3 dv/gate/cell_models.py --netlist $$(call gsim_netlist,$(1)) --out $$(@D)/cells.v $$(GSIM_LIBS)
+	$$(MAKE) --no-print-directory gatecells GSIM_WORK=$$(@D)
+	python3 dv/gate/netlist_rtl.py --netlist $$(call gsim_netlist,$(1)) --out $$(@D)/netlist.v $$(GSIM_LIBS)
+	$$(TOP_WRAP) /usr/bin/time -v -o $$(@D)/build.time $$(VERILATOR) $$(GSIM_LIB_FLAGS) --cc --build \
+	  --lib-create $(1) rtl/mc_pkg.sv $$(@D)/netlist.v $$(wildcard dv/macros/*.sv) \
+	  --top-module $(1) -Mdir $$(@D) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; exit 1)
+endef
 
-# The reduced top and the library wrapper carry no timescale
-$(GSIM_WORK)/Vtb: $(if $(GSIM_RTL),$(wildcard rtl/*.sv) syn/reduced/$(GSIM_TOP).sv,$(GSIM_WORK)/lib/lib$(GSIM_TOP).a) \
-                  $(wildcard dv/tb/*) $(wildcard dv/gate/*)
+$(foreach t,mc_top_duplex_reduced mc_top_tx_reduced mc_top_rx_reduced,$(eval $(call gsim_library,$(t))))
+
+# The reduced tops and the library wrappers carry no timescale
+$(GSIM_WORK)/Vtb: $(if $(GSIM_RTL_TOPS),$(wildcard rtl/*.sv) $(GSIM_RTL_TOPS:%=syn/reduced/%.sv)) \
+                  $(foreach t,$(GSIM_NET),$(GSIM_LIB_DIR)/$(t)/lib$(t).a) $(GSIM_TB_SRC) $(wildcard dv/gate/*)
 	@mkdir -p $(@D)
 	$(TOP_WRAP) /usr/bin/time -v -o $(@D)/build.time $(VERILATOR) $(SIM_FLAGS) $(GSIM_OPT) --timescale 1ps/1ps \
-	  $(GSIM_DESIGN) -f dv/gate/tb_top_reduced.f $(shell cat dv/tb/vflags) \
-	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	  $(GSIM_DESIGN) -f $(GSIM_TB_F) $(shell cat $(GSIM_VFLAGS)) \
+	  --top-module $(GSIM_TB) -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 # The generated models are compared with the PDK models in Icarus, every
 # input combination of a gate and random clocked sequences of a flip-flop
