@@ -683,13 +683,21 @@ cell and passes.
 4.5 Reduced whole top
 ---------------------
 
-``mc_top_duplex`` was synthesized whole at the reduced configuration (``make
-synth SYN_TOP=mc_top_duplex_reduced SYN_CORES=2 SYNTH_HIERARCHICAL=1
-SYNTH_MINIMUM_KEEP_SIZE=0``), first from the RTL at the start of the previous release. At
-16 channels the credit state of ``mc_credgen_state`` was built from banks of
-32 channels, which gave no bank at all, so none of its registers was driven.
-The bank size is now the smaller of the channel count and 32, and the run
-used that change. The results are listed in the table below.
+The reduced configuration cuts the channel count to 16 and keeps the full
+1,024 staging cells and 2,048 receive cells, so the buffers keep the RAM and
+register file macros of the full size. Build B has its own wrappers in
+``syn/reduced``, ``mc_top_tx_reduced`` and ``mc_top_rx_reduced``. They take
+``CFG_B`` with the channel count of ``CFG_REDUCED``, because ``CFG_REDUCED``
+carries the in-band acknowledge and the 256-entry replay buffer of build A.
+Each top is synthesized whole with per-module ABC:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=mc_top_tx_reduced SYN_CORES=2 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
+The runs of ``mc_top_duplex_reduced`` are listed in the table below. Both
+were taken at the earlier reduced size, with 128 staging cells and 256
+receive cells, and the top has not been synthesized at the current size.
 
 ================================ ======== ====== ====== ======== ========= =======
 Top                              Cells    Flops  Macros Slack ps Wall time Peak GB
@@ -698,61 +706,80 @@ mc_top_duplex at ``CFG_REDUCED`` 629,736  86,464 14     280.4    1 h 25    3.5
 mc_top_duplex at ``CFG_REDUCED`` 628,894  86,550 14     506.5    31 min    3.5
 ================================ ======== ====== ====== ======== ========= =======
 
-The worst path, 52 cells, runs from the update stage of ``mc_credgen_state``
-into the ``avail_ge1`` registers of a bank, the path that the previous
-release shortened in ``mc_credgen``. Of the flip-flops, 76,371 have no reset. The
-channel count scales only part of the design, so the reduced top keeps more
-than a third of the cells of the full one.
+The first row used the RTL at the start of the previous release. At 16
+channels the credit state of ``mc_credgen_state`` was built from banks of 32
+channels, which gave no bank at all, so none of its registers was driven.
+The bank size is now the smaller of the channel count and 32, and the run
+used that change. The worst path, 52 cells, runs from the update stage of
+``mc_credgen_state`` into the ``avail_ge1`` registers of a bank. Of the
+flip-flops, 76,371 have no reset.
 
 The second row is the same make target on the RTL of this release, with the
 reworked ``mc_credgen``, ``mc_rxbuf`` and ``mc_txbuf``. Its worst setup path,
 +506.5 ps over 29 cells, runs from the ``phy_tx_ready`` input into the latency
 queue of ``mc_pack``, and the worst register-to-register path, +594.1 ps over
 50 cells, from the held forward flag of the ``mc_txbuf`` channel register
-file into the ingress state. The ``mc_credgen`` bank path no longer appears.
-The hold check before placement, with ideal clocks, fails by 11.6 ps from a
-packer register straight into the write data of a replay RAM macro, whose
-library hold time is 50 ps, which is left to hold repair in layout.
+file into the ingress state. The hold check before placement, with ideal
+clocks, fails by 11.6 ps from a packer register straight into the write data
+of a replay RAM macro, whose library hold time is 50 ps, which is left to
+hold repair in layout.
+
+``mc_top_tx_reduced`` and ``mc_top_rx_reduced`` have not been synthesized
+yet. Synthesis runs over 100,000 cells take turns on the machine, and the
+layout runs ahead of them held it until after these notes were written.
 
 ``make gatex SYN_TOP=mc_top_duplex_reduced GATE_NETLIST=<netlist>`` passes on
-the first netlist (section 4.4): every one of the 7 control outputs (22 bits) is
-known in all 48 samples after reset. The compile took 74 seconds at a peak
-of 6.29 GiB and the run 79 seconds at 2.24 GiB. The AXI4-Stream output data,
-keep, last, destination and user bits were still unknown at the end, which
-the check allows because ``m_axis_tvalid`` was low.
+the first netlist (section 4.4). Every one of the 7 control outputs (22 bits)
+is known in all 48 samples after reset. The compile took 74 seconds at a
+peak of 6.29 GiB and the run 79 seconds at 2.24 GiB. The AXI4-Stream output
+data, keep, last, destination and user bits were still unknown at the end,
+which the check allows because ``m_axis_tvalid`` was low.
+
+``make gatex`` has not been run on the build B reduced tops, because their
+netlists do not exist yet.
 
 4.6 Top-level test on the netlist
 ---------------------------------
 
 ``make gatesim`` runs the build A top-level testbench, with its scoreboard,
 on two instances of the synthesized netlist of ``mc_top_duplex`` at
-``CFG_REDUCED``. The simulator is Verilator, because Icarus cannot run the
-class-based testbench. Verilator does not take the sequential primitives of
-the ASAP7 cell models, so ``dv/gate/cell_models.py`` writes two-state models
-of the netlist's cells from the ``function``, ``ff`` and ``latch`` attributes
-of the ASAP7 Liberty files at build time. ``make gatecells`` compares them in
-Icarus with the PDK's own models over every input combination of each gate
-and random clocked sequences of each flip-flop. The comparison passes on the
-74 cell types of the netlist and on all 192 RVT cells, and a copy with a
+``CFG_REDUCED``. With ``GSIM_BUILD=b`` it runs the build B testbench on the
+netlists of ``mc_top_tx_reduced`` and ``mc_top_rx_reduced``, joined through
+the lane model and the sideband model. ``GSIM_NET`` names the tops that are
+taken as netlists, and any other top of the build is built from its RTL
+(``GSIM_NET=mc_top_tx_reduced`` runs the transmit netlist against the
+receive RTL). ``GSIM_RTL=1`` builds the same testbench on RTL alone. The
+testbenches take the reduced tops under the define ``MC_REDUCED`` and keep
+their traffic on the channels the tops have. The simulator is Verilator,
+because Icarus cannot run the class-based testbench.
+
+Verilator does not take the sequential primitives of the ASAP7 cell models,
+so ``dv/gate/cell_models.py`` writes two-state models of the netlist's cells
+from the ``function``, ``ff`` and ``latch`` attributes of the ASAP7 Liberty
+files at build time. ``make gatecells`` compares them in Icarus with the
+PDK's own models over every input combination of each gate and random
+clocked sequences of each flip-flop. The comparison passes on the 74 cell
+types of the duplex netlist and on all 192 RVT cells, and a copy with a
 broken AND gate and flip-flop model fails it with 2,993 mismatches.
 
 Verilator copies a module into every instance, so two netlists in one build
 need twice the memory of one, about 14 KB per cell instance, or 17 GB for
-the two. Two earlier builds in that form did not finish (38 minutes at
-6.6 GB, and more than 51 minutes, both still in Verilator). The netlist is
-therefore verilated once into a library (``--lib-create``) in a run of its
-own, and the testbench is built on the library. ``dv/gate/netlist_rtl.py``
-first writes every cell of the netlist as its model, a continuous assignment
-or a clocked block, which removes the inlining of 630,000 cell instances.
-``make gatertl SYN_TOP=mc_pack_framer`` compares that rewrite with the same
-netlist on the cell models, cycle by cycle for 3,000 cycles. It passes, and a
-copy with every tenth AND gate turned into an OR fails from cycle 4. The
-check runs on unit netlists without RAM macros, because the macro models
-scramble their read data with ``$urandom``.
+two duplex netlists. Two earlier builds in that form did not finish (38
+minutes at 6.6 GB, and more than 51 minutes, both still in Verilator). Each
+netlist is therefore verilated once into a library (``--lib-create``) in a
+run of its own, kept in ``<BUILD>/gatesim/lib/<top>``, and the testbench is
+built on the libraries. ``dv/gate/netlist_rtl.py`` first writes every cell of
+the netlist as its model, a continuous assignment or a clocked block, which
+removes the inlining of 630,000 cell instances. ``make gatertl
+SYN_TOP=mc_pack_framer`` compares that rewrite with the same netlist on the
+cell models, cycle by cycle for 3,000 cycles. It passes, and a copy with
+every tenth AND gate turned into an OR fails from cycle 4. The check runs on
+unit netlists without RAM macros, because the macro models scramble their
+read data with ``$urandom``.
 
-The results on the netlist of the second row of the table in section 4.5
-(628,880 standard cells and 14 macros) are listed in the table below, all on
-seed 1.
+The results on the netlist of the second row of the first table in section
+4.5 (628,880 standard cells and 14 macros, earlier reduced size) are listed
+in the table below, all on seed 1.
 
 ================= ====== =============== ======================
 Test              Cycles Run time        Result
@@ -771,18 +798,42 @@ The flip-flops inside the library may start at zero rather than at the
 random values of ``+verilator+rand+reset+2``, which has not been checked, so
 this test does not replace the check from X of section 4.4.
 
-With ``GSIM_RTL=1`` the same testbench is built on the RTL of the reduced
-top. It passes crc_first, latency_idle, bringup, reg_after_reset, crc_wrap
-and wrap on seed 1, and reset_mid_a and reset_mid_b on seeds 1 to 3. The two
-reset tests failed at that size until the packet sent in the first cycle
-after a reset was moved from channel 77 to channel 77 modulo the channel
-count. The source had sent the first beat of that packet, which is allowed
-in that cycle regardless of ``tx_chan_ready``, and then waited forever on a
-ready bit the reduced top does not have. The testbench now fails a test at
-once when it queues a packet for a channel the DUT does not have, so tests
-that use higher channels (single_packet uses channel 250, credit_return
-channels up to 57) fail at the reduced size with that message instead of
-running into the watchdog.
+At the current reduced size the duplex testbench was built on RTL
+(``GSIM_RTL=1``) to show that the top still works with the full-size
+buffers. The results are listed in the table below, all on seed 1.
+
+================= ====== ======== ======
+Test              Cycles Run time Result
+================= ====== ======== ======
+crc_first         3,560  0.8 s    Pass
+latency_idle      5,032  1.2 s    Pass
+bringup           5,586  1.3 s    Pass
+reg_after_reset   10,431 2.4 s    Pass
+crc_wrap          5,180  1.2 s    Pass
+wrap              6,562  1.6 s    Pass
+reset_mid_a       8,586  2.1 s    Pass
+reset_mid_b       8,650  2.2 s    Pass
+================= ====== ======== ======
+
+The first build of this testbench at the current size was stopped after 17
+minutes, because two gcc calls on single combinational functions of
+``tb_top`` had reached 8 GB each and the machine's memory was full. Every
+testbench build of ``make gatesim`` now splits long functions
+(``--output-split-cfuncs 2000``), and the build then took 6 minutes at a
+peak of 0.46 GB.
+
+The build B mode has not been run on netlists, because the netlists of
+``mc_top_tx_reduced`` and ``mc_top_rx_reduced`` do not exist yet.
+
+Earlier, the two reset tests failed at the reduced size until the packet sent
+in the first cycle after a reset was moved from channel 77 to channel 77
+modulo the channel count. The source had sent the first beat of that packet,
+which is allowed in that cycle regardless of ``tx_chan_ready``, and then
+waited forever on a ready bit the reduced top does not have. The testbench
+now fails a test at once when it queues a packet for a channel the DUT does
+not have, so tests that use higher channels (single_packet uses channel 250,
+credit_return channels up to 57) fail at the reduced size with that message
+instead of running into the watchdog.
 
 5. Not Run
 ==========
