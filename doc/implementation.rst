@@ -749,8 +749,8 @@ the lane model and the sideband model. ``GSIM_NET`` names the tops that are
 taken as netlists, and any other top of the build is built from its RTL
 (``GSIM_NET=mc_top_tx_reduced`` runs the transmit netlist against the
 receive RTL). ``GSIM_RTL=1`` builds the same testbench on RTL alone. The
-testbenches take the reduced tops under the define ``MC_REDUCED`` and keep
-their traffic on the channels the tops have. The simulator is Verilator,
+testbenches take the reduced tops under the define ``MC_REDUCED``, and a test
+that sends to channel 16 or above fails at this size. The simulator is Verilator,
 because Icarus cannot run the class-based testbench.
 
 Verilator does not take the sequential primitives of the ASAP7 cell models,
@@ -822,8 +822,21 @@ testbench build of ``make gatesim`` now splits long functions
 (``--output-split-cfuncs 2000``), and the build then took 6 minutes at a
 peak of 0.46 GB.
 
-The build B mode has not been run on netlists, because the netlists of
-``mc_top_tx_reduced`` and ``mc_top_rx_reduced`` do not exist yet.
+The build B testbench was built on the RTL of both reduced tops
+(``make gatesim GSIM_BUILD=b GSIM_RTL=1``) in 4 minutes 37 seconds at a peak
+of 1.86 GB. The results on seed 1 are listed in the table below.
+
+============ ====== ==================================================
+Test         Cycles Result
+============ ====== ==================================================
+latency_idle 4,965  Pass, 8 cycles to the last lane word, 12 to TLAST
+bringup      5,281  Fail, last packet queued for channel 250
+============ ====== ==================================================
+
+The bring-up test ends with a latency-class packet on channel 250, which the
+reduced tops do not have, so it cannot run at this size. The build B mode
+has not been run on netlists, because the netlists of ``mc_top_tx_reduced``
+and ``mc_top_rx_reduced`` did not exist when these notes were written.
 
 Earlier, the two reset tests failed at the reduced size until the packet sent
 in the first cycle after a reset was moved from channel 77 to channel 77
