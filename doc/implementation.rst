@@ -766,9 +766,23 @@ clocks, fails by 11.6 ps from a packer register straight into the write data
 of a replay RAM macro, whose library hold time is 50 ps, which is left to
 hold repair in layout.
 
-``mc_top_tx_reduced`` and ``mc_top_rx_reduced`` have not been synthesized
-yet. Synthesis runs over 100,000 cells take turns on the machine, and the
-layout runs ahead of them held it until after these notes were written.
+The build B reduced tops were synthesized with the same make target on the
+merged gate-level branch at this release's start (RTL of 9ec3f19), one after
+the other. The results are listed in the table below.
+
+================== ======= ====== ====== ======== =========== ========= =======
+Top                Cells   Flops  Macros Slack ps Internal ps Wall time Peak GB
+================== ======= ====== ====== ======== =========== ========= =======
+mc_top_tx_reduced  356,718 48,426 20     466.4    619.3       15 min    2.2
+mc_top_rx_reduced  339,711 40,668 40     373.9    647.2       23 min    2.0
+================== ======= ====== ====== ======== =========== ========= =======
+
+The worst path of ``mc_top_tx_reduced`` runs from ``phy_tx_ready`` into the
+latency queue of ``mc_pack`` (29 cells), and its hold check before placement
+fails by 8.3 ps into the replay RAM macro, as in the duplex top. The worst
+path of ``mc_top_rx_reduced`` is the sideband output, and its worst
+register-to-register path, 49 cells, runs from the read data of a link
+register file of ``mc_rxbuf_link`` into the record FIFO.
 
 ``make gatex SYN_TOP=mc_top_duplex_reduced GATE_NETLIST=<netlist>`` passes on
 the first netlist (section 4.4). Every one of the 7 control outputs (22 bits)
@@ -777,8 +791,9 @@ peak of 6.29 GiB and the run 79 seconds at 2.24 GiB. The AXI4-Stream output
 data, keep, last, destination and user bits were still unknown at the end,
 which the check allows because ``m_axis_tvalid`` was low.
 
-``make gatex`` has not been run on the build B reduced tops, because their
-netlists do not exist yet.
+``make gatex`` passes on both build B netlists. All 6 control outputs of
+``mc_top_tx_reduced`` (21 bits) and of ``mc_top_rx_reduced`` (6 bits) are
+known after reset. The compiles took under a minute at 3.8 and 3.6 GiB.
 
 4.6 Top-level test on the netlist
 ---------------------------------
@@ -877,8 +892,8 @@ bringup      5,281  Fail, last packet queued for channel 250
 
 The bring-up test ends with a latency-class packet on channel 250, which the
 reduced tops do not have, so it cannot run at this size. The build B mode
-has not been run on netlists, because the netlists of ``mc_top_tx_reduced``
-and ``mc_top_rx_reduced`` did not exist when these notes were written.
+has not been run on the netlists of section 4.5, because their libraries
+could not be built within the time the machine had free.
 
 Earlier, the two reset tests failed at the reduced size until the packet sent
 in the first cycle after a reset was moved from channel 77 to channel 77

@@ -93,7 +93,7 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 | `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, then `syn/pnr_report.py` prints cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, DRC count and unrouted nets, and fails on a missing report or any violation (outside CI) |
 | `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
 | `make gatecells` | Compares the two-state cell models that `dv/gate/cell_models.py` generates from the ASAP7 Liberty files with the PDK's Verilog models in Icarus (outside CI) |
-| `make gatesim` | The build A top-level testbench in Verilator on two instances of the `mc_top_duplex_reduced` netlist, or on its RTL with `GSIM_RTL=1`, tests of `GSIM_TESTS` (outside CI) |
+| `make gatesim` | The build A top-level testbench in Verilator on two instances of the `mc_top_duplex_reduced` netlist, or with `GSIM_BUILD=b` the build B testbench on the `mc_top_tx_reduced` and `mc_top_rx_reduced` netlists, or on RTL with `GSIM_RTL=1`, tests of `GSIM_TESTS` (outside CI) |
 | `make gatertl SYN_TOP=<module>` | Compares a unit netlist with the cells written out as their models (as `make gatesim` builds it) against the same netlist on the cell models, cycle by cycle (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, rumur (Debian
@@ -169,8 +169,10 @@ revision each run used.
   now fit a layout run but were not laid out, mc_pack is 46,771 cells after
   its queue rework, over the 40,000 a layout run here can take, mc_rxbuf at
   `CFG_REDUCED` has not been synthesized, and no top has been laid out.
-- The gate-level check from X (`make gatex`) has not been run on a full-size
-  top, because the Icarus compile of mc_top_rx ran out of memory at 7.2 GiB.
+- The gate-level check from X (`make gatex`) passes on the reduced build B
+  tops but has not been run on a full-size top, because the Icarus compile
+  of mc_top_rx ran out of memory at 7.2 GiB. No build B top-level test has
+  run on the build B netlists yet (only on their RTL at the reduced size).
   In the netlist tests of `make gatesim` the flip-flops inside the netlist
   library may start at zero rather than at random values.
 - At `CFG_REDUCED`, Verilator -Wall gives 39 width warnings where 8-bit
