@@ -313,15 +313,16 @@ time the sideband needs to send 32 updates, so the window needed stays above
 1.50 x (262 + 341) = 905 cells. Meeting the target with two stalled
 consumers in build B needs more updates per frame or larger buffers.
 
-The results of the three designs are listed below, measured with ``make
-top_b`` on seed 1.
+The results of the three designs are listed below, measured by the build B
+tests on seed 1. The design kept, the share rule with the head order, raises
+the figure from 58.7% to 65.6% and stays below the target.
 
 ================================= ======================= ==================
 Design                            throughput_stalled      throughput
 ================================= ======================= ==================
 Share rule, arrival order         58.7%                   94.1%
 Hold rule and head order          0.0%                    94.1%
-Share rule and head order         not run                 not run
+Share rule and head order         65.6%                   94.1%
 ================================= ======================= ==================
 
 7. Verification

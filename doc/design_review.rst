@@ -6,7 +6,8 @@ Maratea-C2C Design Review Table
 =======================
 
 The architecture plan was reviewed before design work by reviewers who worked
-concrete cases through it. The table below keeps each failing case, its
+concrete cases through it, and later changes to the credit rules were
+reviewed the same way (rows L1 and L2). The table below keeps each failing case, its
 severity, the fix now in the design, and the test or run that covers it. Test
 names are those of ``make test`` (``unit.<unit>`` for a unit testbench,
 ``top.<test>`` for a top-level test of two joined instances) and of
@@ -95,4 +96,12 @@ S7   A training frame built after a         Medium   None in the specification. 
      sideband reset of mc_top_rx, before             handshake restarts with the crossing and   124.9 and 125.1 MHz, 40 resets of 1 to
      the body has crossed again, carries a           completes before the first frame body is   20 sideband cycles each), model
      zero body and retrains mc_top_tx                chosen, by a margin of a few cycles        mc_sideband (cover of the zero body)
+L1   A peer record that needs a third or    High     mc_credgen exports the unused credit U and unit.rxbuf (overrun phase),
+     fourth credit of its channel in two             mc_rxbuf subtracts the receives and        top.overrun_peer
+     cycles, or follows a release of its             releases that U does not show yet, so the
+     channel, is stored beyond the limit             check is exact
+L2   A release still in the record FIFO of  High     None yet. Release entries of the FIFO are  None yet (listed as rxbuf.init_release)
+     mc_rxbuf at link.init is applied in             to be voided at link.init
+     the new epoch, and the exact check
+     then drops legal records
 ==== ====================================== ======== ========================================== ==========================================

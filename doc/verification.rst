@@ -446,10 +446,11 @@ Coverage builds split generated functions at 2,000 statements
 that holds it within an hour.
 
 ``make coverage`` runs in CI in place of ``make test``, on the same list with
-the same pass rules. On this release's RTL it summed 181 passing runs, left
-out the seven failing runs that section 6.3 and the known-issues list name,
-and met the target: 2,339 of 2,351 lines (99.5%), 1,109 of 1,122 branches
-(98.8%) and 22 of 22 cover points. Section 4.3 gives its run time. The table below lists
+the same pass rules. On this release's RTL (revision 6c19a26) it summed 189
+passing runs, left out the one failing run that the known-issues list names,
+and met the target: 2,432 of 2,446 lines (99.4%), 1,126 of 1,138 branches
+(98.9%) and 22 of 22 cover points. The table of missed lines below was taken
+on an earlier release. Section 4.3 gives its run time. The table below lists
 the files under 100% in either figure.
 
 ==================== ============= ============= ======================
@@ -583,6 +584,13 @@ The CI run of revision eda3f17, on a fresh clone on the 8-core machine
 with nothing else running, passed in 1,168 s (19.5 minutes). That is the
 only run of the suite measured on a quiet machine. No quiet 2-core run was
 made, because whole-top syntheses and layouts used the machine throughout.
+
+The CI steps of this release's RTL (revision 6c19a26) were run on a fresh
+clone with an empty home folder on the 8-core machine, which also ran two
+reduced-top syntheses and their gate-level checks for part of the time. The
+run passed in 31.3 minutes and 12,028 s of CPU time: 189 runs passed and one
+known issue failed, lines 99.4%, branches 98.9%, 22 of 22 cover points, 40
+mutants killed with none waived, and nine proofs.
 
 A complete run of ``bash .ci/run`` on a fresh clone of an earlier release,
 with an empty home folder, took 48.0 minutes and 12,891 s of CPU time on the
@@ -1403,18 +1411,18 @@ never advertised. With N of 1, seed 1 fails in the second group, where B
 drops the record that the model wrongly counts as within credit, so the drop,
 log and delivery checks are seen to fail when they disagree with the design.
 
-On seeds 1 and 2 the first five groups pass. In the sixth, B stores the
-third record, the one that ends in the flit after the two-record flit, and
-the assertion ``a_top_bit_clear`` of ``mc_credgen_bank`` for channel 30 ends
-the run in cycle 7,370 (seed 1) or 7,354 (seed 2). Both runs are listed in
-``dv/tests/known_issues.txt``. With the design's assertions turned off
-(``+verilator+noassert``), both seeds run every group and give the results
-in the table below, the same on both seeds. Each record stored beyond credit
-is delivered when the channel drains and is missing from COUNT[10] and the
-error log.
+With the exact credit check of the Receive Buffer chapter, section 4.2,
+both seeds pass every group, with every drop counted in COUNT[10] and
+logged. Before that check, the first five groups passed and B stored the
+records of the table below beyond credit. In the sixth group the assertion
+``a_top_bit_clear`` of ``mc_credgen_bank`` for channel 30 ended the run in
+cycle 7,370 (seed 1) or 7,354 (seed 2), and with the design's assertions
+turned off (``+verilator+noassert``) both seeds gave the results in the
+table, the same on both seeds.
 
 ========================= ============== ============== ========================
 Group                     Drops expected Drops counted  Stored beyond credit
+                                         (old check)    (old check)
 ========================= ============== ============== ========================
 Growth                    0              0              0
 Two in a flit, 1 left     1              1              0

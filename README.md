@@ -119,14 +119,14 @@ as the Build B chapter of the specification defines it.
 | Payload, 256-byte packets, 32 bulk channels, each way | 92% | 94.1% | top.throughput | 94.1% | top_b.throughput |
 | Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | 94.1% | top_b.throughput_after_burst |
 | Same, one channel alone | 92% | 94.1% | top.throughput_one | 94.1% | top_b.throughput_one |
-| Same, two stalled consumers holding about 345 cells each | 92% | 94.1% | top.throughput_stalled | 58.7% (missed) | top_b.throughput_stalled |
+| Same, two stalled consumers holding about 345 cells each | 92% | 94.1% | top.throughput_stalled | 65.6% (missed) | top_b.throughput_stalled |
 
 Degraded widths are measured without a target (the requirements state x8
 targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 187 passing runs) is 99.5% of
+Coverage of the whole suite (`make coverage`, 189 passing runs) is 99.4% of
 the RTL's lines and 98.9% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
@@ -155,6 +155,12 @@ revision each run used.
 
 ## Known issues
 
+- A release record of the peer still waiting in the record FIFO of mc_rxbuf
+  when an initialization starts is counted in the new epoch, so the exact
+  credit check can then drop legal records of that channel (data loss). It
+  needs a second initialization while the abort sweep of the first is held
+  by stalled consumers. The case was found by working it through the design
+  and has no test yet (`rxbuf.init_release`).
 - The three full-size tops meet 333 MHz on revision eda3f17, but this
   release's later changes to mc_rxbuf, mc_credgen, mc_txbuf, mc_lane_rx and
   mc_pack have not been synthesized whole, and mc_txbuf, mc_rxbuf and
@@ -200,14 +206,14 @@ revision each run used.
   frame is chosen, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
-- In build B, 32 bulk channels reach 58.7% of payload capacity while two
+- In build B, 32 bulk channels reach 65.6% of payload capacity while two
   stalled consumers hold about 345 cells each, against the 92% target
   (top_b.throughput_stalled). Build A reaches 94.1% in the same test. The
   bulk channels need a credit window of about 939 cells (payload rate times
   the credit loop plus the interval between two sideband updates of one
   channel) and the share rule leaves them about 460 (Build B chapter,
-  section 6). Sending the largest returns first in build B does not close
-  the gap, and a share rule that held back the stalled channels stopped bulk
+  section 6). Sending the largest returns first in build B raised the
+  figure from 58.7% but does not close the gap, and a share rule that held back the stalled channels stopped bulk
   traffic, because their packets then filled the staging buffer.
 - bash .ci/run passed in 19.5 minutes on 8 cores with nothing else running
   (revision eda3f17). On 2 cores it was last measured on an earlier release,
