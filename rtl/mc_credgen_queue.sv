@@ -220,7 +220,30 @@ module mc_credgen_queue
 
     assign rotate = !init && pop_count == '0 && count > cnt_t'(RotateMin) && first_flags == 2'b00;
 
-    logic [N-1:0][GainW-1:0] gain_d;
+    logic [Sources-1:0]                       mark_valid;
+    logic [Sources-1:0][$bits(mc_chan_t)-1:0] mark_chan;
+    logic [Sources-1:0][               N-1:0] mark_hit;
+    logic [      N-1:0][           GainW-1:0] gain_d;
+
+    // Changed channels of the update slots, then the rotated head
+    always_comb begin
+      for (int k = 0; k < Events; k++) begin
+        mark_valid[k] = upd_valid[k] && upd_changed[k];
+        mark_chan[k]  = upd_chan[k];
+      end
+      mark_valid[Events] = rotate;
+      mark_chan[Events]  = ahead[0];
+    end
+
+    mc_onehot #(
+        .W      ($bits(mc_chan_t)),
+        .Outputs(N),
+        .Sources(Sources)
+    ) u_mark (
+        .valid(mark_valid),
+        .index(mark_chan),
+        .hit  (mark_hit)
+    );
 
     always_comb begin
       for (int c = 0; c < N; c++) begin
@@ -228,9 +251,7 @@ module mc_credgen_queue
         logic [6:0] sum;
 
         step = '0;
-        for (int k = 0; k < Events; k++) begin
-          if (upd_valid[k] && upd_changed[k] && upd_chan[k] == mc_chan_t'(c)) step |= upd_step[k];
-        end
+        for (int k = 0; k < Events; k++) step |= mark_hit[k][c] ? upd_step[k] : '0;
         sum       = 7'(step) + (taken[c] ? 7'd0 : 7'(gain[c]));
         gain_d[c] = (sum > 7'(GainMax)) ? GainW'(GainMax) : GainW'(sum);
       end
@@ -247,7 +268,7 @@ module mc_credgen_queue
         gain <= gain_d;
         for (int c = 0; c < N; c++) begin
           if (taken[c]) moved[c] <= 1'b0;
-          else if (rotate && ahead[0] == mc_chan_t'(c)) moved[c] <= 1'b1;
+          else if (mark_hit[Events][c]) moved[c] <= 1'b1;
         end
       end
     end
