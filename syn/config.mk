@@ -71,6 +71,13 @@ export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
 endif
 
+# mc_lane_rx carries the same eight-lane reversal and degrade selects as
+# mc_lane_tx, so it starts from the settings that routed there.
+ifeq ($(MC_TOP),mc_lane_rx)
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.45
+endif
+
 # The forwarded clock output sb_tx_clk hangs on the sb_clk net. A port buffer
 # there is taken by clock tree synthesis for an existing clock buffer, and the
 # whole sb_clk tree is skipped, which leaves hold repair on unbalanced flops.
