@@ -72,10 +72,16 @@ export PLACE_DENSITY       = 0.45
 endif
 
 # mc_lane_rx carries the same eight-lane reversal and degrade selects as
-# mc_lane_tx, so it starts from the settings that routed there.
+# mc_lane_tx, so it starts from the settings that routed there. Its 520 PHY
+# input bits are registered straight from the ports, and at the fast corner
+# the built tree reaches those flops about 270 ps after the port budget's
+# launch edge. Hold repair then needs more buffers than the flow's step
+# allows, so syn/cts_hold.tcl repairs with a larger limit instead.
 ifeq ($(MC_TOP),mc_lane_rx)
-export CORE_UTILIZATION    = 30
-export PLACE_DENSITY       = 0.45
+export CORE_UTILIZATION       = 30
+export PLACE_DENSITY          = 0.45
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(MC_ROOT)/syn/cts_hold.tcl
 endif
 
 # The forwarded clock output sb_tx_clk hangs on the sb_clk net. A port buffer
