@@ -84,6 +84,15 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(MC_ROOT)/syn/cts_hold.tcl
 endif
 
+# The first layout of mc_credgen_reduced stopped in detailed routing, and
+# mc_csr_reduced, built the same way from per-channel flip-flop state, left
+# 10,403 spacing violations after the first routing pass at 40%. Both are
+# placed as loosely as mc_lane_tx.
+ifneq ($(filter $(MC_TOP),mc_credgen_reduced mc_csr_reduced),)
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.45
+endif
+
 # The forwarded clock output sb_tx_clk hangs on the sb_clk net. A port buffer
 # there is taken by clock tree synthesis for an existing clock buffer, and the
 # whole sb_clk tree is skipped, which leaves hold repair on unbalanced flops.
