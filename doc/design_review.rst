@@ -90,8 +90,11 @@ S5   The first sideband frame after a       High     Rule in the specification: 
      sideband-only reset acknowledges                frame until the acknowledge synchronizer   top_b.rx_sb_reset_crc,
      flits never received                            and the credit FIFO hold real values       model mc_sideband (acknowledge part
                                                                                                 only)
-S6   Repairing a lost credit update takes   Medium   Every limit from the changed queue is      unit.credgen (repeat within 200 cycles),
-     longer than the corrupted-flit limit            sent again within 200 cycles               top.nak_last_credit
+S6   Repairing a lost credit update takes   Medium   Build A sends every limit from the changed unit.credgen (repeat within 200 cycles),
+     longer than the corrupted-flit limit            queue again within 200 cycles. Build B     top.nak_last_credit,
+                                                     sends a repeat only in a slot the queue    top_b.sb_errors_no_credit
+                                                     leaves empty, so its lost updates wait for
+                                                     the calendar (2,048 frames at most)
 S7   A training frame built after a         Medium   None in the specification. The body        top_b.sb_reset_no_retrain (seeds 1 to 3,
      sideband reset of mc_top_rx, before             handshake restarts with the crossing and   124.9 and 125.1 MHz, 40 resets of 1 to
      the body has crossed again, carries a           completes before the first frame body is   20 sideband cycles each), model
