@@ -6,56 +6,54 @@ Credit Pipeline Model
 =========
 
 ``dv/model/mc_credit.m`` is a rumur model of the credit loop of one link
-direction, cycle by cycle on each side. The transmit side is the pick of
-``mc_sched`` and the counters of ``mc_txcred``. The receive side is
-``mc_credgen`` with its registered event stage, its update stage, the avail
-bitmaps read by ``mc_rxbuf``, the changed queue with its append stage and the
-register of the offered pair, as the chapter on ``mc_credgen`` (sections 3 to
-5) describes them. Between the two sides run the data stream, which carries
-records and release records, and the header wire, which carries credit
-updates and may lose or reorder them.
-
-A transmit cycle does the following in one rule:
-
-- the pick reads the A registers and grants one or two records, a release
-  record, or nothing, to any eligible channel;
-- the grant reduces A at once, and the increase accepted in the previous
-  cycle is added;
-- up to two updates are taken from the wire in either order, each compared
-  with the limit left by the one before it.
+direction, with the receive side cycle by cycle. The transmit side is the pick
+of ``mc_sched`` and the counters of ``mc_txcred``. The receive side is the
+credit check and record FIFO of ``mc_rxbuf`` and the event register and update
+stage of ``mc_credgen``, with the exact check of the receive buffer chapter
+(section 4.2). Between the two sides run the data stream, which carries data
+and release records, and the header wire, which carries credit updates and may
+lose or reorder them. Initialization can pulse in any receive cycle.
 
 A receive cycle does the following in one rule, with every result written at
 the clock edge:
 
-- if the framer takes the offered pair, each slot reads the L register of its
-  channel before this cycle's write, and the source of the slot (changed queue
-  or calendar) gives up its entry;
-- the update stage applies the events registered in the previous cycle. The
-  n-th receive grows only while the registered pool_free is at least n, frees
-  shrink T while B is above the share, and a release lowers T down to the
-  reservation;
-- new records arrive and are checked against the avail bitmaps, and the
-  bitmaps of every channel with a new receive or release are written from U
-  less all staged and new decrements. A channel that had events in the update
-  stage and no new ones gets its bitmaps from the updated U;
-- the append stage writes the channels marked in the previous cycle into the
-  changed queue, after the next pair has been chosen from the queue as left by
-  the take;
-- a channel whose L changed is marked for appending when it was not pending at
-  the start of the cycle, or when its entry was taken in this cycle;
-- the new events (up to two receives in slot order, up to two frees and one
-  release) are registered.
+- a header may take the L register of one channel, before this cycle's write;
+- the head of the record FIFO may be placed. A data record takes its cell, and
+  a release record raises its release event in the next cycle;
+- up to two records arrive and are checked in order. The credit left on a
+  channel is the registered U less the receives and releases that U does not
+  show yet, less the releases waiting in the FIFO and less the first record of
+  the same flit when it is kept. A record that takes more is dropped, and any
+  other is kept and joins the FIFO. A kept data record raises a receive event;
+- a cell may be read, which raises a free event;
+- the update stage applies the events of the previous cycle in the order of the
+  credit rules (receives in slot order, frees, release), with the share and
+  pool_free taken from the start of the cycle. An initialization registered in
+  the previous cycle is then applied, which sets L and U to D;
+- a ``link.init`` pulse in this cycle zeroes the transmitter, empties the link
+  and the wire and flushes the records not yet checked.
 
-The two sides are separate rules that interleave freely, because the wire
-between them has no fixed delay. A record that reaches ``mc_rxbuf`` in the
-receive cycle after its grant therefore meets the tightest timing that the
-header path allows.
+The transmit side grants a data record or a release record of any count within
+A, and accepts updates from the wire with the modular step of the credit rules.
+A faulty peer may also send one record beyond its credit in each epoch, and
+from then on only drains what it has sent. The two sides are separate rules
+that interleave freely. An update taken in a receive cycle can be used at the
+earliest by a record checked in the next one, which is the shortest round trip
+for which the check needs to be exact.
+
+Limits are held as distances below the advertised limit, on the wire and in
+the transmitter, so every compare is on a difference below half the range and
+the 12-bit wrap needs no state of its own. A ghost value per channel, L less
+the credit of every record kept in the epoch, gives the credit that the peer
+was sent and has not used.
 
 2. Sizes and Run
 ================
 
 The model runs at the sizes below, the smallest at which two receives meet on
-the pool in one cycle and two updates meet on the wire.
+the pool in one cycle, a release waits in the FIFO behind another record, and
+a release is still in the FIFO or on its way to ``evt`` when ``link.init``
+pulses.
 
 ================== ======= ================================================
 Constant           Value   Meaning
@@ -67,146 +65,163 @@ BUF_CELLS          3       receive buffer cells
 RESV               1       reservation per channel
 CAP                1       borrow cap per channel
 WIN_MAX            2       largest window T
-SHARE_DIV          1       share shift of zero
-FLOOR              1       credit kept by an idle channel
-REL_MAX            1       largest release record
+REL_MAX            2       largest release record
+DEPTH              2       record FIFO entries
 SLOTS              2       updates on the wire at once
-FREE_MAX           2       frees per cycle
-REPEATS            false   repeat queue and due calendar slots left out
 ================== ======= ================================================
 
-The result of ``make model`` is given below.
+The result of ``make model`` is given below. The run took all eight cores of
+the machine.
 
 =============== ========== ============= ========== ================
 Model           States     Rules fired   Run time   Result
 =============== ========== ============= ========== ================
-mc_credit       97,873     949,099       106 s      No error found
+mc_credit       457,441    10,313,597    119 s      No error found
 =============== ========== ============= ========== ================
-
-Most of the run time is spent in the liveness pass, which rumur runs on one
-thread after the search. On a machine shared with other jobs the same model
-took 170 s, and 284 s while eight other rumur runs shared it.
 
 3. Properties
 =============
 
-The properties checked are listed below. A record that finds too little
-credit in the bitmaps, or too little unused credit, is an error in the
-receive rule, and so is any counter leaving its range.
+The properties checked are listed below. Any counter leaving its range is an
+error as well.
 
-==================================== =========================================
-Property                             Statement
-==================================== =========================================
-legal record refused                 every record the transmitter granted
-                                     finds its credit in the avail bitmaps
-receive overflow                     records and release credits arriving on a
-                                     channel in one cycle never exceed the
-                                     unused credit after the update stage
-credit conserved per channel         (L_rx - L_tx) + A + pending + in flight
-                                     + staged events = U
-window covers held and advertised    U + held cells = T
-buffer never overcommitted           sum of T at most BUF_CELLS
-limits only move forward             an accepted limit lies between the old
-                                     one and the advertised one
-avail bitmap within unused credit    bitmap level + staged decrements <= U
-unsent limit is pending              a channel whose L changed since it last
-                                     went into a header is pending
-pending bits match the queue         pending exactly for channels in the
-                                     changed queue or its append stage
-no channel queued twice              across the queue and the append stage
-available credit within half range   A + pending below HALF
-every credit returns and every       from every state a state is reachable in
-channel can send (liveness)          which each L_tx equals L_rx and each A is
-                                     at least 1
-==================================== =========================================
+======================================= =========================================
+Property                                Statement
+======================================= =========================================
+legal record dropped                    every record that a correct peer sends
+                                        within its accepted limit is kept
+received within the advertised limit    the credit of the kept records of an
+                                        epoch never exceeds L, whatever the peer
+                                        sends
+held and advertised cells within the    cells held in the FIFO and the banks
+window                                  plus the unused advertised credit are at
+                                        most T, per channel
+held and advertised cells within the    the same sum over all channels is at
+buffer                                  most BUF_CELLS
+sum of windows exceeds buffer           sum of T at most BUF_CELLS
+credit conserved per channel            for a correct peer, the unused advertised
+                                        credit equals (L_rx - L_tx) + A + records
+                                        and release on the link
+accepted limit moves backward           an accepted limit lies between the old
+                                        one and the advertised one, within the
+                                        epoch
+receive or release beyond unused        U never falls below zero in the update
+credit                                  stage
+======================================= =========================================
 
-4. Decisions
+4. Initialization and Release Records
+=====================================
+
+A release record is checked, and its credit taken, when it arrives, but its
+release event is raised only in the cycle after it leaves the record FIFO. The
+initialization applies the events up to its pulse cycle, and every later event
+counts in the new epoch. With queued releases left alone, the model found the
+two failures below. Both start from the reset state with one credit on
+channel 0 and no borrowed cells.
+
+======================================= =========================================
+Case                                    Result
+======================================= =========================================
+The peer releases its one credit, the   "held and advertised cells within the
+release is placed in the pulse cycle,   window" fails after 5,393 states. The
+and its event reaches the update stage  release raises L by 1 in the new epoch,
+after the initialization                so the limit sent to the peer is 2 in a
+                                        window of 1, while U stays at 1
+The same release waits in the FIFO      "legal record dropped" fails after
+behind a record of channel 1 through    17,954 states (with the two cell
+the pulse. The peer accepts the new     properties removed). The check takes the
+limit of 1 and sends one record         stale release off the new U and finds no
+                                        credit left
+======================================= =========================================
+
+The rule added to ``mc_rxbuf`` is that a ``link.init`` pulse voids every
+release waiting in the record FIFO, and a release placed in the pulse cycle is
+voided too. A voided entry still passes through the FIFO in order but takes no
+credit in the check and raises no event. Its borrowed cells stay in T and are
+advertised in the new epoch, because the initialization sets L from T. A
+release whose event is on ``evt`` in the pulse cycle is applied before the
+initialization and is kept. Voiding only the queued releases, or only the one
+placed in the pulse cycle, still fails the window property (after 10,695 and
+14,657 states). With both, the search above finds no error.
+
+5. Decisions
 ============
 
-The following choices were made in writing the model, where the chapter on
-``mc_credgen`` leaves them open. They also bind the RTL.
+The following choices were made in writing the model, where the chapters leave
+them open. They also bind the RTL.
 
-- The mark for appending uses the pending bit as it was at the start of the
-  cycle. Read after the take has cleared it, the bit would re-queue every
-  popped channel by itself, which hides the rule.
-- The next pair is chosen from the changed queue after the take and before
-  the append stage writes, which gives the offer at t+4 of the timing table.
-- The early bitmap subtracts the whole count of a release, not only the
-  cells that it returns to the pool.
-- When a channel has a new receive and events in the update stage in the same
-  cycle, the early bitmap is written and the update-stage value is dropped.
-- A cell can be freed at the earliest in the second cycle after its receive
-  event, as in the ``mc_rxbuf`` pipeline, so frees never take a cell whose
-  receive is still in the event register.
-- Every limit of a channel is rotated after each receive cycle so that the
-  advertised limit reads zero. All compares are modular, so this merges only
-  states that behave alike.
-- An update on the wire whose value lags the advertised limit by half the
-  range or more is dropped. In the design this is the wire lifetime: a header
-  lives about 200 cycles, and L cannot move 2,048 in that time.
+- A release record in the FIFO at a ``link.init`` pulse belongs to the old
+  epoch, because its peer credit was given up before the transmitter was
+  zeroed. It is voided rather than applied, as section 4 gives.
+- The records checked in the pulse cycle are flushed with the parse stage, and
+  no header is taken in the pulse cycle or the cycle after it, when the limits
+  are being initialized.
+- The FIFO head is placed before the records of the same cycle join the FIFO,
+  so a record is placed at the earliest in the cycle after its check. This
+  only lengthens the time a release waits.
+- The record FIFO never overflows. A flit follows only when ``room`` is high,
+  so arrivals are allowed only where the FIFO has space for them.
+- The check's copy of U is held as U less the takes that the next U will show.
+  The check uses only that difference, so the merge loses no behaviour.
+- An update on the wire that lags the advertised limit by half the range or
+  more is dropped. In the design this is the wire lifetime.
 
-5. What the Model Leaves Out
+6. What the Model Leaves Out
 ============================
 
 The model leaves out the following, each for the reason given.
 
-- Initialization, retrain and the loss of data flits are covered by the link
-  message model. The data stream here is reliable, and its records may arrive
-  in any order across and within channels, which only adds behaviours.
-- The scheduler pick is any eligible channel, so no arbitration policy,
-  queue credit or staged count is modelled. A bypass grant consumes credit
-  like a RAM grant and is not modelled apart.
-- The release idle timer is abstracted: any channel with A above the floor
-  may release. At most one release record per channel is in flight.
-- The repeat queue and the due rules of the calendar are written in the model
-  but switched off (``REPEATS``). With them the search passed 350,000 states
-  in 220 s and was stopped. They only decide which channel a slot
-  carries, and every slot reads the current L, so no checked property depends
-  on them. The calendar fills the slots the queue leaves.
-- The reservation step and the TBL_CAP write of the update stage are not
-  modelled.
-- At these sizes no channel ever holds more than one unused credit, because
-  growing a window empties the pool. The avail bit for two records, two
-  records of one channel in one cycle, and the staged decrements of the early
-  bitmap path are therefore never exercised, and the fault that drops the
-  staged decrements (section 6) is not found. With a buffer of 4 cells a
-  channel can hold two credits. At that size the search finished without a
-  safety error in about 660,000 states and 450 s, and the liveness pass was
-  stopped at the time limit. Buffer 4 with cap 2 and releases of 2 passed
-  610,000 states, and buffer 5 with reservation 2 passed 620,000 states, each
-  in about 320 s with the search still running.
+- The link stream is reliable and delivers records of different channels, and
+  of one channel, in any order. Credits are interchangeable within a channel,
+  so this only adds behaviours. Replay, retrain and the loss of data flits are
+  covered by the link message model.
+- Initialization is one step on both sides. The link carries no record or
+  update across it, and the training exchange that separates the two epochs is
+  covered by the link message model.
+- The changed queue, the repeat queue and the calendar are replaced by a take
+  of any channel in any cycle. Every slot reads the current L, so no checked
+  property depends on which channel a slot carries. The credit bound is
+  measured by the ``mc_credgen`` unit test.
+- The scheduler pick, the bypass, the release idle timer and the floor are
+  abstracted. Any channel with A of 1 or more may send, and a release takes any
+  count within A.
+- One free per cycle. The share and the cap are kept, with a share shift of
+  zero. The reservation step, TBL_CAP writes and the aborts and markers of the
+  initialization are not modelled. U never reaches its saturation at these
+  sizes.
+- Packet rules (SOP, EOP, open packets) are left out, so every data record
+  fills one cell.
+- A faulty peer overruns once per epoch and then stops accepting updates, which
+  keeps the search within the time limit. With a peer that keeps going, the
+  search passed 2,000,000 states in 250 s and was stopped.
+- The liveness property of the earlier model (every credit returns) is left
+  out. With the faulty peer its pass ran past 300 s. Without the faulty peer
+  the model with liveness passed in 39 s over 48,397 states.
+- At these sizes a channel holds at most two credits, so a release of 31 and
+  the full 12-bit wrap are not reached. The acceptance rule itself is proved
+  on ``mc_txcred`` with SymbiYosys.
 
-6. Counterexamples
+7. Counterexamples
 ==================
 
 Each fault below was put into a copy of the committed model and run. The
-table gives the property that failed and the test that covers the fault in
-the RTL.
+table gives the property that failed.
 
 ======================================== ============================ =====================================
-Fault                                    Result                       Test
+Fault                                    Result                       Covered by
 ======================================== ============================ =====================================
-Change of L in the cycle its entry is    "pending bits match the      ``unit.credgen`` re-queue phase
-taken does not queue the channel again   queue" fails after 2,281
-                                         states
-Take clears the pending bit that the     "unsent limit is pending"    ``unit.credgen`` re-queue phase,
-update stage sets in the same cycle      fails after 2,451 states     assertion a_unsent_limit_pending
-Bitmaps not lowered in the event cycle   "avail bitmap within unused  ``unit.credgen`` avail check
-                                         credit" fails after 44
-                                         states
-Second receive grows at pool_free 1      sum of windows exceeds the   ``unit.credgen`` pool phase,
-                                         buffer after 294 states      assertion a_windows_fit_buffer
-Stale updates kept on the wire however   "limits only move forward"   ``tb_sched`` phase 6 half-range step
-far L has moved                          fails after 94,780 states    ignored at both ends
-Early bitmap ignores the staged          no error at the committed    ``unit.credgen`` avail check
-decrements                               sizes. With 4 buffer cells,  (back-to-back phase)
-                                         "avail bitmap within unused
-                                         credit" fails after 12,664
-                                         states
+Queued releases and a release placed in  "held and advertised cells   None yet. A release must wait in the
+the pulse cycle survive initialization   within the window" fails     record FIFO at a ``link.init`` pulse
+                                         after 5,393 states           in the ``unit.rxbuf`` test
+Check ignores the release that left the  "received within the         ``unit.rxbuf`` overrun phase
+FIFO in the previous cycle               advertised limit" fails
+                                         after 4,867 states
 ======================================== ============================ =====================================
 
-The earlier model, in which the events updated the registers in their own
-cycle, also found the fault of comparing both updates of a pair with the
-limit held before the pair. The acceptance rule of ``mc_txcred`` is
-unchanged, and the transmit rule still compares the second update with the
-limit the first one leaves.
+The earlier models of this loop found the faults below, all covered by the
+``mc_credgen`` unit test: a change of L in the cycle its entry is taken that
+does not queue the channel again, a take that clears a pending bit set in the
+same cycle, a second receive that grows at pool_free 1, and stale updates kept
+on the wire however far L has moved. They also found that comparing both
+updates of a pair with the limit held before the pair is wrong. The transmit
+rule compares the second update with the limit the first one leaves.
