@@ -153,9 +153,13 @@ them open. They also bind the RTL.
 - A release record in the FIFO at a ``link.init`` pulse belongs to the old
   epoch, because its peer credit was given up before the transmitter was
   zeroed. It is voided rather than applied, as section 4 gives.
-- The records checked in the pulse cycle are flushed with the parse stage, and
-  no header is taken in the pulse cycle or the cycle after it, when the limits
-  are being initialized.
+- The records checked in the pulse cycle are flushed with the parse stage. No
+  header is taken in the pulse cycle, because ``link.active`` is still low
+  then (chapter Link Training, section 6.3), nor in the cycle after it, when
+  the limits are being initialized.
+- A release can wait in the FIFO through the whole training, because records
+  ahead of it wait for a free cell while a consumer is stalled. The model
+  therefore lets the FIFO head wait for any number of cycles.
 - The FIFO head is placed before the records of the same cycle join the FIFO,
   so a record is placed at the earliest in the cycle after its check. This
   only lengthens the time a release waits.
