@@ -512,8 +512,7 @@ synthesized since. It adds about 1,300 flops and a 2-bit read of 256 entries
 to build B only, and its head read runs from the read pointer through the
 entry read and the flag read to the offered pair register.
 
-The unit stays above the unit cell budget of the Implementation Notes (section
-4). The banks take 156,000 cells and the six read-ahead reads 83,000, because
+The banks take 156,000 cells and the six read-ahead reads 83,000, because
 each channel has six write sources of 56 bits and each update slot reads 56
 bits of any of the 256 channels.
 
@@ -531,7 +530,8 @@ are checked through their bounds rather than directly. The build B instance
 checks that its rules are safe and bounded, not that they leave the slots to
 the changed queue, which only ``top_b.throughput`` shows. Nor does it check
 which entries the head order moves, only that some are moved and that every
-change still leaves within its bound. The credit pipeline
-model of the credit model chapter follows the registered event stage, the
-early bitmaps and the append stage, at a size where no channel holds more than
-one credit, and without the repeat and calendar tables.
+change still leaves within its bound. The credit model
+chapter follows the exact receive check, the registered event stage and
+initialization at two channels and three cells. It replaces the changed queue,
+the repeats and the calendar with a take of any channel, so the requeue of a
+change in its pop cycle is checked by ``unit.credgen`` alone.
