@@ -36,11 +36,14 @@ module mc_pack
   localparam int unsigned Heads = 3;
   localparam int unsigned Slots = 3;
   localparam int unsigned CountW = $clog2(CFG.pack_queue_depth + 1);
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
 
   typedef logic [RecW-1:0] bytes_t;
   typedef logic [SizeW-1:0] size_t;
   typedef logic [PosW-1:0] pos_t;
   typedef logic [1:0] index_t;
+  typedef logic [ShiftW-1:0] shift_t;
 
   localparam pos_t PayEnd = pos_t'(PayBytes);
   localparam pos_t HdrRoom = pos_t'(PayBytes - RecHdrBytes);
@@ -55,12 +58,14 @@ module mc_pack
   logic [1:0] bulk_pop_d;
 
   logic [Heads-1:0] lat_head_valid;
-  bytes_t [Heads-1:0] lat_head_bytes;
   size_t [Heads-1:0] lat_head_size;
+  logic [Slots-1:0][Heads-1:0] lat_pick;
+  bytes_t [Slots-1:0] lat_slot_bytes;
   logic [CountW-1:0] lat_count;
   logic [Heads-1:0] bulk_head_valid;
-  bytes_t [Heads-1:0] bulk_head_bytes;
   size_t [Heads-1:0] bulk_head_size;
+  logic [Slots-1:0][Heads-1:0] bulk_pick;
+  bytes_t [Slots-1:0] bulk_slot_bytes;
   logic [CountW-1:0] bulk_count;
 
   bytes_t [1:0] in_bytes;
@@ -95,9 +100,10 @@ module mc_pack
       .in_bytes  (in_bytes),
       .in_size   (in_size),
       .pop       (lat_pop_d),
+      .port_pick (lat_pick),
       .head_valid(lat_head_valid),
-      .head_bytes(lat_head_bytes),
       .head_size (lat_head_size),
+      .port_bytes(lat_slot_bytes),
       .count     (lat_count),
       .chan_busy ()
   );
@@ -113,9 +119,10 @@ module mc_pack
       .in_bytes  (in_bytes),
       .in_size   (in_size),
       .pop       (bulk_pop_d),
+      .port_pick (bulk_pick),
       .head_valid(bulk_head_valid),
-      .head_bytes(bulk_head_bytes),
       .head_size (bulk_head_size),
+      .port_bytes(bulk_slot_bytes),
       .count     (bulk_count),
       .chan_busy (bulk_busy)
   );
@@ -179,17 +186,12 @@ module mc_pack
   // selects are built from those heads alone
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      slot_bytes[s] = '0;
-      slot_size[s]  = '0;
+      slot_size[s] = '0;
       for (int h = 0; h < int'(Heads); h++) begin
-        if (h >= s - 1 && h <= s && slot_lat[s] && slot_index[s] == index_t'(h)) begin
-          slot_bytes[s] |= lat_head_bytes[h];
+        if (h >= s - 1 && h <= s && slot_lat[s] && slot_index[s] == index_t'(h))
           slot_size[s] |= pos_t'(lat_head_size[h]);
-        end
-        if (h <= s && !slot_lat[s] && slot_index[s] == index_t'(h)) begin
-          slot_bytes[s] |= bulk_head_bytes[h];
+        if (h <= s && !slot_lat[s] && slot_index[s] == index_t'(h))
           slot_size[s] |= pos_t'(bulk_head_size[h]);
-        end
       end
     end
   end
@@ -217,6 +219,26 @@ module mc_pack
         (third_pos + slot_size[2] > PayEnd);
     pack_go = slot_valid[0] && !link.init && (!pay_valid || pay_ready);
   end
+
+  // ===========================================================================
+  // Queue port picks
+  // ===========================================================================
+
+  always_comb begin
+    logic [Slots-1:0] slot_placed;
+
+    // Slots that are not placed get no port, so their bytes are zero
+    slot_placed = {place_third, slot_valid[1], 1'b1};
+    for (int s = 0; s < int'(Slots); s++) begin
+      for (int h = 0; h < int'(Heads); h++) begin
+        lat_pick[s][h] = h >= s - 1 && h <= s && slot_placed[s] && slot_lat[s] &&
+            slot_index[s] == index_t'(h);
+        bulk_pick[s][h] = h <= s && slot_placed[s] && !slot_lat[s] && slot_index[s] == index_t'(h);
+      end
+    end
+  end
+
+  assign slot_bytes = lat_slot_bytes | bulk_slot_bytes;
 
   // ===========================================================================
   // Queue pops
@@ -282,10 +304,13 @@ module mc_pack
   payload_t second_word;
   payload_t third_word;
 
+  // Shift counts are cut to six bits, which is enough because the first
+  // record is at most 34 bytes and the third starts at byte 50 or below.
+  // Slots that are not placed carry zero bytes from the queue ports.
   always_comb begin
-    first_word  = payload_t'(slot_bytes[0]) >> {first_shift, 3'b000};
-    second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {second_pos, 3'b000} : '0;
-    third_word  = place_third ? payload_t'(slot_bytes[2]) << {third_pos, 3'b000} : '0;
+    first_word  = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
+    second_word = payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000};
+    third_word  = payload_t'(slot_bytes[2]) << {shift_t'(third_pos), 3'b000};
   end
 
   // ===========================================================================
@@ -322,13 +347,18 @@ module mc_pack
 
   a_lat_after_bulk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_in.lat && rec_in.valid[0] |-> !bulk_busy[rec_in.rec[0].hdr.chan] &&
-      (!rec_in.valid[1] || !bulk_busy[rec_in.rec[1].hdr.chan]));
+      rec_in.lat && rec_in.valid[0] |-> !bulk_busy[rec_in.rec[0].hdr.chan[ChanIdxW-1:0]] &&
+      (!rec_in.valid[1] || !bulk_busy[rec_in.rec[1].hdr.chan[ChanIdxW-1:0]]));
 
   a_slot_heads :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_index[0] == '0 && slot_index[1] <= index_t'(1) && slot_index[2] <= index_t'(2) &&
       (!slot_lat[2] || slot_index[2] >= index_t'(1)));
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid[0] |-> first_shift < pos_t'(1 << ShiftW) && second_pos < pos_t'(1 << ShiftW) &&
+      (!place_third || third_pos < pos_t'(1 << ShiftW)));
 
   a_part_header_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
