@@ -47,6 +47,9 @@ module mc_pack
 
   localparam pos_t PayEnd = pos_t'(PayBytes);
   localparam pos_t HdrRoom = pos_t'(PayBytes - RecHdrBytes);
+  localparam pos_t ThirdFirst = pos_t'(PayBytes - RecBytes + 1);
+  localparam int unsigned ThirdBytes = PayBytes - int'(ThirdFirst);
+  localparam int unsigned ThirdShiftW = $clog2(int'(HdrRoom - ThirdFirst) + 1);
 
   // ===========================================================================
   // Input queues
@@ -58,14 +61,12 @@ module mc_pack
   logic [1:0] bulk_pop_d;
 
   logic [Heads-1:0] lat_head_valid;
+  bytes_t [Heads-1:0] lat_head_bytes;
   size_t [Heads-1:0] lat_head_size;
-  logic [Slots-1:0][Heads-1:0] lat_pick;
-  bytes_t [Slots-1:0] lat_slot_bytes;
   logic [CountW-1:0] lat_count;
   logic [Heads-1:0] bulk_head_valid;
+  bytes_t [Heads-1:0] bulk_head_bytes;
   size_t [Heads-1:0] bulk_head_size;
-  logic [Slots-1:0][Heads-1:0] bulk_pick;
-  bytes_t [Slots-1:0] bulk_slot_bytes;
   logic [CountW-1:0] bulk_count;
 
   bytes_t [1:0] in_bytes;
@@ -91,7 +92,8 @@ module mc_pack
   /* verilator lint_off PINCONNECTEMPTY */
   // Channel occupancy of the latency queue is not needed by the scheduler
   mc_pack_queue #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .BUSY(1'b0)
   ) u_lat_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -100,10 +102,9 @@ module mc_pack
       .in_bytes  (in_bytes),
       .in_size   (in_size),
       .pop       (lat_pop_d),
-      .port_pick (lat_pick),
       .head_valid(lat_head_valid),
+      .head_bytes(lat_head_bytes),
       .head_size (lat_head_size),
-      .port_bytes(lat_slot_bytes),
       .count     (lat_count),
       .chan_busy ()
   );
@@ -119,10 +120,9 @@ module mc_pack
       .in_bytes  (in_bytes),
       .in_size   (in_size),
       .pop       (bulk_pop_d),
-      .port_pick (bulk_pick),
       .head_valid(bulk_head_valid),
+      .head_bytes(bulk_head_bytes),
       .head_size (bulk_head_size),
-      .port_bytes(bulk_slot_bytes),
       .count     (bulk_count),
       .chan_busy (bulk_busy)
   );
@@ -186,12 +186,17 @@ module mc_pack
   // selects are built from those heads alone
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      slot_size[s] = '0;
+      slot_bytes[s] = '0;
+      slot_size[s]  = '0;
       for (int h = 0; h < int'(Heads); h++) begin
-        if (h >= s - 1 && h <= s && slot_lat[s] && slot_index[s] == index_t'(h))
+        if (h >= s - 1 && h <= s && slot_lat[s] && slot_index[s] == index_t'(h)) begin
+          slot_bytes[s] |= lat_head_bytes[h];
           slot_size[s] |= pos_t'(lat_head_size[h]);
-        if (h <= s && !slot_lat[s] && slot_index[s] == index_t'(h))
+        end
+        if (h <= s && !slot_lat[s] && slot_index[s] == index_t'(h)) begin
+          slot_bytes[s] |= bulk_head_bytes[h];
           slot_size[s] |= pos_t'(bulk_head_size[h]);
+        end
       end
     end
   end
@@ -206,6 +211,7 @@ module mc_pack
   pos_t first_shift;
   pos_t second_pos;
   pos_t third_pos;
+  pos_t third_offset;
   logic second_ends;
   logic place_third;
   logic pack_go;
@@ -214,31 +220,12 @@ module mc_pack
     first_shift = part_valid ? pos_t'(part_sent) : '0;
     second_pos = slot_size[0] - first_shift;
     third_pos = second_pos + slot_size[1];
+    third_offset = second_pos + (slot_size[1] - ThirdFirst);
     second_ends = third_pos <= PayEnd;
     place_third = slot_valid[2] && second_ends && (third_pos <= HdrRoom) &&
         (third_pos + slot_size[2] > PayEnd);
     pack_go = slot_valid[0] && !link.init && (!pay_valid || pay_ready);
   end
-
-  // ===========================================================================
-  // Queue port picks
-  // ===========================================================================
-
-  always_comb begin
-    logic [Slots-1:0] slot_placed;
-
-    // Slots that are not placed get no port, so their bytes are zero
-    slot_placed = {place_third, slot_valid[1], 1'b1};
-    for (int s = 0; s < int'(Slots); s++) begin
-      for (int h = 0; h < int'(Heads); h++) begin
-        lat_pick[s][h] = h >= s - 1 && h <= s && slot_placed[s] && slot_lat[s] &&
-            slot_index[s] == index_t'(h);
-        bulk_pick[s][h] = h <= s && slot_placed[s] && !slot_lat[s] && slot_index[s] == index_t'(h);
-      end
-    end
-  end
-
-  assign slot_bytes = lat_slot_bytes | bulk_slot_bytes;
 
   // ===========================================================================
   // Queue pops
@@ -303,14 +290,18 @@ module mc_pack
   payload_t first_word;
   payload_t second_word;
   payload_t third_word;
+  logic [ThirdBytes*8-1:0] third_seen;
 
   // Shift counts are cut to six bits, which is enough because the first
-  // record is at most 34 bytes and the third starts at byte 50 or below.
-  // Slots that are not placed carry zero bytes from the queue ports.
+  // record is at most 34 bytes. A third record must run past the end, so it
+  // starts between bytes 19 and 50 and its shifter covers only that range.
+  assign third_seen = slot_bytes[2][ThirdBytes*8-1:0];
+
   always_comb begin
-    first_word  = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
-    second_word = payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000};
-    third_word  = payload_t'(slot_bytes[2]) << {shift_t'(third_pos), 3'b000};
+    first_word = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
+    second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
+    third_word = place_third ?
+        {third_seen, (int'(ThirdFirst) * 8)'(0)} << {ThirdShiftW'(third_offset), 3'b000} : '0;
   end
 
   // ===========================================================================
@@ -357,8 +348,8 @@ module mc_pack
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_valid[0] |-> first_shift < pos_t'(1 << ShiftW) && second_pos < pos_t'(1 << ShiftW) &&
-      (!place_third || third_pos < pos_t'(1 << ShiftW)));
+      slot_valid[0] |-> second_pos < pos_t'(1 << ShiftW) &&
+      (!place_third || third_pos >= ThirdFirst && third_pos <= HdrRoom));
 
   a_part_header_sent :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,6 +6,7 @@ module mc_pack_queue
   import mc_pkg::*;
 #(
     parameter  mc_cfg_t     CFG      = CFG_A,
+    parameter  bit          BUSY     = 1'b1,
     localparam int unsigned N        = CFG.channels,
     localparam int unsigned Depth    = CFG.pack_queue_depth,
     localparam int unsigned CountW   = $clog2(Depth + 1),
@@ -13,7 +14,6 @@ module mc_pack_queue
     localparam int unsigned RecW     = RecBytes * 8,
     localparam int unsigned SizeW    = 6,
     localparam int unsigned Heads    = 3,
-    localparam int unsigned Ports    = 3,
     localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic                         clk,
@@ -26,10 +26,9 @@ module mc_pack_queue
     input  logic [       1:0][ RecW-1:0] in_bytes,
     input  logic [       1:0][SizeW-1:0] in_size,
     input  logic [       1:0]            pop,
-    input  logic [ Ports-1:0][Heads-1:0] port_pick,
     output logic [ Heads-1:0]            head_valid,
+    output logic [ Heads-1:0][ RecW-1:0] head_bytes,
     output logic [ Heads-1:0][SizeW-1:0] head_size,
-    output logic [ Ports-1:0][ RecW-1:0] port_bytes,
     output logic [CountW-1:0]            count,
     output logic [     N-1:0]            chan_busy
 );
@@ -172,41 +171,14 @@ module mc_pack_queue
 
   always_comb begin
     for (int h = 0; h < int'(Heads); h++) begin
-      size_t view;
+      entry_t view;
       view = '0;
-      for (int e = 0; e < int'(Depth); e++) view |= {SizeW{store_pick[h][e]}} & store[e].size;
-      view |= {SizeW{first_pick[h]}} & in_size[0];
-      view |= {SizeW{second_pick[h]}} & in_size[1];
+      for (int e = 0; e < int'(Depth); e++) view |= {$bits(entry_t) {store_pick[h][e]}} & store[e];
+      view |= {$bits(entry_t) {first_pick[h]}} & in_entry[0];
+      view |= {$bits(entry_t) {second_pick[h]}} & in_entry[1];
       head_valid[h] = (h < int'(store_count) + int'(in_count));
-      head_size[h]  = view;
-    end
-  end
-
-  // ===========================================================================
-  // Output ports
-  // ===========================================================================
-
-  // Each port picks at most one head view. The view and port selects are
-  // merged into one select per entry, so the record data passes one AND-OR.
-  always_comb begin
-    for (int p = 0; p < int'(Ports); p++) begin
-      logic   [Depth-1:0] entry_sel;
-      logic               first_sel;
-      logic               second_sel;
-      bytes_t             data;
-      entry_sel  = '0;
-      first_sel  = 1'b0;
-      second_sel = 1'b0;
-      for (int h = 0; h < int'(Heads); h++) begin
-        entry_sel |= {Depth{port_pick[p][h]}} & store_pick[h];
-        first_sel |= port_pick[p][h] && first_pick[h];
-        second_sel |= port_pick[p][h] && second_pick[h];
-      end
-      data = '0;
-      for (int e = 0; e < int'(Depth); e++) data |= {RecW{entry_sel[e]}} & store[e].bytes;
-      data |= {RecW{first_sel}} & in_bytes[0];
-      data |= {RecW{second_sel}} & in_bytes[1];
-      port_bytes[p] = data;
+      head_bytes[h] = view.bytes;
+      head_size[h]  = view.size;
     end
   end
 
@@ -214,19 +186,27 @@ module mc_pack_queue
   // Channels present
   // ===========================================================================
 
-  mc_rec_hdr_t [Depth-1:0] store_hdr;
-  mc_rec_hdr_t [      1:0] in_hdr;
+  if (BUSY) begin : g_busy
 
-  always_comb begin
-    chan_busy = '0;
-    for (int e = 0; e < int'(Depth); e++) begin
-      store_hdr[e] = store[e].bytes[RecHdrBytes*8-1:0];
-      if (store_valid[e]) chan_busy[store_hdr[e].chan[ChanIdxW-1:0]] = 1'b1;
+    mc_rec_hdr_t [Depth-1:0] store_hdr;
+    mc_rec_hdr_t [      1:0] in_hdr;
+
+    always_comb begin
+      chan_busy = '0;
+      for (int e = 0; e < int'(Depth); e++) begin
+        store_hdr[e] = store[e].bytes[RecHdrBytes*8-1:0];
+        if (store_valid[e]) chan_busy[store_hdr[e].chan[ChanIdxW-1:0]] = 1'b1;
+      end
+      for (int r = 0; r < 2; r++) begin
+        in_hdr[r] = in_bytes[r][RecHdrBytes*8-1:0];
+        if (in_valid[r]) chan_busy[in_hdr[r].chan[ChanIdxW-1:0]] = 1'b1;
+      end
     end
-    for (int r = 0; r < 2; r++) begin
-      in_hdr[r] = in_bytes[r][RecHdrBytes*8-1:0];
-      if (in_valid[r]) chan_busy[in_hdr[r].chan[ChanIdxW-1:0]] = 1'b1;
-    end
+
+  end else begin : g_no_busy
+
+    assign chan_busy = '0;
+
   end
 
   // ===========================================================================
@@ -253,15 +233,6 @@ module mc_pack_queue
 
   a_rings_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(head) && $onehot(tail));
-
-  a_port_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      port_pick[0]
-  ) && $onehot0(
-      port_pick[1]
-  ) && $onehot0(
-      port_pick[2]
-  ));
 
   a_tail_offset :
   assert property (@(posedge clk) disable iff (!rst_n) rotate(
