@@ -49,7 +49,7 @@ module mc_pack
   localparam pos_t HdrRoom = pos_t'(PayBytes - RecHdrBytes);
   localparam pos_t ThirdFirst = pos_t'(PayBytes - RecBytes + 1);
   localparam int unsigned ThirdBytes = PayBytes - int'(ThirdFirst);
-  localparam int unsigned ThirdShiftW = $clog2(int'(HdrRoom - ThirdFirst) + 1);
+  localparam int unsigned ThirdShiftW = $clog2(int'(HdrRoom) - int'(ThirdFirst) + 1);
 
   // ===========================================================================
   // Input queues
@@ -211,7 +211,7 @@ module mc_pack
   pos_t first_shift;
   pos_t second_pos;
   pos_t third_pos;
-  pos_t third_offset;
+  logic [ThirdShiftW-1:0] third_offset;
   logic second_ends;
   logic place_third;
   logic pack_go;
@@ -220,7 +220,7 @@ module mc_pack
     first_shift = part_valid ? pos_t'(part_sent) : '0;
     second_pos = slot_size[0] - first_shift;
     third_pos = second_pos + slot_size[1];
-    third_offset = second_pos + (slot_size[1] - ThirdFirst);
+    third_offset = ThirdShiftW'(second_pos + (slot_size[1] - ThirdFirst));
     second_ends = third_pos <= PayEnd;
     place_third = slot_valid[2] && second_ends && (third_pos <= HdrRoom) &&
         (third_pos + slot_size[2] > PayEnd);
@@ -301,7 +301,7 @@ module mc_pack
     first_word = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
     second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
     third_word = place_third ?
-        {third_seen, (int'(ThirdFirst) * 8)'(0)} << {ThirdShiftW'(third_offset), 3'b000} : '0;
+        {third_seen, (int'(ThirdFirst) * 8)'(0)} << {third_offset, 3'b000} : '0;
   end
 
   // ===========================================================================
