@@ -111,6 +111,10 @@ Slot   Latency views  Bulk views
 2      1, 2           0, 1, 2
 ====== ============== ==========
 
+The bulk queue also decodes the channel of every stored and arriving record
+into ``bulk_busy``. The latency queue leaves this decode out, because no port
+needs its channel occupancy.
+
 Arriving records are written before the pops of the same cycle free their
 entries. The stored count plus the records on ``rec_in`` must therefore never
 exceed the depth, which the scheduler's credits ensure (section 2.1).
@@ -177,10 +181,14 @@ Path                                            Cycles
 
 The packer has one register stage, the payload register. Its combinational
 path runs from the ``rec_in`` register through the head views and slot
-selects, two position adders and three byte shifters of up to 52 positions,
-and from the placement decision through the pop counts to the head rings,
-the stored counts and the entry valid bits. Its size and timing after
-synthesis are given in the Implementation Notes.
+selects, two position adders and three byte shifters, and from the
+placement decision through the pop counts to the head rings,
+the stored counts and the entry valid bits. The shifters are sized to the
+positions that the packing rules allow. The first record is shifted down by
+at most 33 bytes and the second up by at most 34. A third record runs past the
+end of the payload, so it starts between bytes 19 and 50 and only its first 33
+bytes are shifted. The size and timing of the packer after synthesis are given in the
+Implementation Notes.
 
 The framer stages move together. When the lanes stall with ``flit_ready``
 low and the output stage is full, both stages and the CRC hold and
