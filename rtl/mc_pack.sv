@@ -36,14 +36,20 @@ module mc_pack
   localparam int unsigned Heads = 3;
   localparam int unsigned Slots = 3;
   localparam int unsigned CountW = $clog2(CFG.pack_queue_depth + 1);
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
 
   typedef logic [RecW-1:0] bytes_t;
   typedef logic [SizeW-1:0] size_t;
   typedef logic [PosW-1:0] pos_t;
   typedef logic [1:0] index_t;
+  typedef logic [ShiftW-1:0] shift_t;
 
   localparam pos_t PayEnd = pos_t'(PayBytes);
   localparam pos_t HdrRoom = pos_t'(PayBytes - RecHdrBytes);
+  localparam pos_t ThirdFirst = pos_t'(PayBytes - RecBytes + 1);
+  localparam int unsigned ThirdBytes = PayBytes - int'(ThirdFirst);
+  localparam int unsigned ThirdShiftW = $clog2(int'(HdrRoom) - int'(ThirdFirst) + 1);
 
   // ===========================================================================
   // Input queues
@@ -86,7 +92,8 @@ module mc_pack
   /* verilator lint_off PINCONNECTEMPTY */
   // Channel occupancy of the latency queue is not needed by the scheduler
   mc_pack_queue #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .BUSY(1'b0)
   ) u_lat_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -204,6 +211,7 @@ module mc_pack
   pos_t first_shift;
   pos_t second_pos;
   pos_t third_pos;
+  logic [ThirdShiftW-1:0] third_offset;
   logic second_ends;
   logic place_third;
   logic pack_go;
@@ -212,6 +220,7 @@ module mc_pack
     first_shift = part_valid ? pos_t'(part_sent) : '0;
     second_pos = slot_size[0] - first_shift;
     third_pos = second_pos + slot_size[1];
+    third_offset = ThirdShiftW'(second_pos + (slot_size[1] - ThirdFirst));
     second_ends = third_pos <= PayEnd;
     place_third = slot_valid[2] && second_ends && (third_pos <= HdrRoom) &&
         (third_pos + slot_size[2] > PayEnd);
@@ -281,11 +290,18 @@ module mc_pack
   payload_t first_word;
   payload_t second_word;
   payload_t third_word;
+  logic [ThirdBytes*8-1:0] third_seen;
+
+  // Shift counts are cut to six bits, which is enough because the first
+  // record is at most 34 bytes. A third record must run past the end, so it
+  // starts between bytes 19 and 50 and its shifter covers only that range.
+  assign third_seen = slot_bytes[2][ThirdBytes*8-1:0];
 
   always_comb begin
-    first_word  = payload_t'(slot_bytes[0]) >> {first_shift, 3'b000};
-    second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {second_pos, 3'b000} : '0;
-    third_word  = place_third ? payload_t'(slot_bytes[2]) << {third_pos, 3'b000} : '0;
+    first_word = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
+    second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
+    third_word = place_third ?
+        {third_seen, (int'(ThirdFirst) * 8)'(0)} << {third_offset, 3'b000} : '0;
   end
 
   // ===========================================================================
@@ -322,13 +338,18 @@ module mc_pack
 
   a_lat_after_bulk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_in.lat && rec_in.valid[0] |-> !bulk_busy[rec_in.rec[0].hdr.chan] &&
-      (!rec_in.valid[1] || !bulk_busy[rec_in.rec[1].hdr.chan]));
+      rec_in.lat && rec_in.valid[0] |-> !bulk_busy[rec_in.rec[0].hdr.chan[ChanIdxW-1:0]] &&
+      (!rec_in.valid[1] || !bulk_busy[rec_in.rec[1].hdr.chan[ChanIdxW-1:0]]));
 
   a_slot_heads :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_index[0] == '0 && slot_index[1] <= index_t'(1) && slot_index[2] <= index_t'(2) &&
       (!slot_lat[2] || slot_index[2] >= index_t'(1)));
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid[0] |-> second_pos < pos_t'(1 << ShiftW) &&
+      (!place_third || third_pos >= ThirdFirst && third_pos <= HdrRoom));
 
   a_part_header_sent :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,13 +6,15 @@ module mc_pack_queue
   import mc_pkg::*;
 #(
     parameter  mc_cfg_t     CFG      = CFG_A,
+    parameter  bit          BUSY     = 1'b1,
     localparam int unsigned N        = CFG.channels,
     localparam int unsigned Depth    = CFG.pack_queue_depth,
     localparam int unsigned CountW   = $clog2(Depth + 1),
     localparam int unsigned RecBytes = RecHdrBytes + CellBytes,
     localparam int unsigned RecW     = RecBytes * 8,
     localparam int unsigned SizeW    = 6,
-    localparam int unsigned Heads    = 3
+    localparam int unsigned Heads    = 3,
+    localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic                         clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -184,19 +186,27 @@ module mc_pack_queue
   // Channels present
   // ===========================================================================
 
-  mc_rec_hdr_t [Depth-1:0] store_hdr;
-  mc_rec_hdr_t [      1:0] in_hdr;
+  if (BUSY) begin : g_busy
 
-  always_comb begin
-    chan_busy = '0;
-    for (int e = 0; e < int'(Depth); e++) begin
-      store_hdr[e] = store[e].bytes[RecHdrBytes*8-1:0];
-      if (store_valid[e]) chan_busy[store_hdr[e].chan] = 1'b1;
+    mc_rec_hdr_t [Depth-1:0] store_hdr;
+    mc_rec_hdr_t [      1:0] in_hdr;
+
+    always_comb begin
+      chan_busy = '0;
+      for (int e = 0; e < int'(Depth); e++) begin
+        store_hdr[e] = store[e].bytes[RecHdrBytes*8-1:0];
+        if (store_valid[e]) chan_busy[store_hdr[e].chan[ChanIdxW-1:0]] = 1'b1;
+      end
+      for (int r = 0; r < 2; r++) begin
+        in_hdr[r] = in_bytes[r][RecHdrBytes*8-1:0];
+        if (in_valid[r]) chan_busy[in_hdr[r].chan[ChanIdxW-1:0]] = 1'b1;
+      end
     end
-    for (int r = 0; r < 2; r++) begin
-      in_hdr[r] = in_bytes[r][RecHdrBytes*8-1:0];
-      if (in_valid[r]) chan_busy[in_hdr[r].chan] = 1'b1;
-    end
+
+  end else begin : g_no_busy
+
+    assign chan_busy = '0;
+
   end
 
   // ===========================================================================
