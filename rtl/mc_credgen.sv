@@ -34,6 +34,7 @@ module mc_credgen
 
   localparam int unsigned CW = CFG.cred_bits;
   localparam int unsigned Slots = 6;
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
 
   logic     [   CW-1:0] limit       [    N];
   logic                 init_apply;
@@ -134,7 +135,7 @@ module mc_credgen
         .Width  (CW)
     ) u_read_limit (
         .entries(limit_table),
-        .index  (slot_chan[k]),
+        .index  (slot_chan[k][ChanIdxW-1:0]),
         .data   (offered)
     );
 
@@ -160,8 +161,8 @@ module mc_credgen
       swept <= '0;
     end else if (take_ok) begin
       for (int k = 0; k < 2; k++) begin
-        sent[slot_chan[k]]  <= limit[slot_chan[k]];
-        swept[slot_chan[k]] <= 1'b1;
+        sent[slot_chan[k][ChanIdxW-1:0]]  <= limit[slot_chan[k][ChanIdxW-1:0]];
+        swept[slot_chan[k][ChanIdxW-1:0]] <= 1'b1;
       end
     end
   end
@@ -177,9 +178,10 @@ module mc_credgen
   always_comb begin
     for (int c = 0; c < N; c++) received_next[c] = received[c];
     for (int k = 0; k < 2; k++) begin
-      if (evt_seen.recv_valid[k]) received_next[evt_seen.recv_chan[k]] += CW'(1);
+      if (evt_seen.recv_valid[k]) received_next[evt_seen.recv_chan[k][ChanIdxW-1:0]] += CW'(1);
     end
-    if (evt_seen.rel_valid) received_next[evt_seen.rel_chan] += CW'(evt_seen.rel_count);
+    if (evt_seen.rel_valid)
+      received_next[evt_seen.rel_chan[ChanIdxW-1:0]] += CW'(evt_seen.rel_count);
     if (init_apply) for (int c = 0; c < N; c++) received_next[c] = '0;
   end
 

@@ -30,6 +30,7 @@ module mc_credgen_queue
 );
 
   localparam int unsigned PtrW = $clog2(N);
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
   localparam int unsigned CountW = $clog2(N + 1);
 
   // Build B takes one pair per sideband frame, so it leaves the queue empty
@@ -82,8 +83,8 @@ module mc_credgen_queue
       hit_pop = (pop_valid[0] && pop_chan[0] == upd_chan[k]) ||
                 (pop_valid[1] && pop_chan[1] == upd_chan[k]);
       // A change in the cycle the entry leaves appends the channel again
-      app_valid_d[k] = upd_valid[k] && upd_changed[k] && (!pending_q[upd_chan[k]] || hit_pop);
-      if (upd_valid[k] && upd_changed[k]) set[upd_chan[k]] = 1'b1;
+      app_valid_d[k] = upd_valid[k] && upd_changed[k] && (!pending_q[upd_chan[k][ChanIdxW-1:0]] || hit_pop);
+      if (upd_valid[k] && upd_changed[k]) set[upd_chan[k][ChanIdxW-1:0]] = 1'b1;
     end
   end
 
@@ -214,7 +215,7 @@ module mc_credgen_queue
         .Width  (2)
     ) u_read_flags (
         .entries(head_flags),
-        .index  (ahead[0]),
+        .index  (ahead[0][ChanIdxW-1:0]),
         .data   (first_flags)
     );
 

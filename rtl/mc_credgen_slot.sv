@@ -26,6 +26,7 @@ module mc_credgen_slot
 );
 
   localparam int unsigned PtrW = $clog2(N);
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
   localparam int unsigned CountW = $clog2(N + 1);
   localparam int unsigned StampW = 10;
   localparam int unsigned RepeatDue = 96;
@@ -111,7 +112,7 @@ module mc_credgen_slot
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       rep_push[k] = queue_pop[k] &&
-                    (!rep_pend[pair_chan_q[k]] ||
+                    (!rep_pend[pair_chan_q[k][ChanIdxW-1:0]] ||
                      (repeat_pop[1-k] && pair_chan_q[1-k] == pair_chan_q[k]));
     end
     rep_pop_count  = 2'(repeat_pop[0]) + 2'(repeat_pop[1]);
@@ -132,8 +133,8 @@ module mc_credgen_slot
 
   always_comb begin
     rep_pend_d = rep_pend;
-    for (int k = 0; k < 2; k++) if (repeat_pop[k]) rep_pend_d[pair_chan_q[k]] = 1'b0;
-    for (int k = 0; k < 2; k++) if (rep_push[k]) rep_pend_d[pair_chan_q[k]] = 1'b1;
+    for (int k = 0; k < 2; k++) if (repeat_pop[k]) rep_pend_d[pair_chan_q[k][ChanIdxW-1:0]] = 1'b0;
+    for (int k = 0; k < 2; k++) if (rep_push[k]) rep_pend_d[pair_chan_q[k][ChanIdxW-1:0]] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -350,7 +351,7 @@ module mc_credgen_slot
 
   always_comb begin
     swept_d = swept;
-    if (take_ok) for (int k = 0; k < 2; k++) swept_d[pair_chan_q[k]] = 1'b1;
+    if (take_ok) for (int k = 0; k < 2; k++) swept_d[pair_chan_q[k][ChanIdxW-1:0]] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -40,6 +40,7 @@ module mc_credgen_state
   localparam int unsigned BankChans = (N < 32) ? N : 32;
   localparam int unsigned Banks = N / BankChans;
   localparam int unsigned Receives = 2;
+  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
 
   // Slot order is the order in which growth and returns are granted
   localparam int unsigned SlotRx0 = 0;
@@ -189,7 +190,7 @@ module mc_credgen_state
         .Width  ($bits(chan_regs_t))
     ) u_read_regs (
         .entries(regs_q),
-        .index  (next_chan[s]),
+        .index  (next_chan[s][ChanIdxW-1:0]),
         .data   (stored[s])
     );
 
@@ -223,7 +224,7 @@ module mc_credgen_state
         .Width  (CW)
     ) u_read_cap (
         .entries(cap_q),
-        .index  (evt.recv_chan[k]),
+        .index  (evt.recv_chan[k][ChanIdxW-1:0]),
         .data   (cap_stored)
     );
 
@@ -236,7 +237,7 @@ module mc_credgen_state
       .Width  (CW)
   ) u_read_resv (
       .entries(resv_q),
-      .index  (tbl_chan_q),
+      .index  (tbl_chan_q[ChanIdxW-1:0]),
       .data   (resv_read)
   );
 
@@ -495,7 +496,7 @@ module mc_credgen_state
       .Width  (2 * CW)
   ) u_read_table (
       .entries(table_q),
-      .index  (tbl_req.chan),
+      .index  (tbl_req.chan[ChanIdxW-1:0]),
       .data   ({tbl_resv, tbl_cap})
   );
 
