@@ -135,7 +135,7 @@ module mc_stats
       rx_inc_q <= '0;
     end else begin
       tx_inc_q.valid <= tx_tap_q.valid;
-      tx_inc_q.chan <= tx_tap_q.chan;
+      tx_inc_q.chan <= tx_tap_q.chan[ChW-1:0];
       tx_inc_q.last <= tx_tap_q.last;
       tx_inc_q.aborted <= 1'b0;
       if (!tx_tap_q.last) tx_inc_q.bytes <= len_t'(BeatBytes);
@@ -143,7 +143,7 @@ module mc_stats
       else tx_inc_q.bytes <= tx_length;
 
       rx_inc_q.valid <= rx_tap_q.valid;
-      rx_inc_q.chan <= rx_tap_q.chan;
+      rx_inc_q.chan <= rx_tap_q.chan[ChW-1:0];
       rx_inc_q.last <= rx_tap_q.last;
       rx_inc_q.aborted <= rx_tap_q.last && rx_tap_q.aborted;
       rx_inc_q.bytes <= len_t'($countones(rx_tap_q.keep));
