@@ -35,12 +35,12 @@ module mc_txbuf_ingress
     // Table writes of this cycle and the channels they name
     input  held_upd_t                 upd,
     input  logic                      read_go,
-    input  mc_chan_t                  grant_chan,
+    input  logic      [ ChanIdxW-1:0] grant_chan,
     input  logic                      place,
     input  logic                      fill_valid,
     input  logic      [ ChanIdxW-1:0] fill_chan,
     input  logic                      tbl_write,
-    input  mc_chan_t                  tbl_chan,
+    input  logic      [ ChanIdxW-1:0] tbl_chan,
     input  logic                      in_take,
     input  logic                      in_split,
     // Beats held in the skid and input registers
@@ -242,8 +242,8 @@ module mc_txbuf_ingress
   assign pi = idx_t'(s_tdest);
   assign si = idx_t'(skid_beat.chan);
   assign ai = idx_t'(in_beat.chan);
-  assign gi = idx_t'(grant_chan);
-  assign wi = idx_t'(tbl_chan);
+  assign gi = grant_chan;
+  assign wi = tbl_chan;
 
   // Tail, prev and class table
   logic       word_we;

@@ -104,9 +104,12 @@ module mc_txbuf_list
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Channel bits above ChanIdxW are zero below full size
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ChanIdxW-1:0] chan_idx(mc_chan_t chan);
     return chan[ChanIdxW-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Shared cells charged to a channel holding the given count
   function automatic wide_t over_resv(wide_t cells);

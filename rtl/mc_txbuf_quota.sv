@@ -10,7 +10,8 @@ module mc_txbuf_quota
     localparam int unsigned N = CFG.channels,
     localparam int unsigned CountW = $clog2(CFG.tx_cells + 1),
     localparam int unsigned Held = 3,
-    localparam int unsigned Carried = Held - 1
+    localparam int unsigned Carried = Held - 1,
+    localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk,
     // Assertions use the reset in their disable condition
@@ -38,7 +39,7 @@ module mc_txbuf_quota
     // so that its count after both is the grant's when they name one channel.
     // The cells added settle last.
     input logic grant_ev,
-    input mc_chan_t grant_chan,
+    input logic [ChanIdxW-1:0] grant_chan,
     input logic [CountW-1:0] grant_count,
     input logic append_ev,
     input logic [CountW-1:0] append_base,
@@ -55,7 +56,6 @@ module mc_txbuf_quota
   localparam int unsigned WideW = QuotaW + 2;
   localparam int unsigned Spare = 2;  // cells of a beat at the port
   localparam int unsigned Steps = 2 * Spare + 1;
-  localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [WideW-1:0] wide_t;
@@ -190,7 +190,7 @@ module mc_txbuf_quota
       append_room_sel[k] = room_by_add[32'(append_add)][k];
       if (append_ev && idx_t'(held_chan[0]) == tbl_idx)
         tbl_room[k] = room_new_by_add[32'(append_add)][k];
-      else if (grant_ev && idx_t'(grant_chan) == tbl_idx)
+      else if (grant_ev && grant_chan == tbl_idx)
         tbl_room[k] = quota_room(WideW'(grant_count) + WideW'(2 + k), tbl_req.wdata);
       else tbl_room[k] = quota_room(WideW'(count[tbl_idx]) + WideW'(2 + k), tbl_req.wdata);
     end
