@@ -40,18 +40,21 @@ SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 all: lint test elab
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each shipped top
+# Lint: Verilator -Wall and slang on each shipped top and its reduced size
 # -----------------------------------------------------------------------------
+
+LINT_TOPS  := $(SHIP_TOPS) $(SHIP_TOPS:%=%_reduced)
+lint_src    = -f rtl/$(1:_reduced=).f $(if $(filter %_reduced,$(1)),syn/reduced/$(1).sv)
 
 # The tops are checked in parallel and their output printed in order
 lint:
 	@mkdir -p $(BUILD)/lint
-	@for t in $(SHIP_TOPS); do \
-	  { $(VERILATOR) --lint-only -Wall -f rtl/$$t.f --top-module $$t > $(BUILD)/lint/$$t.log 2>&1 && \
-	    slang -q -f rtl/$$t.f --top $$t >> $(BUILD)/lint/$$t.log 2>&1; \
-	    echo $$? > $(BUILD)/lint/$$t.rc; } & \
-	done; wait
-	@status=0; for t in $(SHIP_TOPS); do \
+	@$(foreach t,$(LINT_TOPS), \
+	  { $(VERILATOR) --lint-only -Wall $(call lint_src,$(t)) --top-module $(t) \
+	      > $(BUILD)/lint/$(t).log 2>&1 && \
+	    slang -q $(call lint_src,$(t)) --top $(t) >> $(BUILD)/lint/$(t).log 2>&1; \
+	    echo $$? > $(BUILD)/lint/$(t).rc; } & ) wait
+	@status=0; for t in $(LINT_TOPS); do \
 	  echo "== lint $$t"; cat $(BUILD)/lint/$$t.log; \
 	  [ "$$(cat $(BUILD)/lint/$$t.rc)" = 0 ] || status=1; \
 	done; exit $$status
