@@ -194,11 +194,12 @@ architecture plan is no longer a target. Cells and flip-flops are recorded
 for every run, and storage that can sit in macros is placed there.
 
 The results of every unit synthesized so far are listed in the table below.
-The rows of ``mc_pack`` and ``mc_lane_rx`` marked (2) and of the reduced
-wrappers are for this release, the others for the revisions before it. The
-reduced ``mc_credgen`` and ``mc_csr`` were run before this release's changes
-to ``mc_credgen``, and ``mc_txbuf``, ``mc_rxbuf`` and ``mc_credgen`` have not
-been synthesized at full size since those changes.
+The last row of each unit is the latest run. The rows ``mc_txbuf`` (3),
+``mc_rxbuf`` (4), ``mc_credgen`` (4) and ``mc_rxbuf_reduced`` are of revision
+46c4f59, which holds the exact receive check, the register file macros of
+``mc_txbuf`` and the one-hot head writes of ``mc_rxbuf_out``. ``mc_pack`` (3)
+is of the second queue rework (revision 169fb19). The other rows are of the
+revisions before.
 Slack is the worst setup slack at the slow corner, over all endpoints
 including ports. Internal slack is the worst register-to-register slack.
 Cells include flip-flops and macros.
@@ -210,6 +211,7 @@ mc_crc32            ``make synth SYN_TOP=mc_crc32 SYN_UNIT=pack``              4
 mc_pack_framer      ``make synth SYN_TOP=mc_pack_framer SYN_UNIT=pack``        7,616    1,120  277.4    2,542.6
 mc_pack             ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``               55,521   4,893  134.9    1,644.9
 mc_pack (2)         ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``               46,771   4,933  81.6     1,709.9
+mc_pack (3)         ``make synth SYN_TOP=mc_pack SYN_UNIT=pack``               46,410   4,933  110.5    1,399.0
 mc_lane_tx          ``make synth SYN_TOP=mc_lane_tx SYN_UNIT=lane``            14,024   1,041  266.0    2,343.4
 mc_lane_rx          ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``            108,198  18,188 107.1    1,753.8
 mc_lane_rx (2)      ``make synth SYN_TOP=mc_lane_rx SYN_UNIT=lane``            25,874   3,591  119.8    1,829.5
@@ -220,16 +222,20 @@ mc_txcred           ``make synth SYN_TOP=mc_txcred SYN_UNIT=sched``            9
 mc_credgen          ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         443,075  29,465 30.3     30.3
 mc_credgen (2)      ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         357,017  28,837 -83.0    -83.0
 mc_credgen (3)      ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         347,342  28,837 497.2    625.0
+mc_credgen (4)      ``make synth SYN_TOP=mc_credgen SYN_UNIT=credgen``         354,702  28,325 927.1    1,032.1
 mc_sched            ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``             225,830  19,369 -369.1   646.4
 mc_txbuf            ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             367,780  52,379 -249.9   653.8
 mc_txbuf (2)        ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             333,233  47,059 -279.3   502.8
+mc_txbuf (3)        ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             176,709  20,261 -276.7   466.9
 mc_rxbuf            ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             315,197  28,297 -199.7   -114.2
 mc_rxbuf (2)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             328,195  28,704 -57.7    428.2
 mc_rxbuf (3)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             334,314  28,738 118.1    393.5
+mc_rxbuf (4)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             342,832  31,092 136.0    296.1
 mc_stats            ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``             131,794  18,215 649.7    971.4
 mc_csr              ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                 139,794  19,249 937.8    937.8
 mc_txbuf_reduced    ``make synth SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf``     41,772   4,800  218.4    901.8
 mc_credgen_reduced  ``make synth SYN_TOP=mc_credgen_reduced SYN_UNIT=credgen`` 37,403   2,409  560.6    1,346.0
+mc_rxbuf_reduced    ``make synth SYN_TOP=mc_rxbuf_reduced SYN_UNIT=rxbuf``     133,460  10,927 132.6    291.4
 mc_csr_reduced      ``make synth SYN_TOP=mc_csr_reduced SYN_UNIT=csr``         40,809   7,002  1,085.8  1,549.8
 =================== ========================================================== ======== ====== ======== ===========
 
@@ -240,10 +246,46 @@ minutes. ``mc_csr`` includes ``mc_stats``, and both carry the statistics RAM
 macro (2,751.9 um2 of their areas of 21,467 and 20,476 um2). ``mc_txbuf`` holds
 16 register file macros in 69,585 um2.
 
-The runs of this release used one core each on a machine that was short of
-memory, so their wall times are long: 47 minutes at a 2.5 GB peak for
-``mc_credgen``, 1 h 49 at 2.1 GB for ``mc_rxbuf`` and 1 h 32 at 2.1 GB for
-``mc_txbuf``. No endpoint fails in ``mc_credgen`` or ``mc_rxbuf``.
+The latest full-size runs of ``mc_txbuf``, ``mc_rxbuf`` and ``mc_credgen``
+used one core each and took 10, 27 and 20 minutes at peaks of 1.3, 2.1 and
+2.5 GB. No endpoint fails in ``mc_credgen`` or ``mc_rxbuf``. The earlier runs
+of these units on a machine short of memory took up to 1 h 49.
+
+``mc_txbuf`` (3) holds its link and cell header files in 34
+``fakeregfile_128x64`` macros (42 macros in all), which takes it from 333,233
+to 176,709 cells and from 47,059 to 20,261 flip-flops. It still fails only on
+paths from the ``grant_onehot`` input port with its 1,200 ps budget, by up to
+276.7 ps (2,868 endpoints, total negative slack 121,675 ps), 2,740 of them at
+the unit's own level and 128 in the write address registers of the link file
+banks. Register to register it keeps +466.9 ps, from a read of ``u_chan_word``
+into the cell count of ``mc_txbuf_list``. Inside ``mc_top_tx`` the grant comes
+from a register of ``mc_sched``.
+
+``mc_rxbuf`` (4) carries the exact receive check and the one-hot head writes.
+It has 8,518 more cells and 2,354 more flip-flops than (3). Its worst path overall is +136.0
+ps. Register to register the worst path, +296.1 ps over 52 cells, runs from
+the record FIFO count through the placement plan into the byte count of
+``mc_rxbuf_arb``, 3.9 ps under the 300 ps aim.
+
+``mc_credgen`` (4) exports the unused credit and adds the build B head order
+of the changed queue. Its worst register-to-register path is +1,032.1 ps.
+
+``mc_pack`` (3) cuts the shift counts to 6 bits, limits the third shifter to
+the bytes where a third record can start, and leaves the channel occupancy
+decode out of the latency queue. It stays above the 40,000 cells that a layout
+run here can take. The two queues hold about 33,300 cells (per queue 2,224
+entry flip-flops with their write enables, three 10-way head views of 278 bits
+and about 2,000 fan-out buffers) and the packer datapath about 13,100. With
+the same flags, revision 46c4f59 gave 48,573 cells, not the 46,771 of row (2).
+Register files do not help here, because a record must be packable in the
+cycle it arrives and ``mc_rf_1r1w`` holds each write for a cycle.
+
+``mc_rxbuf_reduced`` keeps the full 2,048-cell buffer and its RAM and register
+file macros at 16 channels and is 133,460 cells. Most of it does not scale with
+the channel count: ``mc_rxbuf_out`` 27,168, ``mc_rxbuf_parse`` 24,105,
+``mc_rxbuf_place`` 21,802 with a 2,048-way cell decode of 10,861,
+``mc_rxbuf_link`` 12,293 and the glue of ``mc_rxbuf`` itself 26,646. It is too
+large for one layout run and would have to be laid out module by module.
 
 ``mc_credgen`` (3) works out every register's next value for each of the
 five possible net changes of T in the rule, from the read-ahead registers,
@@ -271,12 +313,10 @@ into the ingress state). The unit still fails only on paths from the
 ``grant_onehot`` input port, now by 279.3 ps into the carried pair count of
 the ingress state (total negative slack 112,355 ps).
 
-No unit of the three over 250,000 cells meets the budget. In ``mc_credgen``
-the eight banks take about 156,000 cells and the six read-ahead reads about
-83,000. The largest remaining group of ``mc_txbuf`` is the link and header
-files (26,624 flip-flops), which fall below the register file macro size in
-``mc_rf_1r1w`` and are built from flip-flops. In ``mc_rxbuf`` the head
-descriptors of ``mc_rxbuf_out`` hold 8,192 of its 10,317 flip-flops.
+The largest groups are now the eight banks of ``mc_credgen`` (about 156,000
+cells) and its six read-ahead reads (about 83,000), because every channel
+has six write sources of 56 bits and every update slot reads 56 bits of any
+of the 256 channels.
 
 In the latest row of every unit, every register-to-register path meets
 3,000 ps at the slow corner. A unit measured on its own charges a path from
