@@ -20,6 +20,9 @@ module tb_rxbuf;
   localparam int SweepChans = 200;
   localparam int ShapeBase = 224;
   localparam mc_chan_t WaitChan = 8'd240;
+  localparam mc_chan_t StaleChan = 8'd241;
+  localparam int StaleAhead = 4;
+  localparam int StaleCount = 3;
   localparam int unsigned Shapes = 11;
 
   // ===========================================================================
@@ -400,6 +403,9 @@ module tb_rxbuf;
                "release %0d/%0d, expected %0d/%0d", evt.rel_chan, evt.rel_count, e.chan, e.count));
       end
     end
+    // Releases checked before an initialization return credit of the closed
+    // epoch, so none of them may follow the events of the pulse cycle
+    if (rst_n && link.init) relq.delete();
     // The channel is that of the earlier record when two are dropped
     if (rst_n && drop_evt) begin
       drops_seen += drop_second ? 2 : 1;
@@ -499,6 +505,7 @@ module tb_rxbuf;
   int               cov_third_credit;
   int               cov_behind_release;
   int               cov_release_waiting;
+  int               cov_release_at_init;
 
   logic [1:0]       link_we_q;
   logic [1:0][10:0] link_waddr_q;
@@ -521,6 +528,11 @@ module tb_rxbuf;
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
       cov_full_cycles += int'(dut.u_place.bank_free == '0);
+      // Release records still queued when link.init pulses
+      if (link.init) begin
+        for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++)
+          cov_release_at_init += int'(e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 1);
+      end
       // Records checked while credit their channel used is not yet in
       // unused: two receives, a release on evt, a release in the FIFO
       for (int i = 0; i < 2; i++) begin
@@ -629,9 +641,9 @@ module tb_rxbuf;
 
   // Stop the flits, let the last one pass the check, then pulse link.init.
   // The model state is then the one the check holds at the pulse.
-  task automatic pulse_init();
+  task automatic pulse_init(int settle = 8);
     send_en = 1'b0;
-    repeat (8) @(posedge clk);
+    repeat (settle) @(posedge clk);
     carry_valid = 1'b0;
     model_init();
     link.init <= 1'b1;
@@ -1055,6 +1067,68 @@ module tb_rxbuf;
     window[WaitChan]   = Window;
     credit[WaitChan]   = Window;
 
+    // Initialization right after a sweep, with a release still queued behind
+    // four records. The new limit of the release's channel is its window less
+    // the cells it holds, and every record up to it must be stored.
+    ready_force = 1'b1;
+    ready_mask  = '1;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    begin
+      rec_t tails[N][$];
+      int   limit;
+      int   waited;
+      for (int c = 0; c < SweepChans; c++) queue_packet(8'(c), 96 + 32 * $urandom_range(0, 4), 1'b0);
+      for (int c = 0; c < SweepChans; c++) begin
+        int keep_n;
+        keep_n = txq[c].size() - $urandom_range(1, 2);
+        while (txq[c].size() > keep_n) tails[c].push_front(txq[c].pop_back());
+      end
+      send_en = 1'b1;
+      while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
+      pulse_init();
+      repeat (2) @(posedge clk);
+      if (!sweep_busy) fail("sweep_busy low after an initialization with open packets");
+
+      // One-cell packets, then the release, all behind the sweep
+      ready_mask[StaleChan] = 1'b0;
+      overdraw[StaleChan]   = 1'b1;
+      od_left[StaleChan]    = Window;
+      for (int k = 0; k < StaleAhead; k++) queue_packet(StaleChan, 20, 1'b0);
+      txq[StaleChan].push_back(release_rec(StaleChan, StaleCount));
+      send_en = 1'b1;
+      while (pending_records() > 0) @(posedge clk);
+      send_en = 1'b0;
+      if (!sweep_busy) fail("stale release: sweep ended before the release was queued");
+      while (sweep_busy) @(posedge clk);
+      pulse_init(0);
+
+      limit = window[StaleChan] - held[StaleChan];
+      od_left[StaleChan] = limit;
+      $display("stale release: limit %0d after initialization, %0d cells held", limit,
+               held[StaleChan]);
+      for (int c = 0; c < SweepChans; c++) begin
+        while (tails[c].size() != 0) txq[c].push_back(tails[c].pop_front());
+      end
+      for (int k = 0; k < limit; k++) queue_packet(StaleChan, 20, 1'b0);
+      send_en = 1'b1;
+      while (pending_records() > 0) @(posedge clk);
+      repeat (30) @(posedge clk);
+      ready_mask[StaleChan] = 1'b1;
+      waited = 0;
+      while (expq[StaleChan].size() != 0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (expq[StaleChan].size() != 0)
+        fail($sformatf("stale release: %0d of %0d beats not delivered", expq[StaleChan].size(),
+                       StaleAhead + limit));
+    end
+    drain("stale release");
+    overdraw[StaleChan] = 1'b0;
+    window[StaleChan]   = Window;
+    credit[StaleChan]   = Window;
+
     // Reset in mid-traffic, then a flit in the first cycle after it
     ready_force = 1'b0;
     tready_pct  = 80;
@@ -1092,10 +1166,11 @@ module tb_rxbuf;
              cov_third_credit, cov_behind_release, cov_release_waiting);
     $display("cases: beats appended to a channel being read %0d, links read after their write %0d",
              cov_append_read, cov_link_follow);
+    $display("cases: releases queued at an initialization %0d", cov_release_at_init);
     if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0 ||
         cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0 ||
         cov_drop_pair == 0 || cov_third_credit == 0 || cov_behind_release == 0 ||
-        cov_release_waiting == 0)
+        cov_release_waiting == 0 || cov_release_at_init == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
