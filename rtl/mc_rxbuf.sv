@@ -60,7 +60,8 @@ module mc_rxbuf
   typedef enum logic [1:0] {
     K_CELL = 2'd0,
     K_REL  = 2'd1,
-    K_DISC = 2'd2
+    K_DISC = 2'd2,
+    K_VOID = 2'd3
   } kind_e;
 
   typedef struct packed {
@@ -318,6 +319,7 @@ module mc_rxbuf
   logic        [Plans-1:0][1:0] plan_valid;
   logic        [Plans-1:0][1:0] plan_release;
   logic        [Plans-1:0][1:0] plan_discard;
+  logic        [Plans-1:0][1:0] plan_void;
   src_t        [Plans-1:0][1:0] plan_src;
   logic        [Plans-1:0]      plan_sel;
   src_t        [      1:0]      cand_src;
@@ -392,6 +394,7 @@ module mc_rxbuf
       for (int s = 0; s < 2; s++) begin
         plan_release[p][s] = slot_kind[s] == K_REL;
         plan_discard[p][s] = slot_kind[s] == K_DISC;
+        plan_void[p][s]    = slot_kind[s] == K_VOID;
       end
     end
   end
@@ -455,6 +458,7 @@ module mc_rxbuf
       .plan_valid     (plan_valid),
       .plan_release   (plan_release),
       .plan_discard   (plan_discard),
+      .plan_void      (plan_void),
       .plan_src       (plan_src),
       .plan_sel       (plan_sel),
       .cand_src       (cand_src),
@@ -522,6 +526,15 @@ module mc_rxbuf
     n_push     = dec_n - dec_used;
     fifo_ahead = '0;
     fifo_ahead[FifoDepth-1:0] = fifo_q;
+
+    // A release still queued at an initialization returns credit of the
+    // epoch that the pulse closes. It is kept in order but raises no event,
+    // and the check no longer counts it.
+    if (link.init) begin
+      for (int e = 0; e < int'(FifoDepth); e++) begin
+        if (fifo_ahead[e].kind == K_REL) fifo_ahead[e].kind = K_VOID;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -717,7 +730,8 @@ module mc_rxbuf
         end
       end
 
-      plan_evt[p].rel_valid = plan_rel_take[p];
+      // A release placed in the pulse cycle was checked before it
+      plan_evt[p].rel_valid = plan_rel_take[p] && !link.init;
       plan_evt[p].rel_chan  = plan_rel_chan[p];
       plan_evt[p].rel_count = 6'(plan_rel_len_m1[p]) + 6'd1;
     end
@@ -786,5 +800,22 @@ module mc_rxbuf
   a_free_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(rd_credit[0]) + 32'(rd_credit[1]) + 32'(disc_free[0]) + 32'(disc_free[1]) <= 2);
+
+  // No release of the epoch before an initialization reaches mc_credgen after
+  // the pulse. Everything placed in the pulse cycle and every entry ahead of
+  // the barrier was checked before it.
+  function automatic logic release_ahead(entry_t [FifoDepth-1:0] entries,
+                                         logic [FifoCntW-1:0] ahead);
+    release_ahead = 1'b0;
+    for (int e = 0; e < int'(FifoDepth); e++) begin
+      if (FifoCntW'(e) < ahead && entries[e].kind == K_REL) release_ahead = 1'b1;
+    end
+  endfunction
+
+  a_init_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n) link.init |=> !evt.rel_valid);
+
+  a_barrier_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_ahead(fifo_q, barrier_q));
 
 endmodule

@@ -24,6 +24,7 @@ module mc_rxbuf_place
     input  logic        [Plans-1:0][          1:0]           plan_valid,
     input  logic        [Plans-1:0][          1:0]           plan_release,
     input  logic        [Plans-1:0][          1:0]           plan_discard,
+    input  logic        [Plans-1:0][          1:0]           plan_void,
     input  logic        [Plans-1:0][          1:0][SrcW-1:0] plan_src,
     input  logic        [Plans-1:0]                          plan_sel,
     output logic        [      1:0][     SrcW-1:0]           cand_src,
@@ -312,6 +313,8 @@ module mc_rxbuf_place
           plan[p].take[0]  = 1'b1;
           plan[p].rel_take = 1'b1;
           plan[p].rel_slot = 1'b0;
+        end else if (plan_void[p][0]) begin
+          plan[p].take[0] = 1'b1;
         end else if (plan_discard[p][0]) begin
           if (slots != '0) begin
             plan[p].take[0]      = 1'b1;
@@ -355,6 +358,8 @@ module mc_rxbuf_place
             plan[p].rel_take = 1'b1;
             plan[p].rel_slot = 1'b1;
           end
+        end else if (plan_void[p][1]) begin
+          plan[p].take[1] = 1'b1;
         end else if (plan_discard[p][1]) begin
           if (slots != '0) begin
             plan[p].take[1]      = 1'b1;
