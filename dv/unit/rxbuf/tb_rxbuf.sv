@@ -22,7 +22,6 @@ module tb_rxbuf;
   localparam mc_chan_t WaitChan = 8'd240;
   localparam mc_chan_t StaleChan = 8'd241;
   localparam int StaleAhead = 4;
-  localparam int StaleCount = 3;
   localparam int unsigned Shapes = 11;
 
   // ===========================================================================
@@ -505,7 +504,8 @@ module tb_rxbuf;
   int               cov_third_credit;
   int               cov_behind_release;
   int               cov_release_waiting;
-  int               cov_release_at_init;
+  int               cov_release_in_pulse;
+  int               cov_release_voided;
 
   logic [1:0]       link_we_q;
   logic [1:0][10:0] link_waddr_q;
@@ -528,11 +528,10 @@ module tb_rxbuf;
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
       cov_full_cycles += int'(dut.u_place.bank_free == '0);
-      // Release records still queued when link.init pulses
-      if (link.init) begin
-        for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++)
-          cov_release_at_init += int'(e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 1);
-      end
+      // Releases placed in the pulse cycle, and voided releases still queued
+      cov_release_in_pulse += int'(link.init && dut.plan_rel_take[dut.keep_rec]);
+      for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++)
+        cov_release_voided += int'(e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 3);
       // Records checked while credit their channel used is not yet in
       // unused: two receives, a release on evt, a release in the FIFO
       for (int i = 0; i < 2; i++) begin
@@ -1067,9 +1066,9 @@ module tb_rxbuf;
     window[WaitChan]   = Window;
     credit[WaitChan]   = Window;
 
-    // Initialization right after a sweep, with a release still queued behind
-    // four records. The new limit of the release's channel is its window less
-    // the cells it holds, and every record up to it must be stored.
+    // Initialization right after a sweep, with releases still queued behind
+    // four and five records. The new limit of their channel is its window
+    // less the cells it holds, and every record up to it must be stored.
     ready_force = 1'b1;
     ready_mask  = '1;
     tready_pct  = 100;
@@ -1095,7 +1094,9 @@ module tb_rxbuf;
       overdraw[StaleChan]   = 1'b1;
       od_left[StaleChan]    = Window;
       for (int k = 0; k < StaleAhead; k++) queue_packet(StaleChan, 20, 1'b0);
-      txq[StaleChan].push_back(release_rec(StaleChan, StaleCount));
+      txq[StaleChan].push_back(release_rec(StaleChan, 1));
+      queue_packet(StaleChan, 20, 1'b0);
+      txq[StaleChan].push_back(release_rec(StaleChan, 1));
       send_en = 1'b1;
       while (pending_records() > 0) @(posedge clk);
       send_en = 1'b0;
@@ -1122,7 +1123,7 @@ module tb_rxbuf;
       end
       if (expq[StaleChan].size() != 0)
         fail($sformatf("stale release: %0d of %0d beats not delivered", expq[StaleChan].size(),
-                       StaleAhead + limit));
+                       StaleAhead + 1 + limit));
     end
     drain("stale release");
     overdraw[StaleChan] = 1'b0;
@@ -1166,11 +1167,12 @@ module tb_rxbuf;
              cov_third_credit, cov_behind_release, cov_release_waiting);
     $display("cases: beats appended to a channel being read %0d, links read after their write %0d",
              cov_append_read, cov_link_follow);
-    $display("cases: releases queued at an initialization %0d", cov_release_at_init);
+    $display("cases: releases placed in a pulse cycle %0d, cycles with a voided release %0d",
+             cov_release_in_pulse, cov_release_voided);
     if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0 ||
         cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0 ||
         cov_drop_pair == 0 || cov_third_credit == 0 || cov_behind_release == 0 ||
-        cov_release_waiting == 0 || cov_release_at_init == 0)
+        cov_release_waiting == 0 || cov_release_in_pulse == 0 || cov_release_voided == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
