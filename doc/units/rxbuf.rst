@@ -242,7 +242,8 @@ the RAM, in the cycle after the read. A discarded record takes a free slot
 that the reader leaves unused, and its free event also follows one cycle
 later. When it waits for a slot, the arbiter skips a pick so that one becomes
 free. A release record raises one release event in the cycle after it leaves
-the record FIFO, with ``rel_count`` equal to its length field plus one.
+the record FIFO, with ``rel_count`` equal to its length field plus one. A
+release checked before an initialization may raise none (section 5).
 
 The free and release events are formed in the read and placement cycle and
 registered before ``evt``, because ``mc_credgen`` looks up its channel state
@@ -283,6 +284,19 @@ waited behind the sweep are then placed ahead of the aborts of the new pulse,
 as any record checked before a pulse. A pulse that arrives while aborts are
 pending is a protocol error, reported by the assertion
 ``a_init_after_sweep``.
+
+A release record checked before a pulse raises no event when it is placed in
+the pulse cycle or later. ``mc_credgen`` applies every event on ``evt`` from
+the cycle after the pulse to the new limits, and there a release of the
+closed epoch would lower U below the limit just sent to the peer, which would
+then lose records it sends within that limit. At the pulse every release in
+the record FIFO is therefore marked void. It keeps its place, is taken
+without an event and is no longer counted by the check of section 4.2. A
+release placed in the pulse cycle itself has its event suppressed. Cells and
+discarded records checked before the pulse keep their free events, because
+the initialization leaves their cells charged to the channel. The assertions
+``a_init_no_release`` and ``a_barrier_no_release`` check that no release of
+the closed epoch reaches ``evt`` after the pulse.
 
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
@@ -651,7 +665,9 @@ The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
 does, with interleaving at record boundaries, at most two record ends per
 flit, headers that never straddle, random padding and release records. A
 reference model written from these rules predicts every beat per channel, the
-release events and the drops. A model of ``mc_credgen`` applies the receive,
+release events and the drops. The model expects no release event after the
+pulse cycle for a release checked before ``link.init``. A model of
+``mc_credgen`` applies the receive,
 free and release events one cycle after ``evt`` and drives ``unused`` at the
 next edge, as section 4.2 states. The sender takes back freed and released
 credit in the same cycle, which is the earliest cycle in which the check can
@@ -706,6 +722,15 @@ Second initialization  Open packets on 200 channels at ``link.init``. During
                        fall. Each packet open at either pulse ends with one
                        aborted beat, the complete packets are delivered whole,
                        orphaned tails are discarded and new packets delivered
+Stale release          Open packets on 200 channels at ``link.init``. During
+                       the sweep, four one-cell packets, a release of 1, a
+                       one-cell packet and a release of 1 on a stalled
+                       channel with 8 credits. The next ``link.init`` follows
+                       in the cycle after ``sweep_busy`` falls, so the first
+                       release is placed in the pulse cycle and the second
+                       waits in the record FIFO. No release event follows the
+                       pulse, and the 3 records of the new limit (8 less 5
+                       held cells) are all stored and delivered
 Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
