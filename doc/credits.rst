@@ -132,8 +132,11 @@ The rules keep the following invariants in every cycle:
   the acceptance window of section 2.2.
 
 Together they mean that the cells received never exceed the buffer. A record
-that arrives on a channel with no unused credit proves a protocol fault. The
-receive buffer drops it and logs it, and it raises no event.
+that arrives on a channel with no unused credit proves a protocol fault. A
+release record of N needs N of unused credit, its whole count, because
+the transmitter consumed all N at its grant, and one that finds less is a
+fault as well. The receive buffer drops such a record and logs it, and it
+raises no event.
 
 4. Initialization and Release
 =============================
