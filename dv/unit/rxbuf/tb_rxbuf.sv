@@ -530,8 +530,9 @@ module tb_rxbuf;
       cov_full_cycles += int'(dut.u_place.bank_free == '0);
       // Releases placed in the pulse cycle, and voided releases still queued
       cov_release_in_pulse += int'(link.init && dut.plan_rel_take[dut.keep_rec]);
-      for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++)
+      for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++) begin
         cov_release_voided += int'(e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 3);
+      end
       // Records checked while credit their channel used is not yet in
       // unused: two receives, a release on evt, a release in the FIFO
       for (int i = 0; i < 2; i++) begin
