@@ -873,6 +873,7 @@ endtask
 `include "tb_tests_stats.svh"
 `include "tb_tests_rx.svh"
 `include "tb_tests_overrun.svh"
+`include "tb_tests_reinit.svh"
 
 // =============================================================================
 // Selection
@@ -927,6 +928,7 @@ task automatic run_selected();
     "reinit_lane_loss":       test_reinit_lane_loss();
     "seq_loss_exit":          test_seq_loss_exit();
     "overrun_peer":           test_overrun_peer();
+    "reinit_stalled_release": test_reinit_stalled_release();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
