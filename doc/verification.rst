@@ -1255,59 +1255,76 @@ where one column is one flit. Three edits are used:
 The tests are listed in the table below. Each one ends with the checks of
 section 1.5 and runs on seeds 1 and 2.
 
-================ ================================================================
-Test             Stimulus and checks
-================ ================================================================
-drop_burst       Before the link comes up, B raises the reservation of channel 10
-                 to 600 cells. RELEASE_IDLE of A is set to 65,535 so that A keeps
-                 that credit. Channels 20 and 21 get a CHAN_CAP of zero at B and
-                 four one-record packets each, which B holds in stalled consumers,
-                 so both have no credit left. Eight stalled channels of B hold
-                 cells of other packets. A packet of 40 records on channel 10 is
-                 then redirected to channel 20, and a packet of 200 records to
-                 channel 21, while B sends traffic to A. After each burst
-                 COUNT[10] of B must equal the records redirected, ERR_LOG must
-                 hold REC_DROP with MORE one less than the logged errors counted,
-                 ERR_INFO must hold the target channel with CHANNEL_VALID, and
-                 INT_STATUS must hold REC_DROP. A must count no drop. After the
-                 stalls are released and 200 more packets are sent each way,
-                 every packet must be delivered as the model predicts, none on
-                 channel 10, and the four packets of each target channel
-overrun_peer     A to B forges records of channel 30 (section 8.4) from the
-                 single-record packets of channel 31, while eight channels carry
-                 traffic each way. A sends nothing on channel 30 and B's
-                 consumer of it is stalled except between the groups of the
-                 table in section 8.4. After each group COUNT[10] of B must rise
-                 by exactly the forged records beyond credit, ERR_LOG, ERR_INFO,
-                 INT_STATUS and ``irq`` must hold the drop as in the
-                 drop_burst row (or nothing without a drop), channel 30 must
-                 deliver exactly its records within credit, and its limit must
-                 then move as the credit rules give. Limits of the other
-                 channels are checked as in section 8.4
-reinit_sweep     Four rounds. Consumers of every channel are stalled at both
-                 ends, and each channel is given one packet of 40 to 256 bytes
-                 at a time, within the shared staging space, until at least 64
-                 packets are open on the wire each way and no record moves. A
-                 is reset while B's consumers stay stalled, so B's sweep waits
-                 for free cells, and A is reset again 5, 50, 150 and 250 cycles
-                 (plus 0 to 3) after B's first flit of the new epoch. B must
-                 then owe an initialization while its sweep is busy, hold it
-                 for 200 cycles without a new epoch, and the stalls are
-                 released. The link must come up, 2,000 cycles of traffic on
-                 all channels must drain, and the packet and read presented
-                 after the second reset must complete
-reinit_lane_loss Four rounds with the same load and one reset of A. Lane 2 of A to
-                 B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
-                 lost 0, 4, 16 and 48 cycles after B first reports the exchange
-                 state (or active). The link must come up and traffic must
-                 drain. The lane is restored before the next round
-seq_loss_exit    One retrain without a loss, then ten exits of A to B from the
-                 active state, each with one data flit lost just before it. Four
-                 exits are retrain requests on A, with the lost flit 4, 3, 2 and
-                 1 flits before A's last flit. Six exits are losses of lane 3 of
-                 A to B, made once 6 to 1 flits behind the lost one have left the
-                 lane model. The lane is then restored and A retrains back to x8
-================ ================================================================
+====================== ================================================================
+Test                   Stimulus and checks
+====================== ================================================================
+drop_burst             Before the link comes up, B raises the reservation of channel 10
+                       to 600 cells. RELEASE_IDLE of A is set to 65,535 so that A keeps
+                       that credit. Channels 20 and 21 get a CHAN_CAP of zero at B and
+                       four one-record packets each, which B holds in stalled consumers,
+                       so both have no credit left. Eight stalled channels of B hold
+                       cells of other packets. A packet of 40 records on channel 10 is
+                       then redirected to channel 20, and a packet of 200 records to
+                       channel 21, while B sends traffic to A. After each burst
+                       COUNT[10] of B must equal the records redirected, ERR_LOG must
+                       hold REC_DROP with MORE one less than the logged errors counted,
+                       ERR_INFO must hold the target channel with CHANNEL_VALID, and
+                       INT_STATUS must hold REC_DROP. A must count no drop. After the
+                       stalls are released and 200 more packets are sent each way,
+                       every packet must be delivered as the model predicts, none on
+                       channel 10, and the four packets of each target channel
+overrun_peer           A to B forges records of channel 30 (section 8.4) from the
+                       single-record packets of channel 31, while eight channels carry
+                       traffic each way. A sends nothing on channel 30 and B's
+                       consumer of it is stalled except between the groups of the
+                       table in section 8.4. After each group COUNT[10] of B must rise
+                       by exactly the forged records beyond credit, ERR_LOG, ERR_INFO,
+                       INT_STATUS and ``irq`` must hold the drop as in the
+                       drop_burst row (or nothing without a drop), channel 30 must
+                       deliver exactly its records within credit, and its limit must
+                       then move as the credit rules give. Limits of the other
+                       channels are checked as in section 8.4
+reinit_sweep           Four rounds. Consumers of every channel are stalled at both
+                       ends, and each channel is given one packet of 40 to 256 bytes
+                       at a time, within the shared staging space, until at least 64
+                       packets are open on the wire each way and no record moves. A
+                       is reset while B's consumers stay stalled, so B's sweep waits
+                       for free cells, and A is reset again 5, 50, 150 and 250 cycles
+                       (plus 0 to 3) after B's first flit of the new epoch. B must
+                       then owe an initialization while its sweep is busy, hold it
+                       for 200 cycles without a new epoch, and the stalls are
+                       released. The link must come up, 2,000 cycles of traffic on
+                       all channels must drain, and the packet and read presented
+                       after the second reset must complete
+reinit_lane_loss       Four rounds with the same load and one reset of A. Lane 2 of A to
+                       B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
+                       lost 0, 4, 16 and 48 cycles after B first reports the exchange
+                       state (or active). The link must come up and traffic must
+                       drain. The lane is restored before the next round
+seq_loss_exit          One retrain without a loss, then ten exits of A to B from the
+                       active state, each with one data flit lost just before it. Four
+                       exits are retrain requests on A, with the lost flit 4, 3, 2 and
+                       1 flits before A's last flit. Six exits are losses of lane 3 of
+                       A to B, made once 6 to 1 flits behind the lost one have left the
+                       lane model. The lane is then restored and A retrains back to x8
+reinit_stalled_release Three rounds on seeds 1 to 3. B gives channels 0 to 7 a CHAN_CAP
+                       of zero and keeps their consumers ready while A sends short
+                       packets on them. B stalls the consumers of channels 8 to 255,
+                       which are loaded as in reinit_sweep until at least 64 packets
+                       are open on the wire and no record of them moves. A then gets
+                       a RELEASE_IDLE of 16 and a RELEASE_FLOOR of zero and is reset
+                       while flow packets and releases are in flight, and again
+                       after the same writes 0 to 299, 300 to 599 or 600 to 899
+                       cycles (random per seed and round) after B's first flit of the
+                       new epoch. A sends only release records between the resets.
+                       B must hold its second initialization for 200 cycles with its
+                       sweep busy and STATE reading exchange. After the stalls are
+                       released and the link is up, every consumer of B is stalled
+                       and A sends on every channel until no record moves, so every
+                       channel uses its whole credit. Then 2,000 cycles of traffic
+                       on all channels and one packet per channel each way must
+                       drain, with COUNT[10] of B read every 100 cycles and zero
+====================== ================================================================
 
 In drop_burst every redirected record meets a channel without credit, and
 because it carries SOP it cannot be taken for a tail without a packet, which
@@ -1319,6 +1336,21 @@ The hold is read inside B: the test counts the cycles in which B's receive
 buffer reports its sweep busy while B's training unit is in the exchange
 state with an initialization owed. A packet that A had started before one of
 its resets loses its tail, and the scoreboard requires B to abort it.
+
+In reinit_stalled_release the credit limits are compared with the credit
+rules on the wire. A was reset before every epoch, so the first limit it
+advertises for each channel in an epoch must be the ``CHAN_RESV`` reset
+value of 4, because no record of that channel can reach A before that limit.
+The same holds for B in the first epoch. A ``CHAN_CAP`` of zero keeps the
+window of channels 0 to 7 at B at their reservation of 4 cells, so
+once both directions have started the epoch of the last reset, B's limit on
+them may never exceed 4 plus the credit that A has sent in the epoch, and
+after the last drain and 3,000 idle cycles it must equal it. Every other
+window (limit less credit sent) must then be at least 4 cells, and the
+windows of each side must sum to at most 2,048 cells. A packet that lost
+its head in the transmit pipeline at an initialization is skipped by the
+model only when a later packet of its channel arrives, so each round ends
+with one packet per channel each way.
 
 After each exit of seq_loss_exit the test waits until A sends training and
 one wire delay more, and reads COUNT[2], COUNT[4], ERR_LOG and ERR_INFO of B
@@ -1350,6 +1382,30 @@ first column. The monitor then read A's first training column as the second
 column of that flit. It now starts a new flit slot whenever the sending
 instance is in reset, and reinit_lane_loss passes on both seeds (``bash
 .ci/run`` on two cores, below).
+
+reinit_stalled_release fails on seeds 1 to 4 (``make top``, revision
+dcdc0f5), and it is listed in ``dv/tests/known_issues.txt``. Round 0 passes on
+every seed, because its second reset came 68 to 233 cycles after B's
+initialization, before A had sent anything in the short epoch. In the first
+later round, A sent 8 release records between the resets, which waited in
+B's record FIFO behind the held sweep, and B held its second initialization
+for 204 cycles in the exchange state. Right after the retrain B advertised a
+limit of 8 on channels 2 to 6 before A had sent any record, twice their
+window of 4 cells. A used that credit, and B then dropped records of those
+channels and lost packets. The failing rounds are listed in the table below.
+reinit_sweep and reinit_lane_loss pass on seeds 1 and 2 with the same build.
+
+==== ===== ============ ============== ======= ==================================
+Seed Round Second reset Limit 8 seen   Drops   First packet lost
+==== ===== ============ ============== ======= ==================================
+1    1     416 cycles   cycle 20,736   12      Channel 6, 58 bytes, cycle 24,526
+2    1     477 cycles   cycle 21,105   13      Channel 4, 86 bytes, cycle 24,351
+3    2     829 cycles   cycle 36,211   7       Channel 3, 94 bytes, cycle 39,591
+4    1     483 cycles   cycle 19,870   18      Channel 5, 30 bytes, cycle 23,179
+==== ===== ============ ============== ======= ==================================
+
+The second reset is counted from B's first flit of the new epoch, and the
+drops are COUNT[10] of B at the first read that showed any.
 
 8.4 Overrun Peer
 ----------------
