@@ -9,6 +9,7 @@ module mc_rxbuf
     parameter type link_t = mc_link_ctl_t,
     parameter type evt_t = mc_rx_evt_t,
     localparam int unsigned N = CFG.channels,
+    localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned UnusedW = CFG.cred_bits - 1
 ) (
     input  logic                                     clk,
@@ -224,7 +225,7 @@ module mc_rxbuf
       logic        credit;
       hdr     = prs_rec[i].hdr;
       same    = (i == 1) && (hdr.chan == prs_rec[0].hdr.chan);
-      is_open = (same && open_upd[0]) ? first_open : open_q[hdr.chan];
+      is_open = (same && open_upd[0]) ? first_open : open_q[hdr.chan[ChanIdxW-1:0]];
       credit  = (same && keep_rec[0]) ? fits_behind : fits_alone[i];
 
       if (prs_valid[i] && !link.init) begin
@@ -335,9 +336,10 @@ module mc_rxbuf
     hdr0      = prs_rec[0].hdr;
     hdr1      = prs_rec[1].hdr;
     same      = hdr1.chan == hdr0.chan;
-    rec0_kind = rec_is_release(hdr0) ? K_REL : (hdr0.sop || open_q[hdr0.chan]) ? K_CELL : K_DISC;
+    rec0_kind = rec_is_release(hdr0) ? K_REL :
+                (hdr0.sop || open_q[hdr0.chan[ChanIdxW-1:0]]) ? K_CELL : K_DISC;
     for (int k = 0; k < 2; k++) begin
-      open1 = (same && k == 1 && rec0_kind == K_CELL) ? !hdr0.eop : open_q[hdr1.chan];
+      open1 = (same && k == 1 && rec0_kind == K_CELL) ? !hdr0.eop : open_q[hdr1.chan[ChanIdxW-1:0]];
       rec1_kind[k] = rec_is_release(hdr1) ? K_REL : (hdr1.sop || open1) ? K_CELL : K_DISC;
     end
   end

@@ -7,6 +7,7 @@ module mc_rxbuf_link
 #(
     parameter mc_cfg_t CFG = CFG_A,
     localparam int unsigned N = CFG.channels,
+    localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned Cells = CFG.rx_cells,
     localparam int unsigned PtrW = $clog2(Cells),
     localparam int unsigned BeatDescW = 2 * PtrW + 10,
@@ -84,7 +85,7 @@ module mc_rxbuf_link
   ptr_t [BeatSrcs-1:0] src_tail;
 
   always_comb begin
-    for (int j = 0; j < int'(BeatSrcs); j++) src_tail[j] = tail_q[src_chan[j]];
+    for (int j = 0; j < int'(BeatSrcs); j++) src_tail[j] = tail_q[src_chan[j][ChanIdxW-1:0]];
   end
 
   // ===========================================================================

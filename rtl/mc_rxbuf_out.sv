@@ -7,6 +7,7 @@ module mc_rxbuf_out
 #(
     parameter mc_cfg_t CFG = CFG_A,
     localparam int unsigned N = CFG.channels,
+    localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned Banks = CFG.rx_banks,
     localparam int unsigned PtrW = $clog2(CFG.rx_cells),
     localparam int unsigned BankW = $clog2(Banks),
@@ -166,9 +167,10 @@ module mc_rxbuf_out
 
   assign next_beat = fwd_hit_q ? fwd_beat_q : stored;
   assign back_to_back = grant_valid && prev_valid_q && (prev_chan_q == grant_chan);
-  assign cur = back_to_back ? next_beat : head_q[grant_chan];
+  assign cur = back_to_back ? next_beat : head_q[grant_chan[ChanIdxW-1:0]];
   assign head_upd     = prev_valid_q &&
-                        (has_beat[prev_chan_q] || (grant_valid && grant_chan == prev_chan_q));
+                        (has_beat[prev_chan_q[ChanIdxW-1:0]] ||
+                         (grant_valid && grant_chan == prev_chan_q));
 
   // Every source that can close a beat looks up its channel by a registered
   // number, so the late placement only selects the result. The second of two
@@ -177,7 +179,8 @@ module mc_rxbuf_out
 
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) begin
-      src_empty[j] = !has_beat[src_chan[j]] && !(grant_valid && grant_chan == src_chan[j]);
+      src_empty[j] = !has_beat[src_chan[j][ChanIdxW-1:0]] &&
+                     !(grant_valid && grant_chan == src_chan[j]);
     end
     for (int i = 0; i < 2; i++) head_direct[i] = beat_done[i] && src_empty[beat_src[i]];
     if (beat_done[0] && beat_chan[0] == beat_chan[1]) head_direct[1] = 1'b0;
@@ -196,7 +199,7 @@ module mc_rxbuf_out
 
   // The beat being read is its channel's last one when no other beat of the
   // channel waits for a pick
-  assign read_last = !has_beat[grant_chan];
+  assign read_last = !has_beat[grant_chan[ChanIdxW-1:0]];
 
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) src_read[j] = grant_valid && grant_chan == src_chan[j];

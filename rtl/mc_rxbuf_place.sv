@@ -7,6 +7,7 @@ module mc_rxbuf_place
 #(
     parameter mc_cfg_t CFG = CFG_A,
     localparam int unsigned N = CFG.channels,
+    localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned Banks = CFG.rx_banks,
     localparam int unsigned PtrW = $clog2(CFG.rx_cells),
     localparam int unsigned BeatDescW = 2 * PtrW + 10,
@@ -205,8 +206,8 @@ module mc_rxbuf_place
 
   always_comb begin
     for (int j = 0; j < int'(Srcs); j++) begin
-      src_half[j] = half_q[src_hdr[j].chan];
-      src_pend[j] = pend_q[src_hdr[j].chan];
+      src_half[j] = half_q[src_hdr[j].chan[ChanIdxW-1:0]];
+      src_pend[j] = pend_q[src_hdr[j].chan[ChanIdxW-1:0]];
     end
   end
 
@@ -433,9 +434,9 @@ module mc_rxbuf_place
       beat_src[0]     = BeatSrcW'(Srcs);
       beat[0].last    = 1'b1;
       beat[0].aborted = 1'b1;
-      beat[0].cls     = cls_q[sweep_chan];
-      if (half_q[sweep_chan]) begin
-        beat[0].cell_a = pend_q[sweep_chan];
+      beat[0].cls     = cls_q[sweep_chan[ChanIdxW-1:0]];
+      if (half_q[sweep_chan[ChanIdxW-1:0]]) begin
+        beat[0].cell_a = pend_q[sweep_chan[ChanIdxW-1:0]];
         beat[0].len_m1 = 5'(CellBytes - 1);
         beat_done[0]   = 1'b1;
         clr_half[0]    = 1'b1;
