@@ -145,7 +145,10 @@ raises no event.
 ------------------
 
 On initialization both sides zero the transmitter counters and the receiver
-applies the rule below to every channel, after the events of that cycle:
+applies the rule below to every channel, after the events of that cycle. A
+release record that the receive buffer has checked but not applied by then
+belongs to the old epoch and is voided, so it raises no event afterwards
+(mc_rxbuf chapter, section 5).
 
 - T and B are kept.
 - F becomes F - R, which is minus the occupied cells.
@@ -183,7 +186,9 @@ progress. The new window reaches L at the next initialization.
 A release record returns credit that the transmitter holds but will not use. It
 carries a count N of 1 to 31, is consumed at its grant, and is ordered and
 replayed like data. The receiver counts it as N credits received and freed at
-once, so borrowed cells go back to the pool and the rest is advertised again.
+once when the record leaves its record FIFO, which can be some cycles after
+its check, so borrowed cells go back to the pool and the rest is advertised
+again.
 
 A transmit channel that has had no staged cell for ``RELEASE_IDLE`` consecutive
 cycles (default 1,024) and holds A above ``RELEASE_FLOOR`` (default 16)
