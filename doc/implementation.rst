@@ -658,17 +658,23 @@ mc_csr_reduced           45,566    Second attempt stopped in detailed routing
                                    (iteration 1 at 50%, 7,918 violations, 13.6
                                    GB) after 2 h 24. After global routing
                                    +825.3 ps setup, +21.4 ps hold
-mc_credgen_reduced       38,819    Stopped in detailed routing in its first
-                                   attempt on an earlier release. Not run again
-mc_pack                  46,771    Synthesis only, after the queue rework. The
-                                   first attempt, at 58,403 cells, stopped at
-                                   20% of its first detailed routing pass
+mc_credgen_reduced       35,646    Second attempt, at 30% utilization, stopped
+                                   at 10% of its first detailed routing pass
+                                   after 1 h 03 at 7.7 GB, to free memory for
+                                   the top-level tests. After global routing
+                                   +641.2 ps setup and no hold violation. The
+                                   first, on an earlier release at 38,819
+                                   cells, also stopped in detailed routing
+mc_pack                  46,410    Synthesis only, after the second queue
+                                   rework. The first attempt, at 58,403 cells,
+                                   stopped at 20% of its first detailed routing
+                                   pass
 mc_lane_rx               25,874    Synthesis only, after the deskew rework. Not
                                    run for lack of machine time
 mc_txbuf_reduced         41,772    Synthesis only. Not run for lack of machine
                                    time
-mc_rxbuf_reduced         n/a       Not synthesized at the reduced size that
-                                   keeps the buffers
+mc_rxbuf_reduced         133,460   Synthesis only. Most of its logic does not
+                                   scale with the channel count (section 4)
 mc_train_send            13,347    Contains ``mc_lane_tx``
 mc_train_receive         n/a       Contains ``mc_lane_rx``
 mc_top_tx                800,986   Not run, size

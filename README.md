@@ -81,7 +81,7 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `mc_top_duplex`, `mc_top_tx` and `mc_top_rx`, and a check that every row of the mutant table still names its line |
+| `make lint` | Verilator `-Wall` and slang on `mc_top_duplex`, `mc_top_tx` and `mc_top_rx`, at full size and at `CFG_REDUCED` through their wrappers in `syn/reduced`, and a check that every row of the mutant table still names its line |
 | `make test` | Every unit testbench in `dv/unit/`, every build A test in `dv/tests/top_tests.txt` and every build B test in `dv/tests/top_tests_b.txt`, on fixed seeds, assertions on |
 | `make elab` | Yosys reads each of the three tops and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its unit test |
@@ -135,10 +135,11 @@ SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
 333 MHz on all three full-size tops, synthesized whole on one revision
 (eda3f17) with no failing endpoint: mc_top_duplex 1,588,432 cells at +110.1 ps,
 mc_top_tx 800,986 cells at +240.2 ps and mc_top_rx 943,246 cells at
-+373.9 ps. The later RTL changes of this release were synthesized per unit
-where listed in the Implementation Notes: mc_lane_rx now holds its deskew
-FIFOs in register-file macros (25,874 cells, was 108,198) and mc_pack its
-input queues as rings (46,771 cells, was 55,521), both with positive slack.
++373.9 ps. The later RTL changes were synthesized per unit, as listed in
+the Implementation Notes: mc_lane_rx holds its deskew FIFOs in register-file
+macros (25,874 cells, was 108,198), mc_txbuf its link and header files
+(176,709 cells, was 333,233), and mc_pack its input queues as rings (46,410
+cells, was 55,521). Register-to-register paths meet in every unit.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc and
@@ -155,16 +156,9 @@ revision each run used.
 
 ## Known issues
 
-- A release record of the peer still waiting in the record FIFO of mc_rxbuf
-  when an initialization starts is counted in the new epoch, so the exact
-  credit check can then drop legal records of that channel (data loss). It
-  needs a second initialization while the abort sweep of the first is held
-  by stalled consumers. The case was found by working it through the design
-  and has no test yet (`rxbuf.init_release`).
-- The three full-size tops meet 333 MHz on revision eda3f17, but this
-  release's later changes to mc_rxbuf, mc_credgen, mc_txbuf, mc_lane_rx and
-  mc_pack have not been synthesized whole, and mc_txbuf, mc_rxbuf and
-  mc_credgen not at full size since. The link state register of mc_train_fsm
+- The three full-size tops meet 333 MHz on revision eda3f17, but the later
+  changes to mc_rxbuf, mc_credgen, mc_txbuf, mc_lane_rx and mc_pack have
+  been synthesized per unit only, not whole. The link state register of mc_train_fsm
   reaches the ingress state of mc_txbuf and the deficit registers of
   mc_sched with +110.1 ps over 54 cells, under the 300 ps aimed for before
   placement. mc_txbuf and mc_sched fail on their own only on paths from
@@ -181,9 +175,6 @@ revision each run used.
   run on the build B netlists yet (only on their RTL at the reduced size).
   In the netlist tests of `make gatesim` the flip-flops inside the netlist
   library may start at zero rather than at random values.
-- At `CFG_REDUCED`, Verilator -Wall gives 39 width warnings where 8-bit
-  channel numbers index 16-entry arrays. `make lint` checks the three tops
-  at full size, which are clean.
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
@@ -194,11 +185,11 @@ revision each run used.
   a proved figure, and does not hold when the lanes stall for long without an
   acknowledge (Formal Proofs chapter). The go-back bound is proved to depth 16.
 - The rumur models run at reduced sizes that leave out some behaviour: the
-  credit model holds one credit per channel and runs without its repeat and
-  calendar tables, and the sideband model covers message order only, without
-  credit values, core resets or timing (Credit Pipeline Model and
-  Build B Sideband Model chapters). The credit model still checks the
-  receive side against two threshold bits rather than the exact unused count.
+  credit model holds two channels and three cells, replaces the changed
+  queue, repeats and calendar with a take of any channel, and has no
+  liveness property, and the sideband model covers message order only,
+  without credit values, core resets or timing (Credit Pipeline Model and
+  Build B Sideband Model chapters).
 - After a reset of either of its domains, mc_sbfc_tx leaves its frame slots
   empty until the training body has crossed (Build B Sideband chapter,
   section 3.2). At the top level a sideband-only reset of mc_top_rx never enters that
