@@ -103,8 +103,8 @@ L1   A peer record that needs a third or    High     mc_credgen exports the unus
      fourth credit of its channel in two             mc_rxbuf subtracts the receives and        top.overrun_peer
      cycles, or follows a release of its             releases that U does not show yet, so the
      channel, is stored beyond the limit             check is exact
-L2   A release still in the record FIFO of  High     None yet. Release entries of the FIFO are  None yet (listed as rxbuf.init_release)
-     mc_rxbuf at link.init is applied in             to be voided at link.init
-     the new epoch, and the exact check
+L2   A release still in the record FIFO of  High     Release entries of the FIFO are voided at  unit.rxbuf (stale release phase),
+     mc_rxbuf at link.init is applied in             link.init, and a release placed in the     top.reinit_stalled_release,
+     the new epoch, and the exact check              pulse cycle raises no event                model mc_credit
      then drops legal records
 ==== ====================================== ======== ========================================== ==========================================
