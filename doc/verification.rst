@@ -1383,8 +1383,9 @@ column of that flit. It now starts a new flit slot whenever the sending
 instance is in reset, and reinit_lane_loss passes on both seeds (``bash
 .ci/run`` on two cores, below).
 
-reinit_stalled_release fails on seeds 1 to 4 (``make top``, revision
-dcdc0f5), and it is listed in ``dv/tests/known_issues.txt``. Round 0 passes on
+Before the receive buffer voided the releases queued at an initialization,
+reinit_stalled_release failed on seeds 1 to 4 (``make top``, revision
+dcdc0f5). Round 0 passed on
 every seed, because its second reset came 68 to 233 cycles after B's
 initialization, before A had sent anything in the short epoch. In the first
 later round, A sent 8 release records between the resets, which waited in
@@ -1393,7 +1394,7 @@ for 204 cycles in the exchange state. Right after the retrain B advertised a
 limit of 8 on channels 2 to 6 before A had sent any record, twice their
 window of 4 cells. A used that credit, and B then dropped records of those
 channels and lost packets. The failing rounds are listed in the table below.
-reinit_sweep and reinit_lane_loss pass on seeds 1 and 2 with the same build.
+reinit_sweep and reinit_lane_loss passed on seeds 1 and 2 with the same build.
 
 ==== ===== ============ ============== ======= ==================================
 Seed Round Second reset Limit 8 seen   Drops   First packet lost
@@ -1406,6 +1407,12 @@ Seed Round Second reset Limit 8 seen   Drops   First packet lost
 
 The second reset is counted from B's first flit of the new epoch, and the
 drops are COUNT[10] of B at the first read that showed any.
+
+With the voided releases (revision 335eab0) seeds 1 and 3 pass every round
+with no drop. Seed 2 now fails later, in round 2, where A's first flits after
+the second reset carry acknowledge 0 while the wire monitor still holds B's
+next sequence as 400 from B's training frames during the held
+initialization. That failure is listed in ``dv/tests/known_issues.txt``.
 
 8.4 Overrun Peer
 ----------------
