@@ -652,6 +652,24 @@ module tb_rxbuf;
     for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
   endtask
 
+  // Open packets on the first channels with their last records held back,
+  // then an initialization that leaves the packets to the sweep
+  rec_t sweep_tails[N][$];
+
+  task automatic start_sweep();
+    for (int c = 0; c < SweepChans; c++) queue_packet(8'(c), 96 + 32 * $urandom_range(0, 4), 1'b0);
+    for (int c = 0; c < SweepChans; c++) begin
+      int keep_n;
+      keep_n = txq[c].size() - $urandom_range(1, 2);
+      while (txq[c].size() > keep_n) sweep_tails[c].push_front(txq[c].pop_back());
+    end
+    send_en = 1'b1;
+    while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
+    pulse_init();
+    repeat (2) @(posedge clk);
+    if (!sweep_busy) fail("sweep_busy low after an initialization with open packets");
+  endtask
+
   task automatic set_windows(int value);
     for (int c = 0; c < int'(N); c++) begin
       credit[c] = credit[c] + value - window[c];
@@ -1002,19 +1020,8 @@ module tb_rxbuf;
     tready_pct  = 70;
     pad_pct     = 0;
     begin
-      rec_t tails[N][$];
-      int   held_cycles;
-      for (int c = 0; c < SweepChans; c++) queue_packet(8'(c), 96 + 32 * $urandom_range(0, 4), 1'b0);
-      for (int c = 0; c < SweepChans; c++) begin
-        int keep_n;
-        keep_n = txq[c].size() - $urandom_range(1, 2);
-        while (txq[c].size() > keep_n) tails[c].push_front(txq[c].pop_back());
-      end
-      send_en = 1'b1;
-      while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
-      pulse_init();
-      repeat (2) @(posedge clk);
-      if (!sweep_busy) fail("sweep_busy low after an initialization with open packets");
+      int held_cycles;
+      start_sweep();
 
       // A release and four records behind it on a channel with credit for
       // the release and two records. The release waits in the record FIFO
@@ -1036,8 +1043,8 @@ module tb_rxbuf;
       queue_packet(8'(SweepChans - 3), 64, 1'b0);
       queue_packet(8'(SweepChans - 1), 32, 1'b1);
       queue_packet(8'(SweepChans - 2), 96, 1'b0);
-      tails[SweepChans-2].delete();
-      while (txq[SweepChans-2].size() > 1) tails[SweepChans-2].push_front(txq[SweepChans-2].pop_back());
+      sweep_tails[SweepChans-2].delete();
+      while (txq[SweepChans-2].size() > 1) sweep_tails[SweepChans-2].push_front(txq[SweepChans-2].pop_back());
       send_en = 1'b1;
       while (pending_records() > 0) @(posedge clk);
       send_en = 1'b0;
@@ -1057,7 +1064,7 @@ module tb_rxbuf;
 
       // Orphaned tails are discarded, new packets delivered
       for (int c = 0; c < SweepChans; c++) begin
-        while (tails[c].size() != 0) txq[c].push_back(tails[c].pop_front());
+        while (sweep_tails[c].size() != 0) txq[c].push_back(sweep_tails[c].pop_front());
         queue_packet(8'(c), random_size(), 1'b0);
       end
       send_en = 1'b1;
@@ -1075,20 +1082,9 @@ module tb_rxbuf;
     tready_pct  = 100;
     pad_pct     = 0;
     begin
-      rec_t tails[N][$];
-      int   limit;
-      int   waited;
-      for (int c = 0; c < SweepChans; c++) queue_packet(8'(c), 96 + 32 * $urandom_range(0, 4), 1'b0);
-      for (int c = 0; c < SweepChans; c++) begin
-        int keep_n;
-        keep_n = txq[c].size() - $urandom_range(1, 2);
-        while (txq[c].size() > keep_n) tails[c].push_front(txq[c].pop_back());
-      end
-      send_en = 1'b1;
-      while (pending_records() > 1 || (pending_records() == 1 && !carry_valid)) @(posedge clk);
-      pulse_init();
-      repeat (2) @(posedge clk);
-      if (!sweep_busy) fail("sweep_busy low after an initialization with open packets");
+      int limit;
+      int waited;
+      start_sweep();
 
       // One-cell packets, then the release, all behind the sweep
       ready_mask[StaleChan] = 1'b0;
@@ -1110,7 +1106,7 @@ module tb_rxbuf;
       $display("stale release: limit %0d after initialization, %0d cells held", limit,
                held[StaleChan]);
       for (int c = 0; c < SweepChans; c++) begin
-        while (tails[c].size() != 0) txq[c].push_back(tails[c].pop_front());
+        while (sweep_tails[c].size() != 0) txq[c].push_back(sweep_tails[c].pop_front());
       end
       for (int k = 0; k < limit; k++) queue_packet(StaleChan, 20, 1'b0);
       send_en = 1'b1;
