@@ -561,6 +561,7 @@ Make target                                            Cells  Area    Util Setup
 ``make pnr SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred`` 7,672  853.6   42.3 191.0   0.0    27.6 0.0  0   0
 ``make pnr SYN_TOP=mc_sched_reduced SYN_UNIT=sched``   15,351 1,821.1 42.6 10.5    0.0    27.2 0.0  0   0
 ``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane``          17,617 1,970.0 33.6 246.6   0.0    36.7 0.0  0   0
+``make pnr SYN_TOP=mc_lane_rx SYN_UNIT=lane``          37,263 5,916.1 35.0 13.6    0.0    22.2 0.0  0   0
 ====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
@@ -634,6 +635,24 @@ their own, and ``mc_lane_tx`` is in the table as well. ``mc_replay`` holds the r
 macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
 peak of 6.9 GB.
 
+``mc_lane_rx`` (``SYN_CORES=3``, revision ec4f6cd) is placed at 30%
+utilization and a placement density of 0.45, as ``mc_lane_tx`` is. Its 520
+PHY input bits are registered straight from the ports, and at the fast
+corner the clock tree reaches those flip-flops about 270 ps after the launch
+edge of the port budget, so each needs about 130 ps of hold repair. The first
+attempt stopped in clock tree synthesis when hold repair reached the flow's
+limit of added buffers (20% of the instances) with 5,846 buffers and the
+worst hold at -81.3 ps. The flow configuration therefore skips the flow's own
+repair after clock tree synthesis for this unit and runs ``syn/cts_hold.tcl``
+instead, which repairs with a limit of 40% and then legalizes the placement.
+The second attempt continued from the first one's placement, with the same
+RTL and settings up to that step. It added 8,052 hold buffers, which brought
+the unit from 27,349 to 37,263 cells, and routed in 1 h 48 at a peak of 12.5
+GB, 86 minutes of it in detailed routing (8,002 violations after the first
+pass, none after the sixth). Its worst setup path, +13.6 ps, runs from the
+``marker_err_limit`` input port to the ``marker_fail`` output port, which the
+constraints charge with both port budgets of 1,200 ps.
+
 ``mc_sched_rr`` is not laid out as a unit of its own. Laid out alone on an
 earlier release (8,111 cells), it failed setup by up to 120.0 ps on ten paths
 from input ports straight to output ports, 13 cells from ``req_first`` to
@@ -669,8 +688,6 @@ mc_pack                  46,410    Synthesis only, after the second queue
                                    rework. The first attempt, at 58,403 cells,
                                    stopped at 20% of its first detailed routing
                                    pass
-mc_lane_rx               25,874    Synthesis only, after the deskew rework. Not
-                                   run for lack of machine time
 mc_txbuf_reduced         41,772    Synthesis only. Not run for lack of machine
                                    time
 mc_rxbuf_reduced         133,460   Synthesis only. Most of its logic does not

@@ -142,8 +142,8 @@ macros (25,874 cells, was 108,198), mc_txbuf its link and header files
 cells, was 55,521). Register-to-register paths meet in every unit.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
-mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc and
-mc_lane_tx at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
+mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
+mc_lane_tx and mc_lane_rx at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
 (`SYN_TOP=mc_txcred_reduced` and `mc_sched_reduced`, wrappers in
 `syn/reduced`), each unit on its own, with no DRC violation or unrouted net,
 positive setup slack at the slow corner and positive hold slack at the fast
@@ -163,12 +163,12 @@ revision each run used.
   mc_sched with +110.1 ps over 54 cells, under the 300 ps aimed for before
   placement. mc_txbuf and mc_sched fail on their own only on paths from
   input ports, which start at registers of other units at the top.
-- Layout has not closed on every unit. mc_csr at `CFG_REDUCED` was stopped
-  in detailed routing in its second attempt, mc_credgen at `CFG_REDUCED` in
-  its first. mc_lane_rx (25,874 cells) and mc_txbuf at `CFG_REDUCED` (41,772)
-  now fit a layout run but were not laid out, mc_pack is 46,771 cells after
-  its queue rework, over the 40,000 a layout run here can take, mc_rxbuf at
-  `CFG_REDUCED` has not been synthesized, and no top has been laid out.
+- Layout has not closed on every unit. mc_csr and mc_credgen at
+  `CFG_REDUCED` were stopped in detailed routing in both their attempts.
+  mc_txbuf at `CFG_REDUCED` (41,772 cells) was not laid out, mc_pack stays at
+  46,410 cells after two reworks, over the 40,000 a layout run here can take,
+  mc_rxbuf at `CFG_REDUCED` is 133,460 cells because most of it does not
+  scale with the channel count, and no top has been laid out.
 - The gate-level check from X (`make gatex`) passes on the reduced build B
   tops but has not been run on a full-size top, because the Icarus compile
   of mc_top_rx ran out of memory at 7.2 GiB. No build B top-level test has
