@@ -181,11 +181,18 @@ class tb_wire_monitor;
 
   function void consume(bit [7:0] chan, int unsigned count);
     bit [CredW-1:0] avail = limit[chan] - consumed[chan];
-    if (peer.epoch == epoch && !peer.blind && (avail < count || avail >= 2048))
+    if (paired() && (avail < count || avail >= 2048))
       tb_fail($sformatf("dir %0d chan %0d: %0d records sent with %0d credits left (limit %0d consumed %0d)",
                         dir, chan, count, avail, limit[chan], consumed[chan]));
     consumed[chan] += CredW'(count);
     consumed_abs[chan] += count;
+  endfunction
+
+  // The epoch counts of the two directions drift apart when a reset comes
+  // before one direction has started its epoch. Both directions are in one
+  // epoch only when each has started its own after the last reset.
+  function bit paired();
+    return peer.epoch == epoch && !peer.blind && !expect_init && !peer.expect_init;
   endfunction
 
   // Peer acknowledge for flits of this direction
@@ -516,7 +523,7 @@ class tb_wire_monitor;
     if (hdr.ftype[FtNakBit]) nak_flits++;
 
     // Acknowledge for the peer direction
-    if (peer.epoch == epoch && !peer.blind) begin
+    if (paired()) begin
       if (ack_seen && ((hdr.ack - last_ack) % 1024) >= 512)
         tb_fail($sformatf("dir %0d: acknowledge moved back from %0d to %0d", dir, last_ack, hdr.ack));
       if (((peer.next_seq - hdr.ack) % 1024) > peer.window)
