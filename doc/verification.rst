@@ -639,6 +639,15 @@ stopped after 89.5 minutes in ``make coverage``. It showed the runner
 holding the top-level runs back for 34 minutes behind unit testbenches that
 were still building, which led to the runner change above.
 
+The last run of this release, ``bash .ci/run`` on a fresh clone of revision
+cb7111a with an empty home folder on 8 cores, passed in 32.3 minutes with
+11,351 s of CPU time (191 runs passed, two known issues, lines 99.4%,
+branches 98.9%, 22 of 22 cover points, 40 mutants killed, nine proofs). A
+testbench build and top-level runs of other work shared the machine for its
+first 17 minutes, so it is not a quiet figure. CI of revision 5217bda, run on
+this machine after the work on it had stopped, passed in 1,565 s. No 2-core
+run was made on this release.
+
 5. Limits of the Testbench
 ==========================
 

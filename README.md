@@ -126,7 +126,7 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 189 passing runs) is 99.4% of
+Coverage of the whole suite (`make coverage`, 191 passing runs) is 99.4% of
 the RTL's lines and 98.9% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
@@ -206,10 +206,11 @@ revision each run used.
   section 6). Sending the largest returns first in build B raised the
   figure from 58.7% but does not close the gap, and a share rule that held back the stalled channels stopped bulk
   traffic, because their packets then filled the staging buffer.
-- bash .ci/run passed in 19.5 minutes on 8 cores with nothing else running
-  (revision eda3f17). On 2 cores it was last measured on an earlier release,
-  at 93.1 minutes on a loaded machine, against an aim of 75 (Top-Level
-  Testbench chapter, section 4.3).
+- bash .ci/run passed in 26.1 minutes on 8 cores with nothing else running
+  (revision 5217bda), and in 32.3 minutes on revision cb7111a while other
+  builds shared the machine. On 2 cores it was last measured on an earlier
+  release, at 93.1 minutes on a loaded machine, against an aim of 75
+  (Top-Level Testbench chapter, section 4.3).
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
