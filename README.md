@@ -206,8 +206,8 @@ revision each run used.
   section 6). Sending the largest returns first in build B raised the
   figure from 58.7% but does not close the gap, and a share rule that held back the stalled channels stopped bulk
   traffic, because their packets then filled the staging buffer.
-- bash .ci/run passed in 26.1 minutes on 8 cores with nothing else running
-  (revision 5217bda), and in 32.3 minutes on revision cb7111a while other
+- bash .ci/run passed in 26.1 minutes on 8 cores after the other work on the
+  machine had stopped (revision 5217bda), and in 32.3 minutes on revision cb7111a while other
   builds shared the machine. On 2 cores it was last measured on an earlier
   release, at 93.1 minutes on a loaded machine, against an aim of 75
   (Top-Level Testbench chapter, section 4.3).
