@@ -231,6 +231,7 @@ mc_rxbuf            ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             3
 mc_rxbuf (2)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             328,195  28,704 -57.7    428.2
 mc_rxbuf (3)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             334,314  28,738 118.1    393.5
 mc_rxbuf (4)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             342,832  31,092 136.0    296.1
+mc_rxbuf (5)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             341,470  31,091 121.2    418.6
 mc_stats            ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``             131,794  18,215 649.7    971.4
 mc_csr              ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                 139,794  19,249 937.8    937.8
 mc_txbuf_reduced    ``make synth SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf``     41,772   4,800  218.4    901.8
@@ -265,7 +266,11 @@ from a register of ``mc_sched``.
 It has 8,518 more cells and 2,354 more flip-flops than (3). Its worst path overall is +136.0
 ps. Register to register the worst path, +296.1 ps over 52 cells, runs from
 the record FIFO count through the placement plan into the byte count of
-``mc_rxbuf_arb``, 3.9 ps under the 300 ps aim.
+``mc_rxbuf_arb``, 3.9 ps under the 300 ps aim. ``mc_rxbuf`` (5), of revision
+55e3f77 with the voided releases at initialization (``SYN_CORES=2``, 32
+minutes), keeps every endpoint positive (+121.2 ps) and +418.6 ps register
+to register over 50 cells, from the parsed record into a head descriptor of
+``mc_rxbuf_out``.
 
 ``mc_credgen`` (4) exports the unused credit and adds the build B head order
 of the changed queue. Its worst register-to-register path is +1,032.1 ps.
