@@ -711,6 +711,83 @@ and left 10,403 violations, mostly end-of-line spacing on M2, so the limit
 was routing time and memory on a machine shared with whole-top syntheses,
 and the utilization was left at 40%.
 
+Every module of ``rtl/`` is listed below with the routed runs of the first
+table that contain it. A module in a ``_reduced`` run is routed at
+``CFG_REDUCED``, and every other at full size.
+
++----------------------------------------------+----------------------------------------------+
+| Module                                       | Routed in                                    |
++==============================================+==============================================+
+| mc_sbfc_rx, mc_ddr_in                        | mc_sbfc_rx                                   |
++----------------------------------------------+----------------------------------------------+
+| mc_sbfc_tx, mc_ddr_out, mc_sync_handshake    | mc_sbfc_tx                                   |
++----------------------------------------------+----------------------------------------------+
+| mc_async_fifo, mc_rf_dual_clock, mc_crc8,    | mc_sbfc_rx, mc_sbfc_tx                       |
+| mc_sync_bit, mc_sync_bus, mc_sync_reset      |                                              |
++----------------------------------------------+----------------------------------------------+
+| mc_crc32                                     | mc_crc32, mc_pack_framer, mc_rxchk           |
++----------------------------------------------+----------------------------------------------+
+| mc_pack_framer                               | mc_pack_framer                               |
++----------------------------------------------+----------------------------------------------+
+| mc_rxchk                                     | mc_rxchk                                     |
++----------------------------------------------+----------------------------------------------+
+| mc_replay, mc_ram_sp                         | mc_replay                                    |
++----------------------------------------------+----------------------------------------------+
+| mc_train_fsm                                 | mc_train_fsm                                 |
++----------------------------------------------+----------------------------------------------+
+| mc_train_disc                                | mc_train_disc                                |
++----------------------------------------------+----------------------------------------------+
+| mc_txcred                                    | mc_txcred_reduced, mc_sched_reduced          |
++----------------------------------------------+----------------------------------------------+
+| mc_sched, mc_sched_bank, mc_sched_rr,        | mc_sched_reduced                             |
+| mc_sched_tree, mc_onehot                     |                                              |
++----------------------------------------------+----------------------------------------------+
+| mc_lane_tx                                   | mc_lane_tx                                   |
++----------------------------------------------+----------------------------------------------+
+| mc_lane_rx, mc_lane_rx_deskew, mc_rf_1r1w    | mc_lane_rx                                   |
++----------------------------------------------+----------------------------------------------+
+
+The modules that no routed run contains are listed in the table below with
+the reason.
+
++----------------------------------------------+----------------------------------------------+
+| Module                                       | Reason                                       |
++==============================================+==============================================+
+| mc_credgen, mc_credgen_bank,                 | ``mc_credgen_reduced`` stopped in detailed   |
+| mc_credgen_queue, mc_credgen_read,           | routing in both attempts                     |
+| mc_credgen_rule, mc_credgen_slot,            |                                              |
+| mc_credgen_state                             |                                              |
++----------------------------------------------+----------------------------------------------+
+| mc_csr, mc_csr_events, mc_stats,             | ``mc_csr_reduced`` stopped in detailed       |
+| mc_stats_bank                                | routing in both attempts                     |
++----------------------------------------------+----------------------------------------------+
+| mc_pack, mc_pack_queue                       | 46,410 cells after two size attempts, first  |
+|                                              | layout attempt stopped                       |
++----------------------------------------------+----------------------------------------------+
+| mc_txbuf, mc_txbuf_alloc, mc_txbuf_bank,     | ``mc_txbuf_reduced`` (41,772 cells) not run  |
+| mc_txbuf_free, mc_txbuf_ingress,             |                                              |
+| mc_txbuf_link, mc_txbuf_list, mc_txbuf_out,  |                                              |
+| mc_txbuf_quota                               |                                              |
++----------------------------------------------+----------------------------------------------+
+| mc_rxbuf, mc_rxbuf_arb, mc_rxbuf_link,       | ``mc_rxbuf_reduced`` is 133,460 cells, no    |
+| mc_rxbuf_out, mc_rxbuf_parse, mc_rxbuf_place | layout per module run yet                    |
++----------------------------------------------+----------------------------------------------+
+| mc_train_send                                | Own logic not run, its ``mc_lane_tx`` is     |
+|                                              | routed                                       |
++----------------------------------------------+----------------------------------------------+
+| mc_train_receive                             | Own logic not run, its ``mc_lane_rx`` and    |
+|                                              | ``mc_train_disc`` are routed                 |
++----------------------------------------------+----------------------------------------------+
+| mc_link_phy_tx, mc_link_phy_rx               | Build B training glue with one counter each, |
+|                                              | not run                                      |
++----------------------------------------------+----------------------------------------------+
+| mc_link_phy, mc_tx_path, mc_rx_path          | Connecting wrappers without registers        |
++----------------------------------------------+----------------------------------------------+
+| mc_top_duplex, mc_top_tx, mc_top_rx          | Tops, 0.8 to 1.6 million cells (section 4.2) |
++----------------------------------------------+----------------------------------------------+
+| mc_pkg, mc_lane_pkg, mc_crc32_table_pkg      | Packages without logic                       |
++----------------------------------------------+----------------------------------------------+
+
 4.4 Gate-level reset from X
 ---------------------------
 
