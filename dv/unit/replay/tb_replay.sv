@@ -61,6 +61,7 @@ module tb_replay;
   int          m_send;  // next sequence expected on the wire
   int          m_count;  // replays without progress
   int          m_timer;
+  int          m_timer_limit;  // REPLAY_TIMER as it stood when the timer started
   mc_payload_t m_store                                                     [SeqMod];
   bit          m_grace;  // flit now in txf was loaded before a go-back
   bit          m_redirect;
@@ -137,6 +138,7 @@ module tb_replay;
     m_send        = 0;
     m_count       = 0;
     m_timer       = 0;
+    m_timer_limit = int'(ctrl.replay_timer);
     m_grace       = 0;
     m_redirect    = 0;
     m_idles       = 0;
@@ -406,14 +408,18 @@ module tb_replay;
     end
 
     // Replay timer
-    expire = link.active && m_oldest != m_next && m_timer >= int'(ctrl.replay_timer) &&
+    expire = link.active && m_oldest != m_next && m_timer >= m_timer_limit &&
         !nak_goback && !progress && !link.resume;
     if (expire) begin
       expiries++;
       go_back(m_oldest, 1);
     end
-    if (link.resume || progress || nak_goback || expire || m_oldest == m_next) m_timer = 0;
-    else if (link.active) m_timer++;
+    if (link.resume || progress || nak_goback || expire || m_oldest == m_next) begin
+      m_timer       = 0;
+      m_timer_limit = int'(ctrl.replay_timer);
+    end else if (link.active) begin
+      m_timer++;
+    end
 
     // New payload
     pay_expect = load && !m_redirect && pay_valid && m_send == m_next && outstanding < Window;
@@ -554,6 +560,75 @@ module tb_replay;
     if (peer_dups - dups_before != data_sends - sends_before)
       $fatal(1, "a resent flit was not a duplicate at the peer");
     if (peer_naks != naks_before) $fatal(1, "NAK raised by a released flit");
+  endtask
+
+  // ===========================================================================
+  // Timer register written while the timer runs
+  // ===========================================================================
+
+  // A write to REPLAY_TIMER applies from the next start of the timer. Lowered
+  // below the running count it must not expire the timer at once, and raised
+  // it must not hold back the expiry of the timer already running.
+  task automatic timer_write_running();
+    int     start_limit;
+    int     count_at_write;
+    int     guard;
+    longint gobacks_before;
+    longint written;
+
+    start_limit = int'(ctrl.replay_timer);
+    knobs(10, 0, 0, 0, 100, 100);
+    repeat (8) step();
+    pay_pct = 0;
+    guard   = 0;
+    while (m_timer < start_limit / 2 && guard < 2 * start_limit) begin
+      step();
+      guard++;
+    end
+    if (m_oldest == m_next || m_timer < start_limit / 2)
+      $fatal(1, "replay timer not running before the write");
+
+    // Lowered below the running count
+    count_at_write     = m_timer;
+    gobacks_before     = goback_count;
+    written            = cycle;
+    ctrl.replay_timer  = 16'(start_limit / 5);
+    $display("REPLAY_TIMER lowered to %0d at cycle %0d with the timer at %0d of %0d",
+             start_limit / 5, cycle, count_at_write, start_limit);
+    guard              = 0;
+    while (goback_count == gobacks_before && guard < 2 * start_limit) begin
+      step();
+      guard++;
+    end
+    if (goback_count == gobacks_before) $fatal(1, "timer replay did not start after the write");
+    if (cycle - written < longint'(start_limit - count_at_write))
+      $fatal(1, "lowered REPLAY_TIMER expired the running timer after %0d of %0d cycles",
+             cycle - written, start_limit - count_at_write);
+
+    // Raised while the new value runs
+    guard = 0;
+    while (m_timer < start_limit / 10 && guard < start_limit) begin
+      step();
+      guard++;
+    end
+    count_at_write    = m_timer;
+    gobacks_before    = goback_count;
+    written           = cycle;
+    ctrl.replay_timer = 16'(5 * start_limit);
+    guard             = 0;
+    while (goback_count == gobacks_before && guard < 4 * start_limit) begin
+      step();
+      guard++;
+    end
+    if (cycle - written > longint'(start_limit / 5 - count_at_write + 1))
+      $fatal(1, "raised REPLAY_TIMER held the running timer for %0d cycles, expected %0d",
+             cycle - written, start_limit / 5 - count_at_write + 1);
+
+    // Acknowledges restart the timer with the old value
+    ctrl.replay_timer = 16'(start_limit);
+    knobs(10, 0, 50, 0, 0, 100);
+    run(200, 0);
+    if (m_oldest != m_next) $fatal(1, "flits outstanding after the timer writes");
   endtask
 
   // ===========================================================================
@@ -743,6 +818,7 @@ module tb_replay;
     ack_during_read();
     retrain_in_traffic();
     ack_while_stalled();
+    timer_write_running();
 
     // Clean link, acknowledges only
     knobs(20, 0, 60, 0, 70, 90);
