@@ -60,6 +60,7 @@ module mc_replay
   logic   read_pending;
   count_t replay_count;
   timer_t timer;
+  timer_t timer_limit;
 
   // ===========================================================================
   // Acknowledge and NAK
@@ -107,7 +108,7 @@ module mc_replay
     progress = oldest_new != oldest_seq;
 
     expire = link.active && !link.init && !link.resume && outstanding != '0 &&
-        timer >= ctrl.replay_timer && !progress && !nak_goback;
+        timer >= timer_limit && !progress && !nak_goback;
 
     goback = 1'b0;
     counted = 1'b0;
@@ -259,10 +260,21 @@ module mc_replay
   // Replay timer
   // ===========================================================================
 
+  logic timer_clear;
+
+  assign timer_clear = link.init || link.resume || progress || goback || outstanding == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) timer <= '0;
-    else if (link.init || link.resume || progress || goback || outstanding == '0) timer <= '0;
+    else if (timer_clear) timer <= '0;
     else if (link.active && timer != '1) timer <= timer + 1'b1;
+  end
+
+  // The limit is taken when the timer restarts, so a write of REPLAY_TIMER
+  // never moves the expiry of a timer that is already running.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) timer_limit <= '1;
+    else if (timer_clear) timer_limit <= ctrl.replay_timer;
   end
 
   // ===========================================================================
@@ -318,6 +330,13 @@ module mc_replay
       link.resume && !link.init |=> !txf.data && (txf.seq == mc_seq_t'($past(
       replay_from
   ))));
+
+  // A running timer keeps the limit it started with
+  a_timer_limit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !timer_clear |=> $stable(timer_limit));
+
+  a_timer_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) expire |-> timer >= timer_limit);
 
   a_txf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
