@@ -122,10 +122,12 @@ later cycles of a flit at x4 and x2.
 =========================
 
 The replay timer counts cycles while ``link.active`` is high and flits are
-outstanding. It expires in a cycle in which its count is at least
-``ctrl.replay_timer`` and no acknowledge with progress, valid NAK or resume
-arrives. It is cleared by progress, by every go-back-N, by ``link.resume``,
-by ``link.init`` and while nothing is outstanding.
+outstanding. It expires in a cycle in which its count is at least its limit
+and no acknowledge with progress, valid NAK or resume arrives. It is cleared
+by progress, by every go-back-N, by ``link.resume``, by ``link.init`` and while
+nothing is outstanding, and each clear loads the limit from
+``ctrl.replay_timer``. A write of REPLAY_TIMER therefore applies from the next
+start of the timer and never moves the expiry of a running timer.
 
 The replay count is the number of counted replays since the last progress.
 Progress, ``link.resume`` and ``link.init`` clear it, and it stops at
@@ -220,6 +222,13 @@ acknowledge of every flit arrives. The held flit must be sent exactly once
 more, every resent flit must reach the peer as a duplicate, and no NAK may be
 raised. The first case and the one above fail on a unit that keeps the held
 flit across the link loss.
+
+A fourth directed case writes REPLAY_TIMER while the timer runs with flits
+outstanding and no acknowledge returning. The timer is lowered from 200 to
+40 at a count of 100, and the go-back must come when the count reaches 200.
+It is then raised to 1,000 at a count of 20 of the new limit, and the go-back
+must come at 40. A unit that compares the running count with the register
+itself fails this case in the cycle after the first write.
 
 A second instance at ``CFG_B`` runs on its own before the peer model
 starts. No acknowledge returns, as when every sideband frame is corrupted,
