@@ -729,6 +729,24 @@ module tb_sched;
     drive();
   endtask
 
+  // link.init with link.active held high, so that the pulse meets grants,
+  // bypasses, releases and pops already under way. The peer restarts its
+  // limits after the edge of the pulse, because a release granted in the
+  // cycle before is consumed at that edge.
+  task automatic link_init_live();
+    @(negedge clk);
+    drive();
+    link.init = 1'b1;
+    @(negedge clk);
+    link.init = 1'b0;
+    for (int c = 0; c < N; c++) begin
+      peer_limit[c] = 0;
+      peer_sent[c]  = 0;
+      consumed[c]   = 0;
+    end
+    drive();
+  endtask
+
   task automatic set_quantum(int ch, int bytes);
     @(negedge clk);
     drive();
@@ -1041,6 +1059,39 @@ module tb_sched;
     end
     stage_on = 1'b0;
     run_cycles(300);
+
+    // Initialization with the link active, at every offset from the grants
+    // and bypasses of mixed traffic on the phase 1 channels
+    phase = 10;
+    allow_lat = 1'b1;
+    allow_bypass = 1'b1;
+    stage_on = 1'b1;
+    credit_on = 1'b1;
+    stale_on = 1'b1;
+    active_set = '{0, 1, 2, 3, 127, 200, 254, 255};
+    begin
+      int grants_before;
+      int byp_before;
+      int init_with_grant;
+      grants_before = lat_grants + bulk_grants;
+      byp_before = byp_grants;
+      init_with_grant = 0;
+      for (int k = 0; k < 48; k++) begin
+        run_cycles(200 + k);
+        if (grant_valid || byp_gnt) init_with_grant++;
+        link_init_live();
+      end
+      run_cycles(2000);
+      stage_on = 1'b0;
+      run_cycles(500);
+      $display("phase 10: 48 live initializations, %0d met a grant, grants %0d, bypasses %0d",
+               init_with_grant, lat_grants + bulk_grants - grants_before, byp_grants - byp_before);
+      if (init_with_grant == 0) fail("no live initialization met a grant");
+      foreach (active_set[i])
+      if (staged_q[active_set[i]].size() != 0)
+        fail($sformatf("channel %0d left %0d records staged", active_set[i],
+                       staged_q[active_set[i]].size()));
+    end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("lat %0d bulk %0d bypass %0d release %0d stale %0d", lat_grants, bulk_grants,
