@@ -632,6 +632,53 @@ module tb_replay;
   endtask
 
   // ===========================================================================
+  // Retrain or initialization at each cycle of a go-back
+  // ===========================================================================
+
+  // One data flit is lost, so the peer NAKs and the unit goes back. The link
+  // then drops or is initialized 0 to 11 cycles after the go-back started,
+  // which covers the idle flit, the first reads and the resent flits.
+  task automatic goback_break_sweep();
+    int     guard;
+    longint gobacks_before;
+    longint sends_before;
+    int     broken_in_replay;
+
+    broken_in_replay = 0;
+    for (int k = 0; k < 12; k++) begin
+      knobs(12, 0, 50, 0, 100, 90);
+      run(80, 0);
+      gobacks_before = goback_count;
+      sends_before   = data_sends;
+      data_loss_pm   = 1000;
+      guard          = 0;
+      while (data_sends == sends_before && guard < 50) begin
+        step();
+        guard++;
+      end
+      data_loss_pm = 0;
+      guard        = 0;
+      while (goback_count == gobacks_before && guard < 200) begin
+        step();
+        guard++;
+      end
+      if (goback_count == gobacks_before) $fatal(1, "no go-back after a lost flit, offset %0d", k);
+      repeat (k) step();
+      if (m_send != m_next) broken_in_replay++;
+      if (k % 3 == 2) begin
+        want_init = 1;
+        step();
+      end else begin
+        retrain(2 + k % 5);
+      end
+      run(200, 1);
+    end
+    $display("go-back sweep: %0d of 12 breaks inside a replay", broken_in_replay);
+    if (broken_in_replay < 6)
+      $fatal(1, "only %0d of 12 breaks fell inside a replay", broken_in_replay);
+  endtask
+
+  // ===========================================================================
   // Build B window
   // ===========================================================================
 
@@ -819,6 +866,7 @@ module tb_replay;
     retrain_in_traffic();
     ack_while_stalled();
     timer_write_running();
+    goback_break_sweep();
 
     // Clean link, acknowledges only
     knobs(20, 0, 60, 0, 70, 90);
