@@ -230,6 +230,13 @@ It is then raised to 1,000 at a count of 20 of the new limit, and the go-back
 must come at 40. A unit that compares the running count with the register
 itself fails this case in the cycle after the first write.
 
+A sweep then loses one data flit twelve times, so that the peer NAKs, and
+breaks the link 0 to 11 cycles after the go-back starts, by a retrain with
+``link.resume`` or, at every third offset, by ``link.init``. Each break must
+fall inside the replay in at least six of the twelve cases (all twelve on
+seeds 1 to 3), and every check of the reference transmitter stays in force
+through the break and the traffic after it.
+
 A second instance at ``CFG_B`` runs on its own before the peer model
 starts. No acknowledge returns, as when every sideband frame is corrupted,
 and the replay timer is 0xFFFF. Exactly 511 data flits with sequences 0 to

@@ -457,6 +457,10 @@ Phase Content and check
 9     Four backlogged bulk channels with quanta of 0, 10, 67 and 68 bytes
       written, 8,000 cycles: every quantum reads back as 68 and each share
       is within 0.02 of 0.25
+10    Mixed traffic on the channels of phase 1 with 48 ``link.init`` pulses
+      while ``link.active`` stays high, 200 to 247 cycles apart, so that the
+      pulses meet grants, bypasses and pops at many offsets, then a drain:
+      at least one pulse meets a grant, and no staged record is left
 ===== ======================================================================
 
 The results of the runs are given below.
