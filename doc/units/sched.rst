@@ -469,14 +469,16 @@ The results of the runs are given below.
 Seed   Result  Grants (latency, bulk, bypass,    Phase 7 probes granted after Phase 8 consumed, back to back,
                release)                          0, 1 and 2 refusals          update and pending with grant
 ====== ======= ================================= ============================ ==============================
-1      pass    8,323, 48,238, 539, 259           6, 0, 219                    8,588, 5,690, 419, 404
-2      pass    8,248, 48,363, 538, 250           6, 0, 219                    8,521, 5,672, 411, 401
-3      pass    8,190, 48,444, 502, 259           6, 0, 216                    8,687, 5,661, 432, 415
-4      pass    8,346, 48,146, 559, 252           6, 0, 218                    8,482, 5,677, 432, 426
+1      pass    9,292, 56,557, 568, 259           6, 0, 219                    8,588, 5,690, 419, 404
+2      pass    9,224, 56,468, 568, 250           6, 0, 219                    8,521, 5,672, 411, 401
+3      pass    9,078, 56,814, 525, 259           6, 0, 216                    8,687, 5,661, 432, 415
+4      pass    9,288, 56,333, 593, 252           6, 0, 218                    8,482, 5,677, 432, 426
 ====== ======= ================================= ============================ ==============================
 
 These figures come from ``make unit U=sched``, and the totals include
-phases 8 and 9. The banked revision of section 7.2 gives the same figures
+phases 8 to 10. In phase 10, 33, 28, 36 and 35 of the 48 pulses on seeds 1
+to 4 came in the cycle after a grant or bypass grant. Up to phase 9 the
+totals were 8,323, 48,238, 539 and 259 on seed 1. The banked revision of section 7.2 gives the same figures
 on all four seeds. It was also run against the previous revision in a
 testbench that was not kept, which drove both with the same random stimulus
 (honest credit updates, pops bounded by the queue contents, table accesses
