@@ -259,12 +259,13 @@ Check                                  Result
 ====================================== =====================================
 Seeds 1, 2 and 3                       Pass
 Build B flits sent with no acknowledge 511
-Sequence wraps at 1,024 per seed       13 to 14
-Go-backs per seed                      179 to 189
-Timer expiries per seed                24 to 25
-Invalid acknowledges per seed          231 to 242
-Cycles with the window full per seed   464 to 470
-Retrains per seed                      6, one of them directed
+Sequence wraps at 1,024 per seed       14 to 15
+Go-backs per seed                      202 to 209
+Timer expiries per seed                25 to 28
+Invalid acknowledges per seed          215 to 252
+Cycles with the window full per seed   463 to 465
+Retrains per seed                      13 to 14, one directed and eight
+                                       in the go-back sweep
 Released flits sent again per seed     1, in the directed case
 ====================================== =====================================
 
