@@ -62,7 +62,7 @@ module tb_replay;
   int          m_count;  // replays without progress
   int          m_timer;
   int          m_timer_limit;  // REPLAY_TIMER as it stood when the timer started
-  mc_payload_t m_store                                                     [SeqMod];
+  mc_payload_t m_store                                                           [SeqMod];
   bit          m_grace;  // flit now in txf was loaded before a go-back
   bit          m_redirect;
   int          m_idles;  // idle flits since the last go-back
@@ -589,21 +589,25 @@ module tb_replay;
       $fatal(1, "replay timer not running before the write");
 
     // Lowered below the running count
-    count_at_write     = m_timer;
-    gobacks_before     = goback_count;
-    written            = cycle;
-    ctrl.replay_timer  = 16'(start_limit / 5);
+    count_at_write    = m_timer;
+    gobacks_before    = goback_count;
+    written           = cycle;
+    ctrl.replay_timer = 16'(start_limit / 5);
     $display("REPLAY_TIMER lowered to %0d at cycle %0d with the timer at %0d of %0d",
              start_limit / 5, cycle, count_at_write, start_limit);
-    guard              = 0;
+    guard = 0;
     while (goback_count == gobacks_before && guard < 2 * start_limit) begin
       step();
       guard++;
     end
     if (goback_count == gobacks_before) $fatal(1, "timer replay did not start after the write");
     if (cycle - written < longint'(start_limit - count_at_write))
-      $fatal(1, "lowered REPLAY_TIMER expired the running timer after %0d of %0d cycles",
-             cycle - written, start_limit - count_at_write);
+      $fatal(
+          1,
+          "lowered REPLAY_TIMER expired the running timer after %0d of %0d cycles",
+          cycle - written,
+          start_limit - count_at_write
+      );
 
     // Raised while the new value runs
     guard = 0;
@@ -621,8 +625,12 @@ module tb_replay;
       guard++;
     end
     if (cycle - written > longint'(start_limit / 5 - count_at_write + 1))
-      $fatal(1, "raised REPLAY_TIMER held the running timer for %0d cycles, expected %0d",
-             cycle - written, start_limit / 5 - count_at_write + 1);
+      $fatal(
+          1,
+          "raised REPLAY_TIMER held the running timer for %0d cycles, expected %0d",
+          cycle - written,
+          start_limit / 5 - count_at_write + 1
+      );
 
     // Acknowledges restart the timer with the old value
     ctrl.replay_timer = 16'(start_limit);

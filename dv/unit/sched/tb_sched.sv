@@ -1089,8 +1089,8 @@ module tb_sched;
       if (init_with_grant == 0) fail("no live initialization met a grant");
       foreach (active_set[i])
       if (staged_q[active_set[i]].size() != 0)
-        fail($sformatf("channel %0d left %0d records staged", active_set[i],
-                       staged_q[active_set[i]].size()));
+        fail($sformatf(
+             "channel %0d left %0d records staged", active_set[i], staged_q[active_set[i]].size()));
     end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
