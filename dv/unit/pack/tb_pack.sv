@@ -152,6 +152,8 @@ module tb_pack;
   longint       nak_lost;
   longint       flits_out;
   longint       pad_flits;
+  longint       hdr_at_last;
+  longint       pad_one_left;
 
   // ===========================================================================
   // Knobs
@@ -287,11 +289,13 @@ module tb_pack;
         end
         if (have && pos < Pay - 1 && !(ends >= 2 && pos + cand.size <= Pay))
           $fatal(1, "padding at byte %0d with a record ready, cycle %0d", pos, cycle);
+        if (have && pos == Pay - 1) pad_one_left++;
         pad_flits++;
         break;
       end
 
       if (pos == Pay - 1) $fatal(1, "record header straddles the flit at cycle %0d", cycle);
+      if (pos == Pay - RecHdrBytes) hdr_at_last++;
       hdr = {p[8*(pos+1)+:8], first};
       lat = hdr[2];
 
@@ -670,6 +674,10 @@ module tb_pack;
 
     if (nak_raised != nak_out + nak_lost + (nak_req ? 1 : 0))
       $fatal(1, "NAKs raised %0d, sent %0d, lost %0d", nak_raised, nak_out, nak_lost);
+    $display("headers in the last two bytes %0d, one byte padded with a record ready %0d",
+             hdr_at_last, pad_one_left);
+    if (hdr_at_last == 0 || pad_one_left == 0)
+      $fatal(1, "payload end boundaries not reached");
     $display("records %0d, payloads %0d, flits %0d, NAKs %0d sent %0d lost", records_done,
              flits_parsed, flits_out, nak_out, nak_lost);
     $display("TEST PASSED");
