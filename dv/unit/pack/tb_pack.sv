@@ -676,8 +676,7 @@ module tb_pack;
       $fatal(1, "NAKs raised %0d, sent %0d, lost %0d", nak_raised, nak_out, nak_lost);
     $display("headers in the last two bytes %0d, one byte padded with a record ready %0d",
              hdr_at_last, pad_one_left);
-    if (hdr_at_last == 0 || pad_one_left == 0)
-      $fatal(1, "payload end boundaries not reached");
+    if (hdr_at_last == 0 || pad_one_left == 0) $fatal(1, "payload end boundaries not reached");
     $display("records %0d, payloads %0d, flits %0d, NAKs %0d sent %0d lost", records_done,
              flits_parsed, flits_out, nak_out, nak_lost);
     $display("TEST PASSED");
