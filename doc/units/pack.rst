@@ -226,6 +226,10 @@ after each grant, and checks the following:
   one header;
 - stable outputs while stalled, and the latencies of section 6.
 
+The run must also place a record header in the last two bytes of a payload
+and pad the last byte alone while a record is ready, at least once each. Seeds
+1 to 3 gave 623 to 641 of the first and 109 to 126 of the second.
+
 The phases are a latency probe, a full stream of 34-byte bulk records on 32
 channels, random mixed records on 16 channels, small and release records on 8
 channels (the two-end rule), all 256 channels with ``link.init`` pulses and
