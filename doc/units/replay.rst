@@ -122,10 +122,12 @@ later cycles of a flit at x4 and x2.
 =========================
 
 The replay timer counts cycles while ``link.active`` is high and flits are
-outstanding. It expires in a cycle in which its count is at least
-``ctrl.replay_timer`` and no acknowledge with progress, valid NAK or resume
-arrives. It is cleared by progress, by every go-back-N, by ``link.resume``,
-by ``link.init`` and while nothing is outstanding.
+outstanding. It expires in a cycle in which its count is at least its limit
+and no acknowledge with progress, valid NAK or resume arrives. It is cleared
+by progress, by every go-back-N, by ``link.resume``, by ``link.init`` and while
+nothing is outstanding, and each clear loads the limit from
+``ctrl.replay_timer``. A write of REPLAY_TIMER therefore applies from the next
+start of the timer and never moves the expiry of a running timer.
 
 The replay count is the number of counted replays since the last progress.
 Progress, ``link.resume`` and ``link.init`` clear it, and it stops at
@@ -221,6 +223,20 @@ more, every resent flit must reach the peer as a duplicate, and no NAK may be
 raised. The first case and the one above fail on a unit that keeps the held
 flit across the link loss.
 
+A fourth directed case writes REPLAY_TIMER while the timer runs with flits
+outstanding and no acknowledge returning. The timer is lowered from 200 to
+40 at a count of 100, and the go-back must come when the count reaches 200.
+It is then raised to 1,000 at a count of 20 of the new limit, and the go-back
+must come at 40. A unit that compares the running count with the register
+itself fails this case in the cycle after the first write.
+
+A sweep then loses one data flit twelve times, so that the peer NAKs, and
+breaks the link 0 to 11 cycles after the go-back starts, by a retrain with
+``link.resume`` or, at every third offset, by ``link.init``. Each break must
+fall inside the replay in at least six of the twelve cases (all twelve on
+seeds 1 to 3), and every check of the reference transmitter stays in force
+through the break and the traffic after it.
+
 A second instance at ``CFG_B`` runs on its own before the peer model
 starts. No acknowledge returns, as when every sideband frame is corrupted,
 and the replay timer is 0xFFFF. Exactly 511 data flits with sequences 0 to
@@ -243,12 +259,13 @@ Check                                  Result
 ====================================== =====================================
 Seeds 1, 2 and 3                       Pass
 Build B flits sent with no acknowledge 511
-Sequence wraps at 1,024 per seed       13 to 14
-Go-backs per seed                      179 to 189
-Timer expiries per seed                24 to 25
-Invalid acknowledges per seed          231 to 242
-Cycles with the window full per seed   464 to 470
-Retrains per seed                      6, one of them directed
+Sequence wraps at 1,024 per seed       14 to 15
+Go-backs per seed                      202 to 209
+Timer expiries per seed                25 to 28
+Invalid acknowledges per seed          215 to 252
+Cycles with the window full per seed   463 to 465
+Retrains per seed                      13 to 14, one directed and eight
+                                       in the go-back sweep
 Released flits sent again per seed     1, in the directed case
 ====================================== =====================================
 
