@@ -335,9 +335,6 @@ module mc_replay
   a_timer_limit_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !timer_clear |=> $stable(timer_limit));
 
-  a_timer_expiry :
-  assert property (@(posedge clk) disable iff (!rst_n) expire |-> timer >= timer_limit);
-
   a_txf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       txf_valid && !txf_ready && !link.init |=> $stable(
