@@ -39,8 +39,8 @@ No.  Failing case                           Severity Fix                        
 7    A latency packet overtakes bulk        High     A channel with bulk records granted but    unit.sched, unit.pack, top.mixed_class
      records of its own channel                      not packed has its latency bit and its
                                                      bypass masked
-8    A change of limit in the cycle its     Medium   The channel is queued again                unit.credgen (frees on the pop cycle)
-     queue entry is taken is lost
+8    A change of limit in the cycle its     Medium   The channel is queued again                unit.credgen (frees on the pop cycle),
+     queue entry is taken is lost                                                               model mc_credit_queue
 9    Write priority in the banked buffers   High     Reads first, grant registered a cycle      unit.rxbuf (sustained rate),
      starves the readers                             ahead, writes to banks not being read      unit.txbuf, top.throughput
 10   Per-channel statistics need more RAM   Medium   Two-level counters                         unit.stats (worst-rate channel, reads

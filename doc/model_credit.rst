@@ -5,6 +5,17 @@ Credit Pipeline Model
 1. Design
 =========
 
+The credit loop of one link direction is checked by two rumur models. The
+receive check model (``dv/model/mc_credit.m``) holds the exact credit check,
+the release records and the initialization at any cycle. The delivery model
+(``dv/model/mc_credit_queue.m``) holds the changed queue, the repeat queue and
+the calendar that carry the limits to the peer, and the liveness of the loop.
+Each model abstracts what the other holds, so that both finish within the time
+limit of ``make model``.
+
+1.1 Receive Check Model
+-----------------------
+
 ``dv/model/mc_credit.m`` is a rumur model of the credit loop of one link
 direction, with the receive side cycle by cycle. The transmit side is the pick
 of ``mc_sched`` and the counters of ``mc_txcred``. The receive side is the
@@ -47,13 +58,58 @@ the 12-bit wrap needs no state of its own. A ghost value per channel, L less
 the credit of every record kept in the epoch, gives the credit that the peer
 was sent and has not used.
 
+1.2 Delivery Model
+------------------
+
+``dv/model/mc_credit_queue.m`` holds the slot logic of ``mc_credgen`` cycle by
+cycle with the build A rules (chapter mc_credgen, sections 4 and 5). Around it
+runs a plain credit loop. Every channel has a fixed window, so L rises by one
+for each freed cell. The transmitter always has a cell staged on every
+channel, and its pick grants a record on any channel whose eligibility bit is
+set. A record reaches the receive buffer and holds a cell until it is read.
+
+A receive cycle does the following in one rule:
+
+- the offered pair may be taken. Each slot takes the head of the changed
+  queue, the head of the repeat queue or the calendar channel, as the pair
+  register names it, and puts the limit of that channel on the wire before this
+  cycle's write. A queue take joins the repeat queue unless a repeat of its
+  channel was waiting at the start of the cycle and is not sent in the same
+  header;
+- the gap count and the count of the boosted sweep follow the calendar slots of
+  the header;
+- the update stage applies the frees registered in the previous cycle. Each
+  raises L by one;
+- the next pair is chosen from the queues as left by the take, before the
+  append stage writes, in the slot order of the mc_credgen chapter;
+- the append stage writes the marks of the previous cycle at the tail of the
+  changed queue;
+- a channel whose L changed is marked for appending when it was not pending at
+  the start of the cycle or when its entry was taken in this cycle, and it is
+  set pending;
+- the cells read in this cycle are registered as free events.
+
+A repeat becomes due by a rule of its own, at any time after it is queued and
+in queue order. The model starts in the state that an initialization leaves,
+and one further ``link.init`` may pulse at any cycle. It zeroes the
+transmitter, empties the link and the wire, sets L to T less the held cells,
+refills the changed queue with every channel in order, empties the repeat
+queue and starts a boosted sweep. A second initialization is not allowed,
+because its refill would let every state reach a good one and hide a liveness
+failure.
+
+An update on the wire that is not ahead of the transmitter's limit can never
+be accepted later, because a change of L moves both by the same step. It is
+removed at once, and the two wire entries are kept sorted. This merges states
+and removes no behaviour.
+
 2. Sizes and Run
 ================
 
-The model runs at the sizes below, the smallest at which two receives meet on
-the pool in one cycle, a release waits in the FIFO behind another record, and
-a release is still in the FIFO or on its way to ``evt`` when ``link.init``
-pulses.
+The receive check model runs at the sizes below, the smallest at which two
+receives meet on the pool in one cycle, a release waits in the FIFO behind
+another record, and a release is still in the FIFO or on its way to ``evt``
+when ``link.init`` pulses.
 
 ================== ======= ================================================
 Constant           Value   Meaning
@@ -70,20 +126,50 @@ DEPTH              2       record FIFO entries
 SLOTS              2       updates on the wire at once
 ================== ======= ================================================
 
-The result of ``make model`` is given below. The run took all eight cores of
-the machine.
+The delivery model runs at the sizes below, the smallest at which two
+channels meet in both queues, a change lands in the cycle its entry is taken,
+and an update on the wire falls behind a second change of its channel. The
+calendar gap is cut from 7 headers to 3.
 
-=============== ========== ============= ========== ================
-Model           States     Rules fired   Run time   Result
-=============== ========== ============= ========== ================
-mc_credit       457,441    10,313,597    119 s      No error found
-=============== ========== ============= ========== ================
+================== ======= ================================================
+Constant           Value   Meaning
+================== ======= ================================================
+CHANNELS           2       channels, and calendar slots in a boosted sweep
+WINDOW             2       T of every channel
+SLOTS              2       updates on the wire at once
+GAP_NORMAL         3       headers without a calendar slot before it is due
+GAP_BOOST          1       the same during a boosted sweep
+================== ======= ================================================
+
+The results of ``make model BUILD=build_model`` are given below. The run took
+all eight cores of the machine and 167 s for the four models, with compilation.
+The peak memory of each verifier was taken in a separate run of the same
+binary.
+
+=============== ========== ============= ========== ========== ================
+Model           States     Rules fired   Run time   Memory     Result
+=============== ========== ============= ========== ========== ================
+mc_credit       457,441    10,313,597    61 s       23 MB      No error found
+mc_credit_queue 849,373    5,554,720     35 s       52 MB      No error found
+=============== ========== ============= ========== ========== ================
+
+The cover points of the delivery model, which show that the cases of interest
+are reached, are hit as below.
+
+================================================ ============
+Cover point                                      Hits
+================================================ ============
+due repeat goes ahead of a queued channel        687,516
+due calendar goes ahead of a queued channel      249,314
+queue take meets the repeat of its channel       142,277
+change lands in the cycle its entry is taken     133,520
+================================================ ============
 
 3. Properties
 =============
 
-The properties checked are listed below. Any counter leaving its range is an
-error as well.
+The properties of the receive check model are listed below. Any counter
+leaving its range is an error as well.
 
 ======================================= =========================================
 Property                                Statement
@@ -108,6 +194,59 @@ accepted limit moves backward           an accepted limit lies between the old
 receive or release beyond unused        U never falls below zero in the update
 credit                                  stage
 ======================================= =========================================
+
+The properties of the delivery model are listed below. A queue or a wire
+entry beyond its range is an error as well.
+
+========================================== ======================================
+Property                                   Statement
+========================================== ======================================
+credit conserved per channel               L_rx - L_tx, A, records on the link,
+                                           held cells and a registered free add
+                                           up to T
+pending bit set exactly for queued         a channel is pending exactly when it
+channels                                   is in the changed queue or its append
+                                           stage
+no channel queued twice                    across the queue and the append stage
+unsent limit is pending                    a channel whose L differs from the
+                                           last limit taken into a header is
+                                           pending
+repeat bit set exactly for repeated        a repeat is waiting exactly when the
+channels                                   channel is in the repeat queue
+queue take has its repeat                  after a take from the changed queue a
+                                           repeat of the channel waits until one
+                                           is sent
+header without calendar slot past the gap  a header taken after GAP_NORMAL
+                                           headers without a calendar slot has
+                                           one
+boosted sweep missed a channel             every channel is sent between the
+                                           start and the end of a boosted sweep
+every limit reaches the transmitter        liveness, a state is reachable in
+                                           which L_tx equals L_rx on every
+                                           channel, so credit for free cells is
+                                           advertised
+every change leaves through the queue      liveness, a state is reachable in
+                                           which every change of L has been
+                                           taken from the changed queue,
+                                           whatever the calendar sent
+every queue take is repeated               liveness, a state is reachable in
+                                           which every take from the changed
+                                           queue has been followed by a repeat
+a sender with credit sends                 liveness, a state is reachable in
+                                           which A is zero on every channel,
+                                           so a transmitter with a staged cell
+                                           and credit sends
+========================================== ======================================
+
+rumur checks a liveness property by showing that from every reachable state a
+state in which it holds can be reached. No fairness is stated in the model.
+This amounts to the property holding infinitely often on every strongly fair
+run, in which a rule that is possible infinitely often also fires infinitely
+often. The wire therefore does not lose every update for ever, and headers
+keep being taken. A state from which the property can never hold again fails
+the check, even while rules remain enabled. The cover points of section 2
+only show that their cases are reached, and rumur reports a cover point that
+is never hit as an error.
 
 4. Initialization and Release Records
 =====================================
@@ -170,10 +309,13 @@ them open. They also bind the RTL.
 - An update on the wire that lags the advertised limit by half the range or
   more is dropped. In the design this is the wire lifetime.
 
-6. What the Model Leaves Out
+6. What the Models Leave Out
 ============================
 
-The model leaves out the following, each for the reason given.
+6.1 Receive Check Model
+-----------------------
+
+The receive check model leaves out the following, each for the reason given.
 
 - The link stream is reliable and delivers records of different channels, and
   of one channel, in any order. Credits are interchangeable within a channel,
@@ -183,9 +325,10 @@ The model leaves out the following, each for the reason given.
   update across it, and the training exchange that separates the two epochs is
   covered by the link message model.
 - The changed queue, the repeat queue and the calendar are replaced by a take
-  of any channel in any cycle. Every slot reads the current L, so no checked
-  property depends on which channel a slot carries. The credit bound is
-  measured by the ``mc_credgen`` unit test.
+  of any channel in any cycle. Every slot reads the current L, so no property
+  of this model depends on which channel a slot carries. The delivery model
+  holds them, and the credit bound is measured by the ``mc_credgen`` unit
+  test.
 - The scheduler pick, the bypass, the release idle timer and the floor are
   abstracted. Any channel with A of 1 or more may send, and a release takes any
   count within A.
@@ -198,18 +341,54 @@ The model leaves out the following, each for the reason given.
 - A faulty peer overruns once per epoch and then stops accepting updates, which
   keeps the search within the time limit. With a peer that keeps going, the
   search passed 2,000,000 states in 250 s and was stopped.
-- The liveness property of the earlier model (every credit returns) is left
-  out. With the faulty peer its pass ran past 300 s. Without the faulty peer
-  the model with liveness passed in 39 s over 48,397 states.
+- Liveness is left out. With the faulty peer the pass of a liveness property
+  ran past 300 s. Without the faulty peer the model with liveness passed in
+  39 s over 48,397 states. The delivery model checks the liveness of the loop.
 - At these sizes a channel holds at most two credits, so a release of 31 and
   the full 12-bit wrap are not reached. The acceptance rule itself is proved
   on ``mc_txcred`` with SymbiYosys.
 
+6.2 Delivery Model
+------------------
+
+The delivery model leaves out the following, each for the reason given.
+
+- Build B rules are not modelled: the head order of the changed queue, the
+  repeat that is never due and the empty queue after initialization. They are
+  checked by the build B instance of the ``mc_credgen`` unit test.
+- Time is not modelled. A repeat becomes due at any time, not after 96 active
+  cycles, and the credit bound, the repeat bound and the sweep bounds in
+  headers are measured by the ``mc_credgen`` unit test. The calendar gap is 3
+  headers instead of 7.
+- The window is fixed, so growth, return to the pool, the share, release
+  records and the exact receive check are left out. The receive check model
+  holds them, and every slot reads the current L whatever changed it.
+- Only ``link.init`` starts a boosted sweep. A peer NAK and ``link.resume``
+  start the same sweep without touching the queues. One initialization is
+  allowed in a run, and its effect on the queues and limits is taken in the
+  pulse cycle. A take in the cycle after the pulse is therefore not ignored as
+  in the design.
+- Two channels that change in one cycle are appended in channel order. The
+  design appends them in update slot order, which differs only in which of the
+  two leaves first.
+- The transmitter always has a cell staged, and the pick grants any eligible
+  channel. Deficit round robin and the latency class are checked by the
+  ``mc_sched`` unit test. Increases of A are applied in the cycle of the
+  acceptance rather than through the pending register of ``mc_txcred``.
+- The limit wrap is not held. A limit is a distance below L, and an update is
+  accepted when it lies ahead of the transmitter's limit. The modular
+  acceptance is checked by the receive check model and by SymbiYosys on
+  ``mc_txcred``.
+- With three channels and a window of 1 the search passed 5.3 million states
+  in 200 s and was stopped. With two channels and a transmitter that may leave
+  a channel idle, the model passed in 212 s over 3.4 million states, too close
+  to the limit, so every channel always has a cell staged.
+
 7. Counterexamples
 ==================
 
-Each fault below was put into a copy of the committed model and run. The
-table gives the property that failed.
+Each fault below was put into a copy of the committed receive check model and
+run. The table gives the property that failed.
 
 ======================================== ============================ =====================================
 Fault                                    Result                       Covered by
@@ -222,10 +401,65 @@ FIFO in the previous cycle               advertised limit" fails
                                          after 4,867 states
 ======================================== ============================ =====================================
 
-The earlier models of this loop found the faults below, all covered by the
-``mc_credgen`` unit test: a change of L in the cycle its entry is taken that
-does not queue the channel again, a take that clears a pending bit set in the
-same cycle, a second receive that grows at pool_free 1, and stale updates kept
-on the wire however far L has moved. They also found that comparing both
-updates of a pair with the limit held before the pair is wrong. The transmit
-rule compares the second update with the limit the first one leaves.
+Each fault below was put into a copy of the committed delivery model and run.
+The table gives the property that failed and the check of the same rule in
+the RTL. A fault marked with a liveness property was run again with the
+safety property that found it first removed, and with the cover points
+removed, because a cover point that is not hit stops the run before the
+liveness pass. The fault in the eligibility bit also ran with deadlock
+detection off, because the stuck transmitter is first reported as a
+deadlock. Safety faults were run on one thread, so that their state counts
+repeat.
+
+========================================= ================================ ================================
+Fault                                     Result                           Checked in the RTL by
+========================================= ================================ ================================
+A change of L in the cycle its entry is   "pending bit set exactly for     ``unit.credgen`` re-queue phase
+taken does not queue the channel again    queued channels" fails after 417
+                                          states. Without it and "unsent
+                                          limit is pending", "every change
+                                          leaves through the queue" fails
+                                          after 1,297,013 states in 101 s
+A take clears the pending bit that the    "pending bit set exactly for     a_unsent_limit_pending,
+update stage sets in the same cycle       queued channels" fails after 417 ``unit.credgen`` re-queue phase
+                                          states. Without it, "unsent
+                                          limit is pending" fails after
+                                          134 states
+A change appends its channel even when    "no channel queued twice" fails  a_popped_was_pending
+it is pending                             after 416 states
+The calendar pointer steps by two and     "boosted sweep missed a channel" a_sweep_reaches_all
+skips channel 1                           fails after 3 states. Without
+                                          it, "every limit reaches the
+                                          transmitter" fails after 440,494
+                                          states in 26 s
+The calendar is due one header late       "header without calendar slot    a_calendar_gap
+                                          past the gap" fails after 23,546
+                                          states
+An accepted update does not raise the     A deadlock is reported after 324 ``unit.sched`` directed updates
+eligibility bit                           states. "a sender with credit    phase
+                                          sends" fails after 387 states
+A queue take is repeated only when a      "queue take has its repeat"      ``unit.credgen`` repeat check
+repeat of its channel is waiting          fails after 4 states. Without
+                                          it, "every queue take is
+                                          repeated" fails after 70,721
+                                          states in 7 s
+A queue take that meets the repeat of     "queue take has its repeat"      ``unit.credgen`` repeat check
+its channel in one header is not          fails after 2,610 states
+repeated again
+A repeat leaves the queue with its        "repeat bit set exactly for      ``unit.credgen`` repeat check
+repeat bit still set                      repeated channels" fails after
+                                          18 states
+link.init keeps the records on the link   "credit conserved per channel"   ``unit.pack``, ``unit.rxbuf``
+                                          fails after 84 states
+========================================= ================================ ================================
+
+None of these faults was put into the RTL. The delivery model shows that a
+lost re-queue is not repaired by the queue itself, because the channel stays
+pending, so only the calendar then carries its change.
+
+The earlier models of this loop also found that a second receive that grows
+at pool_free 1 and stale updates kept on the wire however far L has moved are
+faults, both covered by the ``mc_credgen`` unit test. They also found that
+comparing both updates of a pair with the limit held before the pair is wrong.
+The transmit rule compares the second update with the limit the first one
+leaves.
