@@ -532,6 +532,5 @@ the changed queue, which only ``top_b.throughput`` shows. Nor does it check
 which entries the head order moves, only that some are moved and that every
 change still leaves within its bound. The credit model
 chapter follows the exact receive check, the registered event stage and
-initialization at two channels and three cells. It replaces the changed queue,
-the repeats and the calendar with a take of any channel, so the requeue of a
-change in its pop cycle is checked by ``unit.credgen`` alone.
+initialization at two channels and three cells, and the changed queue, the
+repeats and the calendar of build A at two channels without their timing.

@@ -88,7 +88,7 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 | `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
 | `make coverage` | The `make test` suite built with line, branch and user coverage in `build/cov`, then `make coverage_report`; exits with the test status, or fails when the report fails |
 | `make coverage_report` | Sums the coverage data of the passing runs of a build folder per source line of `rtl/`, applies `dv/coverage_exclude.txt` (every entry with a reason) and fails under 90% of lines or branches, on a cover point never hit, or on missing or unreadable data |
-| `make model` | The three rumur protocol models in `dv/model/`: credits, link and build B sideband (outside CI) |
+| `make model` | The four rumur protocol models in `dv/model/`: credit check, credit delivery, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI); a wrapper name of `syn/reduced` (`mc_top_duplex_reduced`) gives the reduced configuration |
 | `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, then `syn/pnr_report.py` prints cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, DRC count and unrouted nets, and fails on a missing report or any violation (outside CI) |
 | `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
@@ -185,9 +185,9 @@ revision each run used.
   a proved figure, and does not hold when the lanes stall for long without an
   acknowledge (Formal Proofs chapter). The go-back bound is proved to depth 16.
 - The rumur models run at reduced sizes that leave out some behaviour: the
-  credit model holds two channels and three cells, replaces the changed
-  queue, repeats and calendar with a take of any channel, and has no
-  liveness property, and the sideband model covers message order only,
+  credit models hold two channels, the receive check at three cells and the
+  delivery of limits with the build A rules only and without timing, and the
+  sideband model covers message order only,
   without credit values, core resets or timing (Credit Pipeline Model and
   Build B Sideband Model chapters).
 - After a reset of either of its domains, mc_sbfc_tx leaves its frame slots
