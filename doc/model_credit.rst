@@ -403,7 +403,7 @@ FIFO in the previous cycle               advertised limit" fails
 
 Each fault below was put into a copy of the committed delivery model and run.
 The table gives the property that failed and the check of the same rule in
-the RTL. A fault marked with a liveness property was run again with the
+the RTL. Where a liveness result is given, the fault was run again with the
 safety property that found it first removed, and with the cover points
 removed, because a cover point that is not hit stops the run before the
 liveness pass. The fault in the eligibility bit also ran with deadlock
