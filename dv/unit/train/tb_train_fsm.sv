@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_train_fsm.sv : restarts, overflows and holds at activation
+// tb_train_fsm.sv : restarts, overflows, holds and attempt timeouts
 // =============================================================================
 
 module tb_train_fsm (
@@ -114,6 +114,44 @@ module tb_train_fsm (
     if (link.active || !retrain_evt) $fatal(1, "tb_train_fsm %s: retrain not entered", name);
     step();
     expect_state(name, T_DISC);
+  endtask
+
+  // An attempt from Wait PHY started with limit first, and second written
+  // after write_at cycles. The attempt times out at first, and the one after
+  // the hold in Down at second.
+  task automatic attempt_write(string name, int first, int write_at, int second);
+    int count;
+    while (view.state == T_DOWN) step();
+    ctrl.link_enable = 1'b0;
+    step();
+    expect_state(name, T_DOWN);
+    ctrl.train_timeout = 24'(first);
+    ctrl.link_enable   = 1'b1;
+    step();
+    expect_state(name, T_WAIT);
+
+    count = 0;
+    while (!(view.state == T_DOWN && timeout_evt)) begin
+      if (count == write_at) ctrl.train_timeout = 24'(second);
+      step();
+      count++;
+      if (count > first + second + 8)
+        $fatal(1, "tb_train_fsm %s: no timeout in %0d cycles", name, count);
+    end
+    if (count < first || count > first + 2)
+      $fatal(1, "tb_train_fsm %s: timeout after %0d cycles, started with %0d", name, count, first);
+
+    while (view.state != T_WAIT) step();
+    count = 0;
+    while (!(view.state == T_DOWN && timeout_evt)) begin
+      step();
+      count++;
+      if (count > second + 8)
+        $fatal(1, "tb_train_fsm %s: no timeout in %0d cycles of the next attempt", name, count);
+    end
+    if (count < second || count > second + 2)
+      $fatal(1, "tb_train_fsm %s: next attempt timed out after %0d cycles, written %0d", name,
+             count, second);
   endtask
 
   // One active cycle, then Retrain with no request or lane cause present
@@ -273,9 +311,15 @@ module tb_train_fsm (
     init_hold = 1'b0;
     step();
     expect_activation("initialization after the sweep", 1'b1);
+    step();
+
+    // TRAIN_TIMEOUT written in a running attempt, below its count and above
+    // its expiry
+    attempt_write("timeout lowered", 40, 20, 10);
+    attempt_write("timeout raised", 20, 10, 60);
 
     step();
-    $display("tb_train_fsm: restarts, overflows and holds at activation passed in %0d cycles",
+    $display("tb_train_fsm: restarts, overflows, holds and attempt timeouts passed in %0d cycles",
              cycle);
     done = 1'b1;
   end
