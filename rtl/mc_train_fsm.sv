@@ -61,6 +61,8 @@ module mc_train_fsm
   logic                         attempt_over;
   logic            [QuietW-1:0] quiet_count;
   logic            [      23:0] attempt_timer;
+  logic            [      23:0] attempt_limit;
+  logic                         attempt_run;
   logic            [ HoldW-1:0] hold_count;
   logic                         retraining;
   logic                         align_owed;
@@ -73,7 +75,8 @@ module mc_train_fsm
   logic                         init_pending;
 
   assign quiet = quiet_count != '0;
-  assign attempt_over = (ctrl.train_timeout != '0) && (attempt_timer >= ctrl.train_timeout);
+  assign attempt_run = state == T_WAIT || state == T_DISC || state == T_EXCH;
+  assign attempt_over = (attempt_limit != '0) && (attempt_timer >= attempt_limit);
 
   assign view = '{
           state: state,
@@ -119,6 +122,7 @@ module mc_train_fsm
       state           <= T_RESET;
       quiet_count     <= QuietW'(QuietCycles);
       attempt_timer   <= '0;
+      attempt_limit   <= '0;
       hold_count      <= '0;
       retraining      <= 1'b0;
       align_owed      <= 1'b0;
@@ -142,11 +146,13 @@ module mc_train_fsm
       link_down_evt <= 1'b0;
       if (quiet_count != '0) quiet_count <= quiet_count - 1'b1;
 
-      // Attempt timer
-      if (state == T_WAIT || state == T_DISC || state == T_EXCH) begin
+      // The limit is taken while the timer is held at zero, so a write of
+      // TRAIN_TIMEOUT never moves the end of an attempt already running.
+      if (attempt_run) begin
         attempt_timer <= attempt_timer + 1'b1;
       end else begin
         attempt_timer <= '0;
+        attempt_limit <= ctrl.train_timeout;
       end
 
       // Exchange rules
@@ -300,6 +306,9 @@ module mc_train_fsm
   a_align_owed_retrains :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == T_ACTIVE && align_owed && ctrl.link_enable |=> state == T_RETRAIN);
+
+  a_attempt_limit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) attempt_run |=> $stable(attempt_limit));
 
   a_no_active_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) state == T_START |-> !req && peer_word);
