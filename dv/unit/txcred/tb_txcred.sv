@@ -278,6 +278,47 @@ module tb_txcred;
   end
 
   // ===========================================================================
+  // Release timer written while it runs
+  // ===========================================================================
+
+  // The write harness starts an epoch of first cycles at link.init, and second
+  // is written after write_at cycles. Channel 0 holds credit above the floor
+  // and stays idle, so it is offered once its age reaches 2, at the end of an
+  // epoch of first cycles and one of second cycles, plus one scan of N
+  // channels and the latch.
+  task automatic release_write(string name, int first, int write_at, int second);
+    int count;
+    @(negedge clk);
+    drive_idle();
+    link.active              = 1'b1;
+    link.init                = 1'b1;
+    write_ctrl.release_idle  = 16'(first);
+    write_ctrl.release_floor = 12'd1;
+
+    @(negedge clk);
+    link.init               = 1'b0;
+    write_ret.valid         = 1'b1;
+    write_ret.cred_valid    = 2'b01;
+    write_ret.cred[0].chan  = '0;
+    write_ret.cred[0].limit = mc_limit_t'(StepMax);
+    count                   = 1;
+
+    while (!write_rel_valid) begin
+      @(negedge clk);
+      write_ret = '0;
+      count++;
+      if (count == write_at) write_ctrl.release_idle = 16'(second);
+      if (count > first + second + N + 2)
+        $fatal(1, "%s: no release offer in %0d cycles", name, count);
+    end
+    if (count < first + second)
+      $fatal(1, "%s: release offered after %0d cycles, epochs of %0d and %0d", name, count, first,
+             second);
+    if (write_rel_chan != '0) $fatal(1, "%s: release offered on channel %0d", name, write_rel_chan);
+    $display("tb_txcred: %s, offered after %0d cycles", name, count);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -317,6 +358,13 @@ module tb_txcred;
       @(negedge clk);
       drive_cycle(cycle);
     end
+    @(negedge clk);
+    drive_idle();
+    repeat (4) @(posedge clk);
+
+    // RELEASE_IDLE written below the epoch count and above its end
+    release_write("release idle lowered", 60, 30, 8);
+    release_write("release idle raised", 8, 4, 60);
     @(negedge clk);
     drive_idle();
     repeat (4) @(posedge clk);
