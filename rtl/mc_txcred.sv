@@ -66,6 +66,8 @@ module mc_txcred
   cred_t               spend_amount_q;
 
   logic  [       15:0] epoch_q;
+  logic  [       15:0] epoch_limit;
+  logic                epoch_start;
   logic                tick;
 
   logic                cand_valid_q;
@@ -267,12 +269,21 @@ module mc_txcred
   // Ages count whole epochs of ctrl.release_idle cycles, so a channel becomes a
   // candidate after one to two epochs without activity. Zero turns release off.
 
-  assign tick = (ctrl.release_idle != '0) && (epoch_q >= ctrl.release_idle - 16'd1);
+  // Each epoch takes its length when it starts, so a write of RELEASE_IDLE
+  // never moves the end of the running one. While release is off the epoch
+  // is held at its start and follows the register.
+  assign tick = (epoch_limit != '0) && (epoch_q >= epoch_limit - 16'd1);
+  assign epoch_start = link.init || tick || epoch_limit == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) epoch_q <= '0;
-    else if (link.init || tick) epoch_q <= '0;
+    else if (epoch_start) epoch_q <= '0;
     else epoch_q <= epoch_q + 16'd1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) epoch_limit <= '0;
+    else if (epoch_start) epoch_limit <= ctrl.release_idle;
   end
 
   logic  [N-1:0] active;
@@ -421,6 +432,9 @@ module mc_txcred
 
   // One consuming channel per cycle, as the pick and the bypass grant
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_one | take_two));
+
+  // Running epoch keeps its length
+  assert property (@(posedge clk) disable iff (!rst_n) !epoch_start |=> $stable(epoch_limit));
 
   assert property (@(posedge clk) disable iff (!rst_n) rel_issue |-> rel_valid);
 
