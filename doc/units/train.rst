@@ -310,6 +310,12 @@ When the attempt timer expires, ``timeout_evt`` pulses and the side spends the
 hold time in Down before it tries again from Wait PHY. The own request and an
 owed initialization survive the timeout.
 
+The attempt timer takes its limit from ``ctrl.train_timeout`` in every cycle
+that it is held at zero, outside Wait PHY, Discover and Exchange, and keeps it
+until the attempt ends. A write of TRAIN_TIMEOUT during an attempt is
+therefore used by the next attempt, and a limit of zero taken at the start
+leaves that attempt without a timeout.
+
 9. Status
 =========
 
@@ -399,6 +405,22 @@ to Discover. A clean activation that follows must stay active for four
 cycles without ``retrain_evt``. The state machine without the held overflow
 fails the first case (Active where Retrain is expected), and holding only the
 completing cycle fails the second.
+
+The last steps of ``tb_train_fsm`` write ``ctrl.train_timeout`` during an
+attempt in Wait PHY, which is started by taking ``ctrl.link_enable`` low for
+one cycle. The steps are listed below, with the cycles from the first cycle
+of the attempt to ``timeout_evt``. The check allows two cycles past the limit
+for the registered event.
+
+============= =============== ============== ===================
+Limit taken   Write           Timeout        Next attempt
+============= =============== ============== ===================
+40            10 at cycle 20  40 to 42       10 to 12
+20            60 at cycle 10  20 to 22       60 to 62
+============= =============== ============== ===================
+
+A state machine that compares the timer with the live register times out
+after 21 and 61 cycles and fails both steps.
 
 The test ran on seeds 1 to 12 and passed on each. It does not reorder or hold back messages, so the rules that only
 matter for stale words after a reset (the quiet time and the order of the

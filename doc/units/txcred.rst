@@ -122,6 +122,13 @@ every epoch up to 2. A channel with age 2 has therefore been idle for at least
 ``release_idle`` and at most twice that many cycles. A ``release_idle`` of zero
 turns release off.
 
+RELEASE_IDLE is treated as a timer register, because it counts cycles to an
+expiry. Each epoch takes its length from ``ctrl.release_idle`` when it starts,
+at ``link.init`` or at the end of the epoch before, so a write is used from
+the next epoch and never moves the end of the running one. While release is
+off, the epoch counter is held at zero and takes every new value of the
+register, so a nonzero write starts a full epoch in the next cycle.
+
 A scan pointer visits one channel per cycle. When it finds a channel with
 age 2, no ``busy`` bit and A above the floor, it latches the channel and the
 amount min(A - floor, 31) and offers it on ``rel_valid``. The pointer stays on
@@ -168,6 +175,8 @@ one consumer                       at most one channel set in ``take_one`` and
 release issue                      ``rel_issue`` only with ``rel_valid`` and no
                                    take in the same cycle
 release amount                     the offered amount never exceeds A
+epoch kept                         the length of a running epoch does not
+                                   change
 ================================== ============================================
 
 The release floor is not asserted in the unit. It is checked by the
@@ -223,6 +232,23 @@ cycle and passes. It also counts, and requires at least 100 of each,
 back-to-back takes of one channel, accepted updates and pending increases
 that meet a take of their channel, and accepted limits that wrap past 15.
 Seed 1 gave 2,414, 1,100, 1,047 and 1,898 of them.
+
+After the random run, ``tb_txcred`` writes ``ctrl.release_idle`` while an
+epoch runs, in the harness with rewritten settings. Channel 0 is given 7
+credits over a floor of 1 after ``link.init`` and stays idle, so its offer is
+expected after an epoch of the length taken at ``link.init`` and one of the
+written length, plus one scan of the 4 channels and the latch. The phases are
+listed below, with the cycles from ``link.init`` to ``rel_valid``.
+
+=============== =============== ============== ===============
+Length taken    Write           Offer expected Seeds 1 to 3
+=============== =============== ============== ===============
+60              8 at cycle 30   68 to 74       70
+8               60 at cycle 4   68 to 74       70
+=============== =============== ============== ===============
+
+A unit that compares the epoch count with the live register offers after 42
+cycles in the first phase and not within 75 cycles in the second.
 
 The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
 chapter. Their results for this revision are listed below.
