@@ -285,7 +285,7 @@ package mc_lane_pkg;
     mc_train_state_e state;
     logic            quiet;
     logic            discovered;    // peer seen in this round
-    logic            attempt_over;  // attempt timer past ctrl.train_timeout
+    logic            attempt_over;  // attempt timer past its limit
   } mc_train_view_t;
 
   // Round progress and the peer message, from the receiving half
