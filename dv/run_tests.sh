@@ -17,6 +17,16 @@ for unit in $units; do
   for seed in $(cat "dv/unit/$unit/seeds" 2>/dev/null || echo 1); do
     echo "unit.$unit.s$seed $build/unit/$unit/Vtb $build/unit/$unit/seed$seed.log +verilator+seed+$seed +seed=$seed" >> "$list"
   done
+
+  # Named tests of a unit testbench run on their own, outside the mutant runs
+  if [ -f "dv/unit/$unit/tests" ]; then
+    while read -r test seeds; do
+      case "$test" in ""|\#*) continue ;; esac
+      for seed in $seeds; do
+        echo "unit.$unit.$test.s$seed $build/unit/$unit/Vtb $build/unit/$unit/$test.s$seed.log +verilator+seed+$seed +seed=$seed +TEST=$test" >> "$list"
+      done
+    done < "dv/unit/$unit/tests"
+  fi
 done
 if [ "${UNIT_ONLY:-0}" != 1 ] && [ -f dv/tests/top_tests.txt ]; then
   while read -r test seeds; do
