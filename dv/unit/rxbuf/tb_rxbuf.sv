@@ -677,11 +677,67 @@ module tb_rxbuf;
     end
   endtask
 
+  // Markers on a full buffer. Nine stalled channels hold open packets that
+  // fill their windows, so the sweep takes nine marker cells that no credit
+  // covers. A stalled channel with credit then takes the last free cell, and
+  // the records of a ready channel wait behind its next one.
+  localparam int HoldOpen = 9;
+  localparam mc_chan_t HoldStalled = 8'(HoldOpen);
+  localparam mc_chan_t HoldReady = 8'(N - 1);
+  localparam int HoldWait = 2000;
+
+  task automatic marker_hold();
+    int waited;
+    int delivered;
+    int free_before;
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    set_windows(StallWindow);
+
+    // Open packets of a whole window, their tails never sent
+    for (int c = 0; c < HoldOpen; c++) begin
+      queue_packet(8'(c), 32 * (StallWindow + 1), 1'b0);
+      void'(txq[c].pop_back());
+    end
+    for (int c = HoldOpen + 1; c < int'(N) - 1; c++) queue_packet(8'(c), 32 * StallWindow, 1'b0);
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    free_before = $countones(dut.u_place.free_q);
+    pulse_init();
+    repeat (20) @(posedge clk);
+    $display("marker hold: %0d free cells before the sweep, %0d after it", free_before,
+             $countones(dut.u_place.free_q));
+    if (sweep_busy) fail("marker hold: sweep not done");
+
+    // The stalled channel uses its whole window, then the ready channel
+    ready_mask[HoldReady] = 1'b1;
+    for (int p = 0; p < StallWindow; p++) queue_packet(HoldStalled, 20, 1'b0);
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    for (int p = 0; p < StallWindow; p++) queue_packet(HoldReady, 20, 1'b0);
+    waited = 0;
+    while ((pending_records() != 0 || expq[HoldReady].size() != 0) && waited < HoldWait) begin
+      @(posedge clk);
+      waited++;
+    end
+    delivered = StallWindow - txq[HoldReady].size() - expq[HoldReady].size();
+    $display("marker hold: %0d of %0d packets of the ready channel delivered in %0d cycles",
+             delivered, StallWindow, waited);
+    if (delivered != StallWindow)
+      fail($sformatf("marker hold: ready channel %0d delivered %0d of %0d packets in %0d cycles",
+                     HoldReady, delivered, StallWindow, HoldWait));
+    drain("marker hold");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
 
-  int seed;
+  int    seed;
+  string test_name;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -716,6 +772,15 @@ module tb_rxbuf;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
+
+    // A named test runs its own phase alone
+    if ($value$plusargs("TEST=%s", test_name)) begin
+      if (test_name == "marker_hold") marker_hold();
+      else fail($sformatf("unknown test %s", test_name));
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED seed %0d test %s", seed, test_name);
+      $finish;
+    end
 
     // Latency of a 64-byte packet into an idle buffer
     ready_force = 1'b1;
