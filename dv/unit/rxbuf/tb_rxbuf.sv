@@ -23,6 +23,7 @@ module tb_rxbuf;
   localparam mc_chan_t StaleChan = 8'd241;
   localparam int StaleAhead = 4;
   localparam int unsigned Shapes = 11;
+  localparam int InitOffsets = 16;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -213,6 +214,15 @@ module tb_rxbuf;
     end
   endfunction
 
+  // Records of flits in flight, kept apart while the model is deferred
+  bit   defer_model;
+  rec_t staged     [$];
+
+  function automatic void take_record(rec_t r);
+    if (defer_model) staged.push_back(r);
+    else model_record(r);
+  endfunction
+
   // ===========================================================================
   // Packet source
   // ===========================================================================
@@ -302,7 +312,7 @@ module tb_rxbuf;
       ends        = 1;
       any         = 1'b1;
       carry_valid = 1'b0;
-      model_record(carry);
+      take_record(carry);
     end
 
     forever begin
@@ -327,7 +337,7 @@ module tb_rxbuf;
       if (pos + len <= int'(PayBytes)) begin
         pos += len;
         ends++;
-        model_record(r);
+        take_record(r);
       end else begin
         carry       = r;
         carry_sent  = int'(PayBytes) - pos;
@@ -344,6 +354,16 @@ module tb_rxbuf;
 
   mc_rx_evt_t       evt_seen;
   bit               send_en;
+  int               flight_cycle     [$];
+  int               flight_count     [$];
+  rec_t             flight_recs      [$];
+  bit               init_arm;
+  int               init_delay;
+  int               init_at = -10;
+  bit               init_done;
+  int               lost_records;
+  int               init_fifo_busy;
+  int               init_parse_busy;
   int               ready_pct;
   int               tready_pct;
   bit               ready_force;
@@ -424,6 +444,40 @@ module tb_rxbuf;
                                  sweep_busy))
       fail("output active in reset");
 
+    // Deferred model. The records of a flit sent at one edge are checked in
+    // the cycle that ends two edges later, and an initialization over either
+    // of its two cycles discards them with the partial record.
+    if (defer_model) begin
+      if (init_arm) begin
+        init_at   = cycle + init_delay;
+        init_arm  = 1'b0;
+        init_done = 1'b0;
+      end
+      while (flight_cycle.size() != 0 && flight_cycle[0] <= cycle - 2) begin
+        bit lost;
+        lost = flight_cycle[0] == init_at || flight_cycle[0] == init_at - 1;
+        for (int k = 0; k < flight_count[0]; k++) begin
+          rec_t r;
+          r = flight_recs.pop_front();
+          if (lost) lost_records++;
+          else model_record(r);
+        end
+        void'(flight_cycle.pop_front());
+        void'(flight_count.pop_front());
+      end
+      if (cycle == init_at) begin
+        model_init();
+        link.init <= 1'b1;
+        init_fifo_busy += int'(dut.fifo_cnt_q != '0);
+        init_parse_busy += int'(acc_valid || dut.prs_valid != '0);
+      end
+      if (cycle == init_at + 1) link.init <= 1'b0;
+      if (cycle == init_at + 2) begin
+        for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
+        init_done = 1'b1;
+      end
+    end
+
     // Flit source; a flit follows a cycle in which room was high
     acc_valid <= 1'b0;
     if (send_en && rst_n && !link.init) begin
@@ -433,8 +487,18 @@ module tb_rxbuf;
         acc_payload <= pay;
         sent_flits++;
         last_acc_cycle <= cycle + 1;
+        if (defer_model) begin
+          flight_cycle.push_back(cycle);
+          flight_count.push_back(staged.size());
+          foreach (staged[k]) flight_recs.push_back(staged[k]);
+          staged.delete();
+        end
       end
     end
+
+    // A flit of the pulse cycle still follows the partial record, and the
+    // sender starts afresh after it
+    if (defer_model && cycle == init_at) carry_valid = 1'b0;
 
     // Consumer readiness
     m_tready <= ($urandom_range(0, 99) < tready_pct);
@@ -1191,6 +1255,38 @@ module tb_rxbuf;
     overdraw[StaleChan] = 1'b0;
     window[StaleChan]   = Window;
     credit[StaleChan]   = Window;
+
+    // Initialization at each of the first cycles of a busy flit stream, so
+    // that it meets records in the parse register, in the check and in the
+    // record FIFO
+    ready_force  = 1'b0;
+    tready_pct   = 80;
+    pad_pct      = 3;
+    defer_model  = 1'b1;
+    lost_records = 0;
+    for (int d = 0; d < InitOffsets; d++) begin
+      for (int p = 0; p < 30; p++) begin
+        mc_chan_t c;
+        c = 8'($urandom_range(0, 63));
+        queue_packet(c, random_size(), $urandom_range(0, 3) == 0);
+        if ($urandom_range(0, 7) == 0) queue_release(c, $urandom_range(1, Window - 1));
+      end
+
+      // Releases of other channels, two in most flits, which fill the record
+      // FIFO because one release is placed per cycle
+      for (int c = 64; c < 192; c++) queue_release(8'(c), 1);
+      init_delay = d;
+      init_arm   = 1'b1;
+      send_en    = 1'b1;
+      @(posedge clk);
+      while (!init_done) @(posedge clk);
+      drain($sformatf("init offset %0d", d));
+    end
+    defer_model = 1'b0;
+    $display("init offsets: %0d records discarded in flight, %0d pulses with the FIFO busy, %0d with the parse stage busy",
+             lost_records, init_fifo_busy, init_parse_busy);
+    if (lost_records == 0 || init_fifo_busy == 0 || init_parse_busy == 0)
+      fail("init offsets: no initialization met records in flight");
 
     // Reset in mid-traffic, then a flit in the first cycle after it
     ready_force = 1'b0;
