@@ -108,6 +108,8 @@ module tb_rxchk;
   int         n_dropped;
   int         n_gap;
   int         n_gap_late;
+  int         n_edge       [2][2];  // [data][distance 512]: flits at distance 511 or 512
+  int         nak_timer;
 
   function automatic void fail(string msg);
     $display("ERROR t=%0t %s", $time, msg);
@@ -154,6 +156,8 @@ module tb_rxchk;
     is_data          = hdr.ftype[FtDataBit];
     base             = live ? m_exp : m_late;
     diff             = (int'(hdr.seq) - int'(base) + SeqMod) % SeqMod;
+    if (live && (diff == SeqMod / 2 - 1 || diff == SeqMod / 2))
+      n_edge[is_data][diff == SeqMod/2]++;
 
     // In order
     if (is_data && diff == 0) begin
@@ -201,6 +205,7 @@ module tb_rxchk;
   int      room_pct;
   logic    clean_run;
   logic    skip_one;
+  int      edge_pct;
 
   function automatic mc_flit_t make_flit(logic data, mc_seq_t seq, logic nak);
     mc_flit_t     f;
@@ -238,6 +243,16 @@ module tb_rxchk;
 
     nak = ($urandom_range(0, 9) == 0);
     sel = $urandom_range(0, 99);
+
+    // Half the sequence space ahead and around it, where a gap turns into
+    // a duplicate
+    if ($urandom_range(0, 99) < edge_pct) begin
+      int unsigned ahead;
+      ahead = SeqMod / 2 - 1 + $urandom_range(0, 2);
+      if ($urandom_range(0, 3) == 0) ahead = SeqMod - 1;
+      return make_flit($urandom_range(0, 2) != 0, next_seq + mc_seq_t'(ahead), nak);
+    end
+
     if (sel < idle_pct) begin
       f = make_flit(1'b0, next_seq, nak);
     end else if (sel < idle_pct + dup_pct) begin
@@ -319,7 +334,7 @@ module tb_rxchk;
         m_timer = 0;
       end else if (nak_sent && m_nak == M_PEND) begin
         m_nak   = M_SENT;
-        m_timer = NakTimer;
+        m_timer = nak_timer;
       end else if (m_nak == M_SENT && m_timer > 0) begin
         m_timer--;
         if (m_timer == 0) begin
@@ -447,6 +462,8 @@ module tb_rxchk;
     link           = '0;
     ctrl           = '0;
     ctrl.nak_timer = 16'(NakTimer);
+    nak_timer      = NakTimer;
+    edge_pct       = 0;
     flit_valid     = 1'b0;
     flit           = '0;
     room           = 1'b1;
@@ -520,7 +537,46 @@ module tb_rxchk;
     go_back  = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
-    while (sent < Flits) @(posedge clk);
+    while (sent < Flits * 25 / 32) @(posedge clk);
+
+    // NAK timers of one cycle and of zero, which never expires, then flits
+    // at 511 and 512 ahead of E
+    begin
+      int expired_start;
+      int timers[2];
+      timers = '{1, 0};
+      foreach (timers[k]) begin
+        send_en = 1'b0;
+        repeat (Stages + 2) @(posedge clk);
+        @(negedge clk);
+        nak_timer      = timers[k];
+        ctrl.nak_timer = 16'(timers[k]);
+        expired_start  = n_expired;
+        go_back        = 1'b1;
+        send_en        = 1'b1;
+        while (sent < Flits * (26 + k) / 32) @(posedge clk);
+        $display("NAK timer %0d: %0d expiries", timers[k], n_expired - expired_start);
+        if ((timers[k] == 0) != (n_expired == expired_start))
+          fail($sformatf("NAK timer %0d: %0d expiries", timers[k], n_expired - expired_start));
+      end
+      send_en = 1'b0;
+      repeat (Stages + 2) @(posedge clk);
+      @(negedge clk);
+      nak_timer      = NakTimer;
+      ctrl.nak_timer = 16'(NakTimer);
+      edge_pct       = 20;
+      go_back        = 1'b1;
+      send_en        = 1'b1;
+      while (sent < Flits) @(posedge clk);
+      send_en  = 1'b0;
+      edge_pct = 0;
+      repeat (Stages + 2) @(posedge clk);
+      $display("edge: data at 511 %0d, at 512 %0d, idle at 511 %0d, at 512 %0d", n_edge[1][0],
+               n_edge[1][1], n_edge[0][0], n_edge[0][1]);
+      if (n_edge[1][0] == 0 || n_edge[1][1] == 0 || n_edge[0][0] == 0 || n_edge[0][1] == 0)
+        fail("edge: a flit at 511 or 512 ahead of E was not checked");
+    end
+
     send_en = 1'b0;
     repeat (20) @(posedge clk);
 
