@@ -6,4 +6,5 @@ rtl/mc_lane_rx_deskew.sv
 rtl/mc_lane_rx.sv
 dv/unit/lane/tb_lane_fmt.sv
 dv/unit/lane/tb_lane_dir.sv
+dv/unit/lane/tb_lane_deskew.sv
 dv/unit/lane/tb_lane.sv

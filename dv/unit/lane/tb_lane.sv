@@ -19,7 +19,7 @@ module tb_lane;
   logic              clk;
   logic              rst_n;
   int unsigned       seed;
-  logic        [1:0] done;
+  logic        [2:0] done;
 
   initial begin
     clk = 1'b0;
@@ -60,8 +60,18 @@ module tb_lane;
       .done (done[1])
   );
 
+  // Deskew FIFO alone at its full and empty boundaries
+  tb_lane_deskew #(
+      .CFG(CFG_T)
+  ) u_deskew (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seed (seed),
+      .done (done[2])
+  );
+
   initial begin
-    wait (done == 2'b11);
+    wait (done == 3'b111);
     $display("TEST PASSED tb_lane seed %0d", seed);
     $finish;
   end
