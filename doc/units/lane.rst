@@ -339,4 +339,11 @@ lanes, while in direction 1 every word passes through the FIFO heads alone.
 Assertions in ``mc_lane_rx_deskew`` check that the head is never empty while
 the FIFO holds a word and that no read is taken from an empty FIFO.
 
+A third instance, ``tb_lane_deskew``, drives one ``mc_lane_rx_deskew`` with
+random pushes, pops and clears at rates that change every 800 cycles, and
+compares it in every cycle with a flop FIFO model of 32 entries. A push is
+dropped when the model holds 32 words, even with a pop in the same cycle.
+The run must push into a full FIFO with and without a pop, and into an empty
+one.
+
 The test ran on seeds 1, 2 and 3, and passed on each.

@@ -731,6 +731,11 @@ Stale release          Open packets on 200 channels at ``link.init``. During
                        waits in the record FIFO. No release event follows the
                        pulse, and the 3 records of the new limit (8 less 5
                        held cells) are all stored and delivered
+Initialization offsets ``link.init`` in each of the first 16 cycles of a busy
+                       stream of packets and releases, so that it meets
+                       records in the parse register, in the check and in the
+                       record FIFO. The model discards the records of the
+                       flits whose acc_valid or check cycle is the pulse cycle
 Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
@@ -778,6 +783,23 @@ were reached:
 - a record checked behind two receives of its channel that ``unused`` does not
   show yet, behind a release event of its channel, and behind a release of its
   channel waiting in the record FIFO.
+
+The initialization offsets phase fails when the check ignores ``link.init``
+(a copy of the design with ``!link.init`` removed from the check). The phases
+before it pass on that copy, because each of their pulses follows eight quiet
+cycles.
+
+The named test ``marker_hold`` (``+TEST=marker_hold``, listed in
+``dv/unit/rxbuf/tests``) fails and is a known issue. Every window is 8 cells,
+so the windows fill the buffer. Nine stalled channels hold open packets of 8
+cells each, which need a marker each at ``link.init``. 245 stalled channels
+hold 8 cells each, and channels 9 (stalled) and 255 (ready) hold none, so 16
+cells are free before the sweep and 7 after it. Channel 9 then sends its 8
+credits, of which the last waits for a cell at the head of the record FIFO,
+and the 8 one-cell packets of channel 255 wait behind it. On seed 1 none of
+them is delivered in 2,000 cycles and every flit is refused for room, because
+the marker cells are charged to no credit. The fix belongs to the credit rules
+and has not been made.
 
 The overrun phase fails on the design before the exact check, which read two
 registered bits per channel (at least one and at least two credits left) and

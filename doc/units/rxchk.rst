@@ -199,14 +199,25 @@ dropped and gaps logged after active fell. The previous revision of the check,
 which dropped every flit decided after active fell without an event, fails
 every seed on ``seq_evt`` in both retrains with a lost flit.
 
+After the reset the NAK timer is set to 1 for 625 flits and then to 0 for 625
+flits. A timer of 1 must expire at least once and a timer of 0 never. The last
+3,125 flits mix in flits 511, 512, 513 and 1023 ahead of the transmitter's
+sequence, of both types. The run must check data and idle flits at exactly
+511 and 512 ahead of E, so the boundary between a gap and a duplicate is
+tested from both sides. A copy of the check that takes a distance of 512 as a
+gap passes every phase before these and fails them on seed 1.
+
 The counts of ``make JOBS=2 unit U=rxchk`` are given below for each seed.
 
 ======================================== ======== ======== ========
 Count                                    Seed 1   Seed 2   Seed 3
 ======================================== ======== ======== ========
 Flits sent                               20,000   20,000   20,000
-Accepted                                 8,682    8,534    8,640
-Gaps logged while active                 6,997    7,278    7,160
-Dropped after active fell, in order      4        5        4
-Gaps logged after active fell            5        4        5
+Accepted                                 8,779    8,738    8,530
+Gaps logged while active                 6,474    6,529    6,778
+Dropped after active fell, in order      5        4        4
+Gaps logged after active fell            4        5        5
+Expiries with a NAK timer of 1           49       42       35
+Data flits checked at 511 ahead of E     62       58       54
+Data flits checked at 512 ahead of E     68       75       60
 ======================================== ======== ======== ========

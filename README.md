@@ -175,6 +175,12 @@ revision each run used.
   run on the build B netlists yet (only on their RTL at the reduced size).
   In the netlist tests of `make gatesim` the flip-flops inside the netlist
   library may start at zero rather than at random values.
+- The marker beat that the receive buffer adds after `link.init` for an open
+  packet without a waiting first cell takes a cell that no credit covers. When
+  the windows fill the 2,048 cells, a record of a stalled channel can then
+  wait for a cell at the head of the record FIFO, and the records of every
+  other channel wait behind it until a stalled consumer reads
+  (`unit.rxbuf.marker_hold`, Receive Buffer chapter, section 7).
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
