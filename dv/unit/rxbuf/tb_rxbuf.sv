@@ -796,6 +796,58 @@ module tb_rxbuf;
     drain("marker hold");
   endtask
 
+  // Latency class first. Bulk beats of 32 channels and of channel LatChan,
+  // whose next packet is of the latency class, wait behind low ready bits.
+  // Once the bulk beat of LatChan is picked its head beat is of the latency
+  // class, so the next beat on the port must be that one.
+  localparam mc_chan_t LatChan = 8'd140;
+  localparam int LatBulkBase = 100;
+
+  mc_chan_t out_chan_log[$];
+  logic     out_cls_log [$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && m_tready) begin
+      out_chan_log.push_back(m_tdest);
+      out_cls_log.push_back(m_tuser[0]);
+    end
+  end
+
+  task automatic latency_head();
+    int at;
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    for (int c = LatBulkBase; c < LatBulkBase + 32; c++) begin
+      for (int p = 0; p < 3; p++) queue_packet(8'(c), 64, 1'b0);
+    end
+    queue_packet(LatChan, 64, 1'b0);
+    queue_packet(LatChan, 64, 1'b1);
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    repeat (30) @(posedge clk);
+    out_chan_log.delete();
+    out_cls_log.delete();
+    ready_mask = '1;
+    drain("latency head");
+
+    at = -1;
+    foreach (out_chan_log[k]) if (at < 0 && out_chan_log[k] == LatChan) at = k;
+    if (at < 0 || at + 1 >= out_chan_log.size()) begin
+      fail("latency head: bulk beat of the latency channel not seen");
+    end else begin
+      int behind;
+      behind = 0;
+      while (at + 1 + behind < out_chan_log.size() && out_chan_log[at+1+behind] != LatChan) behind++;
+      $display("latency head: %0d bulk beats of other channels between the two beats of channel %0d",
+               behind, LatChan);
+      if (behind != 0)
+        fail($sformatf("latency head: latency beat of channel %0d left %0d beats after its head",
+                       LatChan, behind));
+    end
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -840,6 +892,7 @@ module tb_rxbuf;
     // A named test runs its own phase alone
     if ($value$plusargs("TEST=%s", test_name)) begin
       if (test_name == "marker_hold") marker_hold();
+      else if (test_name == "latency_head") latency_head();
       else fail($sformatf("unknown test %s", test_name));
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED seed %0d test %s", seed, test_name);
