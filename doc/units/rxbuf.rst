@@ -801,6 +801,14 @@ them is delivered in 2,000 cycles and every flit is refused for room, because
 the marker cells are charged to no credit. The fix belongs to the credit rules
 and has not been made.
 
+The named test ``latency_head`` also fails and is a known issue. Channels 100
+to 131 hold three bulk beats each and channel 140 a bulk beat followed by a
+latency beat, all behind low ready bits, which are then raised together. The
+latency beat of channel 140 must be the next beat on the port after its bulk
+beat (section 4.5), but two bulk beats of other channels come first on seeds
+1 and 2. The arbiter reads the class from the head descriptor register, which
+the reader advances two cycles after the pick.
+
 The overrun phase fails on the design before the exact check, which read two
 registered bits per channel (at least one and at least two credits left) and
 ignored releases. In that run the testbench model drove the two bits with the
