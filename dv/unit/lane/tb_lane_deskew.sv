@@ -44,7 +44,7 @@ module tb_lane_deskew #(
   // Model and checks
   // ===========================================================================
 
-  entry_t model[$];
+  entry_t model           [$];
   int     errors;
   int     pushed_full;
   int     pushed_full_pop;
@@ -111,8 +111,10 @@ module tb_lane_deskew #(
       end
     end
 
-    $display("deskew: %0d cycles full, %0d words refused when full, %0d of them with a pop, %0d pushes into an empty FIFO, %0d clears when full",
-             reached_full, pushed_full, pushed_full_pop, pushed_empty, cleared_full);
+    $display("deskew: %0d cycles full, %0d pushes refused when full, %0d of them with a pop",
+             reached_full, pushed_full, pushed_full_pop);
+    $display("deskew: %0d pushes into an empty FIFO, %0d clears when full", pushed_empty,
+             cleared_full);
     if (pushed_full == 0 || pushed_full_pop == 0 || pushed_empty == 0)
       fail("a boundary case was not reached");
     if (errors != 0) $fatal(1, "deskew: %0d errors", errors);

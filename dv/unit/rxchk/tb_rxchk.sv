@@ -108,7 +108,7 @@ module tb_rxchk;
   int         n_dropped;
   int         n_gap;
   int         n_gap_late;
-  int         n_edge       [2][2];  // [data][distance 512]: flits at distance 511 or 512
+  int         n_edge     [2][2];  // flits 511 and 512 ahead, by type and distance
   int         nak_timer;
 
   function automatic void fail(string msg);
@@ -156,8 +156,7 @@ module tb_rxchk;
     is_data          = hdr.ftype[FtDataBit];
     base             = live ? m_exp : m_late;
     diff             = (int'(hdr.seq) - int'(base) + SeqMod) % SeqMod;
-    if (live && (diff == SeqMod / 2 - 1 || diff == SeqMod / 2))
-      n_edge[is_data][diff == SeqMod/2]++;
+    if (live && (diff == SeqMod / 2 - 1 || diff == SeqMod / 2)) n_edge[is_data][diff-SeqMod/2+1]++;
 
     // In order
     if (is_data && diff == 0) begin
