@@ -23,6 +23,7 @@ module tb_rxbuf;
   localparam mc_chan_t StaleChan = 8'd241;
   localparam int StaleAhead = 4;
   localparam int unsigned Shapes = 11;
+  localparam int InitOffsets = 16;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -213,6 +214,15 @@ module tb_rxbuf;
     end
   endfunction
 
+  // Records of flits in flight, kept apart while the model is deferred
+  bit   defer_model;
+  rec_t staged     [$];
+
+  function automatic void take_record(rec_t r);
+    if (defer_model) staged.push_back(r);
+    else model_record(r);
+  endfunction
+
   // ===========================================================================
   // Packet source
   // ===========================================================================
@@ -302,7 +312,7 @@ module tb_rxbuf;
       ends        = 1;
       any         = 1'b1;
       carry_valid = 1'b0;
-      model_record(carry);
+      take_record(carry);
     end
 
     forever begin
@@ -327,7 +337,7 @@ module tb_rxbuf;
       if (pos + len <= int'(PayBytes)) begin
         pos += len;
         ends++;
-        model_record(r);
+        take_record(r);
       end else begin
         carry       = r;
         carry_sent  = int'(PayBytes) - pos;
@@ -344,6 +354,16 @@ module tb_rxbuf;
 
   mc_rx_evt_t       evt_seen;
   bit               send_en;
+  int               flight_cycle     [$];
+  int               flight_count     [$];
+  rec_t             flight_recs      [$];
+  bit               init_arm;
+  int               init_delay;
+  int               init_at = -10;
+  bit               init_done;
+  int               lost_records;
+  int               init_fifo_busy;
+  int               init_parse_busy;
   int               ready_pct;
   int               tready_pct;
   bit               ready_force;
@@ -424,6 +444,40 @@ module tb_rxbuf;
                                  sweep_busy))
       fail("output active in reset");
 
+    // Deferred model. The records of a flit sent at one edge are checked in
+    // the cycle that ends two edges later, and an initialization over either
+    // of its two cycles discards them with the partial record.
+    if (defer_model) begin
+      if (init_arm) begin
+        init_at   = cycle + init_delay;
+        init_arm  = 1'b0;
+        init_done = 1'b0;
+      end
+      while (flight_cycle.size() != 0 && flight_cycle[0] <= cycle - 2) begin
+        bit lost;
+        lost = flight_cycle[0] == init_at || flight_cycle[0] == init_at - 1;
+        for (int k = 0; k < flight_count[0]; k++) begin
+          rec_t r;
+          r = flight_recs.pop_front();
+          if (lost) lost_records++;
+          else model_record(r);
+        end
+        void'(flight_cycle.pop_front());
+        void'(flight_count.pop_front());
+      end
+      if (cycle == init_at) begin
+        model_init();
+        link.init <= 1'b1;
+        init_fifo_busy += int'(dut.fifo_cnt_q != '0);
+        init_parse_busy += int'(acc_valid || dut.prs_valid != '0);
+      end
+      if (cycle == init_at + 1) link.init <= 1'b0;
+      if (cycle == init_at + 2) begin
+        for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
+        init_done = 1'b1;
+      end
+    end
+
     // Flit source; a flit follows a cycle in which room was high
     acc_valid <= 1'b0;
     if (send_en && rst_n && !link.init) begin
@@ -433,8 +487,18 @@ module tb_rxbuf;
         acc_payload <= pay;
         sent_flits++;
         last_acc_cycle <= cycle + 1;
+        if (defer_model) begin
+          flight_cycle.push_back(cycle);
+          flight_count.push_back(staged.size());
+          foreach (staged[k]) flight_recs.push_back(staged[k]);
+          staged.delete();
+        end
       end
     end
+
+    // A flit of the pulse cycle still follows the partial record, and the
+    // sender starts afresh after it
+    if (defer_model && cycle == init_at) carry_valid = 1'b0;
 
     // Consumer readiness
     m_tready <= ($urandom_range(0, 99) < tready_pct);
@@ -677,11 +741,119 @@ module tb_rxbuf;
     end
   endtask
 
+  // Markers on a full buffer. Nine stalled channels hold open packets that
+  // fill their windows, so the sweep takes nine marker cells that no credit
+  // covers. A stalled channel with credit then takes the last free cell, and
+  // the records of a ready channel wait behind its next one.
+  localparam int HoldOpen = 9;
+  localparam mc_chan_t HoldStalled = 8'(HoldOpen);
+  localparam mc_chan_t HoldReady = 8'(N - 1);
+  localparam int HoldWait = 2000;
+
+  task automatic marker_hold();
+    int waited;
+    int delivered;
+    int free_before;
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    set_windows(StallWindow);
+
+    // Open packets of a whole window, their tails never sent
+    for (int c = 0; c < HoldOpen; c++) begin
+      queue_packet(8'(c), 32 * (StallWindow + 1), 1'b0);
+      void'(txq[c].pop_back());
+    end
+    for (int c = HoldOpen + 1; c < int'(N) - 1; c++) queue_packet(8'(c), 32 * StallWindow, 1'b0);
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    free_before = $countones(dut.u_place.free_q);
+    pulse_init();
+    repeat (20) @(posedge clk);
+    $display("marker hold: %0d free cells before the sweep, %0d after it", free_before,
+             $countones(dut.u_place.free_q));
+    if (sweep_busy) fail("marker hold: sweep not done");
+
+    // The stalled channel uses its whole window, then the ready channel
+    ready_mask[HoldReady] = 1'b1;
+    for (int p = 0; p < StallWindow; p++) queue_packet(HoldStalled, 20, 1'b0);
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    for (int p = 0; p < StallWindow; p++) queue_packet(HoldReady, 20, 1'b0);
+    waited = 0;
+    while ((pending_records() != 0 || expq[HoldReady].size() != 0) && waited < HoldWait) begin
+      @(posedge clk);
+      waited++;
+    end
+    delivered = StallWindow - txq[HoldReady].size() - expq[HoldReady].size();
+    $display("marker hold: %0d of %0d packets of the ready channel delivered in %0d cycles",
+             delivered, StallWindow, waited);
+    if (delivered != StallWindow)
+      fail($sformatf("marker hold: ready channel %0d delivered %0d of %0d packets in %0d cycles",
+                     HoldReady, delivered, StallWindow, HoldWait));
+    drain("marker hold");
+  endtask
+
+  // Latency class first. Bulk beats of 32 channels and of channel LatChan,
+  // whose next packet is of the latency class, wait behind low ready bits.
+  // Once the bulk beat of LatChan is picked its head beat is of the latency
+  // class, so the next beat on the port must be that one.
+  localparam mc_chan_t LatChan = 8'd140;
+  localparam int LatBulkBase = 100;
+
+  mc_chan_t out_chan_log[$];
+  logic     out_cls_log [$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && m_tready) begin
+      out_chan_log.push_back(m_tdest);
+      out_cls_log.push_back(m_tuser[0]);
+    end
+  end
+
+  task automatic latency_head();
+    int at;
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    for (int c = LatBulkBase; c < LatBulkBase + 32; c++) begin
+      for (int p = 0; p < 3; p++) queue_packet(8'(c), 64, 1'b0);
+    end
+    queue_packet(LatChan, 64, 1'b0);
+    queue_packet(LatChan, 64, 1'b1);
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    repeat (30) @(posedge clk);
+    out_chan_log.delete();
+    out_cls_log.delete();
+    ready_mask = '1;
+    drain("latency head");
+
+    at = -1;
+    foreach (out_chan_log[k]) if (at < 0 && out_chan_log[k] == LatChan) at = k;
+    if (at < 0 || at + 1 >= out_chan_log.size()) begin
+      fail("latency head: bulk beat of the latency channel not seen");
+    end else begin
+      int behind;
+      behind = 0;
+      while (at + 1 + behind < out_chan_log.size() && out_chan_log[at+1+behind] != LatChan) behind++;
+      $display("latency head: %0d bulk beats of other channels between the two beats of channel %0d",
+               behind, LatChan);
+      if (behind != 0)
+        fail($sformatf("latency head: latency beat of channel %0d left %0d beats after its head",
+                       LatChan, behind));
+    end
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
 
-  int seed;
+  int    seed;
+  string test_name;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -716,6 +888,16 @@ module tb_rxbuf;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
+
+    // A named test runs its own phase alone
+    if ($value$plusargs("TEST=%s", test_name)) begin
+      if (test_name == "marker_hold") marker_hold();
+      else if (test_name == "latency_head") latency_head();
+      else fail($sformatf("unknown test %s", test_name));
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED seed %0d test %s", seed, test_name);
+      $finish;
+    end
 
     // Latency of a 64-byte packet into an idle buffer
     ready_force = 1'b1;
@@ -1126,6 +1308,38 @@ module tb_rxbuf;
     overdraw[StaleChan] = 1'b0;
     window[StaleChan]   = Window;
     credit[StaleChan]   = Window;
+
+    // Initialization at each of the first cycles of a busy flit stream, so
+    // that it meets records in the parse register, in the check and in the
+    // record FIFO
+    ready_force  = 1'b0;
+    tready_pct   = 80;
+    pad_pct      = 3;
+    defer_model  = 1'b1;
+    lost_records = 0;
+    for (int d = 0; d < InitOffsets; d++) begin
+      for (int p = 0; p < 30; p++) begin
+        mc_chan_t c;
+        c = 8'($urandom_range(0, 63));
+        queue_packet(c, random_size(), $urandom_range(0, 3) == 0);
+        if ($urandom_range(0, 7) == 0) queue_release(c, $urandom_range(1, Window - 1));
+      end
+
+      // Releases of other channels, two in most flits, which fill the record
+      // FIFO because one release is placed per cycle
+      for (int c = 64; c < 192; c++) queue_release(8'(c), 1);
+      init_delay = d;
+      init_arm   = 1'b1;
+      send_en    = 1'b1;
+      @(posedge clk);
+      while (!init_done) @(posedge clk);
+      drain($sformatf("init offset %0d", d));
+    end
+    defer_model = 1'b0;
+    $display("init offsets: %0d records discarded in flight, %0d pulses with the FIFO busy, %0d with the parse stage busy",
+             lost_records, init_fifo_busy, init_parse_busy);
+    if (lost_records == 0 || init_fifo_busy == 0 || init_parse_busy == 0)
+      fail("init offsets: no initialization met records in flight");
 
     // Reset in mid-traffic, then a flit in the first cycle after it
     ready_force = 1'b0;
