@@ -859,6 +859,48 @@ sb_reset_no_retrain      Forty sideband resets of ``mc_top_rx`` in mid-traffic, 
                          frame of all 40 resets, 14 of them aimed, was checked. The
                          ``_124m9`` and ``_125m1`` variants run the sideband clock at
                          124.906 and 125.094 MHz
+lane_loss                Lanes reversed with up to 16 words of skew and 1 % valid gaps.
+                         Transmit lane 2 is lost inside packets on the 32 bulk channels,
+                         then lanes 1, 4, 6 and 7, then every lane is restored through
+                         ``CTRL.RETRAIN`` of ``mc_top_rx``. After each step both tops
+                         must show STATE active and their own width (x4, x2, then x8)
+                         and lane set in STATUS, ``mc_top_rx`` the lane map of the width
+                         rule in LANE_MAP and ``mc_top_tx`` zero there. COUNT[9], 14,
+                         15 and 17 of both tops must count each retrain and each
+                         narrower width, with the same bits in INT_STATUS, and no
+                         marker error occurs
+marker_errors            MARKER_ERR_LIMIT of 2 at ``mc_top_rx``. One bad marker on
+                         logical lane 0 counts once in COUNT[11] and starts no retrain,
+                         then two in a row on logical lane 3 start exactly one retrain
+                         at each top, back at x8. ERR_LOG and ERR_INFO must name the
+                         physical receive lane of each first bad marker
+random_errors            Single-bit errors on the forward lanes every 1,500 columns on
+                         average for 25,000 cycles, lanes reversed with skew and gaps,
+                         80 % ``m_axis_tready``. COUNT[3] at ``mc_top_rx`` equals the
+                         errors (two in one flit count once), NAK requests at
+                         ``mc_top_rx``, NAK frames and ``nak_rx`` agree, data_rx and
+                         data_tx match the wire, and no retrain occurs
+replay_limit             Every forward data flit hit until ``mc_top_tx`` passes a
+                         REPLAY_LIMIT of 3. COUNT[8] is one, each top retrains once,
+                         ``irq`` follows the enabled REPLAY_LIMIT source, and
+                         ``mc_top_rx`` logs a CRC error with the sequence of the first
+                         hit flit
+retrain_in_replay        A corrupted flit of a steady stream, then ``CTRL.RETRAIN`` at
+                         ``mc_top_tx`` while the go-back-N is on the lanes. The last
+                         data flit before training must be a replayed one. One retrain
+                         at each top, exactly one NAK, and delivery continues at x8
+retrain_in_replay_lane   As retrain_in_replay, with transmit lane 6 lost in place of the
+                         register write, so that ``mc_top_tx`` learns of the retrain
+                         only from the training frames. The link resumes at x4
+stress                   Five phases of 5,000 cycles with random packets of 1 to 1,024
+                         bytes on every channel, bit errors on the lanes, 1 to 3 % of
+                         sideband frames hit, random skew, gaps and lane order, two
+                         stalled and eight toggling consumers. One random lane is lost
+                         in phase 1 or 2 and restored by ``CTRL.RETRAIN`` of a random
+                         top two phases later. COUNT[3] of ``mc_top_rx`` is held to the
+                         bit errors, which pause around each retrain, COUNT[3] of
+                         ``mc_top_tx`` equals the frames hit, and each top counts two
+                         retrains and one degrade
 ======================== ================================================================
 
 6.3 Results

@@ -194,6 +194,7 @@ endtask
 `include "tb_b_tests_stats.svh"
 `include "tb_b_tests_sbreset.svh"
 `include "tb_b_tests_targets.svh"
+`include "tb_b_tests_lanes.svh"
 
 // =============================================================================
 // Selection
@@ -236,6 +237,13 @@ initial begin
     "sb_reset_no_retrain":       test_sb_reset_no_retrain(0);
     "sb_reset_no_retrain_124m9": test_sb_reset_no_retrain(1);
     "sb_reset_no_retrain_125m1": test_sb_reset_no_retrain(2);
+    "lane_loss":                 test_lane_loss();
+    "marker_errors":             test_marker_errors();
+    "random_errors":             test_random_errors();
+    "replay_limit":              test_replay_limit();
+    "retrain_in_replay":         run_retrain_in_replay_b(0);
+    "retrain_in_replay_lane":    run_retrain_in_replay_b(1);
+    "stress":                    test_stress();
     default:                     tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
