@@ -15,10 +15,14 @@ longint unsigned log_base[2][6];
 
 // The record check of the wire monitor runs only while the peer monitor has
 // started its epoch. The return direction of build B carries no flits, so
-// its monitor never does, and it is started here once the link is up.
-task automatic lanes_bring_up();
+// its monitor never does, and it is started here once the link is up. It is
+// left off where mc_top_tx retrains first, because the sideband monitor then
+// drops the credits of the normal frames that mc_top_rx still sends, while
+// mc_top_tx applies them.
+task automatic lanes_bring_up(bit record_check);
   bring_up();
-  env.monitor[1].expect_init = 0;
+  if (record_check) env.monitor[1].expect_init = 0;
+  else $display("record check of the wire monitor off, mc_top_tx retrains first");
   for (int i = 0; i < 2; i++) apb_write(i, RegIntStatus, IntAll);
 endtask
 
@@ -275,7 +279,7 @@ task automatic test_lane_loss();
   env.lane[0].skew[3] = 16;
   env.lane[0].gap_pct = 1;
   env.lane[0].reverse_lanes();
-  lanes_bring_up();
+  lanes_bring_up(1);
   check_link_status("bring-up");
   keep_loaded(3000, 64, BulkFirst, BulkChans, 1, 1024);
 
@@ -333,7 +337,7 @@ task automatic test_marker_errors();
   bit [31:0] status;
   env.lane[0].randomize_skew(8);
   env.lane[0].reverse_lanes();
-  lanes_bring_up();
+  lanes_bring_up(1);
   apb_write(InstRx, RegMarkerLimit, 2);
   single_rx = env.lane[0].lane_map[0];
   pair_rx   = env.lane[0].lane_map[3];
@@ -382,7 +386,7 @@ task automatic test_random_errors();
   env.lane[0].randomize_skew(16);
   env.lane[0].gap_pct = 1;
   env.lane[0].reverse_lanes();
-  lanes_bring_up();
+  lanes_bring_up(1);
   report_sideband_clock();
   for (int i = 0; i < 2; i++) log_arm(i);
   env.lane[0].error_interval = 1500;
@@ -425,7 +429,7 @@ endtask
 task automatic test_replay_limit();
   longint prior, start;
   bit [31:0] value;
-  lanes_bring_up();
+  lanes_bring_up(0);
   apb_write(InstTx, RegReplayLimit, 3);
   apb_write(InstTx, RegIntEnable, 32'h1 << IntReplayLimit);
   keep_loaded(1000, 40, 0, 16, 64, 600);
@@ -480,7 +484,8 @@ task automatic run_retrain_in_replay_b(bit by_lane);
   longint prior, start;
   bit [31:0] ctrl;
   tb_apb_req request;
-  lanes_bring_up();
+  string cause;
+  lanes_bring_up(by_lane);
   keep_loaded(2000, 64, BulkFirst, BulkChans, 64, 512);
   env.lane[0].word_min = 1;
   env.lane[0].corrupt_seq = int'(SeqW'(env.monitor[0].next_seq + 16));
@@ -493,8 +498,8 @@ task automatic run_retrain_in_replay_b(bit by_lane);
   cycles(4 + $urandom % 16);
 
   prior = env.monitor[0].activations;
-  $display("[%0d] retrain by %s after %0d replayed flits", tb_cycle,
-           by_lane ? "loss of lane 6" : "CTRL.RETRAIN at mc_top_tx",
+  cause = by_lane ? "loss of lane 6" : "CTRL.RETRAIN at mc_top_tx";
+  $display("[%0d] retrain by %s after %0d replayed flits", tb_cycle, cause,
            env.monitor[0].replayed_flits);
   if (by_lane) env.lane[0].kill(6);
   else request = env.apb[InstTx].post(1, RegCtrl, 32'h3);
@@ -564,20 +569,21 @@ task automatic test_stress();
   env.lane[0].randomize_skew($urandom % 17);
   env.lane[0].gap_pct = $urandom % 3;
   if ($urandom % 2) env.lane[0].reverse_lanes();
-  lanes_bring_up();
-  report_sideband_clock();
   interval     = 1000 + $urandom % 1500;
   lane_phase   = 1 + $urandom % 2;
   lane_num     = $urandom % Lanes;
   restore_inst = $urandom % 2;
+  lanes_bring_up(restore_inst == InstRx);
+  report_sideband_clock();
   env.source[0].gap_pct = $urandom % 20;
   env.source[0].honor_ready = $urandom % 2;
   env.sink[1].ready_pct = 60 + $urandom % 41;
   for (int k = 0; k < 8; k++) env.sink[1].set_mode($urandom % 256, CR_RANDOM);
   sb_errors.frame_pct = 1 + $urandom % 3;
-  $display("stress: skew of lane 0 %0d, gaps %0d %%, errors every %0d columns, %0d %% of frames hit, lane %0d lost in phase %0d, restored by inst %0d",
+  $display("stress: skew of lane 0 %0d, gaps %0d %%, errors every %0d columns, %0d %% of frames hit, lane %0d lost in phase %0d, restored by inst %0d, source gaps %0d %%, tx_chan_ready %s",
            env.lane[0].skew[0], env.lane[0].gap_pct, interval, sb_errors.frame_pct, lane_num,
-           lane_phase, restore_inst);
+           lane_phase, restore_inst, env.source[0].gap_pct,
+           env.source[0].honor_ready ? "honored" : "ignored");
   resume_errors(interval);
 
   for (int phase = 0; phase < phases; phase++) begin
@@ -615,9 +621,10 @@ task automatic test_stress();
       resume_errors(interval);
     end
 
+    // Packets for stalled consumers wait at the source, so the level is
+    // kept well above them
     for (int t = 0; t < phase_cycles; t += 100) begin
-      if (env.source[0].pending_count < 100)
-        send_mixed_lengths(100 - env.source[0].pending_count, 25);
+      if (env.source[0].pending_count < 200) send_mixed_lengths(40, 25);
       cycles(100);
     end
   end
@@ -630,8 +637,9 @@ task automatic test_stress();
   env.source[0].gap_pct = 0;
   drain(400000);
   cycles(QuietCycles);
-  $display("stress: %0d bit errors while injecting, %0d crc_err in those windows, %0d flits replayed, %0d frames hit",
-           window_errors, window_counted, env.monitor[0].replayed_flits, sb_errors.frames_hit);
+  $display("stress: %0d bit errors while injecting, %0d crc_err in those windows, %0d flits replayed, %0d frames hit, %0d of %0d flits carried data",
+           window_errors, window_counted, env.monitor[0].replayed_flits, sb_errors.frames_hit,
+           env.monitor[0].data_flits + env.monitor[0].replayed_flits, env.monitor[0].flits);
   if (window_errors < 5) tb_fail("too few bit errors");
   if (window_counted > window_errors || window_counted + 2 < window_errors)
     tb_fail($sformatf("%0d crc_err for %0d bit errors", window_counted, window_errors));
