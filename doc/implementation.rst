@@ -758,16 +758,18 @@ the log in ``<BUILD>/gate/<module>``.
 The results are listed in the table below. Memory is the peak resident size
 of the compile, which is larger than that of the run.
 
-================ ======== ====== ================ ======== ========== =======
-Module           Cells    Flops  Control ports    Result   Memory GiB Time s
-================ ======== ====== ================ ======== ========== =======
-mc_sbfc_tx       1,649    399    4 (4 bits)       Pass     0.04       1
-mc_sbfc_rx       2,228    511    3 (56 bits)      Pass     0.04       1
-mc_pack          57,720   4,893  4 (261 bits)     Pass     0.59       16
-mc_csr           139,674  19,258 5 (137 bits)     Pass     1.85       63
-mc_top_rx        993,364  94,923 6 (6 bits)       Not run  7.20       229
-mc_top_duplex    629,736  86,464 7 (22 bits)      Pass     6.29       153
-================ ======== ====== ================ ======== ========== =======
+================= ======== ====== ================ ======== ========== =======
+Module            Cells    Flops  Control ports    Result   Memory GiB Time s
+================= ======== ====== ================ ======== ========== =======
+mc_sbfc_tx        1,649    399    4 (4 bits)       Pass     0.04       1
+mc_sbfc_rx        2,228    511    3 (56 bits)      Pass     0.04       1
+mc_pack           57,720   4,893  4 (261 bits)     Pass     0.59       16
+mc_csr            139,674  19,258 5 (137 bits)     Pass     1.85       63
+mc_top_rx         993,364  94,923 6 (6 bits)       Not run  7.20       229
+mc_top_duplex     629,736  86,464 7 (22 bits)      Pass     6.29       153
+mc_top_tx_reduced 176,619  21,304 6 (21 bits)      Pass     1.95       43
+mc_top_rx_reduced 259,195  26,319 6 (6 bits)       Pass     2.77       121
+================= ======== ====== ================ ======== ========== =======
 
 The units were synthesized from the RTL of this revision with the make
 targets of section 4, ``mc_csr`` with per-module ABC. ``mc_csr`` carries the
@@ -779,7 +781,8 @@ A copy of the ``mc_sbfc_tx`` netlist with every ``RESETN`` pin of its
 flip-flops tied high fails the check on ``sb_tx_sync``, unknown in all 48
 cycles.
 
-The ``mc_top_duplex`` row is for the reduced configuration (section 4.5).
+The ``mc_top_duplex`` row and the two build B rows are for the reduced
+configuration (section 4.5), the build B rows on the RTL of ae501ae.
 The ``mc_top_rx`` netlist was taken from a whole-top synthesis of the RTL of
 this revision with the module hierarchy kept. Its compile did not finish.
 Icarus had reached 7.20 GiB without writing its output when the kernel
@@ -834,23 +837,40 @@ clocks, fails by 11.6 ps from a packer register straight into the write data
 of a replay RAM macro, whose library hold time is 50 ps, which is left to
 hold repair in layout.
 
-The build B reduced tops were synthesized with the same make target on the
-merged gate-level branch at this release's start (RTL of 9ec3f19), one after
-the other. The results are listed in the table below.
+The build B reduced tops were synthesized with the same make target, one
+after the other, first on the merged gate-level branch at this release's
+start (RTL of 9ec3f19) and again on the RTL of ae501ae. The results are
+listed in the table below.
 
-================== ======= ====== ====== ======== =========== ========= =======
-Top                Cells   Flops  Macros Slack ps Internal ps Wall time Peak GB
-================== ======= ====== ====== ======== =========== ========= =======
-mc_top_tx_reduced  356,718 48,426 20     466.4    619.3       15 min    2.2
-mc_top_rx_reduced  339,711 40,668 40     373.9    647.2       23 min    2.0
-================== ======= ====== ====== ======== =========== ========= =======
+================== ======= ======= ====== ====== ======== =========== ========= =======
+Top                RTL     Cells   Flops  Macros Slack ps Internal ps Wall time Peak GB
+================== ======= ======= ====== ====== ======== =========== ========= =======
+mc_top_tx_reduced  9ec3f19 356,718 48,426 20     466.4    619.3       15 min    2.2
+mc_top_rx_reduced  9ec3f19 339,711 40,668 40     373.9    647.2       23 min    2.0
+mc_top_tx_reduced  ae501ae 176,619 21,304 45     515.8    515.8       8 min     1.3
+mc_top_rx_reduced  ae501ae 259,195 26,319 56     340.2    340.2       18 min    1.7
+================== ======= ======= ====== ====== ======== =========== ========= =======
 
-The worst path of ``mc_top_tx_reduced`` runs from ``phy_tx_ready`` into the
-latency queue of ``mc_pack`` (29 cells), and its hold check before placement
-fails by 8.3 ps into the replay RAM macro, as in the duplex top. The worst
-path of ``mc_top_rx_reduced`` is the sideband output, and its worst
-register-to-register path, 49 cells, runs from the read data of a link
-register file of ``mc_rxbuf_link`` into the record FIFO.
+On 9ec3f19 the worst path of ``mc_top_tx_reduced`` runs from
+``phy_tx_ready`` into the latency queue of ``mc_pack`` (29 cells), and its
+hold check before placement fails by 8.3 ps into the replay RAM macro, as in
+the duplex top. The worst path of ``mc_top_rx_reduced`` is the sideband
+output, and its worst register-to-register path, 49 cells, runs from the
+read data of a link register file of ``mc_rxbuf_link`` into the record FIFO.
+
+Between the two revisions the staging buffer's link and cell header files,
+banks and channel word file were placed in macros and the packer queues were
+reworked, and the transmit top has half the cells of the earlier run. On
+ae501ae the worst path of ``mc_top_tx_reduced``, 49 cells, runs from the read data
+of the channel word register file of ``mc_txbuf`` into the ingress state,
+and the ``phy_tx_ready`` path into the bulk queue of ``mc_pack`` follows at
++571.6 ps. The worst path of ``mc_top_rx_reduced``, 51 cells, runs from the
+record register of ``mc_rxbuf_parse`` into the record FIFO of ``mc_rxbuf``,
+and the sideband outputs follow at +373.9 ps. Neither top has a failing
+endpoint at the slow corner. The hold check before placement fails by
+11.7 ps in both, into the write data of a 32x46 register file macro (the
+channel word file of ``mc_txbuf`` and a deskew file of ``mc_lane_rx``),
+which is left to hold repair in layout.
 
 ``make gatex SYN_TOP=mc_top_duplex_reduced GATE_NETLIST=<netlist>`` passes on
 the first netlist (section 4.4). Every one of the 7 control outputs (22 bits)
@@ -859,9 +879,14 @@ peak of 6.29 GiB and the run 79 seconds at 2.24 GiB. The AXI4-Stream output
 data, keep, last, destination and user bits were still unknown at the end,
 which the check allows because ``m_axis_tvalid`` was low.
 
-``make gatex`` passes on both build B netlists. All 6 control outputs of
-``mc_top_tx_reduced`` (21 bits) and of ``mc_top_rx_reduced`` (6 bits) are
-known after reset. The compiles took under a minute at 3.8 and 3.6 GiB.
+``make gatex`` passes on both build B netlists of ae501ae. All 6 control
+outputs of ``mc_top_tx_reduced`` (21 bits) and of ``mc_top_rx_reduced``
+(6 bits) are known in all 48 samples after reset. The transmit top compiled
+in 21 seconds at 1.95 GiB and ran in 22 seconds at 0.71 GiB, and the receive
+top compiled in 50 seconds at 2.77 GiB and ran in 71 seconds at 1.01 GiB.
+Every data output of the transmit top was known at the end. The
+AXI4-Stream output data, keep, last, destination and user bits of the
+receive top were unknown, as in the duplex top, with ``m_axis_tvalid`` low.
 
 4.6 Top-level test on the netlist
 ---------------------------------
