@@ -984,9 +984,30 @@ bringup      5,281  Fail, last packet queued for channel 250
 ============ ====== ==================================================
 
 The bring-up test ends with a latency-class packet on channel 250, which the
-reduced tops do not have, so it cannot run at this size. The build B mode
-has not been run on the netlists of section 4.5, because their libraries
-could not be built within the time the machine had free.
+reduced tops do not have, so it cannot run at this size.
+
+The build B mode was then run on the netlists of ae501ae from section 4.5,
+seed 1, with ``make gatesim GSIM_BUILD=b GSIM_TESTS=latency_idle``. The
+transmit netlist was first run against the receive RTL
+(``GSIM_NET=mc_top_tx_reduced``) while the receive top was still in
+synthesis. The results are listed in the table below.
+
+================== ============ ====== ======== ==================================================
+Netlist            Test         Cycles Run time Result
+================== ============ ====== ======== ==================================================
+mc_top_tx_reduced  latency_idle 4,965  14 s     Pass, 8 cycles to the last lane word, 12 to TLAST
+================== ============ ====== ======== ==================================================
+
+The cycle count and both latencies equal those of the RTL run. The builds
+are listed in the table below, each with its wall time and peak resident
+size.
+
+================================================= ========= =======
+Build                                             Wall time Peak GB
+================================================= ========= =======
+Library of ``mc_top_tx_reduced`` (176,574 cells)  3 min 12  1.37
+Testbench, transmit netlist and receive RTL       2 min 56  0.93
+================================================= ========= =======
 
 Earlier, the two reset tests failed at the reduced size until the packet sent
 in the first cycle after a reset was moved from channel 77 to channel 77
