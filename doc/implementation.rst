@@ -987,26 +987,41 @@ The bring-up test ends with a latency-class packet on channel 250, which the
 reduced tops do not have, so it cannot run at this size.
 
 The build B mode was then run on the netlists of ae501ae from section 4.5,
-seed 1, with ``make gatesim GSIM_BUILD=b GSIM_TESTS=latency_idle``. The
-transmit netlist was first run against the receive RTL
+seed 1, with ``make gatesim GSIM_BUILD=b GSIM_TESTS=<test>``. The transmit
+netlist was first run against the receive RTL
 (``GSIM_NET=mc_top_tx_reduced``) while the receive top was still in
-synthesis. The results are listed in the table below.
+synthesis, and then both netlists were joined through the lane model and
+the sideband model. The results are listed in the table below.
 
-================== ============ ====== ======== ==================================================
-Netlist            Test         Cycles Run time Result
-================== ============ ====== ======== ==================================================
-mc_top_tx_reduced  latency_idle 4,965  14 s     Pass, 8 cycles to the last lane word, 12 to TLAST
-================== ============ ====== ======== ==================================================
+================== ================= ====== ======== ==================================================
+Netlists           Test              Cycles Run time Result
+================== ================= ====== ======== ==================================================
+mc_top_tx_reduced  latency_idle      4,965  14 s     Pass, 8 cycles to the last lane word, 12 to TLAST
+Both               latency_idle      4,965  20 s     Pass, 8 cycles to the last lane word, 12 to TLAST
+Both               reg_after_reset   10,034 42 s     Pass
+Both               reset_tx_core     2,260  n/a      Fail, packet queued for channel 43
+Both               reset_rx_core     2,260  n/a      Fail, packet queued for channel 43
+Both               reset_tx_sideband 2,260  n/a      Fail, packet queued for channel 43
+Both               reset_rx_sideband 2,260  n/a      Fail, packet queued for channel 43
+================== ================= ====== ======== ==================================================
 
-The cycle count and both latencies equal those of the RTL run. The builds
-are listed in the table below, each with its wall time and peak resident
-size.
+The cycle counts and both latencies of ``latency_idle`` equal those of the
+RTL run. The four reset tests of build B send traffic to channel 43, which
+the reduced tops do not have, so they cannot run at this size, and they
+have not been run on the RTL at this size either. The receive netlist has
+not been run against the transmit RTL on its own, because the run on both
+netlists passed.
+
+The builds are listed in the table below, each with its wall time and peak
+resident size.
 
 ================================================= ========= =======
 Build                                             Wall time Peak GB
 ================================================= ========= =======
 Library of ``mc_top_tx_reduced`` (176,574 cells)  3 min 12  1.37
+Library of ``mc_top_rx_reduced`` (259,139 cells)  4 min 51  1.97
 Testbench, transmit netlist and receive RTL       2 min 56  0.93
+Testbench, both netlists                          47 s      0.91
 ================================================= ========= =======
 
 Earlier, the two reset tests failed at the reduced size until the packet sent
