@@ -861,14 +861,14 @@ read data of a link register file of ``mc_rxbuf_link`` into the record FIFO.
 Between the two revisions the staging buffer's link and cell header files,
 banks and channel word file were placed in macros and the packer queues were
 reworked, and the transmit top has half the cells of the earlier run. On
-ae501ae the worst path of ``mc_top_tx_reduced``, 49 cells, runs from the read data
-of the channel word register file of ``mc_txbuf`` into the ingress state,
-and the ``phy_tx_ready`` path into the bulk queue of ``mc_pack`` follows at
-+571.6 ps. The worst path of ``mc_top_rx_reduced``, 51 cells, runs from the
-record register of ``mc_rxbuf_parse`` into the record FIFO of ``mc_rxbuf``,
-and the sideband outputs follow at +373.9 ps. Neither top has a failing
-endpoint at the slow corner. The hold check before placement fails by
-11.7 ps in both, into the write data of a 32x46 register file macro (the
+ae501ae the worst path of ``mc_top_tx_reduced``, 49 cells, runs from the
+read data of the channel word register file of ``mc_txbuf`` into the ingress
+state, and the ``phy_tx_ready`` path into the bulk queue of ``mc_pack``
+follows at +571.6 ps. The worst path of ``mc_top_rx_reduced``, 51 cells,
+runs from the record register of ``mc_rxbuf_parse`` into the record FIFO of
+``mc_rxbuf``, and the sideband outputs follow at +373.9 ps. Neither top has
+a failing endpoint at the slow corner. The hold check before placement fails
+by 11.7 ps in both, into the write data of a 32x46 register file macro (the
 channel word file of ``mc_txbuf`` and a deskew file of ``mc_lane_rx``),
 which is left to hold repair in layout.
 
