@@ -414,29 +414,48 @@ its flip-flops.
 4.2 Whole tops
 --------------
 
-The three full-size tops were synthesized whole on one revision, eda3f17,
-with per-module ABC (``make synth SYN_TOP=<top> SYNTH_HIERARCHICAL=1
-SYNTH_MINIMUM_KEEP_SIZE=0``, ``SYN_CORES=3`` for ``mc_top_duplex`` and 2 for
-the build B tops), and timed with the per-unit count of failing endpoints of
-``syn/timing.tcl``. These are the rows marked (3) for ``mc_top_duplex`` and
-``mc_top_tx`` and (5) for ``mc_top_rx`` in the table below. Every top meets
-3,000 ps at the slow corner with no failing endpoint and a total negative
-slack of zero, and the sideband clock of build B meets as well. The later
-RTL changes of this release (the exact receive credit check, the build B
-head order of the changed queue, the register-file macros of ``mc_txbuf``
-and ``mc_lane_rx``, the head writes of ``mc_rxbuf_out`` and the ring queues
-of ``mc_pack``) are not in these runs.
+The three full-size tops were synthesized whole on one revision, ae501ae,
+at the same time with per-module ABC (``make synth SYN_TOP=<top>
+SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``, ``SYN_CORES=4`` for
+``mc_top_duplex`` and 2 for the build B tops), and timed with the per-unit
+count of failing endpoints of ``syn/timing.tcl``. These are the rows marked
+(4) for ``mc_top_duplex`` and ``mc_top_tx`` and (6) for ``mc_top_rx`` in the
+table below. Every top meets 3,000 ps at the slow corner with no failing
+endpoint in any unit and a total negative slack of zero, and the sideband
+clock of build B meets as well. The hold check before placement, with ideal
+clocks, fails by 11.7 ps in each top from a register straight into the write
+data of a register file macro, whose library hold time is 50 ps, which is
+left to hold repair in layout.
 
-Two paths stay under the 300 ps aimed for before placement. In
-``mc_top_duplex`` the worst path, 54 cells with +110.1 ps, runs from the
-link state register of ``mc_train_fsm`` into the ingress state of
-``mc_txbuf``, and the next ones from the same register into the deficit
-registers of ``mc_sched`` (+172.0 ps, 51 cells). In ``mc_top_tx`` the same
-register reaches the deficit registers with +240.2 ps over 46 cells. In
-``mc_top_rx`` the worst register-to-register path, 59 cells with +382.0 ps,
-runs from the grant channel register of ``mc_rxbuf_arb`` into the record FIFO
-of ``mc_rxbuf``, and the worst path overall is the sideband output at
+The later timer changes (``mc_replay``, ``mc_train_fsm`` and ``mc_txcred``
+take their limit register when the timer starts) are not in these runs. They
+add 56 flip-flops to ``mc_top_duplex`` and ``mc_top_tx`` and 24 to
+``mc_top_rx``, each loaded from a register and compared as the live register
+was before.
+
+Two tops have a register-to-register path under the 300 ps aimed for before
+placement, both on the same route. In ``mc_top_duplex`` the worst path, 56
+cells with +42.8 ps, runs from the record register of ``mc_rxbuf_parse``
+through the credit check of ``mc_rxbuf``, the placement plans of
+``mc_rxbuf_place`` and the head decoder of ``mc_rxbuf_out`` into the head
+registers of ``mc_rxbuf_out``. In ``mc_top_rx`` the same path has +161.0 ps
+over 52 cells. The unit run of ``mc_rxbuf`` on the same RTL (section 4,
+revision 55e3f77) kept +418.6 ps on its worst register-to-register path, so
+the difference comes from the synthesis of the whole top. Another register
+stage on this path would add a cycle to the receive latency, which meets its
+12-cycle target with none to spare. In ``mc_top_tx`` the
+worst path, 50 cells with +369.4 ps, runs from the link state register of
+``mc_train_fsm`` into the deficit registers of ``mc_sched``, and the worst
+path of ``mc_top_rx`` outside ``mc_rxbuf`` is the sideband output at
 +373.9 ps.
+
+The runs on eda3f17 at the previous release, rows (3) and (5), met as well.
+Their worst paths were +110.1 ps in ``mc_top_duplex`` (54 cells, from the link
+state register of ``mc_train_fsm`` into the ingress state of ``mc_txbuf``),
++240.2 ps in ``mc_top_tx`` (46 cells, from the same register into the deficit
+registers of ``mc_sched``) and +382.0 ps register to register in
+``mc_top_rx`` (59 cells, from the grant channel register of ``mc_rxbuf_arb``
+into the record FIFO of ``mc_rxbuf``).
 
 The earlier runs are described after the table. Both build B tops were
 first synthesized whole with per-module ABC (``make synth
@@ -456,14 +475,17 @@ Top               Cells     Flops   Macros Slack ps Internal ps Wall time Peak G
 mc_top_tx         832,188   98,314  21     198.6    198.6       1 h 30    4.8
 mc_top_tx (2)     831,068   99,020  21     178.6    178.6       0 h 54    4.8
 mc_top_tx (3)     800,986   93,701  23     240.2    240.2       1 h 14    4.6
+mc_top_tx (4)     615,222   66,935  47     369.4    369.4       0 h 46    3.7
 mc_top_rx         962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
 mc_top_rx (2)     991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
 mc_top_rx (3)     993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
 mc_top_rx (4)     986,063   94,934  41     -26.2    -26.2       1 h 59    5.5
 mc_top_rx (5)     943,246   97,328  41     373.9    382.0       1 h 29    5.6
+mc_top_rx (6)     887,754   85,859  57     161.0    161.0       0 h 52    5.3
 mc_top_duplex     1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
 mc_top_duplex (2) 1,624,345 176,281 59     -181.3   -181.3      3 h 42    9.3
 mc_top_duplex (3) 1,588,432 170,995 61     110.1    110.1       2 h 39    9.1
+mc_top_duplex (4) 1,344,537 131,472 101    42.8     42.8        1 h 36    7.9
 ================= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
@@ -1116,16 +1138,14 @@ instead of running into the watchdog.
 
 The following steps were not run:
 
-- Synthesis of a full-size whole top after this release's changes to
-  ``mc_rxbuf``, ``mc_credgen``, ``mc_txbuf``, ``mc_lane_rx`` and ``mc_pack``,
-  and of ``mc_txbuf``, ``mc_rxbuf`` and ``mc_credgen`` at full size. The
-  three tops of section 4.2 were synthesized from eda3f17 at the start of
-  the release, while those changes were made.
+- Synthesis of a full-size whole top after the timer changes of
+  ``mc_replay``, ``mc_train_fsm`` and ``mc_txcred``. The three tops of
+  section 4.2 were synthesized from ae501ae, before those changes.
 - Layout of the units listed without routed figures in section 4.3, and of
   any top.
 - The gate-level check from X on a whole top at full size (section 4.4),
   because the Icarus compile of a full top netlist needs more memory than the
-  machine had free. The reduced ``mc_top_duplex`` passes it.
+  machine had free. The three reduced tops pass it.
 - Synthesis of ``mc_tx_path`` and ``mc_rx_path`` on their own. Their units
   are in the results table above, and the path modules add only wiring and
   the statistics taps.

@@ -133,13 +133,10 @@ points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines
 Synthesis on ASAP7 at the slow corner before placement (`make synth
 SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
 333 MHz on all three full-size tops, synthesized whole on one revision
-(eda3f17) with no failing endpoint: mc_top_duplex 1,588,432 cells at +110.1 ps,
-mc_top_tx 800,986 cells at +240.2 ps and mc_top_rx 943,246 cells at
-+373.9 ps. The later RTL changes were synthesized per unit, as listed in
-the Implementation Notes: mc_lane_rx holds its deskew FIFOs in register-file
-macros (25,874 cells, was 108,198), mc_txbuf its link and header files
-(176,709 cells, was 333,233), and mc_pack its input queues as rings (46,410
-cells, was 55,521). Register-to-register paths meet in every unit.
+(ae501ae) with no failing endpoint: mc_top_duplex 1,344,537 cells at
++42.8 ps, mc_top_tx 615,222 cells at +369.4 ps and mc_top_rx 887,754 cells
+at +161.0 ps. The later timer changes of mc_replay, mc_train_fsm and
+mc_txcred (56 flip-flops) are not in these runs.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
@@ -150,31 +147,32 @@ positive setup slack at the slow corner and positive hold slack at the fast
 corner. `CFG_REDUCED` cuts only the channel count (16), so the buffers keep
 their macros. The netlist of the reduced mc_top_duplex, synthesized on an
 earlier release, passes six top-level tests of two instances in Verilator
-(`make gatesim`) and leaves reset from X with every control output known in
-Icarus (`make gatex`). The Implementation Notes have the figures and the
+(`make gatesim`), the reduced build B netlists of ae501ae pass latency_idle
+and reg_after_reset joined through the lane model and the sideband, and all
+three leave reset from X with every control output known in Icarus
+(`make gatex`). The Implementation Notes have the figures and the
 revision each run used.
 
 ## Known issues
 
-- The three full-size tops meet 333 MHz on revision eda3f17, but the later
-  changes to mc_rxbuf, mc_credgen, mc_txbuf, mc_lane_rx and mc_pack have
-  been synthesized per unit only, not whole. The link state register of mc_train_fsm
-  reaches the ingress state of mc_txbuf and the deficit registers of
-  mc_sched with +110.1 ps over 54 cells, under the 300 ps aimed for before
-  placement. mc_txbuf and mc_sched fail on their own only on paths from
-  input ports, which start at registers of other units at the top.
+- The worst path of the full-size mc_top_duplex, from the record register
+  of mc_rxbuf_parse through the credit check and placement into the head
+  registers of mc_rxbuf_out, meets with only +42.8 ps over 56 cells before
+  placement (+161.0 ps in mc_top_rx), under the 300 ps aimed for, so it is
+  likely to fail after placement. No top has been laid out.
 - Layout has not closed on every unit. mc_csr and mc_credgen at
   `CFG_REDUCED` were stopped in detailed routing in both their attempts.
   mc_txbuf at `CFG_REDUCED` (41,772 cells) was not laid out, mc_pack stays at
   46,410 cells after two reworks, over the 40,000 a layout run here can take,
   mc_rxbuf at `CFG_REDUCED` is 133,460 cells because most of it does not
   scale with the channel count, and no top has been laid out.
-- The gate-level check from X (`make gatex`) passes on the reduced build B
+- The gate-level check from X (`make gatex`) passes on the three reduced
   tops but has not been run on a full-size top, because the Icarus compile
-  of mc_top_rx ran out of memory at 7.2 GiB. No build B top-level test has
-  run on the build B netlists yet (only on their RTL at the reduced size).
-  In the netlist tests of `make gatesim` the flip-flops inside the netlist
-  library may start at zero rather than at random values.
+  of mc_top_rx ran out of memory at 7.2 GiB. The build B netlist test runs
+  latency_idle and reg_after_reset only, because the tests that send on
+  channels above 15 cannot run on the reduced tops. In the netlist tests of
+  `make gatesim` the flip-flops inside the netlist library may start at zero
+  rather than at random values.
 - The marker beat that the receive buffer adds after `link.init` for an open
   packet without a waiting first cell takes a cell that no credit covers. When
   the windows fill the 2,048 cells, a record of a stalled channel can then
