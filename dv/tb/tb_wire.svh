@@ -19,6 +19,7 @@ class tb_wire_monitor;
   bit               active;
   bit               blind;
   bit               expect_init = 1;
+  bit               init_owed = 1;
   bit               resume_first;
   bit               resume_seen;
   mc_link_hdr_t     resume_hdr;
@@ -70,6 +71,12 @@ class tb_wire_monitor;
   tb_credit_watch   watches[$];
   longint           credit_samples[$];
 
+  // Paired checks, in all and since the last reset of either instance
+  longint unsigned  ack_checks;
+  longint unsigned  credit_checks;
+  longint unsigned  ack_checks_since_reset;
+  longint unsigned  credit_checks_since_reset;
+
   // Record parser
   bit               rec_open;
   bit [7:0]         rec_chan;
@@ -96,7 +103,9 @@ class tb_wire_monitor;
   longint unsigned  train_words;
   longint unsigned  user_bytes;
   longint unsigned  records;
+  longint unsigned  chan_records[256];
   longint unsigned  releases;
+  longint unsigned  init_words;
   longint unsigned  seq_wraps;
   longint unsigned  tail_discards;
   longint           last_flit_cycle;
@@ -137,6 +146,7 @@ class tb_wire_monitor;
     peer.watches.delete();
     model.epoch_started(dir, epoch);
     expect_init = 0;
+    init_owed   = 0;
     $display("[%0d] wire %0d: epoch %0d starts", cycle, dir, epoch);
   endfunction
 
@@ -181,18 +191,24 @@ class tb_wire_monitor;
 
   function void consume(bit [7:0] chan, int unsigned count);
     bit [CredW-1:0] avail = limit[chan] - consumed[chan];
-    if (paired() && (avail < count || avail >= 2048))
-      tb_fail($sformatf("dir %0d chan %0d: %0d records sent with %0d credits left (limit %0d consumed %0d)",
-                        dir, chan, count, avail, limit[chan], consumed[chan]));
+    if (paired()) begin
+      credit_checks++;
+      credit_checks_since_reset++;
+      if (avail < count || avail >= 2048)
+        tb_fail($sformatf("dir %0d chan %0d: %0d records sent with %0d credits left (limit %0d consumed %0d)",
+                          dir, chan, count, avail, limit[chan], consumed[chan]));
+    end
     consumed[chan] += CredW'(count);
     consumed_abs[chan] += count;
   endfunction
 
-  // The epoch counts of the two directions drift apart when a reset comes
-  // before one direction has started its epoch. Both directions are in one
-  // epoch only when each has started its own after the last reset.
+  // Both sides initialize in one handshake, and neither goes active while a
+  // request is unanswered. The current epochs of the two directions belong
+  // together once neither sender owes an initialization, whatever their
+  // counts, which drift apart when a reset comes before one direction has
+  // started the epoch of the reset before.
   function bit paired();
-    return peer.epoch == epoch && !peer.blind && !expect_init && !peer.expect_init;
+    return !peer.blind && !init_owed && !peer.init_owed && !expect_init && !peer.expect_init;
   endfunction
 
   // Peer acknowledge for flits of this direction
@@ -299,6 +315,7 @@ class tb_wire_monitor;
         tb_fail($sformatf("dir %0d chan %0d: non-final record of %0d bytes", dir, hdr.chan,
                           hdr.len_m1 + 1));
       consume(hdr.chan, 1);
+      chan_records[hdr.chan]++;
       record_start(hdr.chan, hdr.sop);
       if (hdr.sop) last_sop_flit_cycle = slot_start_cycle;
       rec_open = 1;
@@ -380,7 +397,7 @@ class tb_wire_monitor;
     train_run = 0;
     $display("[%0d] wire %0d: flits at x%0d on transmit lanes%s", cycle, dir, used_lanes, order);
     if (!blind) begin
-      if (expect_init) start_epoch(cycle);
+      if (init_owed || expect_init) start_epoch(cycle);
       else begin
         $display("[%0d] wire %0d: flits resume without initialization", cycle, dir);
         resume_first = 1;
@@ -404,6 +421,7 @@ class tb_wire_monitor;
                             held_cols.size()));
         train_words++;
         col_role = ColTrain;
+        training_column(column);
         return;
       end
       held_cols.push_back(column);
@@ -425,7 +443,30 @@ class tb_wire_monitor;
   // A reset of the sender can cut a flit that spans several columns, and the
   // sender starts again at a column boundary
   function void sender_reset();
-    slot_col = 0;
+    slot_col  = 0;
+    init_owed = 1;
+    ack_checks_since_reset         = 0;
+    credit_checks_since_reset      = 0;
+    peer.ack_checks_since_reset    = 0;
+    peer.credit_checks_since_reset = 0;
+  endfunction
+
+  // An exchange word with req or grant set shows that its sender owes an
+  // initialization, so its next activation starts an epoch. Every lane of a
+  // column carries the same message, and the first valid word is taken.
+  function void training_column(bit [FlitW-1:0] column);
+    for (int p = 0; p < Lanes; p++) begin
+      bit [LaneW-1:0] word = column[p*LaneW+:LaneW];
+      bit [27:0] message = word[55:28];
+      if (word[3:0] != FT_TRAIN || word[15:4] != TrainPattern ||
+          word[63:56] != tb_lane_check(word[55:0]))
+        continue;
+      if (message[1:0] == 2'd1 && (message[11] || message[12])) begin
+        if (!init_owed) init_words++;
+        init_owed = 1;
+      end
+      return;
+    end
   endfunction
 
   function void data_column(longint cycle, bit [FlitW-1:0] column);
@@ -440,6 +481,7 @@ class tb_wire_monitor;
       train_words++;
       train_run++;
       col_role = ColTrain;
+      training_column(column);
       if (train_run >= 2) begin
         active = 0;
         $display("[%0d] wire %0d: training, next sequence %0d", cycle, dir, next_seq);
@@ -524,6 +566,8 @@ class tb_wire_monitor;
 
     // Acknowledge for the peer direction
     if (paired()) begin
+      ack_checks++;
+      ack_checks_since_reset++;
       if (ack_seen && ((hdr.ack - last_ack) % 1024) >= 512)
         tb_fail($sformatf("dir %0d: acknowledge moved back from %0d to %0d", dir, last_ack, hdr.ack));
       if (((peer.next_seq - hdr.ack) % 1024) > peer.window)
