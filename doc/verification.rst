@@ -88,8 +88,10 @@ type. A first flit that decodes at no width fails the test. In the active
 state a column at a flit-slot boundary whose logical lane 0 word holds
 ``FT_TRAIN`` is a marker (pattern 0x3C9) or a training word. Two training
 columns take the link out of the active state, and the next flit starts a new
-epoch when an initialization is expected (bring-up or a reset of either
-instance) or resumes the old epoch otherwise.
+epoch when its sender owes an initialization or resumes the old epoch
+otherwise. A sender owes one from its own reset, or from an exchange word that
+it sends with ``req`` or ``grant`` set, until it next goes active. These are
+the rounds that end in ``link.init`` in the training chapter.
 
 After a resume the first flit is the one left in the replay output register
 when the link went down, and it may be ahead of flits that were lost in the
@@ -121,6 +123,15 @@ Unused lanes          Physical lanes outside the layout carry zero in data mode
 Packets               Records rebuild the accepted packets of each channel in
                       order, with their class and data
 ===================== =========================================================
+
+Acknowledges and credits are checked only while neither sender owes an
+initialization. Both sides initialize in one handshake and neither goes
+active while a request is unanswered, so the current epochs of the two
+directions then belong to the same handshake. Their epoch counts need not
+match, because a reset that comes before one direction has started its epoch
+leaves that epoch out of its count but not out of the other's. Each monitor
+counts the acknowledge and credit checks made since the last reset of either
+instance.
 
 The accepted limit follows the transmitter's window, so an update still behind
 zero after a one-sided reset is ignored as ``mc_txcred`` ignores it. Limits are
@@ -320,7 +331,41 @@ err_log_sources        One phase per logged source with ERR_LOG, ERR_INFO, MORE,
 reg_after_reset        Three resets of both instances, each with reads of ID,
                        VERSION, CTRL, REPLAY_TIMER or NAK_TIMER whose setup phase is
                        the first cycle after ``rst_n`` rises (section 7)
+quota_change           B gives channels 40 to 43 a ``CHAN_CAP`` of zero and stalls
+                       their consumers, so they run out of credit while 32 other
+                       channels carry traffic each way. A gives each of them one
+                       64-byte packet at a time while its ``tx_chan_ready`` bit is
+                       high. ``CHAN_QUOTA`` is drawn per seed, even, below 64 at
+                       first (zero on channel 40) and then raised by 2 to 64 under
+                       traffic. Once the other traffic has drained, each channel
+                       must hold exactly 2 cells plus its quota at A (beats taken
+                       less records on the wire), or one cell less when an odd
+                       number of its records has left. Lowered below the cells
+                       held, the bits must stay low with no beat taken for 1,500
+                       cycles. After the cells drain under a cap of 64, the refill
+                       must stop at the lowered quota by the same rule. The channel
+                       statistics of both ends must count every packet, and
+                       ``tkeep_err`` must read zero
+drr_quantum            Four bulk channels each way with a ``CHAN_QUOTA`` of 120 get
+                       one 64-byte packet at a time while ready. ``CHAN_QUANTUM``
+                       is drawn per seed from 0 to 500, with one value below 68
+                       that must read back as 68 and no share above 0.45, and is
+                       drawn again while they run. In a window of 6,000 cycles
+                       after 1,000 of settling, each channel's share of the
+                       records on the wire must be within 0.02 of its quantum over
+                       the sum of the quanta. Channel statistics are checked at
+                       the end
+long_packets           Two bulk and two latency packets each way, one of each class
+                       of 65,537 to 80,000 bytes and one of 16,385 to 50,000, longer
+                       than the staging buffer (the first two also longer than the
+                       receive buffer). A 64-byte latency packet follows the
+                       last beat of the first bulk packet and must leave its
+                       sender before that packet's last record. The channel
+                       statistics of both ends must count every packet and byte
 ====================== ===============================================================
+
+The three tests above and reinit_stalled_release end by requiring each wire
+direction to have made acknowledge and credit checks since the last reset.
 
 4. Measured Targets
 ===================
@@ -1425,9 +1470,14 @@ counts drifted apart, and in round 2 A's new epoch was paired with B's old
 one (B's next sequence 400 against A's acknowledge 0). B itself went active
 with both counters at zero 11 cycles after A, before any of A's new flits
 reached it. The monitor now checks acknowledges and credits only while both
-directions have started an epoch since the last reset, and all three seeds
-pass. The checks stay off for the rest of a run once the counts drift, which
-is listed in ``dv/tests/known_issues.txt``.
+directions have started an epoch since the last reset. The monitor now pairs
+the two directions by the initialization that each sender owes (section 1.2),
+so the checks continue after the counts drift. On seed 2 the counts differ
+from cycle 7,880 to the end, and after the last reset of A the monitor made
+13,428 acknowledge and 7,365 credit checks on A's flits and 13,429 and 6,695
+on B's. All three seeds pass. A copy of the monitor that wrongly rejects a
+record using the last credit while the counts differ fails seed 2 at cycle
+7,935.
 
 8.4 Overrun Peer
 ----------------
