@@ -874,6 +874,7 @@ endtask
 `include "tb_tests_rx.svh"
 `include "tb_tests_overrun.svh"
 `include "tb_tests_reinit.svh"
+`include "tb_tests_gaps.svh"
 
 // =============================================================================
 // Selection
@@ -929,6 +930,9 @@ task automatic run_selected();
     "seq_loss_exit":          test_seq_loss_exit();
     "overrun_peer":           test_overrun_peer();
     "reinit_stalled_release": test_reinit_stalled_release();
+    "quota_change":           test_quota_change();
+    "drr_quantum":            test_drr_quantum();
+    "long_packets":           test_long_packets();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -382,5 +382,6 @@ task automatic test_reinit_stalled_release();
   drain_reported("last traffic");
   cycles(CalendarWait);
   for (int i = 0; i < 2; i++) check_windows(i);
+  check_paired_since_reset("last traffic");
   finish_test();
 endtask
