@@ -179,6 +179,13 @@ revision each run used.
   wait for a cell at the head of the record FIFO, and the records of every
   other channel wait behind it until a stalled consumer reads
   (`unit.rxbuf.marker_hold`, Receive Buffer chapter, section 7).
+- The output arbiter of the receive buffer reads a channel's class from its
+  head register, which follows a pick by two cycles, so a latency beat that
+  follows a bulk beat of its channel can wait behind two bulk beats of other
+  channels (`unit.rxbuf.latency_head`). The top-level latency figures are met.
+- In build B the wire monitor's acknowledge and credit checks do not run,
+  except the credit limit check in five tests after a retrain started by
+  mc_top_rx (`tb.b_wire_checks`).
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
