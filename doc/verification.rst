@@ -609,89 +609,30 @@ point table, is compiled without optimization, and the rest at ``-O1``. With
 no optimization at all, the credgen unit test built in 169 s of CPU time
 instead of 405 s but ran seven times longer.
 
-The last complete run of ``bash .ci/run``, on the release before these
-changes, took 54 minutes on an 8-core machine that also ran a whole-top
-synthesis, and used 12,310 s of user and 520 s of system CPU time. On a
-2-core machine that CPU time gives about 107 minutes. The table below gives
-the time of each step of that run.
+The CI runs of this release are listed in the table below. Each ran
+``bash .ci/run`` on a fresh clone with an empty home folder. A quiet run had
+no other build or flow run on the machine, and the 2-core run was pinned with
+``taskset -c 0,1``.
 
-=========================== ========== ===============================================
-Step                        Wall time  Note
-=========================== ========== ===============================================
-Packages and ``make lint``  2.7 min    Three tops, Verilator and slang
-``make coverage``           35.5 min   18 coverage builds, then 171 runs on 8 cores
-``make elab``               3.4 min    Three tops in Yosys
-``make mutants``            11.2 min   42 mutant builds, 4 at a time, through ccache
-``make formal``             1.5 min    Nine proofs in parallel
-=========================== ========== ===============================================
+========== ===== ====== ========= ========= ===========================================
+Revision   Cores Quiet  Wall time CPU time  Result
+========== ===== ====== ========= ========= ===========================================
+5217bda    8     yes    26.1 min  n/a       Pass
+cb7111a    8     no     32.3 min  11,351 s  Pass, 191 runs, two known issues
+ae501ae    8     yes    28.3 min  n/a       Pass, the run that landed the revision
+6aa505b    2     yes    60 min    n/a       Stopped at 121 of 217 coverage runs
+6aa505b    8     yes    33.7 min  13,900 s  Pass, 214 runs, three known issues
+========== ===== ====== ========= ========= ===========================================
 
-The CI run of revision eda3f17, on a fresh clone on the 8-core machine
-with nothing else running, passed in 1,168 s (19.5 minutes). That is the
-only run of the suite measured on a quiet machine. No quiet 2-core run was
-made, because whole-top syntheses and layouts used the machine throughout.
-
-The CI steps of this release's RTL (revision 6c19a26) were run on a fresh
-clone with an empty home folder on the 8-core machine, which also ran two
-reduced-top syntheses and their gate-level checks for part of the time. The
-run passed in 31.3 minutes and 12,028 s of CPU time: 189 runs passed and one
-known issue failed, lines 99.4%, branches 98.9%, 22 of 22 cover points, 40
-mutants killed with none waived, and nine proofs.
-
-A complete run of ``bash .ci/run`` on a fresh clone of an earlier release,
-with an empty home folder, took 48.0 minutes and 12,891 s of CPU time on the
-8-core machine and passed every step (187 runs passed, one known issue,
-lines 99.5%, branches 98.9%, 22 of 22 cover points, 41 mutants killed, one
-waived, nine proofs). Two unit layouts on two cores each and, later, a third
-on four cores ran beside it for most of that time.
-
-A complete run of ``bash .ci/run`` on a fresh clone of the release before
-with an empty home folder took 31.4 minutes and 10,220 s of CPU time on the
-8-core machine and passed every step. The machine also ran a whole-top
-synthesis on two cores, a unit layout and two testbench builds during the
-run, so the wall time is longer than the run needs. The runner change and
-the parallel last step were in that run.
-
-An earlier complete run on a fresh clone with an empty home folder took 27.9 minutes and 9,570 s of CPU time on the 8-core
-machine, which also ran two unit syntheses at low priority, and passed every
-step. An earlier run of the same steps on this release's RTL took 28.5
-minutes on the 8-core machine, which also ran two unit syntheses at low
-priority and one testbench build. ``make lint`` and ``make coverage``
-took 17.2 minutes and 7,308 s of CPU time, and ``make elab``, ``make
-mutants`` and ``make formal`` took 11.3 minutes and 2,258 s. The run did not
-install packages and its coverage step failed on tests that are now listed
-as known issues, so the later steps were started by hand on the same tree.
-The earlier measurements, taken one at a time under a load average of 15 to
-28, are listed in the table below.
-
-========================================= ===================================================
-Measurement                               Result
-========================================= ===================================================
-``make lint``, tops one after the other   824 s
-``make lint``, tops in parallel           516 s (179 s of CPU time)
-csr mutants after the csr coverage build  3 killed in 75 s, 72 of 75 compiles from the cache
-credgen coverage build in two groups      Not done after 26 min (62 MB of C++)
-Generated files of two credgen mutants    75 of 80 equal
-========================================= ===================================================
-
-A run of ``bash .ci/run`` on a fresh clone of the release before pinned to two
-cores (``taskset -c 0,1``, ``nproc`` 2) with an empty home folder spent 72
-minutes in the packages, ``make lint`` and ``make coverage`` (187 runs
-passed, one known issue). The whole run passed in 93.1 minutes with 10,623 s
-of CPU time, with 41 mutants killed, one waived and nine proofs. This misses
-the aim of 75 minutes on 2 cores, and the figure is listed as a known issue. An earlier 2-core run of
-this release, while the machine's memory was full with other builds, was
-stopped after 89.5 minutes in ``make coverage``. It showed the runner
-holding the top-level runs back for 34 minutes behind unit testbenches that
-were still building, which led to the runner change above.
-
-The last run of this release, ``bash .ci/run`` on a fresh clone of revision
-cb7111a with an empty home folder on 8 cores, passed in 32.3 minutes with
-11,351 s of CPU time (191 runs passed, two known issues, lines 99.4%,
-branches 98.9%, 22 of 22 cover points, 40 mutants killed, nine proofs). A
-testbench build and top-level runs of other work shared the machine for its
-first 17 minutes, so it is not a quiet figure. CI of revision 5217bda, run on
-this machine after the work on it had stopped, passed in 1,565 s. No 2-core
-run was made on this release.
+The run of cb7111a shared the machine with a testbench build and top-level
+runs for its first 17 minutes. The runs of 5217bda and ae501ae were made on
+this machine after the work on it had stopped, and their CPU time was not
+recorded. The 2-core run of 6aa505b was stopped after 60
+minutes, with 17 of the 18 testbenches of ``make coverage`` built and 121 of
+its 217 runs done, to leave time for the 8-core run. At that rate the whole
+run takes well over the aim of 75 minutes on 2 cores. The last complete
+2-core run, of an earlier release on a machine that also ran other builds,
+took 93.1 minutes and 10,623 s of CPU time.
 
 5. Limits of the Testbench
 ==========================

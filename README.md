@@ -126,8 +126,8 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 191 passing runs) is 99.4% of
-the RTL's lines and 98.9% of its branches, with every one of the 22 cover
+Coverage of the whole suite (`make coverage`, 214 passing runs) is 99.6% of
+the RTL's lines and 99.0% of its branches, with every one of the 22 cover
 points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
@@ -217,11 +217,10 @@ revision each run used.
   section 6). Sending the largest returns first in build B raised the
   figure from 58.7% but does not close the gap, and a share rule that held back the stalled channels stopped bulk
   traffic, because their packets then filled the staging buffer.
-- bash .ci/run passed in 26.1 minutes on 8 cores after the other work on the
-  machine had stopped (revision 5217bda), and in 32.3 minutes on revision cb7111a while other
-  builds shared the machine. On 2 cores it was last measured on an earlier
-  release, at 93.1 minutes on a loaded machine, against an aim of 75
-  (Top-Level Testbench chapter, section 4.3).
+- bash .ci/run passed in 33.7 minutes on 8 cores on a quiet machine
+  (revision 6aa505b). On 2 cores it misses the aim of 75 minutes: a quiet
+  run of the same revision was stopped after 60 minutes with 121 of the 217
+  coverage runs done (Top-Level Testbench chapter, section 4.3).
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
