@@ -93,6 +93,14 @@ export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
 endif
 
+# mc_pack (46,410 cells) is larger than any unit routed so far, and the two
+# layouts near its size stopped in detailed routing at 40%. mc_train_send
+# contains mc_lane_tx. Both start from the settings that routed mc_lane_tx.
+ifneq ($(filter $(MC_TOP),mc_pack mc_train_send),)
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.45
+endif
+
 # The forwarded clock output sb_tx_clk hangs on the sb_clk net. A port buffer
 # there is taken by clock tree synthesis for an existing clock buffer, and the
 # whole sb_clk tree is skipped, which leaves hold repair on unbalanced flops.
