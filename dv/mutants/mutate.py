@@ -2,7 +2,8 @@
 # =============================================================================
 # mutate.py : draw, apply and run one-line RTL mutants
 # =============================================================================
-"""draw:  pick lines of the unit RTL with shuf and write the mutant table.
+"""draw:  pick lines of the unit RTL with shuf and write the mutant table;
+       an optional list of files limits the draw to lines of those files.
 apply: copy rtl/ to a folder and apply one row of the table to the copy.
 check: fail when a row's line no longer holds its text."""
 
@@ -90,11 +91,11 @@ def in_assertion_block(lines, index):
     return False
 
 
-def candidates(units):
+def candidates(units, files=None):
     control, data = [], []
     for path in sorted(Path("rtl").glob("mc_*.sv")):
         unit = unit_of(path.name)
-        if unit not in units:
+        if unit not in units or (files and str(path) not in files):
             continue
         lines = path.read_text().splitlines()
         for number, text in enumerate(lines, 1):
@@ -120,7 +121,7 @@ def shuf(rows, count, seed):
     return [rows[int(i)] for i in picked.split()]
 
 
-def draw(units, total, seed):
+def draw(units, total, seed, files=None):
     existing = []
     if TABLE.exists():
         with TABLE.open() as handle:
@@ -131,7 +132,7 @@ def draw(units, total, seed):
     rows = []
     per_unit = total // len(units)
     for index, unit in enumerate(units):
-        control, data = candidates([unit])
+        control, data = candidates([unit], files)
         control = [r for r in control if (r["file"], str(r["line"])) not in taken]
         data = [r for r in data if (r["file"], str(r["line"])) not in taken]
         want_control = (per_unit + 1) // 2 if index % 2 == 0 else per_unit // 2
@@ -140,7 +141,8 @@ def draw(units, total, seed):
         for row in shuf(data, per_unit - want_control, f"{seed}-{unit}-data"):
             rows.append({"kind": "data", **row})
 
-    start = len(existing)
+    # Rows that left the table keep their numbers retired
+    start = max((int(row["id"][1:]) for row in existing), default=0)
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
@@ -192,7 +194,8 @@ def apply(mutant_id, folder):
 
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
-        draw(sys.argv[4].split(","), int(sys.argv[2]), sys.argv[3])
+        files = sys.argv[5].split(",") if len(sys.argv) > 5 else None
+        draw(sys.argv[4].split(","), int(sys.argv[2]), sys.argv[3], files)
     elif sys.argv[1] == "check":
         sys.exit(check())
     elif sys.argv[1] == "apply":
