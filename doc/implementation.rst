@@ -589,6 +589,7 @@ Make target                                            Cells  Area    Util Setup
 ``make pnr SYN_TOP=mc_sched_reduced SYN_UNIT=sched``   15,351 1,821.1 42.6 10.5    0.0    27.2 0.0  0   0
 ``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane``          17,617 1,970.0 33.6 246.6   0.0    36.7 0.0  0   0
 ``make pnr SYN_TOP=mc_lane_rx SYN_UNIT=lane``          37,263 5,916.1 35.0 13.6    0.0    22.2 0.0  0   0
+``make pnr SYN_TOP=mc_train_send SYN_UNIT=train``     15,178 1,733.9 32.8 68.9    0.0    33.0 0.0  0   0
 ====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
@@ -655,10 +656,12 @@ row is at full size. The full size of every unit is covered by ``make synth``
 in section 4. ``mc_sched_reduced`` holds the scheduler with its
 ``mc_sched_rr``, ``mc_txcred`` and banks at 16 channels and meets with
 10.5 ps, on the port-to-port path from ``byp_req`` to ``byp_gnt``. The
-training unit has no module without lanes other than ``mc_train_fsm`` and
-``mc_train_disc``, because ``mc_train_send`` contains ``mc_lane_tx`` and
-``mc_train_receive`` contains ``mc_lane_rx``, so those two were laid out on
-their own, and ``mc_lane_tx`` is in the table as well. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
+training modules ``mc_train_fsm`` and ``mc_train_disc`` were laid out on
+their own. ``mc_train_send`` contains ``mc_lane_tx`` and ``mc_train_receive``
+contains ``mc_lane_rx``. ``mc_train_send`` (revision 88b6463,
+``SYN_CORES=2``) is placed at 30% utilization and a placement density of
+0.45, as ``mc_lane_tx`` is, and routed in 1 h 07 at a peak of 5.3 GB on a
+loaded machine. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
 macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
 peak of 6.9 GB.
 
@@ -711,15 +714,18 @@ mc_credgen_reduced       35,646    Second attempt, at 30% utilization, stopped
                                    +641.2 ps setup and no hold violation. The
                                    first, on an earlier release at 38,819
                                    cells, also stopped in detailed routing
-mc_pack                  46,410    Synthesis only, after the second queue
-                                   rework. The first attempt, at 58,403 cells,
-                                   stopped at 20% of its first detailed routing
-                                   pass
+mc_pack                  49,289    Second attempt (revision 88b6463, 30%
+                                   utilization, density 0.45) stopped in
+                                   detailed routing after its first pass left
+                                   25,102 violations, at 16.7 GB after 1 h 35.
+                                   After global routing +30.2 ps setup, +30.6
+                                   ps hold, 6,202.8 um2. The first attempt, at
+                                   58,403 cells, stopped at 20% of its first
+                                   detailed routing pass
 mc_txbuf_reduced         41,772    Synthesis only. Not run for lack of machine
                                    time
 mc_rxbuf_reduced         133,460   Synthesis only. Most of its logic does not
                                    scale with the channel count (section 4)
-mc_train_send            13,347    Contains ``mc_lane_tx``
 mc_train_receive         n/a       Contains ``mc_lane_rx``
 mc_top_tx                800,986   Not run, size
 mc_top_rx                943,246   Not run, size
@@ -764,7 +770,9 @@ table that contain it. A module in a ``_reduced`` run is routed at
 | mc_sched, mc_sched_bank, mc_sched_rr,        | mc_sched_reduced                             |
 | mc_sched_tree, mc_onehot                     |                                              |
 +----------------------------------------------+----------------------------------------------+
-| mc_lane_tx                                   | mc_lane_tx                                   |
+| mc_lane_tx                                   | mc_lane_tx, mc_train_send                    |
++----------------------------------------------+----------------------------------------------+
+| mc_train_send                                | mc_train_send                                |
 +----------------------------------------------+----------------------------------------------+
 | mc_lane_rx, mc_lane_rx_deskew, mc_rf_1r1w    | mc_lane_rx                                   |
 +----------------------------------------------+----------------------------------------------+
@@ -783,8 +791,8 @@ the reason.
 | mc_csr, mc_csr_events, mc_stats,             | ``mc_csr_reduced`` stopped in detailed       |
 | mc_stats_bank                                | routing in both attempts                     |
 +----------------------------------------------+----------------------------------------------+
-| mc_pack, mc_pack_queue                       | 46,410 cells after two size attempts, first  |
-|                                              | layout attempt stopped                       |
+| mc_pack, mc_pack_queue                       | Both layout attempts stopped in detailed     |
+|                                              | routing (49,289 cells in the second)         |
 +----------------------------------------------+----------------------------------------------+
 | mc_txbuf, mc_txbuf_alloc, mc_txbuf_bank,     | ``mc_txbuf_reduced`` (41,772 cells) not run  |
 | mc_txbuf_free, mc_txbuf_ingress,             |                                              |
@@ -793,9 +801,6 @@ the reason.
 +----------------------------------------------+----------------------------------------------+
 | mc_rxbuf, mc_rxbuf_arb, mc_rxbuf_link,       | ``mc_rxbuf_reduced`` is 133,460 cells, no    |
 | mc_rxbuf_out, mc_rxbuf_parse, mc_rxbuf_place | layout per module run yet                    |
-+----------------------------------------------+----------------------------------------------+
-| mc_train_send                                | Own logic not run, its ``mc_lane_tx`` is     |
-|                                              | routed                                       |
 +----------------------------------------------+----------------------------------------------+
 | mc_train_receive                             | Own logic not run, its ``mc_lane_rx`` and    |
 |                                              | ``mc_train_disc`` are routed                 |

@@ -140,7 +140,7 @@ mc_txcred (56 flip-flops) are not in these runs.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
-mc_lane_tx and mc_lane_rx at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
+mc_lane_tx, mc_lane_rx and mc_train_send at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
 (`SYN_TOP=mc_txcred_reduced` and `mc_sched_reduced`, wrappers in
 `syn/reduced`), each unit on its own, with no DRC violation or unrouted net,
 positive setup slack at the slow corner and positive hold slack at the fast
@@ -161,11 +161,11 @@ revision each run used.
   placement (+161.0 ps in mc_top_rx), under the 300 ps aimed for, so it is
   likely to fail after placement. No top has been laid out.
 - Layout has not closed on every unit. mc_csr and mc_credgen at
-  `CFG_REDUCED` were stopped in detailed routing in both their attempts.
-  mc_txbuf at `CFG_REDUCED` (41,772 cells) was not laid out, mc_pack stays at
-  46,410 cells after two reworks, over the 40,000 a layout run here can take,
-  mc_rxbuf at `CFG_REDUCED` is 133,460 cells because most of it does not
-  scale with the channel count, and no top has been laid out.
+  `CFG_REDUCED` and mc_pack at full size (49,289 cells) were stopped in
+  detailed routing in both their attempts. mc_txbuf at `CFG_REDUCED` (41,772
+  cells) was not laid out, mc_rxbuf at `CFG_REDUCED` is 133,460 cells because
+  most of it does not scale with the channel count, and mc_train_receive,
+  mc_link_phy_tx, mc_link_phy_rx and the tops have not been laid out.
 - The gate-level check from X (`make gatex`) passes on the three reduced
   tops but has not been run on a full-size top, because the Icarus compile
   of mc_top_rx ran out of memory at 7.2 GiB. The build B netlist test runs
