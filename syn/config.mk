@@ -94,9 +94,10 @@ export PLACE_DENSITY       = 0.45
 endif
 
 # mc_pack (46,410 cells) is larger than any unit routed so far, and the two
-# layouts near its size stopped in detailed routing at 40%. mc_train_send
-# contains mc_lane_tx. Both start from the settings that routed mc_lane_tx.
-ifneq ($(filter $(MC_TOP),mc_pack mc_train_send),)
+# layouts near its size stopped in detailed routing at 40%. mc_train_send and
+# mc_link_phy_tx contain mc_lane_tx. All start from the settings that routed
+# mc_lane_tx.
+ifneq ($(filter $(MC_TOP),mc_pack mc_train_send mc_link_phy_tx),)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
 endif
