@@ -31,11 +31,15 @@ SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
 # keeps two of them from sharing a machine with little memory
 TOP_WRAP   ?=
 
+# CPU seconds (user and system) of a command and its children, written to
+# the file that its standard error goes to
+CPU_TIME   := TIMEFORMAT='%3U %3S'; time
+
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test test_builds FORCE elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
+.PHONY: all lint test test_builds FORCE elab coverage coverage_report cputime mutants formal model unit top top_b synth pnr gatex clean
 
 all: lint test elab
 
@@ -50,9 +54,9 @@ lint_src    = -f rtl/$(1:_reduced=).f $(if $(filter %_reduced,$(1)),syn/reduced/
 lint:
 	@mkdir -p $(BUILD)/lint
 	@$(foreach t,$(LINT_TOPS), \
-	  { $(VERILATOR) --lint-only -Wall $(call lint_src,$(t)) --top-module $(t) \
+	  { { $(CPU_TIME) { $(VERILATOR) --lint-only -Wall $(call lint_src,$(t)) --top-module $(t) \
 	      > $(BUILD)/lint/$(t).log 2>&1 && \
-	    slang -q $(call lint_src,$(t)) --top $(t) >> $(BUILD)/lint/$(t).log 2>&1; \
+	    slang -q $(call lint_src,$(t)) --top $(t) >> $(BUILD)/lint/$(t).log 2>&1; }; } 2> $(BUILD)/lint/$(t).cpu; \
 	    echo $$? > $(BUILD)/lint/$(t).rc; } & ) wait
 	@status=0; for t in $(LINT_TOPS); do \
 	  echo "== lint $$t"; cat $(BUILD)/lint/$$t.log; \
@@ -66,7 +70,7 @@ lint:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@{ $(CPU_TIME) yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl 2>&3; } 3>&2 2> $(BUILD)/elab/elab.cpu
 
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<u>/files.f names the sources, top module tb_<u>
@@ -74,8 +78,8 @@ elab:
 
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
-	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	{ $(CPU_TIME) $(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
+	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
 unit: $(BUILD)/unit/$(U)/Vtb
@@ -87,16 +91,16 @@ unit: $(BUILD)/unit/$(U)/Vtb
 
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
-	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
-	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	{ $(CPU_TIME) $(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
+	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
 top: $(BUILD)/top/Vtb
 
 $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
 	@mkdir -p $(@D)
-	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
-	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	{ $(CPU_TIME) $(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
 top_b: $(BUILD)/top_b/Vtb
@@ -160,6 +164,10 @@ coverage_report:
 	python3 dv/coverage.py --runs $(BUILD)/regress.list --exclude $(COV_EXCLUDE) \
 	  $(addprefix --plan ,$(COV_PLAN)) $(BUILD)/coverage.txt
 
+# CPU seconds of each step that ran in the build folder
+cputime:
+	python3 dv/cpu_time.py $(BUILD) --all
+
 # -----------------------------------------------------------------------------
 # Mutants: one-line RTL faults of dv/mutants/mutants.tsv against unit tests
 # -----------------------------------------------------------------------------
@@ -181,7 +189,8 @@ PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 formal:
 	@mkdir -p $(BUILD)/formal
 	@for p in $(PROOFS); do \
-	  ( sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; \
+	  ( { $(CPU_TIME) sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; } \
+	      2> $(BUILD)/formal/$$p.cpu; \
 	    echo $$? > $(BUILD)/formal/$$p.rc ) & \
 	done; wait
 	@status=0; for p in $(PROOFS); do \

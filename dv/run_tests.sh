@@ -71,8 +71,8 @@ run_one() {
   local coverage=()
   rm -f "$log.dat"
   [ "${COVERAGE:-0}" = 1 ] && coverage=(+verilator+coverage+file+"$log.dat")
-  local start=$SECONDS
-  timeout 1200 "$exe" +verilator+rand+reset+2 "${coverage[@]}" "$@" > "$log" 2>&1
+  local start=$SECONDS TIMEFORMAT='%3U %3S'
+  { time timeout 1200 "$exe" +verilator+rand+reset+2 "${coverage[@]}" "$@" > "$log" 2>&1; } 2> "$log.cpu"
   local rc=$?
   echo $((SECONDS - start)) > "$log.time"
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then echo 1 > "$log.ok"; else echo 0 > "$log.ok"; fi

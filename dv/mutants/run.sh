@@ -20,20 +20,20 @@ fi
 # One mutant: apply to a copy of rtl/, build its unit test, run every seed.
 # A build error or a wall-clock time-out is not a kill.
 run_mutant() {
-  local id=$1 unit=$2 folder="$build/$1" result=survived
+  local id=$1 unit=$2 folder="$build/$1" result=survived TIMEFORMAT='%3U %3S'
   if ! python3 dv/mutants/mutate.py apply "$id" "$folder" > "$folder.apply.log" 2>&1; then
     result=gone
   else
     ln -sfn "$root/dv" "$folder/dv"
     # The unit test is built by the Makefile's own rule, inside the copy
-    if ! make -s -C "$folder" -f "$root/Makefile" BUILD=. COVERAGE=1 JOBS=2 "unit/$unit/Vtb" \
-        > "$folder/build.log" 2>&1; then
+    if ! { time make -s -C "$folder" -f "$root/Makefile" BUILD=. COVERAGE=1 JOBS=2 "unit/$unit/Vtb" \
+        > "$folder/build.log" 2>&1; } 2> "$folder.build.cpu"; then
       result=build-error
     else
       for seed in $(cat "dv/unit/$unit/seeds" 2>/dev/null || echo 1); do
-        timeout 600 "$folder/unit/$unit/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+        { time timeout 600 "$folder/unit/$unit/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
           +verilator+coverage+file+/dev/null \
-          > "$folder/seed$seed.log" 2>&1
+          > "$folder/seed$seed.log" 2>&1; } 2>> "$folder.run.cpu"
         local rc=$?
         if [ $rc -eq 124 ]; then result=timeout; break; fi
         if [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$folder/seed$seed.log"; then
@@ -51,7 +51,7 @@ run_mutant() {
 
 # The first mutant of every unit goes first, then the second of every unit
 # and so on, so that later builds of a unit find the first one cached
-rm -f "$build"/*.result
+rm -f "$build"/*.result "$build"/*.cpu
 awk -F'\t' '$1 !~ /^(id|#)/ { sub(/\r$/, "", $7); unit = $7; sub(/^unit\./, "", unit);
              print ++rank[unit] "\t" NR "\t" $1 "\t" unit }' dv/mutants/mutants.tsv |
   sort -n -k1,1 -k2,2 > "$build/order.tsv"
