@@ -74,12 +74,15 @@ Bitmap               Set for channel c when
 has-cells            staged count of c is nonzero (two for a burst)
 has-credit           available credit of c is nonzero (two for a burst)
 latency              ``head_lat[c]`` is set and c has no bulk record in flight
-in flight            c had a bulk, bypass or release grant in the last four
-                     cycles, or ``bulk_busy[c]`` is set
+in flight            c had a bulk grant, a bulk bypass grant or a release
+                     grant in the last four cycles, or ``bulk_busy[c]`` is set
 ==================== =========================================================
 
 A channel with a latency head and bulk records in flight is treated as bulk
 and its records go to the bulk queue, so they stay behind the earlier ones.
+A latency bypass grant does not put its channel in flight, because its
+record goes to the latency queue, which the packer serves ahead of the bulk
+queue.
 
 3.2 Latency class
 -----------------
@@ -146,10 +149,13 @@ A bypass request is eligible in a cycle when all of the following hold:
 - the channel has one credit, or two for a two-record beat;
 - the target pack queue has room for the beat.
 
-``byp_gnt`` is asserted in the same cycle when the request is eligible and
-``grant_valid`` is low in this cycle and was low in the previous cycle. A
-bypass lands on ``rec_out`` one cycle after its grant and a RAM grant two
-cycles after it is presented, so this rule keeps them apart.
+``byp_gnt`` is asserted in the same cycle when the request is eligible,
+``grant_valid`` is low in this cycle, and in the previous cycle
+``grant_valid`` was low or ``link.init`` was present. A bypass lands on
+``rec_out`` one cycle after its grant and a RAM grant two cycles after it is
+presented, so this rule keeps them apart. A grant presented in a
+``link.init`` cycle is never read out by ``mc_txbuf``, so it does not hold
+back a bypass in the next cycle.
 
 An eligible request stops the pick and the release grant of its cycle. When
 a latency beat is refused only because of a recent RAM grant, no new grant
