@@ -24,8 +24,12 @@ SIM_FLAGS  += --output-groups 0
 # Split long functions in every build. The coverage point table of tb_top is
 # one function of about 39,000 calls otherwise, and gcc takes over 40 minutes
 # on it, and without coverage single files of tb_top need 8 GB each in gcc.
-COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
 SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
+
+# Unit tests whose runs take a few seconds are compiled without optimization.
+# Their builds are large for the time they run, and the mutants rebuild them.
+UNIT_O0    := csr lane mem pack replay rxchk stats train trainb txbuf txcred
 
 # Command placed in front of the top testbench builds, such as a lock that
 # keeps two of them from sharing a machine with little memory
@@ -78,7 +82,8 @@ elab:
 
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
-	{ $(CPU_TIME) $(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
+	{ $(CPU_TIME) $(VERILATOR) $(SIM_FLAGS) $(if $(filter $*,$(UNIT_O0)),-MAKEFLAGS OPT_FAST=-O0) \
+	  -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
 	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
