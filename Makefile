@@ -29,7 +29,7 @@ SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
 
 # Unit tests whose runs take a few seconds are compiled without optimization.
 # Their builds are large for the time they run, and the mutants rebuild them.
-UNIT_O0    := csr lane mem pack replay rxchk stats train trainb txbuf txcred
+UNIT_O0    := csr lane mem replay rxchk txbuf txcred
 
 # Command placed in front of the top testbench builds, such as a lock that
 # keeps two of them from sharing a machine with little memory
