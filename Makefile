@@ -31,6 +31,11 @@ SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
 # Their builds are large for the time they run, and the mutants rebuild them.
 UNIT_O0    := csr lane mem replay rxchk txbuf txcred
 
+# The build B testbench compiles the file of its initial processes without
+# optimization (dv/initial.mk). It cost 37 s of CPU time instead of about
+# 350 s, and the runs took 4% to 12% more user time.
+INITIAL_O0 := -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/initial.mk
+
 # Command placed in front of the top testbench builds, such as a lock that
 # keeps two of them from sharing a machine with little memory
 TOP_WRAP   ?=
@@ -104,7 +109,7 @@ top: $(BUILD)/top/Vtb
 
 $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
 	@mkdir -p $(@D)
-	{ $(CPU_TIME) $(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	{ $(CPU_TIME) $(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) $(INITIAL_O0) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
 	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
