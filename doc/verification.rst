@@ -491,46 +491,46 @@ Coverage builds split generated functions at 2,000 statements
 that holds it within an hour.
 
 ``make coverage`` runs in CI in place of ``make test``, on the same list with
-the same pass rules. On this release's RTL (revision 6c19a26) it summed 189
-passing runs, left out the one failing run that the known-issues list names,
-and met the target: 2,432 of 2,446 lines (99.4%), 1,126 of 1,138 branches
-(98.9%) and 22 of 22 cover points. The table of missed lines below was taken
-on an earlier release. Section 4.3 gives its run time. The table below lists
-the files under 100% in either figure.
+the same pass rules. On revision 4621371 it summed 214 passing runs, left out
+the three failing runs that the known-issues list names, and met the target:
+2,457 of 2,466 lines (99.6%), 1,134 of 1,146 branches (99.0%) and 22 of 22
+cover points. The files under 100% in either figure in that run are listed
+below.
 
 ==================== ============= ============= ======================
 File                 Lines         Branches      Missed at line
 ==================== ============= ============= ======================
 mc_credgen_read      8/8           1/2           31
-mc_credgen_slot      112/112       43/44         221
+mc_credgen_slot      112/112       43/44         222
 mc_csr_events        73/73         27/28         204
 mc_link_phy_tx       8/8           1/2           108
+mc_rxbuf             201/203       75/76         237, 238, 813
 mc_rxbuf_parse       73/75         36/36         239, 240
-mc_rxbuf_place       159/159       53/54         438
-mc_rxchk             49/50         21/22         171, 176
+mc_rxchk             49/50         22/22         176
 mc_sched_bank        37/37         21/24         151, 152, 154
 mc_train_disc        40/44         27/28         202 to 205, 212
-mc_train_fsm         43/48         31/32         163, 168 to 172
+mc_train_fsm         47/47         31/32         168
 mc_txbuf_quota       80/80         31/32         368
-mc_txcred            124/124       49/50         408
-48 further files     1,533/1,533   768/768      
-Total                2,339/2,351   1,109/1,122  
+mc_txcred            126/126       51/52         419
+49 further files     1,603/1,603   768/768
+Total                2,457/2,466   1,134/1,146
 ==================== ============= ============= ======================
 
-The missed arms fall into three groups. First, link disable and the attempt
-time-out of ``mc_train_fsm``, the alignment retry of ``mc_train_disc``, the
-NAK timer of ``mc_rxchk``, the saturation of the link counters in
+The missed arms fall into three groups. First, link disable in
+``mc_train_fsm``, the alignment retry of ``mc_train_disc``, the default arm
+of the NAK state in ``mc_rxchk``, the saturation of the link counters in
 ``mc_csr_events`` and a partial record in the first slot of
-``mc_rxbuf_parse`` are reached by no test. Second, ``mc_sched_bank.sv`` 151, 152 and 154,
-``mc_txcred.sv`` 408 and ``mc_txbuf_quota.sv`` 368 are invariant checks for
-an assertion, reached only by a design fault. They are not excluded, because
-an exclusion that a faulty design hits would fail the report with a less
-useful message. Third, the arms of ``mc_link_phy_tx``, ``mc_rxbuf_place``,
-``mc_credgen_read`` and ``mc_credgen_slot`` have not been judged.
+``mc_rxbuf_parse`` are reached by no test. Second, ``mc_sched_bank.sv`` 151,
+152 and 154, ``mc_txcred.sv`` 419 and ``mc_txbuf_quota.sv`` 368 are
+invariant checks for an assertion, reached only by a design fault. They are
+not excluded, because an exclusion that a faulty design hits would fail the
+report with a less useful message. Third, the arms of ``mc_link_phy_tx``,
+``mc_credgen_read`` and ``mc_credgen_slot`` and the three misses of
+``mc_rxbuf`` (a new packet on a channel with one open, and a release record
+ahead in the record FIFO) have not been judged.
 
-Two branches of ``mc_pack_queue.sv`` are excluded, because the head view's
-guard for a queue shallower than three entries cannot fail at the configured
-depth of eight.
+The exclusion list holds no entry in this release, so the report excludes
+no point.
 
 The cover points below are cover properties of ``tb_cover`` (build A,
 instantiated in ``tb_top``, one set per direction) and ``tb_b_cover`` (build
@@ -543,25 +543,25 @@ are those of the run above.
 ===================== ===================================================== ========= =========
 Cover point           Event                                                 Build A   Build B
 ===================== ===================================================== ========= =========
-c_seq_wrap            Sequence number of the wire monitor wraps at 1,024    1,447     746
-c_limit_wrap          A channel's absolute credit limit passes a multiple   35        60
+c_seq_wrap            Sequence number of the wire monitor wraps at 1,024    1,805     992
+c_limit_wrap          A channel's absolute credit limit passes a multiple   106       84
                       of 4,096
-c_nak_sent            NAK flit on the wire of the receiving top (A)         789       \-
-c_nak_frame           NAK frame at the sideband pins of ``mc_top_tx`` (B)   \-        89
-c_nak_replay          Replayed flit within 2,000 cycles of a NAK            144,190   10,059
-c_replay              Replayed flit on the wire                             153,140   10,207
-c_retrain_in_replay   Wire monitor leaves the active state within 64        84        26
+c_nak_sent            NAK flit on the wire of the receiving top (A)         1,319     \-
+c_nak_frame           NAK frame at the sideband pins of ``mc_top_tx`` (B)   \-        238
+c_nak_replay          Replayed flit within 2,000 cycles of a NAK            250,444   30,354
+c_replay              Replayed flit on the wire                             266,673   31,486
+c_retrain_in_replay   Wire monitor leaves the active state within 64        175       46
                       cycles of a replayed flit
-c_degrade_x4          Link active at x4                                     196,120   18
-c_degrade_x2          Link active at x2                                     137,783   8
-c_sb_crc_burst_dry    Eight frames with a bad CRC-8 in a row while every    \-        39
+c_degrade_x4          Link active at x4                                     278,741   51,180
+c_degrade_x2          Link active at x2                                     137,360   6,792
+c_sb_crc_burst_dry    Eight frames with a bad CRC-8 in a row while every    \-        60
                       bulk channel that has sent holds under two records
                       of credit (B)
-c_rx_stall_open       ``rx_chan_ready`` low on a channel with a packet      3,985     174
+c_rx_stall_open       ``rx_chan_ready`` low on a channel with a packet      11,537    386
                       partly delivered
-c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       55,237    36,354
+c_tx_stall_pending    ``tx_chan_ready`` low on a channel with packets       68,740    52,465
                       waiting at the source
-c_latency_in_bulk     Latency-class beat at the output while a bulk packet  211,409   \-
+c_latency_in_bulk     Latency-class beat at the output while a bulk packet  240,630   \-
                       of another channel is open (A)
 ===================== ===================================================== ========= =========
 
