@@ -32,8 +32,8 @@ SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
 UNIT_O0    := csr lane mem replay rxchk txbuf txcred
 
 # The build B testbench compiles the file of its initial processes without
-# optimization (dv/initial.mk). It cost 37 s of CPU time instead of about
-# 350 s, and the runs took 4% to 12% more user time.
+# optimization (dv/initial.mk). It took 37 s of CPU time instead of 389 s,
+# and the runs took 4% to 12% more user time.
 INITIAL_O0 := -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/initial.mk
 
 # Command placed in front of the top testbench builds, such as a lock that

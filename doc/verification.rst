@@ -601,6 +601,23 @@ gcc never works on one very large function or file while other cores wait:
   files that its changed line touches. The first mutant of each unit used to
   compile everything, and 59% of all compiles of a run were cache hits.
 * The three tops are linted in parallel.
+* The coverage builds place points on ``rtl/`` and on the two cover plan
+  files only (``dv/coverage.vlt``), because the report reads nothing else.
+  The testbench points were more than half of the coverage points of the
+  mem and lane unit tests.
+* The unit tests of csr, lane, mem, replay, rxchk, txbuf and txcred compile
+  their model without optimization (``UNIT_O0`` in the Makefile), and the
+  others at ``-O1``. Without optimization the txbuf unit test built in
+  179 s of CPU time instead of 430 s and its five seeds ran 116 s instead of
+  18 s. The credgen, sched, pack, stats, train and trainb unit tests ran
+  about 5 to 20 times longer without optimization and stay at ``-O1``.
+* The build B tests are module tasks, which Verilator inlines into one
+  coroutine of about 77,000 lines in the initial process of ``tb_top_b``.
+  The file that holds it is compiled without optimization
+  (``dv/initial.mk``). Alone it took gcc 389 s of CPU time at ``-O1`` and
+  37 s at ``-O0``. Four build B tests linked with it (random_traffic,
+  reset_rx_core, throughput and window_full, seed 1) took 4% to 12% more
+  user time than with the ``-O1`` file.
 
 The receive buffer unit test splits generated functions at 2,000 statements
 (``dv/unit/rxbuf/vflags``), because its largest file took gcc more than 12 GB
@@ -608,6 +625,96 @@ at ``-O1``. Code that runs once, such as the constructors and the coverage
 point table, is compiled without optimization, and the rest at ``-O1``. With
 no optimization at all, the credgen unit test built in 169 s of CPU time
 instead of 405 s but ran seven times longer.
+
+Every step writes its CPU time, the user and system seconds of the step and
+its children, to a file beside its log: a run to ``<log>.cpu``, a
+testbench build to ``build.cpu`` beside ``build.log``, a mutant to
+``<id>.build.cpu`` and ``<id>.run.cpu``, and each proof, linted top and the
+elaboration to a ``.cpu`` file in its folder. The Verilator share of a build
+is taken from the report at the end of ``build.log``, and the rest is the C++
+compile. ``make cputime BUILD=<dir>`` lists every step and the sums by kind,
+and fails on a step without a readable time. The machine of the
+measurements below was shared with other builds and layout runs at a load
+average near 30 on 8 cores, so their wall times mean nothing and are not
+given, and the CPU times are likely higher than on a quiet machine.
+
+The figures before the changes were taken on revision 4621371 with the time
+recording added (``make -j2 JOBS=2 coverage``, ``make lint``, ``make elab``
+and ``make formal``, then ``make cputime``). They are listed below per
+testbench.
+
+=================== ====== ======== ======== ======== ======
+Testbench           Runs   Verilate C++      All runs At -O0
+                           (s)      (s)      (s)
+=================== ====== ======== ======== ======== ======
+tb_top (build A)    83     122.0    660.1    1,727.4  \-
+tb_top_b (build B)  68     70.2     775.1    834.8    \-
+credgen             3      59.6     337.3    26.0     no
+csr                 3      2.4      53.4     4.4      yes
+lane                3      8.6      49.2     0.8      yes
+mem                 2      0.5      29.2     0.2      yes
+pack                3      1.3      57.7     0.9      no
+replay              3      1.8      56.3     0.2      yes
+rxbuf               5      38.9     94.5     12.0     no
+rxchk               3      0.9      20.9     0.4      yes
+sbfc                5      0.3      17.5     15.7     no
+sched               4      3.8      54.7     88.0     no
+stats               2      0.6      20.5     2.9      no
+topb                2      71.8     239.9    20.4     no
+train               12     6.9      38.3     2.8      no
+trainb              8      3.4      29.3     1.5      no
+txbuf               5      63.3     366.6    17.7     yes
+txcred              3      0.2      16.7     0.6      yes
+=================== ====== ======== ======== ======== ======
+
+The longest top-level runs were stress in build A (67 to 72 s a seed),
+nak_last_credit and nak_last_credit_repeat (61 s each) and window_full in
+build B (30 s). Lint took 124.8 s over the six tops, the elaboration
+112.4 s, and the nine proofs 256.2 s, of which replay_data and replay_order
+took 78 s and 75 s.
+
+The effect of the changes is listed below. The unit tests were built and run
+again with the changes of this section on revision afc3aa9, with the same
+rules as ``make coverage``. The mutants were run once, on that revision
+only. The two top-level testbenches were not built again, because the
+shared machine could not take both builds again in time, so their rows give
+only the figures before the change.
+
+======================== ======= ======== ======== ===================================
+Part                     Steps   Before   After    Change
+                                 (s)      (s)
+======================== ======= ======== ======== ===================================
+Unit builds, Verilate    16      264.2    241.5    testbench coverage off
+Unit builds, C++         16      1,482.0  1,064.4  testbench coverage off, ``UNIT_O0``
+Unit runs                66      194.4    307.7    ``UNIT_O0``
+Build A, whole build     1       782.1    n/a      testbench coverage off, not rebuilt
+Build B, whole build     1       845.3    n/a      initial process file at ``-O0``,
+                                                   not rebuilt (file alone 389 to 37)
+Top-level runs, build A  83      1,727.4  n/a      not run again
+Top-level runs, build B  68      834.8    n/a      not run again
+Mutant builds            40      n/a      1,071.8  ``UNIT_O0``, coverage off
+Mutant runs              40      n/a      91.5     ``UNIT_O0``
+Lint, elab and proofs    16      493.4    493.4    none, not run again
+======================== ======= ======== ======== ===================================
+
+The mutant run killed all 40 mutants. Verilation took 532 s of its builds,
+252 s of them for the six txbuf mutants, and 88% of its C++ compiles were
+ccache hits. The C++ compile of the first credgen mutant was terminated from
+outside the run and the mutant was run again alone, so the second credgen
+mutant found less of its C++ in the cache than it would have. In the unit runs, seed 1
+of the csr and mem unit tests hit exactly the same RTL points with the
+testbench points removed, with slightly different counts. The other unit
+tests compared (rxbuf, sched, train and txbuf) gave identical counts.
+
+The measured cut is 327 s in the unit tests and 351 s in the build B file,
+against which the build B runs are somewhat slower. That falls well short of
+halving the CPU time of CI. Most of what remains is in the top-level runs
+(2,562 s), the two top-level builds (1,627 s), the verilation of the txbuf,
+credgen, rxbuf and topb unit tests and of their mutants, and the C++ of the
+credgen, topb and txbuf unit tests. The txbuf and topb testbenches and the
+build B tests are module tasks that Verilator inlines at every call, which
+is what makes their C++ and their verilation large. Moving them into classes,
+as the build A tests were, was not done here.
 
 The CI runs of this release are listed in the table below. Each ran
 ``bash .ci/run`` on a fresh clone with an empty home folder. A quiet run had
