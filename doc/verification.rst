@@ -694,15 +694,15 @@ Top-level runs, build A  83      1,727.4  n/a      not run again
 Top-level runs, build B  68      834.8    n/a      not run again
 Mutant builds            40      n/a      1,071.8  ``UNIT_O0``, coverage off
 Mutant runs              40      n/a      91.5     ``UNIT_O0``
-Lint, elab and proofs    16      493.4    493.4    none, not run again
+Lint, elab and proofs    16      493.4    n/a      no change, not run again
 ======================== ======= ======== ======== ===================================
 
 The mutant run killed all 40 mutants. Verilation took 532 s of its builds,
 252 s of them for the six txbuf mutants, and 88% of its C++ compiles were
 ccache hits. The C++ compile of the first credgen mutant was terminated from
 outside the run and the mutant was run again alone, so the second credgen
-mutant found less of its C++ in the cache than it would have. In the unit runs, seed 1
-of the csr and mem unit tests hit exactly the same RTL points with the
+mutant found less of its C++ in the cache than it would have. In the unit
+runs, seed 1 of the csr and mem unit tests hit the same RTL points with the
 testbench points removed, with slightly different counts. The other unit
 tests compared (rxbuf, sched, train and txbuf) gave identical counts.
 
@@ -711,10 +711,10 @@ against which the build B runs are somewhat slower. That falls well short of
 halving the CPU time of CI. Most of what remains is in the top-level runs
 (2,562 s), the two top-level builds (1,627 s), the verilation of the txbuf,
 credgen, rxbuf and topb unit tests and of their mutants, and the C++ of the
-credgen, topb and txbuf unit tests. The txbuf and topb testbenches and the
-build B tests are module tasks that Verilator inlines at every call, which
-is what makes their C++ and their verilation large. Moving them into classes,
-as the build A tests were, was not done here.
+credgen, topb and txbuf unit tests. The txbuf unit testbench and the build B
+tests are module tasks that Verilator inlines at every call, which makes the
+txbuf C++ and verilation large and gives build B its long initial process.
+Moving them into classes, as the build A tests were, was not done here.
 
 The CI runs of this release are listed in the table below. Each ran
 ``bash .ci/run`` on a fresh clone with an empty home folder. A quiet run had
