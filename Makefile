@@ -24,18 +24,31 @@ SIM_FLAGS  += --output-groups 0
 # Split long functions in every build. The coverage point table of tb_top is
 # one function of about 39,000 calls otherwise, and gcc takes over 40 minutes
 # on it, and without coverage single files of tb_top need 8 GB each in gcc.
-COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
 SIM_FLAGS  += $(COV_FLAGS) --output-split-cfuncs 2000
+
+# Unit tests whose runs take a few seconds are compiled without optimization.
+# Their builds are large for the time they run, and the mutants rebuild them.
+UNIT_O0    := csr lane mem replay rxchk txbuf txcred
+
+# The build B testbench compiles the file of its initial processes without
+# optimization (dv/initial.mk). It took 37 s of CPU time instead of 389 s,
+# and the runs took 4% to 12% more user time.
+INITIAL_O0 := -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/initial.mk
 
 # Command placed in front of the top testbench builds, such as a lock that
 # keeps two of them from sharing a machine with little memory
 TOP_WRAP   ?=
 
+# CPU seconds (user and system) of a command and its children, written to
+# the file that its standard error goes to
+CPU_TIME   := TIMEFORMAT='%3U %3S'; time
+
 TOP_F      := rtl/mc_top_duplex.f
 TOP        := mc_top_duplex
 SHIP_TOPS  := mc_top_duplex mc_top_tx mc_top_rx
 
-.PHONY: all lint test test_builds FORCE elab coverage coverage_report mutants formal model unit top top_b synth pnr gatex clean
+.PHONY: all lint test test_builds FORCE elab coverage coverage_report cputime mutants formal model unit top top_b synth pnr gatex clean
 
 all: lint test elab
 
@@ -50,9 +63,9 @@ lint_src    = -f rtl/$(1:_reduced=).f $(if $(filter %_reduced,$(1)),syn/reduced/
 lint:
 	@mkdir -p $(BUILD)/lint
 	@$(foreach t,$(LINT_TOPS), \
-	  { $(VERILATOR) --lint-only -Wall $(call lint_src,$(t)) --top-module $(t) \
+	  { { $(CPU_TIME) { $(VERILATOR) --lint-only -Wall $(call lint_src,$(t)) --top-module $(t) \
 	      > $(BUILD)/lint/$(t).log 2>&1 && \
-	    slang -q $(call lint_src,$(t)) --top $(t) >> $(BUILD)/lint/$(t).log 2>&1; \
+	    slang -q $(call lint_src,$(t)) --top $(t) >> $(BUILD)/lint/$(t).log 2>&1; }; } 2> $(BUILD)/lint/$(t).cpu; \
 	    echo $$? > $(BUILD)/lint/$(t).rc; } & ) wait
 	@status=0; for t in $(LINT_TOPS); do \
 	  echo "== lint $$t"; cat $(BUILD)/lint/$$t.log; \
@@ -66,7 +79,7 @@ lint:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@{ $(CPU_TIME) yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl 2>&3; } 3>&2 2> $(BUILD)/elab/elab.cpu
 
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<u>/files.f names the sources, top module tb_<u>
@@ -74,8 +87,9 @@ elab:
 
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/unit/*/*) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
-	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	{ $(CPU_TIME) $(VERILATOR) $(SIM_FLAGS) $(if $(filter $*,$(UNIT_O0)),-MAKEFLAGS OPT_FAST=-O0) \
+	  -f dv/unit/$*/files.f $(shell cat dv/unit/$*/vflags 2>/dev/null) \
+	  --top-module tb_$* -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
 unit: $(BUILD)/unit/$(U)/Vtb
@@ -87,16 +101,16 @@ unit: $(BUILD)/unit/$(U)/Vtb
 
 $(BUILD)/top/Vtb: dv/tb/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*)
 	@mkdir -p $(@D)
-	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
-	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	{ $(CPU_TIME) $(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb/files.f $(shell cat dv/tb/vflags 2>/dev/null) \
+	  --top-module tb_top -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
 top: $(BUILD)/top/Vtb
 
 $(BUILD)/top_b/Vtb: dv/tb_b/files.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*) $(wildcard dv/tb_b/*)
 	@mkdir -p $(@D)
-	$(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
-	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	{ $(CPU_TIME) $(TOP_WRAP) $(VERILATOR) $(SIM_FLAGS) $(INITIAL_O0) -f dv/tb_b/files.f $(shell cat dv/tb_b/vflags 2>/dev/null) \
+	  --top-module tb_top_b -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1; } 2> $(@D)/build.cpu || (tail -40 $(@D)/build.log; exit 1)
 	@touch $(@D)/ready
 
 top_b: $(BUILD)/top_b/Vtb
@@ -160,6 +174,10 @@ coverage_report:
 	python3 dv/coverage.py --runs $(BUILD)/regress.list --exclude $(COV_EXCLUDE) \
 	  $(addprefix --plan ,$(COV_PLAN)) $(BUILD)/coverage.txt
 
+# CPU seconds of each step that ran in the build folder
+cputime:
+	python3 dv/cpu_time.py $(BUILD) --all
+
 # -----------------------------------------------------------------------------
 # Mutants: one-line RTL faults of dv/mutants/mutants.tsv against unit tests
 # -----------------------------------------------------------------------------
@@ -181,7 +199,8 @@ PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 formal:
 	@mkdir -p $(BUILD)/formal
 	@for p in $(PROOFS); do \
-	  ( sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; \
+	  ( { $(CPU_TIME) sby -f -d $(BUILD)/formal/$$p dv/formal/$$p.sby > $(BUILD)/formal/$$p.log 2>&1; } \
+	      2> $(BUILD)/formal/$$p.cpu; \
 	    echo $$? > $(BUILD)/formal/$$p.rc ) & \
 	done; wait
 	@status=0; for p in $(PROOFS); do \
