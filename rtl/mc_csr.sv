@@ -83,6 +83,7 @@ module mc_csr
   localparam word_t RegChanQuota = word_t'('h090 >> 2);
   localparam word_t RegErrInfo = word_t'('h094 >> 2);
   localparam word_t RegCountHi = word_t'('h098 >> 2);
+  localparam word_t RegTxShareShift = word_t'('h09C >> 2);
   localparam word_t RegCountExt = word_t'('h0A0 >> 2);
   localparam word_t RegStatSel = word_t'('h0C0 >> 2);
   localparam word_t RegStatLo = word_t'('h0C4 >> 2);
@@ -243,6 +244,7 @@ module mc_csr
         RegReplayLimit:    read_value = {24'b0, ctrl_q.replay_limit};
         RegTrainTimeout:   read_value = {8'b0, ctrl_q.train_timeout};
         RegShareShift:     read_value = {28'b0, ctrl_q.share_shift};
+        RegTxShareShift:   read_value = {28'b0, ctrl_q.tx_share_shift};
         RegReleaseIdle:    read_value = {16'b0, ctrl_q.release_idle};
         RegReleaseFloor:   read_value = {20'b0, ctrl_q.release_floor};
         RegMarkerErrLimit: read_value = {24'b0, ctrl_q.marker_err_limit};
@@ -408,6 +410,7 @@ module mc_csr
       RegReplayLimit:    current = {24'b0, ctrl_q.replay_limit};
       RegTrainTimeout:   current = {8'b0, ctrl_q.train_timeout};
       RegShareShift:     current = {28'b0, ctrl_q.share_shift};
+      RegTxShareShift:   current = {28'b0, ctrl_q.tx_share_shift};
       RegReleaseIdle:    current = {16'b0, ctrl_q.release_idle};
       RegReleaseFloor:   current = {20'b0, ctrl_q.release_floor};
       RegMarkerErrLimit: current = {24'b0, ctrl_q.marker_err_limit};
@@ -440,6 +443,7 @@ module mc_csr
       ctrl_q.replay_limit     <= DefReplayLimit;
       ctrl_q.train_timeout    <= DefTrainTimeout;
       ctrl_q.share_shift      <= DefShareShift;
+      ctrl_q.tx_share_shift   <= DefTxShareShift;
       ctrl_q.release_idle     <= DefReleaseIdle;
       ctrl_q.release_floor    <= DefReleaseFloor;
       ctrl_q.marker_err_limit <= DefMarkerErrLim;
@@ -458,6 +462,7 @@ module mc_csr
           RegReplayLimit:    ctrl_q.replay_limit <= merged[7:0];
           RegTrainTimeout:   ctrl_q.train_timeout <= merged[23:0];
           RegShareShift:     ctrl_q.share_shift <= merged[3:0];
+          RegTxShareShift:   ctrl_q.tx_share_shift <= merged[3:0];
           RegReleaseIdle:    ctrl_q.release_idle <= merged[15:0];
           RegReleaseFloor:   ctrl_q.release_floor <= merged[11:0];
           RegMarkerErrLimit: ctrl_q.marker_err_limit <= merged[7:0];
@@ -576,7 +581,8 @@ module mc_csr
   // Settings of the other half are unmapped
   function automatic logic word_present(word_t index);
     case (index)
-      RegReplayTimer, RegReplayLimit, RegReleaseIdle, RegReleaseFloor, RegChanQuantum, RegChanQuota:
+      RegReplayTimer, RegReplayLimit, RegReleaseIdle, RegReleaseFloor, RegChanQuantum, RegChanQuota,
+          RegTxShareShift:
       word_present = HasTx;
       RegNakTimer, RegShareShift, RegMarkerErrLimit, RegChanResv, RegChanCap: word_present = HasRx;
       default: word_present = 1'b1;

@@ -371,6 +371,7 @@ package mc_pkg;
     logic [7:0]  replay_limit;    // replays without progress
     logic [23:0] train_timeout;   // cycles
     logic [3:0]  share_shift;
+    logic [3:0]  tx_share_shift;  // staging share is free shared cells >> this
     logic [15:0] release_idle;    // cycles
     logic [11:0] release_floor;   // credits kept by an idle channel
     logic [7:0]  marker_err_limit;
@@ -458,6 +459,7 @@ package mc_pkg;
   localparam logic [7:0]  DefReplayLimit   = 8'd8;
   localparam logic [23:0] DefTrainTimeout  = 24'd65536;
   localparam logic [3:0]  DefShareShift    = 4'd0;
+  localparam logic [3:0]  DefTxShareShift  = 4'd2;
   localparam logic [15:0] DefReleaseIdle   = 16'd1024;
   localparam logic [11:0] DefReleaseFloor  = 12'd16;
   localparam logic [7:0]  DefMarkerErrLim  = 8'd4;

@@ -73,6 +73,7 @@ module mc_tx_path
       .clk          (clk),
       .rst_n        (rst_n),
       .link         (link),
+      .ctrl         (ctrl),
       .s_tvalid     (s_tvalid),
       .s_tready     (s_tready),
       .s_tdata      (s_tdata),

@@ -20,6 +20,8 @@ module mc_txbuf
     // Only the initialization pulse is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  mc_link_ctl_t                 link,
+    // Only the staging share shift is used here
+    input  mc_ctrl_t                     ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         s_tvalid,
     output logic                         s_tready,
@@ -475,6 +477,7 @@ module mc_txbuf
       .tbl_rdata    (tbl_rdata),
       .count        (counts),
       .shared_used  (shared_used),
+      .share_shift  (ctrl.tx_share_shift),
       .held_valid   (held_valid),
       .held_chan    (held_chan),
       .held_cells   (held_cells),

@@ -22,6 +22,7 @@ module mc_txbuf_quota
     output logic [15:0] tbl_rdata,
     input logic [N-1:0][CountW-1:0] count,
     input logic [CountW-1:0] shared_used,
+    input logic [3:0] share_shift,
     input logic [Held-1:0] held_valid,
     input mc_chan_t [Held-1:0] held_chan,
     input logic [Held-1:0][1:0] held_cells,
@@ -66,14 +67,11 @@ module mc_txbuf_quota
     return (cells > WideW'(Resv)) ? cells - WideW'(Resv) : '0;
   endfunction
 
-  // Room for a beat of the given size under the reservation and quota rules
-  function automatic logic fits(count_t used, logic [QuotaW-1:0] quota, wide_t shared_free,
-                                logic [1:0] need);
-    wide_t over_now;
-    wide_t over_new;
-    over_now = over_resv(WideW'(used));
-    over_new = over_resv(WideW'(used) + WideW'(need));
-    return (over_new <= WideW'(quota)) && (over_new - over_now <= shared_free);
+  // The share rule for a full beat: the beat stays within the reservation, or
+  // the shared use after it and one more full beat is at most the share
+  function automatic logic share_fit(count_t used, wide_t share);
+    return (WideW'(used) + WideW'(Spare) <= WideW'(Resv)) ||
+        (over_resv(WideW'(used) + WideW'(2 * Spare)) <= share);
   endfunction
 
   // The quota rule alone for a full beat: max(0, plus + 2 - Resv) <= quota,
@@ -130,11 +128,36 @@ module mc_txbuf_quota
   // Placement check
   // ===========================================================================
 
-  wide_t shared_free;
+  // A beat may pass the quota by its own cells, and it is not checked against
+  // the shared space, so that a beat presented in the cycle after its ready
+  // bit fell never holds the port. The shared space and the share are
+  // enforced through tx_chan_ready only.
+  assign place_ok = over_resv(WideW'(held_count[0]) + WideW'(place_need)) <=
+      WideW'(held_quota[0]) + WideW'(Spare);
+  assign port_quota = quota[idx_t'(held_chan[2])];
 
-  assign shared_free = WideW'(Shared) - WideW'(shared_used);
-  assign place_ok    = fits(held_count[0], held_quota[0], shared_free, place_need);
-  assign port_quota  = quota[idx_t'(held_chan[2])];
+  // ===========================================================================
+  // Share
+  // ===========================================================================
+
+  // The share is the free shared space at the start of the cycle, shifted
+  // right by the register value
+  typedef logic signed [WideW:0] margin_t;
+
+  logic    [3:0] shift_q;
+  wide_t         buffer_free;
+  wide_t         share;
+  margin_t       share_top;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shift_q <= DefTxShareShift;
+    else shift_q <= share_shift;
+  end
+
+  assign buffer_free = (WideW'(shared_used) >= WideW'(Shared)) ? '0 :
+      WideW'(Shared) - WideW'(shared_used);
+  assign share = buffer_free >> shift_q;
+  assign share_top = margin_t'(share) + margin_t'(Resv) - margin_t'(2 * Spare);
 
   // ===========================================================================
   // Quota room per channel
@@ -301,7 +324,8 @@ module mc_txbuf_quota
         if (held_valid[j] && held_chan[j] == held_chan[k])
           held_total[k] = held_total[k] + count_t'(held_cells[j]);
       end
-      held_fit[k] = fits_after(held_total[k], held_quota[k], free_from, port_charge);
+      held_fit[k] = fits_after(held_total[k], held_quota[k], free_from, port_charge) &&
+          share_fit(held_total[k], share);
     end
   end
 
@@ -314,6 +338,8 @@ module mc_txbuf_quota
   logic [  Spare:0] grow0      [N];
   logic [  Spare:0] grow1      [N];
   logic [  Spare:0] fit_at     [N];
+  margin_t          share_room [N];
+  logic [  Spare:0] below      [N];
   logic [Spare-1:0] port_extra;
 
   assign free_ge1   = free_from[32'(port_charge)+1];
@@ -332,8 +358,11 @@ module mc_txbuf_quota
       end else begin : g_no_grow1
         assign grow1[c][k] = 1'b0;
       end
-      assign fit_at[c][k] = room[c][k] && (grow0[c][k] || (grow1[c][k] && free_ge1) || free_ge2);
+      assign below[c][k] = share_room[c] >= margin_t'(k);
+      assign fit_at[c][k] = room[c][k] &&
+          (grow0[c][k] || (below[c][k] && ((grow1[c][k] && free_ge1) || free_ge2)));
     end
+    assign share_room[c] = share_top - margin_t'(count[c]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,8 +382,10 @@ module mc_txbuf_quota
   // Assertions
   // ===========================================================================
 
-  a_shared_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) WideW'(shared_used) <= WideW'(Shared));
+  // A channel past the share is not ready, whatever the free space
+  a_share_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (held_valid == '0) && !share_fit(count[0], share) |=> !tx_chan_ready[0]);
 
   // The stored room bits match the quota rule for every channel
   a_room :

@@ -202,6 +202,7 @@ module tb_csr;
   logic [ 7:0] m_replay_limit;
   logic [23:0] m_train_timeout;
   logic [ 3:0] m_share_shift;
+  logic [ 3:0] m_tx_share_shift;
   logic [15:0] m_release_idle;
   logic [11:0] m_release_floor;
   logic [ 7:0] m_marker_limit;
@@ -270,6 +271,7 @@ module tb_csr;
     m_replay_limit  = 8'd8;
     m_train_timeout = 24'd65536;
     m_share_shift   = 4'd0;
+    m_tx_share_shift = 4'd2;
     m_release_idle  = 16'd1024;
     m_release_floor = 12'd16;
     m_marker_limit  = 8'd4;
@@ -396,6 +398,7 @@ module tb_csr;
       12'h028: return {24'b0, m_replay_limit};
       12'h02C: return {8'b0, m_train_timeout};
       12'h030: return {28'b0, m_share_shift};
+      12'h09C: return {28'b0, m_tx_share_shift};
       12'h034: return {16'b0, m_release_idle};
       12'h038: return {20'b0, m_release_floor};
       12'h03C: return {24'b0, m_marker_limit};
@@ -476,6 +479,7 @@ module tb_csr;
         ctrl.replay_timer !== m_replay_timer || ctrl.nak_timer !== m_nak_timer ||
         ctrl.replay_limit !== m_replay_limit || ctrl.train_timeout !== m_train_timeout ||
         ctrl.share_shift !== m_share_shift || ctrl.release_idle !== m_release_idle ||
+        ctrl.tx_share_shift !== m_tx_share_shift ||
         ctrl.release_floor !== m_release_floor || ctrl.marker_err_limit !== m_marker_limit)
       fail("ctrl differs from the model");
 
@@ -522,6 +526,7 @@ module tb_csr;
           12'h028: m_replay_limit = merge({24'b0, m_replay_limit}, t_wdata, t_strb) [7:0];
           12'h02C: m_train_timeout = merge({8'b0, m_train_timeout}, t_wdata, t_strb) [23:0];
           12'h030: m_share_shift = merge({28'b0, m_share_shift}, t_wdata, t_strb) [3:0];
+          12'h09C: m_tx_share_shift = merge({28'b0, m_tx_share_shift}, t_wdata, t_strb) [3:0];
           12'h034: m_release_idle = merge({16'b0, m_release_idle}, t_wdata, t_strb) [15:0];
           12'h038: m_release_floor = merge({20'b0, m_release_floor}, t_wdata, t_strb) [11:0];
           12'h03C: m_marker_limit = merge({24'b0, m_marker_limit}, t_wdata, t_strb) [7:0];
@@ -849,8 +854,8 @@ module tb_csr;
     logic [11:0] a = addr & 12'hFFC;
     bit tx_only;
     bit rx_only;
-    tx_only = a inside {12'h020, 12'h028, 12'h034, 12'h038, 12'h08C, 12'h090, 12'h040, 12'h044,
-                        12'h058, 12'h05C, 12'h060, 12'h070};
+    tx_only = a inside {12'h020, 12'h028, 12'h034, 12'h038, 12'h08C, 12'h090, 12'h09C, 12'h040,
+                        12'h044, 12'h058, 12'h05C, 12'h060, 12'h070};
     rx_only = a inside {12'h024, 12'h030, 12'h03C, 12'h084, 12'h088, 12'h048, 12'h050,
                         12'h054, 12'h068, 12'h06C, 12'h0A0};
     return (h == 0) ? rx_only : tx_only;
@@ -950,7 +955,7 @@ module tb_csr;
     end
 
     // Unmapped addresses
-    for (int a = 12'h09C; a < 12'h100; a += 4) begin
+    for (int a = 12'h0A0; a < 12'h100; a += 4) begin
       if (a == 12'h0A0 || a == 12'h0A4 || (a >= 12'h0C0 && a < 12'h0D0)) continue;
       apb(1'b1, 12'(a), $urandom, 4'hF, rdata, err);
       if (!err) fail("unmapped write without pslverr");

@@ -51,6 +51,7 @@ module tb_txbuf_env
   logic           [         15:0] tbl_rdata;
   logic                           tkeep_err;
   logic                           byp_allow;
+  mc_ctrl_t                       ctrl;
 
   // The grant field of the release flag has a reserved word as its name, so
   // the flag is driven by its bit position just above rel_m1.
@@ -64,6 +65,7 @@ module tb_txbuf_env
       .clk          (clk),
       .rst_n        (rst_n),
       .link         (link),
+      .ctrl         (ctrl),
       .s_tvalid     (s_tvalid),
       .s_tready     (s_tready),
       .s_tdata      (s_tdata),
@@ -164,6 +166,9 @@ module tb_txbuf_env
   bit          traffic_on;
   bit          directed;
   bit          held_ready          [       $];
+  logic        [N-1:0] ready_last;              // tx_chan_ready of the step before
+  int          shift_drv;                       // share shift driven now
+  int          shift_hist          [       3];  // shift driven one to three steps ago
 
   // Scripted scenarios: the source, the grants and the bypass answer follow
   // these settings instead of the random ones.
@@ -179,6 +184,10 @@ module tb_txbuf_env
   int          sc_gnt_chan;                     // channel granted each cycle, -1 none
   bit          sc_gnt_two;                      // two-cell grants where allowed
   int          sc_quota_wr         [       $];  // channels whose quota is reset
+  bit          sc_gnt_set          [       N];  // channels granted by the fill scenario
+  bit          sc_gnt_any;                      // grant any staged channel of the set
+  int unsigned sc_fill             [       $];  // channels the fill source offers beats
+  int unsigned sc_fill_next;
   longint      last_quota_wr;
 
   // Statistics
@@ -197,6 +206,9 @@ module tb_txbuf_env
   int unsigned n_split;
   int unsigned n_lat2;
   int unsigned n_sent_ready;
+  int unsigned n_sent_late;   // beats sent in the cycle after their bit fell
+  int unsigned n_share_low;   // ready bits held low by the share alone
+  int unsigned n_shift_wr;
 
   // Bank shadow: the model's own view of where its records sit, from the
   // bank each write went to, and the rules on the choice of that bank.
@@ -248,6 +260,21 @@ module tb_txbuf_env
     ) <= quota && (increase == 0 || shared_total + increase <= int'(Shared));
   endfunction
 
+  // The share is the free shared space at the start of the cycle shifted
+  // right. A full beat is admitted when it stays within the reservation, or
+  // when the channel's shared use after it and one more full beat is at most
+  // the share.
+  function automatic int share_of(int shared_total, int shift);
+    int free_cells;
+    free_cells = int'(Shared) - shared_total;
+    if (free_cells < 0) free_cells = 0;
+    return free_cells >> shift;
+  endfunction
+
+  function automatic bit share_ok(int used, int share);
+    return used + 2 <= int'(Resv) || over_resv(used + 4) <= share;
+  endfunction
+
   function automatic void fail(string what);
     $display("[%s] cycle %0d: %s", NAME, cycle, what);
     $fatal(1, "check failed");
@@ -284,6 +311,9 @@ module tb_txbuf_env
     hold_left           = 0;
     last_quota_wr       = 0;
     held_ready.delete();
+    ready_last          = '0;
+    shift_drv           = int'(DefTxShareShift);
+    for (int i = 0; i < 3; i++) shift_hist[i] = int'(DefTxShareShift);
   endfunction
 
   function automatic void pick_active();
@@ -530,6 +560,7 @@ module tb_txbuf_env
   task automatic step();
     int used_now    [N];
     int shared_prev;
+    int share_prev;
     bit init_next;
     bit grant_next;
     int chan;
@@ -553,19 +584,25 @@ module tb_txbuf_env
     if (rdata_expect_valid && int'(tbl_rdata) != rdata_expect) fail("quota table read");
     rdata_expect_valid = 0;
 
-    // channel ready from the previous cycle's charged cells
+    // channel ready from the previous cycle's charged cells and the share of
+    // the cells staged at the start of that cycle
     shared_prev = shared_of(charged_prev);
+    share_prev  = share_of(shared_of(used_prev), shift_hist[1]);
     for (int c = 0; c < N; c++) begin
       bit want;
-      want = !first_after_reset && room_for(charged_prev[c], quota_prev[c], shared_prev, 2);
+      bit room;
+      room = !first_after_reset && room_for(charged_prev[c], quota_prev[c], shared_prev, 2);
+      want = room && share_ok(charged_prev[c], share_prev);
+      if (room && !want) n_share_low++;
       if (tx_chan_ready[c] != want)
         fail($sformatf(
-             "tx_chan_ready[%0d] = %0d, charged %0d quota %0d shared %0d",
+             "tx_chan_ready[%0d] = %0d, charged %0d quota %0d shared %0d share %0d",
              c,
              tx_chan_ready[c],
              charged_prev[c],
              quota_prev[c],
-             shared_prev
+             shared_prev,
+             share_prev
              ));
     end
     first_after_reset = 0;
@@ -576,18 +613,10 @@ module tb_txbuf_env
     if (stage_valid) begin
       count = stage_two ? 2 : 1;
       chan  = int'(stage_chan);
-      if (over_resv(
-              used_prev[chan] + count
-          ) > quota_prev[chan] && over_resv(
-              used_prev[chan] + count
-          ) > 0)
-        fail("write beyond the channel quota");
-      if (shared_prev + over_resv(
-              used_prev[chan] + count
-          ) - over_resv(
-              used_prev[chan]
-          ) > int'(Shared))
-        fail("write beyond the shared space");
+      // A beat may pass its quota by its own two cells. The shared space
+      // binds only through tx_chan_ready.
+      if (over_resv(used_prev[chan] + count) > quota_prev[chan] + 2)
+        fail("write beyond the channel quota and one beat");
       staged[chan] += count;
       used_now[chan] += count;
       if (staged[chan] > expect_q[chan].size()) fail("more cells staged than records accepted");
@@ -647,13 +676,18 @@ module tb_txbuf_env
     // accepted beat
     charged_prev[consumed_prev_chan] -= consumed_prev_count;
     charged_prev[bypass_prev_chan] -= bypass_prev_count;
+    // The promise covers a beat accepted while its bit is high and a beat
+    // accepted in the cycle after, as from a source that registers its choice
     if (u_dut.in_valid && held_ready.size() > 0 && held_ready[0] && !u_dut.quota_ok)
-      fail("beat sent while its channel was ready waits for quota");
+      fail("beat sent while or just after its channel was ready waits for quota");
     if (u_dut.in_take && held_ready.size() > 0) void'(held_ready.pop_front());
     if (s_tvalid && s_tready) begin
-      held_ready.push_back(tx_chan_ready[s_tdest] && cycle > last_quota_wr + 1);
+      held_ready.push_back((tx_chan_ready[s_tdest] || ready_last[s_tdest]) &&
+                           cycle > last_quota_wr + 2);
       if (tx_chan_ready[s_tdest]) n_sent_ready++;
+      else if (ready_last[s_tdest]) n_sent_late++;
     end
+    ready_last = tx_chan_ready;
     // a new quota applies to beats already held, so they lose the promise
     if (tbl_req.wr && tbl_req.tbl == TBL_QUOTA) begin
       last_quota_wr = cycle;
@@ -707,7 +741,7 @@ module tb_txbuf_env
     // All ones with no grant, so that a read through the select in an idle
     // cycle would show up as a corrupted record or bank
     grant_onehot <= '1;
-    if (scripted ? sc_gnt_chan >= 0 : hold_left == 0 && chance(85)) begin
+    if (scripted ? sc_gnt_chan >= 0 || sc_gnt_any : hold_left == 0 && chance(85)) begin
       mc_grant_t g;
       int        start;
       g = '0;
@@ -718,7 +752,16 @@ module tb_txbuf_env
         c = (start + i) % N;
         if (chan < 0 && staged[c] > 0) chan = c;
       end
-      if (scripted) chan = (staged[sc_gnt_chan] > 0) ? sc_gnt_chan : -1;
+      if (scripted && sc_gnt_any) begin
+        chan = -1;
+        for (int i = 0; i < N; i++) begin
+          int c;
+          c = (start + i) % N;
+          if (chan < 0 && sc_gnt_set[c] && staged[c] > 0) chan = c;
+        end
+      end else if (scripted) begin
+        chan = (staged[sc_gnt_chan] > 0) ? sc_gnt_chan : -1;
+      end
       if (!scripted && chance(3)) begin
         g.chan = mc_chan_t'(rnd_below(N));
         g.lat = chance(50);
@@ -773,7 +816,29 @@ module tb_txbuf_env
     // source
     if (!(s_tvalid && !s_tready)) begin
       s_tvalid <= 1'b0;
-      if (scripted && sc_beats.size() > 0 && sc_beats[0].len == 0) begin
+      if (scripted && sc_fill.size() > 0) begin
+        // Full single-beat packets in turn, on the bit of the cycle just
+        // ended, as a source with a registered choice sends them
+        int pick;
+        pick = -1;
+        for (int i = 0; i < sc_fill.size(); i++) begin
+          int unsigned c;
+          c = sc_fill[(sc_fill_next+i)%sc_fill.size()];
+          if (pick < 0 && tx_chan_ready[c]) begin
+            pick = int'(c);
+            sc_fill_next = (sc_fill_next + i + 1) % sc_fill.size();
+          end
+        end
+        if (pick >= 0) begin
+          for (int w = 0; w < BeatW / 32; w++) next_data[32*w+:32] = rnd();
+          s_tdata  <= next_data;
+          s_tdest  <= ChanW'(pick);
+          s_tlast  <= 1'b1;
+          s_tuser  <= 1'b0;
+          s_tkeep  <= '1;
+          s_tvalid <= 1'b1;
+        end
+      end else if (scripted && sc_beats.size() > 0 && sc_beats[0].len == 0) begin
         void'(sc_beats.pop_front());
       end else if (scripted && sc_beats.size() > 0) begin
         sc_beat_t b;
@@ -825,6 +890,16 @@ module tb_txbuf_env
         s_tvalid <= 1'b1;
       end
     end
+
+    // share shift, as the register delivers it
+    for (int i = 2; i > 0; i--) shift_hist[i] = shift_hist[i-1];
+    shift_hist[0] = shift_drv;
+    if (traffic_on && chance(1) && chance(10)) begin
+      shift_drv = chance(20) ? 15 : int'(rnd_below(4));
+      n_shift_wr++;
+    end
+    ctrl <= '0;
+    ctrl.tx_share_shift <= 4'(shift_drv);
 
     // quota table
     tbl_req <= '0;
@@ -1003,6 +1078,98 @@ module tb_txbuf_env
   endtask
 
   // ===========================================================================
+  // Stalled fill
+  // ===========================================================================
+
+  // Channels that are never granted fill the buffer from empty while served
+  // channels are granted whenever they hold cells. The source offers every
+  // channel in turn on the bit of the cycle before. A served channel must
+  // never wait at the port behind cells of channels without grants, and the
+  // stalled channels together must leave the free shared space that the share
+  // rule gives them at its fixed point.
+  localparam int unsigned FillCycles = 4000;
+  localparam int unsigned PortWaitLimit = 8;
+
+  task automatic run_stalled_fill(int unsigned stalled, int unsigned served, int unsigned shift);
+    int unsigned chans     [$];
+    int unsigned wait_run;
+    int unsigned wait_most;
+    int unsigned served_beats;
+    int unsigned stalled_cells;
+    int          free_end;
+    int          free_floor;
+    int unsigned share_cut_before;
+
+    // Channels from a random start, every served channel after the stalled
+    for (int i = 0; i < int'(stalled + served); i++) chans.push_back((seed * 37 + i * 3) % N);
+    scripted    = 1;
+    sc_gnt_chan = -1;
+    sc_gnt_two  = 1;
+    for (int c = 0; c < N; c++) sc_gnt_set[c] = 0;
+    for (int i = stalled; i < int'(stalled + served); i++) sc_gnt_set[chans[i]] = 1;
+    sc_gnt_any = 1;
+    shift_drv  = int'(shift);
+    tick(8);
+
+    // Fill
+    share_cut_before = n_share_low;
+    foreach (chans[i]) sc_fill.push_back(chans[i]);
+    sc_fill_next = 0;
+    wait_run     = 0;
+    wait_most    = 0;
+    served_beats = 0;
+    repeat (FillCycles) begin
+      tick();
+      if (s_tvalid && !s_tready) wait_run++;
+      else wait_run = 0;
+      if (wait_run > wait_most) wait_most = wait_run;
+      if (wait_run > PortWaitLimit)
+        fail($sformatf("stalled fill: port held %0d cycles by a beat of channel %0d", wait_run,
+                       u_dut.ac));
+      if (s_tvalid && s_tready && sc_gnt_set[int'(s_tdest)]) served_beats++;
+    end
+    sc_fill.delete();
+    tick(8);
+
+    // The stalled channels stop near Shared * 2^s / (K + 2^s) free cells. Each
+    // admission sees the state of up to two beats before, which the floor
+    // allows for with 4 cells per stalled channel.
+    stalled_cells = 0;
+    for (int i = 0; i < int'(stalled); i++) stalled_cells += over_resv(used_prev[chans[i]]);
+    free_end   = int'(Shared) - shared_of(used_prev);
+    free_floor = (int'(Shared) * (1 << shift) - 4 * int'(stalled) * (1 << shift)) /
+        (int'(stalled) + (1 << shift));
+    $display("[%s] stalled fill: %0d stalled channels hold %0d shared cells, %0d free (floor %0d), %0d served beats, longest port wait %0d, share shift %0d",
+             NAME, stalled, stalled_cells, free_end, free_floor, served_beats, wait_most, shift);
+    if (free_end < free_floor)
+      fail($sformatf("stalled fill: %0d free shared cells, below %0d", free_end, free_floor));
+    if (n_share_low == share_cut_before) fail("stalled fill: the share never held a channel back");
+    if (served_beats < FillCycles / 4)
+      fail($sformatf("stalled fill: served channels took %0d beats in %0d cycles", served_beats,
+                     FillCycles));
+
+    // Drain everything
+    for (int c = 0; c < N; c++) sc_gnt_set[c] = 1;
+    begin
+      int unsigned waited;
+      bit          left;
+      waited = 0;
+      do begin
+        tick();
+        left = s_tvalid || u_dut.in_valid;
+        foreach (chans[i]) if (staged[chans[i]] > 0) left = 1;
+        if (++waited > 4 * int'(CFG.tx_cells)) fail("stalled fill: cells left after the drain");
+      end while (left);
+    end
+    tick(8);
+    sc_gnt_any = 0;
+    for (int c = 0; c < N; c++) sc_gnt_set[c] = 0;
+    shift_drv = int'(DefTxShareShift);
+    tick(4);
+    scripted = 0;
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1013,6 +1180,8 @@ module tb_txbuf_env
     tbl_req     <= '0;
     link        <= '0;
     byp_allow   <= 1'b0;
+    ctrl        <= '0;
+    ctrl.tx_share_shift <= DefTxShareShift;
     repeat (cycles) begin
       @(posedge clk);
       cycle++;
@@ -1061,6 +1230,8 @@ module tb_txbuf_env
     grant_onehot = '0;
     tbl_req     = '0;
     byp_allow   = 0;
+    ctrl        = '0;
+    ctrl.tx_share_shift = DefTxShareShift;
     rng_state   = 32'h9e3779b9 ^ (seed * 32'h85ebca6b) ^ NAME.len();
     if (rng_state == 0) rng_state = 1;
     model_reset();
@@ -1113,6 +1284,12 @@ module tb_txbuf_env
       step();
     end
     run_scenarios();
+    if (N >= 64) begin
+      run_stalled_fill(2, 8, 2);
+      run_stalled_fill(8, 8, 2);
+      run_stalled_fill(64, 8, 2);
+      run_stalled_fill(2, 8, 0);
+    end
     // idle buffer: single beats must bypass in two cycles
     directed = 1;
     for (int k = 0; k < 4; k++) begin
@@ -1141,8 +1318,10 @@ module tb_txbuf_env
     $display(
         "[%s] stall cycles %0d two refused %0d split beats %0d resets %0d inits %0d quota writes %0d",
         NAME, n_stall, n_two_blocked, n_split, n_resets, n_inits, n_quota_wr);
-    $display("[%s] bypasses in two cycles %0d, beats sent while ready %0d", NAME, n_lat2,
-             n_sent_ready);
+    $display("[%s] bypasses in two cycles %0d, beats sent while ready %0d, just after %0d",
+             NAME, n_lat2, n_sent_ready, n_sent_late);
+    $display("[%s] ready bits held low by the share %0d, share shift changes %0d", NAME,
+             n_share_low, n_shift_wr);
     $display(
         "[%s] back-to-back grants %0d, append with grant %0d, links of last cycle %0d, same-bank cells %0d, two wanted on a shared pair %0d, two after a shared pair %0d, split behind a shared pair %0d",
         NAME, n_b2b, n_same_cycle, n_link_prev, n_same_bank, n_two_shared, n_two_after,
