@@ -107,4 +107,9 @@ L2   A release still in the record FIFO of  High     Release entries of the FIFO
      mc_rxbuf at link.init is applied in             link.init, and a release placed in the     top.reinit_stalled_release,
      the new epoch, and the exact check              pulse cycle raises no event                model mc_credit
      then drops legal records
+T1   Channels without credit fill the       High     Admission under a dynamic share of the     unit.txbuf (stalled fill, 2, 8 and 64
+     shared staging cells, and a beat of             free shared cells (TX_SHARE_SHIFT),        channels never granted, with a source on
+     theirs sent on the bit of the cycle             compared after two beats, and placement    the bit of the cycle before),
+     before waits at the port, so channels           that checks only the quota with one beat   top.throughput_stalled,
+     with credit carry nothing                       of slack                                   top_b.throughput_stalled
 ==== ====================================== ======== ========================================== ==========================================

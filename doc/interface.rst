@@ -61,11 +61,15 @@ non-final beat whose TKEEP is not all ones, is still accepted with that length
 and counted as a TKEEP error (event ``tkeep_err``).
 
 Each channel has two staging cells (one beat) of its own and may use up to its
-quota (register ``CHAN_QUOTA``) of the shared staging cells. A beat for a
-channel that has no room waits at ``s_axis_tready``, which blocks every other
-channel behind it. ``tx_chan_ready`` lets the source avoid this. It is
-registered, and a beat presented for channel c while bit c is high is accepted
-without waiting for that channel's own cells to drain.
+quota (register ``CHAN_QUOTA``) of the shared staging cells, and no more than
+the share, which is the free shared staging space shifted right by
+``TX_SHARE_SHIFT``. Channels whose packets are not sent therefore leave part
+of the shared space to the others. ``tx_chan_ready`` is registered, and a
+beat presented for channel c while bit c is high, or in the cycle after bit
+c was high, is accepted without waiting for that channel's own cells to
+drain. A beat presented later than that on a channel without room may pass
+the quota by one beat and then waits at ``s_axis_tready``, which blocks every
+other channel behind it.
 
 1.3 AXI4-Stream output
 ----------------------
@@ -193,6 +197,8 @@ Offset   Name              Access Reset        Fields
                                                31 SEQ_VALID, of the error in ERR_LOG
 0x098    COUNT_HI          RO     0            15:0, bits 47:32 of the link counter whose
                                                low word was read last
+0x09C    TX_SHARE_SHIFT    RW     2            3:0, staging share is the free shared
+                                               staging cells >> TX_SHARE_SHIFT
 0x0A0    COUNT[16]         WC     0            Bits 31:0 of link counter 16
 0x0A4    COUNT[17]         WC     0            Bits 31:0 of link counter 17
 0x0C0    STAT_SEL          RW     0            7:0 CHANNEL, 10:8 COUNTER, 16 CLEAR_ON_READ
@@ -336,7 +342,8 @@ Every other register is present in both tops.
 Registers and counters                              mc_top_tx  mc_top_rx
 =================================================== ========== ==========
 REPLAY_TIMER, REPLAY_LIMIT, RELEASE_IDLE,           yes        no
-RELEASE_FLOOR, CHAN_QUANTUM, CHAN_QUOTA
+RELEASE_FLOOR, CHAN_QUANTUM, CHAN_QUOTA,
+TX_SHARE_SHIFT
 NAK_TIMER, SHARE_SHIFT, MARKER_ERR_LIMIT,           no         yes
 CHAN_RESV, CHAN_CAP
 COUNT[0, 1, 6, 7, 8, 12]                            yes        no

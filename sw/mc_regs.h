@@ -33,6 +33,7 @@
 #define MC_CHAN_QUOTA         0x090u
 #define MC_ERR_INFO           0x094u
 #define MC_COUNT_HI           0x098u
+#define MC_TX_SHARE_SHIFT     0x09Cu
 #define MC_STAT_SEL           0x0C0u
 #define MC_STAT_LO            0x0C4u
 #define MC_STAT_HI            0x0C8u
@@ -123,6 +124,7 @@
 #define MC_REPLAY_LIMIT_MASK      0x000000FFu
 #define MC_TRAIN_TIMEOUT_MASK     0x00FFFFFFu
 #define MC_SHARE_SHIFT_MASK       0x0000000Fu
+#define MC_TX_SHARE_SHIFT_MASK    0x0000000Fu
 #define MC_RELEASE_IDLE_MASK      0x0000FFFFu
 #define MC_RELEASE_FLOOR_MASK     0x00000FFFu
 #define MC_MARKER_ERR_LIMIT_MASK  0x000000FFu
@@ -190,6 +192,7 @@
 #define MC_REPLAY_LIMIT_RESET       8u
 #define MC_TRAIN_TIMEOUT_RESET      65536u
 #define MC_SHARE_SHIFT_RESET        0u
+#define MC_TX_SHARE_SHIFT_RESET     2u
 #define MC_RELEASE_IDLE_RESET       1024u
 #define MC_RELEASE_FLOOR_RESET      16u
 #define MC_MARKER_ERR_LIMIT_RESET   4u

@@ -158,7 +158,10 @@ at the port depends only on how many of its two reserved cells its channel
 already uses. That number (0 to 2) is formed from each channel's count,
 read as two bits through the one-hot port channel and added to the held
 cells of the same channel, and the resulting increase of 0 to 2 cells picks among
-compares of the free shared space made ahead of it.
+compares of the free shared space made ahead of it. The share of section 5
+is formed once per cycle from the registered shared use and the registered
+shift, and every channel compares its own count with it, for 0, 1 and 2
+extra cells, so the share needs no read by channel either.
 
 1.4 Modules
 -----------
@@ -194,6 +197,7 @@ Port             Dir   Type or width         Description
 clk              in    1                     Core clock
 rst_n            in    1                     Asynchronous reset, active low
 link             in    ``mc_link_ctl_t``     Only ``init`` is used
+ctrl             in    ``mc_ctrl_t``         Only ``tx_share_shift`` is used
 s_tvalid         in    1                     Beat valid
 s_tready         out   1                     Beat accepted when both are high
 s_tdata          in    512                   Byte k at bits 8k+7:8k
@@ -284,6 +288,8 @@ Cell appended to an empty list         ``head_lat`` updated in t+1
 Beat accepted with a bad TKEEP         ``tkeep_err`` high in t+1
 ``tbl_req.rd`` with TBL_QUOTA          Value on ``tbl_rdata`` in t+1, held until the next read
 ``tbl_req.wr`` with TBL_QUOTA          New quota used from t+1
+``ctrl.tx_share_shift`` changes        New shift used by the share in t+1, seen on
+                                       ``tx_chan_ready`` in t+2
 ====================================== ================================================
 
 ``byp_valid`` is raised for the beat in the holding register when its channel
@@ -313,33 +319,119 @@ The unit relies on the scheduler rules below and checks them with assertions.
 - While ``grant_valid`` is high, ``grant_onehot`` has exactly the bit of
   ``grant.chan`` set. In other cycles it is not used.
 
-5. Reservation, Quota and Channel Ready
-=======================================
+5. Reservation, Share, Quota and Channel Ready
+==============================================
 
 Every channel owns ``CFG.tx_resv_cells`` (2) cells. The remaining cells, 512
 with the default configuration, are shared. A channel holding u cells uses
-max(0, u - 2) shared cells, and its shared use may not exceed its entry of
-TBL_QUOTA. The table has one 16-bit entry per channel, reset to
-``DefQuotaCells`` (512).
+max(0, u - 2) shared cells. Two limits apply to that shared use: the
+channel's entry of TBL_QUOTA, 16 bits, reset to ``DefQuotaCells`` (512),
+and the share. The share in cycle t is F >> s, where F is the shared space
+less the shared use of the cells in the buffer at the start of cycle t (zero
+when that use exceeds the shared space), and s is the value of
+``TX_SHARE_SHIFT`` in cycle t - 1 (reset 2). Channels that are not granted
+stop taking shared cells once their use reaches the share, and the share
+falls as the free space falls, so the channels that are served always find
+part of the shared space free.
 
-A beat of k cells for a channel holding u cells is placed only when both
-conditions below hold, where S is the sum of the shared use of all channels.
-The beat otherwise waits in the holding register, and ``s_tready`` falls
-behind it.
+5.1 Channel ready
+-----------------
 
-- max(0, u + k - 2) is at most the channel's quota.
-- S plus the increase of the channel's shared use is at most the shared space.
+``tx_chan_ready[c]`` is a register. In cycle t+1 it is high when a beat of
+two cells for channel c meets all three conditions below. Here u is the
+cells of channel c in the buffer at the start of cycle t plus the cells of
+its beats in the holding and skid registers and of a beat accepted in cycle
+t, and S is the shared use of all channels counted the same way, each held
+beat adding its exact increase of its channel's shared use.
 
-``tx_chan_ready[c]`` is a register. In cycle t+1 it is high when a beat of two
-cells would pass both conditions for channel c, taking as the cells of each
-channel its cells in the buffer at the start of cycle t plus the cells of its
-beats in the holding and skid registers and of a beat accepted in cycle t.
-Each of these beats adds its exact increase of its channel's shared use to
-S. A beat accepted while its channel's bit is high therefore never waits for
-quota, unless software lowers a quota in between. It can still wait briefly
-when no bank is free for its cells. A source that ignores the bit is still
-served in order, and its beat waits at ``s_tready`` until the channel's cells
-drain. ``tx_chan_ready`` is low during reset and in the first cycle after it.
+=========== =================================================================
+Condition   Rule
+=========== =================================================================
+Quota       max(0, u + 2 - 2) is at most the channel's quota
+Space       S plus the increase of the channel's shared use is at most the
+            shared space
+Share       u + 2 is at most 2 (the beat fits the reservation), or
+            max(0, u + 4 - 2) is at most the share
+=========== =================================================================
+
+The share is compared with the shared use after this beat and one more, so
+that a source that chooses each beat from the bit of the cycle before, and
+may therefore send a second beat behind the first, still stays within it.
+``tx_chan_ready`` is low during reset and in the first cycle after it.
+
+5.2 Placement
+-------------
+
+A beat in the holding register is written once a bank has room and its k
+cells keep max(0, u + k - 2) at most the channel's quota plus 2, with u the
+cells the channel holds. The shared space is not checked at placement. A
+beat presented while its channel's bit is high, or in the cycle after the
+bit was high, therefore never waits for quota or shared space (unless
+software lowers a quota in between), and can wait only briefly when no bank
+is free for its cells. Such a late beat may pass the quota, or the shared
+space, by its own two cells, which are taken from the cells of reservations
+not in use. A source that ignores the bit may pass its quota by one beat,
+after which its beat waits at ``s_tready`` until the channel's cells drain
+and blocks every channel behind it.
+
+5.3 Space given to a served channel
+-----------------------------------
+
+A channel that holds no cell and has no beat held is always ready, whatever
+the other channels hold. A channel holding u cells is ready whenever its
+quota allows the beat, its shared use after two beats, max(0, u + 4 - 2),
+is at most the share, and the shared space holds the beat. Channels without grants therefore hold together at
+most what the share rule leaves them, and the rest of the shared space stays
+free for the channels that are granted.
+
+When K channels without grants fill an empty buffer together, each stops at
+about Shared / (K + 2^s) shared cells, and the free shared space settles at
+about F = Shared x 2^s / (K + 2^s). A served channel is then ready while its
+shared use after two beats is at most F >> s. The values for the default
+configuration and shift are listed below. Each admission sees the state of
+up to two beats before, so the free space can end up to 4 x 2^s x K / (K +
+2^s) cells below F, which is the floor that the unit test checks.
+
+=========================== ========== ========== ========== ==========
+Figure                      K = 1      K = 2      K = 8      K = 64
+=========================== ========== ========== ========== ==========
+Shared cells per channel    102        85         43         8
+Free shared space F         410        341        170        30
+Floor checked (K >= 2)      \-         336        160        15
+=========================== ========== ========== ========== ==========
+
+Channels that stall one after another, each after the earlier ones have
+settled, leave less, because each takes its share of what the others left.
+After K such stalls the free shared space is about Shared x (2^s / (2^s +
+1))^K, for example 86 cells after eight stalls at the default shift. A
+larger shift keeps more space free against many stalled channels, at the
+cost of the cells one channel may stage alone (Shared / (2^s + 1)).
+
+5.4 Cause of the stop with stalled consumers
+--------------------------------------------
+
+Under the previous rule every channel could take shared cells up to its
+quota, and the default quota is the whole shared space. When the receive
+buffer held the stalled channels of the stalled throughput test to about
+150 cells, their remaining packets filled the 512 shared cells, and the bulk
+channels carried nothing although each still owned its two cells. The stop
+came from the port. The top-level source chooses each beat from the
+``tx_chan_ready`` bit of the cycle before, which does not count the beat
+accepted in that cycle, so two beats could be admitted for the last shared
+cells. The later one, of a stalled channel, then waited in the holding
+register for shared space, while only channels without credit held shared
+cells and none was ever freed. ``s_tready`` stayed low, and the beats of the
+bulk channels, which had room in their own cells, could not enter. Neither
+the scheduler nor the packer stalled a channel with credit.
+
+In build A before this change, with the backlog of each stalled channel
+raised to 700 packets (``+stall_packets=700``), ``top.throughput_stalled``
+seed 1 measured 10.2% instead of 94.0%. The bulk channels held 313 cells of
+unused credit on average and their ready bits were high in 94% of the
+samples, so neither credit nor staging room limited them. The unit test of
+section 8 drives the same situation with stalled channels that are never
+granted and a source that uses the bit of the cycle before, and the previous
+rule fails it (section 8).
 
 6. Reset and Initialization
 ===========================
@@ -382,7 +474,7 @@ a_tvalid_held              ``s_tvalid`` stays high until the beat is accepted
 a_out_one_source           A RAM read and a bypass never load ``rec_out`` together
 a_data_select              The registered data selects of ``rec_out`` match the
                            registered grant
-a_shared_bound             Shared use never exceeds the shared space
+a_share_ready              A channel past the share with no held beat is not ready
 a_reserve_ready            An empty channel with no held beat is ready
 a_room                     The stored quota flags of every channel match its count and quota
 a_port_cells               A beat at the port carries one or two cells
@@ -423,16 +515,19 @@ release grants and bypass grants under the rules of section 4, and holds back
 grants for up to 300 cycles to fill the buffer. It drives ``grant_onehot``
 with all bits set in cycles without a grant, so that a read through the select
 outside a grant would corrupt a record. Quotas are written with random
-values and read back. ``link.init`` is pulsed at random, and reset is applied
+values and read back, and the share shift is changed at random to 0 to 3 or
+15. ``link.init`` is pulsed at random, and reset is applied
 twice, once at the start and once in mid-traffic, each followed by a beat and
 a quota write in the first cycle after reset.
 
 The model is written from the rules in this chapter. It checks, in every
 cycle, every record on ``rec_out`` (header, data bytes, queue bit and slot) in
 the expected per-channel order, ``tkeep_err``, ``tbl_rdata``, every bit of
-``tx_chan_ready`` against the charged-cell rule, ``head_lat`` for channels not
-granted in the last two cycles, that writes respect the quota rule, and that a
-bypass is requested only for a channel with no staged cells. After the traffic
+``tx_chan_ready`` against the three conditions of section 5.1, ``head_lat``
+for channels not granted in the last two cycles, that no write passes the
+quota by more than one beat, that a beat accepted while its bit was high or
+in the cycle after never waits for quota, and that a bypass is requested
+only for a channel with no staged cells. After the traffic
 the buffer is drained, and the test fails if any record is missing, repeated
 or left behind. Four single beats on an idle buffer must then appear on
 ``rec_out`` exactly two cycles after acceptance. A watchdog fails the test if
@@ -475,6 +570,28 @@ Cells that share a bank           One-cell grants of one channel read a bank in 
                                   counted (required in cfg_formal, where there are two banks)
 ================================= ============================================================
 
+In ``cfg_a`` a stalled fill follows the scenarios, four times: with 2, 8 and
+64 channels that are never granted and a shift of 2, and with 2 channels and
+a shift of 0. Eight further channels are granted whenever they hold cells,
+two cells at a time. For 4,000 cycles the source offers a full single-beat
+packet on each of these channels in turn, choosing from the bit of the cycle
+before as the top-level source does, and with the bypass refused. The test
+fails if a beat waits at the port for more than 8 cycles, if the free shared
+space at the end is below the floor of section 5.3, if the share never held
+a ready bit low, or if the served channels took fewer than 1,000 beats. The
+buffer is then drained. The results of seed 1 are listed below.
+
+========= ====== ================= ============ ====== ============ ============
+Channels  Shift  Shared cells of   Free shared  Floor  Served beats Longest port
+without                            space                            wait
+grants           those channels                                     (cycles)
+========= ====== ================= ============ ====== ============ ============
+2         2      168               344          336    3,913        0
+8         2      336               176          160    3,819        2
+64        2      480               32           15     3,693        2
+2         0      340               172          168    3,827        0
+========= ====== ================= ============ ====== ============ ============
+
 The test is built with ``MC_FAKERAM`` defined, so the bank RAMs and register
 files run on the simulation models of the ASAP7 macros in ``dv/macros``, as
 in synthesis. These models return a scrambled word for a register file read
@@ -489,20 +606,23 @@ for the whole run of cfg_formal, random traffic and scenarios together.
 Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
                                grants         grant        last cycle cells
 ====== ====== ================ ============== ============ ========== ===========
-1      Pass   12,788           928            943          391        608
-2      Pass   12,333           680            724          337        418
-3      Pass   13,743           689            690          318        454
-4      Pass   13,332           778            753          324        468
-5      Pass   14,254           582            591          284        366
+1      Pass   47,144           1,286          1,261        540        909
+2      Pass   48,034           853            660          274        568
+3      Pass   45,626           787            769          387        546
+4      Pass   44,982           966            961          410        690
+5      Pass   46,024           815            660          328        563
 ====== ====== ================ ============== ============ ========== ===========
 
-The counts are the same for the revision with the exact charge of the beat
-at the port (section 5), the shared decoder and the held register file
-writes, and for the link and header files in macros (section 9.7), which
-was the first revision run on the macro models. The model's ready check follows the exact rule, and the previous
-``mc_txbuf_quota``, which charged the beat at the port with all its cells,
-fails it on seed 1 at cycle 90 of ``cfg_small`` (a ready bit low with 13
-shared cells in use).
+The records of ``cfg_a`` include those of the stalled fill. The rule of
+section 5 changes the traffic, so the counts differ from those of the
+previous rule (12,788 records and 928 back-to-back grants on seed 1). The
+previous ``mc_txbuf_quota``, with only the ``ctrl`` port added, was run
+against this testbench on a copy of the RTL outside the repository. It
+fails every seed at cycle 7 of ``cfg_formal``, with a ready bit high beyond
+the share. With the share also removed from the model, it fails every seed
+between cycles 27 and 104 of ``cfg_formal`` or ``cfg_small``, because a beat
+sent in the cycle after its bit was high waits in the holding register for
+quota or shared space, which is the stop of section 5.4.
 
 In ``cfg_a`` no cell joined the bank of the cell before it, because 1,024
 cells in eight banks never ran short under this traffic. Those paths are
