@@ -132,8 +132,9 @@ module mc_txbuf_quota
   // the shared space, so that a beat presented in the cycle after its ready
   // bit fell never holds the port. The shared space and the share are
   // enforced through tx_chan_ready only.
-  assign place_ok = over_resv(WideW'(held_count[0]) + WideW'(place_need)) <=
-      WideW'(held_quota[0]) + WideW'(Spare);
+  assign place_ok = over_resv(
+      WideW'(held_count[0]) + WideW'(place_need)
+  ) <= WideW'(held_quota[0]) + WideW'(Spare);
   assign port_quota = quota[idx_t'(held_chan[2])];
 
   // ===========================================================================
@@ -333,14 +334,14 @@ module mc_txbuf_quota
   // the port when it names the channel. Its shared use grows by 0, 1 or 2
   // cells with a full beat, as the cells it holds are at most Resv - 2,
   // equal to Resv - 1 or more.
-  logic             free_ge1;
-  logic             free_ge2;
-  logic [  Spare:0] grow0      [N];
-  logic [  Spare:0] grow1      [N];
-  logic [  Spare:0] fit_at     [N];
-  margin_t          share_room [N];
-  logic [  Spare:0] below      [N];
-  logic [Spare-1:0] port_extra;
+  logic                free_ge1;
+  logic                free_ge2;
+  logic    [  Spare:0] grow0      [N];
+  logic    [  Spare:0] grow1      [N];
+  logic    [  Spare:0] fit_at     [N];
+  margin_t             share_room [N];
+  logic    [  Spare:0] below      [N];
+  logic    [Spare-1:0] port_extra;
 
   assign free_ge1   = free_from[32'(port_charge)+1];
   assign free_ge2   = free_from[32'(port_charge)+2];
@@ -384,8 +385,9 @@ module mc_txbuf_quota
 
   // A channel past the share is not ready, whatever the free space
   a_share_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (held_valid == '0) && !share_fit(count[0], share) |=> !tx_chan_ready[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) (held_valid == '0) && !share_fit(
+      count[0], share
+  ) |=> !tx_chan_ready[0]);
 
   // The stored room bits match the quota rule for every channel
   a_room :

@@ -329,10 +329,10 @@ channel's entry of TBL_QUOTA, 16 bits, reset to ``DefQuotaCells`` (512),
 and the share. The share in cycle t is F >> s, where F is the shared space
 less the shared use of the cells in the buffer at the start of cycle t (zero
 when that use exceeds the shared space), and s is the value of
-``TX_SHARE_SHIFT`` in cycle t - 1 (reset 2). Channels that are not granted
-stop taking shared cells once their use reaches the share, and the share
-falls as the free space falls, so the channels that are served always find
-part of the shared space free.
+``TX_SHARE_SHIFT`` in cycle t - 1 (reset 2). A channel stops taking shared
+cells once its use reaches the share, and the share falls as the free space
+falls, so channels that are not granted leave part of the shared space to
+the channels that are served.
 
 5.1 Channel ready
 -----------------
@@ -380,9 +380,9 @@ and blocks every channel behind it.
 A channel that holds no cell and has no beat held is always ready, whatever
 the other channels hold. A channel holding u cells is ready whenever its
 quota allows the beat, its shared use after two beats, max(0, u + 4 - 2),
-is at most the share, and the shared space holds the beat. Channels without grants therefore hold together at
-most what the share rule leaves them, and the rest of the shared space stays
-free for the channels that are granted.
+is at most the share, and the shared space holds the beat. Channels without
+grants therefore hold together at most what the share rule leaves them, and
+the rest of the shared space stays free for the channels that are granted.
 
 When K channels without grants fill an empty buffer together, each stops at
 about Shared / (K + 2^s) shared cells, and the free shared space settles at
