@@ -421,17 +421,18 @@ accepted in that cycle, so two beats could be admitted for the last shared
 cells. The later one, of a stalled channel, then waited in the holding
 register for shared space, while only channels without credit held shared
 cells and none was ever freed. ``s_tready`` stayed low, and the beats of the
-bulk channels, which had room in their own cells, could not enter. Neither
-the scheduler nor the packer stalled a channel with credit.
+bulk channels, which had room in their own cells, could not enter.
 
 In build A before this change, with the backlog of each stalled channel
 raised to 700 packets (``+stall_packets=700``), ``top.throughput_stalled``
 seed 1 measured 10.2% instead of 94.0%. The bulk channels held 313 cells of
 unused credit on average and their ready bits were high in 94% of the
-samples, so neither credit nor staging room limited them. The unit test of
-section 8 drives the same situation with stalled channels that are never
-granted and a source that uses the bit of the cycle before, and the previous
-rule fails it (section 8).
+samples, so neither credit nor staging room limited them. With the rule of
+this section the same run measures 94.0%, as with the default backlog, so
+no stall of the scheduler or the packer on a channel with credit remains in
+this case. The unit test of
+section 8 drives stalled channels that are never granted with a source that
+uses the bit of the cycle before, and the previous rule fails it.
 
 6. Reset and Initialization
 ===========================
@@ -622,7 +623,10 @@ fails every seed at cycle 7 of ``cfg_formal``, with a ready bit high beyond
 the share. With the share also removed from the model, it fails every seed
 between cycles 27 and 104 of ``cfg_formal`` or ``cfg_small``, because a beat
 sent in the cycle after its bit was high waits in the holding register for
-quota or shared space, which is the stop of section 5.4.
+quota or shared space, which is the stop of section 5.4. With the check of
+such late beats removed as well, it passes the random traffic and fails the
+first stalled fill on every seed, where the two channels without grants
+hold all 512 shared cells against the floor of 336 free cells.
 
 In ``cfg_a`` no cell joined the bank of the cell before it, because 1,024
 cells in eight banks never ran short under this traffic. Those paths are
