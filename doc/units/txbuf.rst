@@ -1103,3 +1103,56 @@ Test                   Seeds    Figure                                Result
 ``reset_mid_a``        1, 2     Scoreboard                            Pass
 ``random_traffic``     1, 2, 3  Scoreboard                            Pass
 ====================== ======== ===================================== ========
+
+9.8 Staging share
+-----------------
+
+The share of section 5 adds to ``mc_txbuf_quota`` a 4-bit shift register,
+one subtract and shift of the registered shared use, and for each channel a
+subtract of its count from the share with three compares (0, 1 and 2 extra
+cells). The compares gate the existing ready terms of each channel, so the
+path runs from the ``shared_used`` register through the share and one
+channel's compare into its ``tx_chan_ready`` flop. The placement check now
+compares only the carried count and quota, and no longer the shared space.
+
+The build A top of this revision was built with ``make top`` and run with
+``build/top/Vtb +TEST=<name> +seed=1``, with the results below.
+
+============================================ ===================================== ========
+Test                                         Figure                                Result
+============================================ ===================================== ========
+``throughput``                               Payload each way                      94.1 %
+``throughput_one``                           Payload each way                      94.1 %
+``throughput_after_burst``                   Payload each way                      94.1 %
+``throughput_stalled``                       Payload each way                      94.0 %
+``throughput_stalled`` with                  Payload each way (10.2 % before)      94.0 %
+``+stall_packets=700``
+``latency_idle``                             TVALID to last lane word, lane word   8, 12
+                                             to TLAST (cycles)
+``latency_bulk``                             Extra wait behind bulk (cycles)       2
+``stress``                                   Scoreboard                            Pass
+``quota_change``, seeds 1 and 2              Staging cells held at each quota      Fail on
+                                                                                   seed 1
+============================================ ===================================== ========
+
+``quota_change`` expects a channel without credit to fill its staging up to
+its quota. On seed 1 the share stops channel 43 at 68 shared cells under its
+raised quota of 74, as section 5 intends, and the test's expected value
+still follows the quota alone.
+
+The build B tops of the same revision (``make top_b``, ``build/top_b/Vtb``)
+give the results below on seed 1. ``throughput_stalled`` is limited by the
+credit window of the receive buffer (Build B chapter, section 6).
+
+============================================ ===================================== ========
+Test                                         Figure                                Result
+============================================ ===================================== ========
+``throughput``                               Payload                               94.1 %
+``throughput_one``                           Payload                               94.1 %
+``throughput_after_burst``                   Payload                               94.1 %
+``throughput_stalled``                       Payload (65.6 % before)               69.5 %
+``latency_idle``                             TVALID to last lane word, lane word   8, 12
+                                             to TLAST (cycles)
+``latency_bulk``                             Extra wait behind bulk (cycles)       2
+``stress``                                   Scoreboard                            Pass
+============================================ ===================================== ========
