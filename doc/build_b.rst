@@ -282,48 +282,69 @@ cycle the 32 bulk channels therefore need a window of
 
   1.50 x (262 + 364) = 939 cells, or 29 cells per channel.
 
-The window they get is set by the share rule (Credit Rules chapter, section
-3.2). The pool outside the reservations holds 1,024 cells. Each of the two
-stalled channels borrows while B is below pool_free and stops at about 341
-borrowed cells, so each holds about 345 cells and 342 cells of the pool stay
-free. The 32 bulk channels then borrow while B is below pool_free and stop at
-10 or 11 cells each, which gives them
+The window they get is set by the receive share rule (Credit Rules chapter,
+section 3.2). The pool outside the reservations holds 1,024 cells. The two
+stalled channels fill first, while the bulk channels are idle, and each
+borrows while B is below pool_free, stopping at about 341 borrowed cells.
+Their cells are never freed, so the 32 bulk channels then borrow from the
+342 cells left and stop at 10 or 11 cells each, which gives them
 
   32 x 4 + 332 = 460 cells, or about 14 cells per channel.
 
-The share rule cannot close this gap, because the cells that the stalled
-channels do not hold in the receive buffer stay in ``mc_txbuf``. The test
-queues 256 packets of 2 cells on each stalled channel, 1,024 cells in all,
-and the shared space of ``mc_txbuf`` holds 512 cells. The receive buffer must
-therefore hold at least 512 of them, or the staging buffer fills with stalled
-packets and the bulk channels cannot be staged. The bulk channels can thus get
-at most about 1,024 - 512 + 128 = 640 cells, which is still below 939, and
-that only with no shared staging space left for them. A hold rule that
-stopped each stalled channel at about 146 borrowed cells while other channels
-borrow was tried first. With it the stalled channels held 148 and 156 cells,
-the staging buffer filled, and the bulk channels carried nothing (0.0% in
-``top_b.throughput_stalled`` and in ``top.throughput_stalled``), so it was
-removed.
+Before the share of the staging buffer (Staging Buffer chapter, section 5),
+the receive buffer could not hold the stalled channels to less, because the
+packets it did not take stayed in the 512 shared cells of ``mc_txbuf``. The
+staging buffer now keeps the stalled channels to their share (85 shared
+cells each with two of them at the default shift), their remaining packets
+wait at the source, and the bulk channels are staged beside them. The
+receive buffer is then free to hold each stalled channel to H borrowed
+cells, and the 32 bulk channels stop at (1,024 - 2H) / 33 cells each, which
+gives them
+
+  32 x 4 + 32 x (1,024 - 2H) / 33 cells.
+
+This is 1,121 cells at H = 0, and it reaches the 939 cells needed while H is
+at most 94. The hold rule tried before stopped each stalled channel at about
+146 borrowed cells, for 838 cells, below even the 905 cells of the shortest
+interval.
+
+With the staging share in place and the receive share rule unchanged, the
+stalled channels still hold 345 and 347 cells, and
+``top_b.throughput_stalled`` measures 69.5%, against 65.6% before. The
+attempt with a hold was made with an occupancy hold, a change of
+``mc_credgen_rule`` alone. In build B a channel with 16 occupied cells or
+more grows only while its occupied cells are less than half its window, so
+a channel whose consumer stalls stops at 16 borrowed cells, while a channel
+whose cells are read keeps few cells occupied and is not held. This gives
+the bulk channels about 1,090 cells by the formula above. Built on a copy of
+the RTL outside the repository, it measured 94.1% in
+``top_b.throughput_stalled`` with the stalled channels holding 20 cells
+each, and 94.1% in ``top_b.throughput``. The test still fails, on its own
+check that each stalled channel holds at least 100 cells. The rule is not
+in this revision, because the unit test of ``mc_credgen`` compares the
+credit state of its build B instance with the reference model of the Credit
+Rules chapter, which has no such hold, and fails with it. The hold needs
+that chapter, the credit model and the unit test to change with it.
 
 The other term is the interval. The head order of the build B changed queue
 (Credit Rules chapter, section 5.1) offers first the channels with the
 largest returns when more than 8 are pending, so that each update carries as
 many cells as it can. It cannot shorten the interval below 341 cycles, the
 time the sideband needs to send 32 updates, so the window needed stays above
-1.50 x (262 + 341) = 905 cells. Meeting the target with two stalled
-consumers in build B needs more updates per frame or larger buffers.
+1.50 x (262 + 341) = 905 cells.
 
-The results of the three designs are listed below, measured by the build B
-tests on seed 1. The design kept, the share rule with the head order, raises
-the figure from 58.7% to 65.6% and stays below the target.
+The results of the designs tried are listed below, measured by the build B
+tests on seed 1.
 
-================================= ======================= ==================
-Design                            throughput_stalled      throughput
-================================= ======================= ==================
-Share rule, arrival order         58.7%                   94.1%
-Hold rule and head order          0.0%                    94.1%
-Share rule and head order         65.6%                   94.1%
-================================= ======================= ==================
+===================================================== ======================= ==================
+Design                                                throughput_stalled      throughput
+===================================================== ======================= ==================
+Share rule, arrival order                             58.7%                   94.1%
+Hold rule and head order                              0.0%                    94.1%
+Share rule and head order                             65.6%                   94.1%
+Share rule, head order and staging share (kept)       69.5%                   94.1%
+Occupancy hold, head order and staging share (copy)   94.1%                   94.1%
+===================================================== ======================= ==================
 
 7. Verification
 ===============
