@@ -875,6 +875,7 @@ endtask
 `include "tb_tests_overrun.svh"
 `include "tb_tests_reinit.svh"
 `include "tb_tests_gaps.svh"
+`include "tb_tests_hold.svh"
 
 // =============================================================================
 // Selection
@@ -933,6 +934,10 @@ task automatic run_selected();
     "quota_change":           test_quota_change();
     "drr_quantum":            test_drr_quantum();
     "long_packets":           test_long_packets();
+    "reinit_open_hold":       test_reinit_open_hold();
+    "stalled_2":              run_stalled_bulk(2);
+    "stalled_8":              run_stalled_bulk(8);
+    "stalled_64":             run_stalled_bulk(64);
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -8,6 +8,8 @@
 
 localparam bit [7:0]    OverrunChan      = 8'd30;
 localparam bit [7:0]    VictimChan       = 8'd31;
+localparam bit [7:0]    HoleChan         = 8'd32;
+localparam int unsigned HoleBacklog      = 4;
 localparam int unsigned OverrunGrowCap   = 6;
 localparam int unsigned VictimResv       = 256;
 localparam int unsigned VictimMinLen     = 4;
@@ -38,7 +40,8 @@ typedef enum int {
   ForgeSingle,
   ForgeGap,
   ForgeRun,
-  ForgeRelease
+  ForgeRelease,
+  ForgeHole
 } forge_step_e;
 
 // A run forges ends[i] records ending in each of flits consecutive flits. A
@@ -53,6 +56,10 @@ typedef struct {
   int unsigned ends[3];
   int unsigned variant;
 } forge_step_t;
+
+// A hole packet is a packet of HoleChan with a full first record and a short
+// second one. Both become records of the faulty channel, so the second can
+// meet a channel without credit inside an open packet.
 
 // A victim record on the wire of A to B
 typedef struct {
@@ -96,6 +103,11 @@ typedef struct {
 } overrun_group_t;
 
 victim_rec_t   victim_records[$];
+victim_rec_t   hole_first;
+victim_rec_t   hole_second;
+bit            hole_pair;
+tb_packet      hole_queue[$];
+tb_packet      hole_packets[$];
 tb_packet      victim_queue[$];
 wire_flit_t    wire_recent[$];
 forgery_t      forgeries[$];
@@ -157,8 +169,15 @@ function automatic forge_step_t release_step(int unsigned count, int unsigned va
   return step;
 endfunction
 
+function automatic forge_step_t hole_step();
+  forge_step_t step;
+  step.kind = ForgeHole;
+  return step;
+endfunction
+
 function automatic string step_name(forge_step_t step);
   case (step.kind)
+    ForgeHole:   return "hole packet";
     ForgeSingle: return $sformatf("%0d single records", step.count);
     ForgeGap:    return $sformatf("gap of %0d flits", step.count);
     ForgeRun:    return $sformatf("run %0d %0d %0d", step.ends[0], step.ends[1], step.ends[2]);
@@ -326,6 +345,66 @@ function automatic void forge_release(int first, int second, int unsigned count)
   add_forgery(0, 0, flit_by_index(b.end_flit), p, credit, stored);
 endfunction
 
+// Both records of a hole packet become records of the faulty channel. The
+// first is a stored SOP when credit is left, and the second then meets the
+// open packet with no credit. Its packet must end aborted at B, and the
+// dropped record's forgery carries a packet that is never delivered.
+function automatic void forge_hole();
+  mc_rec_hdr_t  hdr;
+  byte unsigned data[$];
+  int           credit;
+  bit           stored;
+  tb_packet     p;
+  tb_packet     lost_tail = new();
+  wire_flit_t   at_flit = wire_recent[$];
+  hdr = hole_first.hdr;
+  hdr.chan = OverrunChan;
+  write_header(hole_first.ptr, hole_first.seq, hole_first.at, hdr);
+  hdr = hole_second.hdr;
+  hdr.chan = OverrunChan;
+  write_header(hole_second.ptr, hole_second.seq, hole_second.at, hdr);
+  withdraw(hole_first.packet);
+  hole_pair = 0;
+  foreach (hole_first.packet.data[k]) data.push_back(hole_first.packet.data[k]);
+
+  credit = model_credit;
+  stored = credit_take();
+  p = expect_forged(hole_first.hdr.cls, data, stored);
+  p.optional = 1;
+  hole_packets.push_back(p);
+  add_forgery(0, 0, at_flit, p, credit, stored);
+  credit = model_credit;
+  stored = credit_take();
+  add_forgery(0, 0, at_flit, lost_tail, credit, stored);
+  $display("[%0d] hole packet of %0d bytes forged on chan %0d", tb_cycle, p.len, OverrunChan);
+endfunction
+
+// A record of a hole packet, which is its first or its second
+function automatic void hole_record(int unsigned ptr, bit [SeqW-1:0] seq, int unsigned at,
+                                    mc_rec_hdr_t hdr);
+  victim_rec_t r;
+  r.ptr = ptr;
+  r.seq = seq;
+  r.at  = at;
+  r.hdr = hdr;
+  if (hdr.sop) begin
+    if (hole_queue.size() == 0) tb_fail($sformatf("hole record in data flit %0d without a packet", seq));
+    r.packet = hole_queue.pop_front();
+    if (hdr.eop || hdr.len_m1 != 5'(CellBytes - 1))
+      tb_fail($sformatf("first hole record sop %0d eop %0d length %0d, packet %s", hdr.sop, hdr.eop,
+                        hdr.len_m1 + 1, r.packet.describe()));
+    hole_first = r;
+    hole_pair  = 0;
+  end else begin
+    r.packet = hole_first.packet;
+    if (!hdr.eop || hdr.len_m1 + 1 + CellBytes != r.packet.len)
+      tb_fail($sformatf("second hole record eop %0d length %0d, packet %s", hdr.eop,
+                        hdr.len_m1 + 1, r.packet.describe()));
+    hole_second = r;
+    hole_pair   = 1;
+  end
+endfunction
+
 // =============================================================================
 // Record parser of A to B
 // =============================================================================
@@ -349,6 +428,7 @@ function automatic void parse_wire_flit(int unsigned ptr, longint cycle, bit [Se
   entry.index       = wire_index++;
   entry.victim_ends = 0;
   entry.victim_end  = '{-1, -1};
+  hole_pair         = 0;
 
   // Record continued from the previous flit
   if (parse_left > 0) begin
@@ -375,6 +455,7 @@ function automatic void parse_wire_flit(int unsigned ptr, longint cycle, bit [Se
       continue;
     end
     len = hdr.len_m1 + 1;
+    if (hdr.chan == HoleChan) hole_record(ptr, seq, pos, hdr);
     if (hdr.chan == VictimChan) begin
       victim_rec_t r;
       if (victim_queue.size() == 0)
@@ -460,6 +541,11 @@ function automatic void forge_step();
       forge_left--;
       if (forge_left == 0) next_step();
     end
+    ForgeHole: begin
+      if (!hole_pair) return;
+      forge_hole();
+      next_step();
+    end
     ForgeRun: begin
       int unsigned n = wire_recent.size();
       if (!flits_in_row(step.flits)) return;
@@ -508,6 +594,13 @@ function automatic void push_victim();
   victim_queue.push_back(p);
 endfunction
 
+// Hole packets hold one full record and 1 to 16 bytes more
+function automatic void push_hole();
+  tb_packet p = tb_packet::make(HoleChan, 1'b0, CellBytes + 1 + $urandom % 16);
+  env.source[0].push_urgent(p);
+  hole_queue.push_back(p);
+endfunction
+
 function automatic void feed_traffic();
   tb_axis_source a = env.source[0];
   if (keep_load) begin
@@ -517,6 +610,8 @@ function automatic void feed_traffic();
   end
   if (forge_plan.size() > 0 && victim_queue.size() < 4)
     for (int k = 0; k < VictimBacklog; k++) push_victim();
+  if (forge_plan.size() > 0 && forge_plan[0].kind == ForgeHole && hole_queue.size() == 0)
+    for (int k = 0; k < HoleBacklog; k++) push_hole();
 endfunction
 
 function automatic bit watched(int unsigned chan);
@@ -787,7 +882,9 @@ task automatic test_overrun_peer();
   g.name = "release 2 of 2, same flit"; g.credit = 2; g.shape = release_step(2, 0); groups.push_back(g);
   g.name = "release 1 of 1, next flit"; g.credit = 1; g.shape = release_step(1, 1); groups.push_back(g);
   g.name = "release 1 of 1, both";    g.credit = 1; g.shape = release_step(1, 2); groups.push_back(g);
+  g.name = "hole, one left";          g.credit = 1; g.shape = hole_step();        groups.push_back(g);
   foreach (groups[i]) run_overrun_group(i, groups[i], i == 0);
+  check_holes();
 
   // Other traffic drains and every limit settles
   keep_load = 0;
@@ -801,6 +898,26 @@ task automatic test_overrun_peer();
   apb_write(1, count_addr(EvRecDrop), 0);
   finish_test();
 endtask
+
+// A packet that lost a record inside it must end with TUSER[1], and no other
+// packet of the faulty channel may. Deliveries with TUSER[1] low are matched
+// whole by the scoreboard.
+function automatic void check_holes();
+  longint aborts = env.model.rx_aborts[0][OverrunChan];
+  if (hole_packets.size() == 0) begin
+    defer_fail("no hole packet was forged");
+    return;
+  end
+  foreach (hole_packets[i])
+    if (hole_packets[i].deliver_cycle < 0)
+      defer_fail($sformatf("chan %0d: hole packet %s lost its second record and was not delivered aborted",
+                           OverrunChan, hole_packets[i].describe()));
+  $display("chan %0d: %0d aborted deliveries, %0d hole packets", OverrunChan, aborts,
+           hole_packets.size());
+  if (aborts != hole_packets.size())
+    defer_fail($sformatf("chan %0d: %0d aborted deliveries for %0d hole packets", OverrunChan,
+                         aborts, hole_packets.size()));
+endfunction
 
 // With every cell delivered, L is the reservation plus the grown cells plus
 // every freed cell, since no window here reaches the share

@@ -195,6 +195,7 @@ endtask
 `include "tb_b_tests_sbreset.svh"
 `include "tb_b_tests_targets.svh"
 `include "tb_b_tests_lanes.svh"
+`include "tb_b_tests_hold.svh"
 
 // =============================================================================
 // Selection
@@ -244,6 +245,10 @@ initial begin
     "retrain_in_replay":         run_retrain_in_replay_b(0);
     "retrain_in_replay_lane":    run_retrain_in_replay_b(1);
     "stress":                    test_stress();
+    "reinit_open_hold":          test_reinit_open_hold_b();
+    "stalled_2":                 run_stalled_bulk_b(2);
+    "stalled_8":                 run_stalled_bulk_b(8);
+    "stalled_64":                run_stalled_bulk_b(64);
     default:                     tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
