@@ -362,6 +362,22 @@ long_packets           Two bulk and two latency packets each way, one of each cl
                        last beat of the first bulk packet and must leave its
                        sender before that packet's last record. The channel
                        statistics of both ends must count every packet and byte
+reinit_open_hold       B stalls the consumers of channels 0 to 254, and A gives each
+                       of them one packet of 40 to 256 bytes at a time, within the
+                       shared staging space, until at least 64 packets are open on
+                       the wire, no record moves and B's limits sum to within 64
+                       cells of 2,048. A is then reset. Channel 255, whose consumer
+                       is ready, gets 16 packets of 1 to 128 bytes one at a time, and
+                       each must be delivered within 596 cycles of being queued
+                       (section 9.1). In every cycle in which both directions are in
+                       one epoch, no channel's records on the wire may pass B's limit
+stalled_2, stalled_8,  With default registers, 2, 8 or 64 consumers from channel 128
+stalled_64             up stall in each direction, and each of their channels gets
+                       1,600 packets of 64 bytes (3,200 cells, more than the 3,072
+                       cells of the receive and staging buffers together). Once their
+                       held cells stop growing, 32 bulk channels run the throughput
+                       load and window on channels 64 to 95 and must reach 90 % of the
+                       payload share that the share rule leaves them (section 9.2)
 ====================== ===============================================================
 
 The three tests above and reinit_stalled_release end by requiring each wire
@@ -885,6 +901,17 @@ stress                   Five phases of 5,000 cycles with random packets of 1 to
                          bit errors, which pause around each retrain, COUNT[3] of
                          ``mc_top_tx`` equals the frames hit, and each top counts two
                          retrains and one degrade
+reinit_open_hold         As in build A (section 9.1), with a core reset of
+                         ``mc_top_tx`` as the retrain. ``mc_top_rx`` stalls the
+                         consumers of channels 0 to 254 until at least 64 packets are
+                         open on the lanes and its limits sum to within 64 cells of
+                         2,048. Each of the 16 packets of channel 255 must be
+                         delivered within 11,366 cycles, and no channel's records may
+                         pass the limit seen on the sideband while the lanes are in
+                         an epoch
+stalled_2, stalled_8,    As in build A (section 9.2), in the forward direction, with
+stalled_64               the 288 ns sideband wire of throughput and the build B credit
+                         loop
 ======================== ================================================================
 
 6.3 Results
@@ -1317,8 +1344,10 @@ overrun_peer           A to B forges records of channel 30 (section 8.4) from th
                        INT_STATUS and ``irq`` must hold the drop as in the
                        drop_burst row (or nothing without a drop), channel 30 must
                        deliver exactly its records within credit, and its limit must
-                       then move as the credit rules give. Limits of the other
-                       channels are checked as in section 8.4
+                       then move as the credit rules give. A last group forges a
+                       two-record packet with one credit left, which must arrive
+                       ending with TUSER[1]. Limits of the other channels are
+                       checked as in section 8.4
 reinit_sweep           Four rounds. Consumers of every channel are stalled at both
                        ends, and each channel is given one packet of 40 to 256 bytes
                        at a time, within the shared staging space, until at least 64
@@ -1500,7 +1529,22 @@ Release, none left        2      Release of 2 and a record in the same flit     
 Release, next flit        1      Release of 1, its record ends in the next flit   1
 Release and next flit     1      Release of 1 and a record in the same flit, one  2
                                  more record in the next flit
+Hole                      1      A two-record packet, stored SOP record and       1
+                                 dropped EOP record
 ========================= ====== ================================================ =====
+
+The hole group takes a packet of channel 32 with a 32-byte first record and
+1 to 16 bytes more, and gives both records channel 30. The first is stored
+and opens a packet, and the second is dropped for lack of credit. The test
+requires B to deliver the packet's start ending with TLAST and TUSER[1], and
+channel 30 to show exactly one aborted delivery in the whole run. Every
+delivery with TUSER[1] low must equal a forged packet whole, as the
+scoreboard requires. The Receive Buffer chapter still states that a dropped
+record leaves the channel state unchanged, so the packet stays open. The
+group is written to the rule that replaces it, under which such a packet is
+closed with TLAST and TUSER[1] and the channel's later records are dropped
+until its next SOP. The second half of that rule is not exercised, because
+the channel has no credit for later records.
 
 The limits that B advertises for channels 40 to 47, which carry traffic from
 A under a cap of 48, and for channels 60 to 63, which carry none, are
@@ -1550,3 +1594,97 @@ Release and next flit     2              1              1, in the release's flit
 Each seed forged 116 records, releases included, and no flit of A to B was replayed. The final
 limits of channels 40 to 47 and 60 to 63 equal the credit rules on both
 seeds, and no limit ran ahead of its events.
+
+9. Stalled Consumers and Open Packets
+=====================================
+
+9.1 Retrain with open packets
+-----------------------------
+
+In reinit_open_hold every window of the receiver is in use when the retrain
+comes. Channels 0 to 254 hold their whole credit behind stalled consumers,
+most with a packet open, and channel 255 holds nothing and has its
+reservation of 4 cells as its window. The initialization must then close
+every open packet without taking cells that channel 255 has been given, and
+channel 255 must go on delivering. Each of its packets is queued only after
+the one before has been delivered and has at most 4 records, so it never
+waits for more than one credit update. The bound runs from the cycle the
+packet is queued to its delivery and is the sum of the terms below.
+
+========================================== ============ ============
+Term                                       Build A      Build B
+========================================== ============ ============
+First limits after initialization          128          10,923
+Limit to the transmitter                   96           70 + wire
+Grant and transmit latency                 8            8
+Lanes to the receiver                      96           96
+Abort sweep, one cycle per open channel    256          256
+Receive latency                            12           12
+Bound                                      596          11,366
+========================================== ============ ============
+
+In build A, initialization queues all 256 channels in channel order and each
+header carries two updates, so the last limit leaves within 128 cycles
+(Credit Rules chapter, sections 4.1 and 5.1). Build B leaves the changed
+queue empty and sends the new limits by the calendar, which sends all 256
+within 512 frames of 64 ns after an initialization (Credit Rules chapter,
+section 5.3), 10,923 cycles. The 70 cycles from a take to ``mc_txcred`` are
+those of the Build B chapter, section 6, and the sideband wire of the test
+adds one cycle. The sweep term is the Receive Buffer chapter's bound of one
+abort per cycle over at most 256 open channels, once a free cell is
+available.
+
+The test also checks in every cycle that the records of each channel on the
+lanes do not pass the limit the receiver has advertised for it, as far as
+the wire shows it. In build A the check runs while both directions are in
+one epoch. In build B it runs while the forward lanes are in an epoch, with
+the limits that the sideband model has taken from the frames.
+
+The Receive Buffer chapter, section 5, still lets the marker of an aborted
+packet take a cell that no credit covers, so the test is written to the
+rule that replaces it, under which the marker never takes a cell outside
+the credit.
+
+9.2 Bulk channels beside stalled consumers
+------------------------------------------
+
+With ``SHARE_SHIFT`` at 0 a channel borrows a cell for each cell it
+receives while its borrowed count B is below pool_free (Credit Rules
+chapter, section 3.2). The pool outside the reservations holds 1,024 cells.
+k stalled channels that fill first each stop at about 1,024 / (k + 1)
+borrowed cells, and the same number stays free. The 32 bulk channels then
+borrow until B reaches what is left, about a 33rd of it each, so their
+window is
+
+  W = 32 x 4 + 32 x P / 33,
+
+where P is the pool_free that the stalled channels leave. The test applies
+the rule one cell at a time, channel by channel in turn, to get W. A window
+of W cells carries at most W / L records a cycle over a credit loop of L
+cycles, and the link at most 52 / 34 records a cycle (a 32-byte record with
+its 2-byte header in a 52-byte payload), so the payload share that the
+window allows is
+
+  R = 32 / 52 x min(W / L, 52 / 34).
+
+In build A, L is 224 cycles: the 192-cycle wire and PHY round trip, the
+transmit and receive latencies of 8 and 12 cycles, and the 12 cycles from a
+freed cell to its credit. In build B, L is 626 cycles: the credit loop of
+262 cycles and the 364 cycles between two updates of one of 32 bulk channels
+(Build B chapter, section 6). The measured share must reach 0.9 x R. The
+figures are listed below.
+
+====== ============ ======== ======== ============ ============ ============ ============
+Test   Stalled B    P        W        R, build A   Required A   R, build B   Required B
+====== ============ ======== ======== ============ ============ ============ ============
+k = 2  341 or 342   341      459      94.1 %       84.7 %       45.1 %       40.6 %
+k = 8  113 or 114   113      238      65.4 %       58.8 %       23.4 %       21.1 %
+k = 64 15 or 16     15       143      39.3 %       35.4 %       14.1 %       12.7 %
+====== ============ ======== ======== ============ ============ ============ ============
+
+Each stalled channel is offered 3,200 cells, more than the receive and
+staging buffers hold together, so the stalled channels also fill the shared
+staging space. The Staging Buffer chapter does not yet state a rule that
+keeps the staging space a credited channel needs from channels without
+credit, so the tests check the delivery rate only. Packets that the source
+has not taken by the end of the window are withdrawn before the drain.
