@@ -57,10 +57,6 @@ typedef struct {
   int unsigned variant;
 } forge_step_t;
 
-// A hole packet is a packet of HoleChan with a full first record and a short
-// second one. Both become records of the faulty channel, so the second can
-// meet a channel without credit inside an open packet.
-
 // A victim record on the wire of A to B
 typedef struct {
   int unsigned   ptr;
@@ -103,11 +99,15 @@ typedef struct {
 } overrun_group_t;
 
 victim_rec_t   victim_records[$];
+
+// Hole packets of HoleChan, a full first record and a short second one,
+// both later given the faulty channel
 victim_rec_t   hole_first;
 victim_rec_t   hole_second;
 bit            hole_pair;
 tb_packet      hole_queue[$];
 tb_packet      hole_packets[$];
+
 tb_packet      victim_queue[$];
 wire_flit_t    wire_recent[$];
 forgery_t      forgeries[$];
