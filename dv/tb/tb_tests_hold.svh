@@ -113,6 +113,21 @@ endtask
 // stalled_2, stalled_8 and stalled_64
 // =============================================================================
 
+// Cells taken at the source and not yet on the wire, per group, and the beat
+// the source presents
+function automatic void report_staging(int unsigned dir, int unsigned stalled, bit tready);
+  longint stalled_cells = 0, bulk_cells = 0;
+  tb_axis_source src = env.source[dir];
+  for (int s = 0; s < stalled; s++)
+    stalled_cells += 2 * env.model.tx_packets[dir][HoldStallFirst+s] -
+                     env.monitor[dir].consumed_abs[HoldStallFirst+s];
+  for (int c = BulkFirstChan; c < BulkFirstChan + BulkChans; c++)
+    bulk_cells += 8 * env.model.tx_packets[dir][c] - env.monitor[dir].consumed_abs[c];
+  $display("dir %0d: staged cells of the stalled channels about %0d, of the bulk channels about %0d, source %s tvalid %0d s_axis_tready %0d",
+           dir, stalled_cells, bulk_cells, src.current == null ? "idle" : src.current.describe(),
+           src.tvalid, tready);
+endfunction
+
 // Stalled channels of both directions, from channel 128 on, each get more
 // single-beat packets than the receive and staging buffers hold together.
 // Once their windows stop growing, 32 bulk channels run 256-byte packets and
@@ -180,6 +195,7 @@ task automatic run_stalled_bulk(int unsigned stalled);
   end
   $display("stalled_%0d: bulk window %0d cells over a %0d-cycle loop allows %0.1f %% of payload, required %0.1f %%",
            stalled, model_window, HoldLoopA, allowed, HoldRateShare * allowed);
+  for (int d = 0; d < 2; d++) report_staging(d, stalled, s_tready[d]);
   measure($sformatf("stalled_%0d_a_to_b", stalled), ratio[0], "percent", HoldRateShare * allowed, 0);
   measure($sformatf("stalled_%0d_b_to_a", stalled), ratio[1], "percent", HoldRateShare * allowed, 0);
 
