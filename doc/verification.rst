@@ -1688,3 +1688,38 @@ staging space. The Staging Buffer chapter does not yet state a rule that
 keeps the staging space a credited channel needs from channels without
 credit, so the tests check the delivery rate only. Packets that the source
 has not taken by the end of the window are withdrawn before the drain.
+
+9.3 Results
+-----------
+
+The tests were run on the design of this release (``make top``, seed 1 unless
+stated). Every build A test of this section fails, as the rules it is written
+to are not yet in the design, and each is listed in
+``dv/tests/known_issues.txt``.
+
+In reinit_open_hold, seeds 1 and 2, the load left 209 packets open on the
+wire with 2,044 records held and limits summing to 2,048 cells when A was
+reset. The first packet of channel 255 (67 and 68 bytes, three records
+within its limit of 4) was not delivered within the 596-cycle bound, and
+B's sweep was still busy at the end of it, waiting for cells.
+
+The held cells of the stalled channels equal the share rule of section 9.2
+on every run (691, 943 and 1,266 cells for 2, 8 and 64 channels, in both
+directions), but the bulk channels fall far below their bound, as the table
+below shows. In stalled_2 and stalled_8 no bulk record left A in the window,
+so their windows stayed at the 128 cells of the reservations.
+
+========== ======== ======== ============ ==========
+Test       W model  W seen   Required     Measured
+========== ======== ======== ============ ==========
+stalled_2  459      128.0    84.7 %       0.0 %
+stalled_8  238      128.0    58.8 %       0.0 %
+stalled_64 143      145.2    35.4 %       2.5 %
+========== ======== ======== ============ ==========
+
+In overrun_peer, seeds 1 and 2, every group before the hole group passes as
+before. In the hole group B counts the one drop, but the stored SOP record is
+never delivered, because the receive buffer keeps the packet open.
+
+throughput_stalled and reinit_stalled_release pass on seed 1 with the same
+build. The tests of this section took 4 to 18 s of CPU each.
