@@ -8,8 +8,20 @@ class tb_credit_watch;
   longint       start_cycle;
 endclass
 
+// Listener on the record stream and activations of one monitor, used by the
+// build B sideband monitor and left null in build A
+class tb_wire_tap;
+  virtual function void activated(longint cycle, bit new_epoch);
+  endfunction
+  virtual function void records_sent(int unsigned chan, int unsigned count, bit is_release);
+  endfunction
+  virtual function void tail_discarded(int unsigned chan);
+  endfunction
+endclass
+
 class tb_wire_monitor;
   int unsigned      dir;
+  tb_wire_tap       tap;
   tb_link_model     model;
   tb_wire_monitor   peer;
 
@@ -251,6 +263,7 @@ class tb_wire_monitor;
       if (!resync[rec_chan])
         tb_fail($sformatf("dir %0d chan %0d: record without SOP outside a packet", dir, rec_chan));
       tail_discards++;
+      if (tap != null) tap.tail_discarded(rec_chan);
       return;
     end
     if (p.cls != rec_cls)
@@ -306,6 +319,7 @@ class tb_wire_monitor;
       if (rec_is_release(hdr)) begin
         releases++;
         consume(hdr.chan, hdr.len_m1 + 1);
+        if (tap != null) tap.records_sent(hdr.chan, hdr.len_m1 + 1, 1);
         ends++;
         if (wire_pkt[hdr.chan] != null)
           tb_fail($sformatf("dir %0d chan %0d: release record inside a packet", dir, hdr.chan));
@@ -315,6 +329,7 @@ class tb_wire_monitor;
         tb_fail($sformatf("dir %0d chan %0d: non-final record of %0d bytes", dir, hdr.chan,
                           hdr.len_m1 + 1));
       consume(hdr.chan, 1);
+      if (tap != null) tap.records_sent(hdr.chan, 1, 0);
       chan_records[hdr.chan]++;
       record_start(hdr.chan, hdr.sop);
       if (hdr.sop) last_sop_flit_cycle = slot_start_cycle;
@@ -402,6 +417,7 @@ class tb_wire_monitor;
         $display("[%0d] wire %0d: flits resume without initialization", cycle, dir);
         resume_first = 1;
       end
+      if (tap != null) tap.activated(cycle, !resume_first);
     end
   endfunction
 

@@ -73,6 +73,7 @@ class tb_sideband_monitor;
   // Forward wire monitor, which holds sequence and credit state
   tb_wire_monitor              mon;
   tb_wire_monitor              shadow;
+  tb_sb_checker                checks;
   int unsigned                 lane_delay               = 96;
 
   // Frame assembly
@@ -216,8 +217,9 @@ class tb_sideband_monitor;
     rx_reset_seen = !at_tx;
   endfunction
 
+  // mc_top_tx applies the credits of every good normal frame, also those that
+  // mc_top_rx sends after mc_top_tx has started to retrain
   function void credit(bit [ChanW-1:0] chan, bit [CredW-1:0] limit, bit current);
-    if (!synced) return;
     credit_updates++;
     chan_updates[chan]++;
     if (!current) begin
@@ -289,6 +291,11 @@ class tb_sideband_monitor;
       end
       mon.watches.delete();
       shadow.epoch = mon.epoch;
+
+      // The return direction carries no flits, so its monitor is paired with
+      // the forward one here and the record check of the wire monitor runs
+      shadow.expect_init = 0;
+      shadow.init_owed   = 0;
       foreach (held_chan[i]) mon.limit_update(cycle, held_chan[i], held_limit[i]);
       held_chan.delete();
       held_limit.delete();
@@ -311,6 +318,7 @@ class tb_sideband_monitor;
   endfunction
 
   function void report();
+    if (checks != null) checks.finish();
     $display(
         "%s: frames %0d good %0d bad crc %0d bad type %0d cut %0d gap edges %0d training %0d normal %0d naks %0d acks checked %0d credit updates %0d",
         name, frames, good, bad_crc, bad_type, cut, gap_edges, training, normal, nak_cycles.size(),

@@ -24,6 +24,7 @@ module tb_top_b;
   tb_sideband_monitor                   sb_seen = new("sideband at mc_top_tx", 1);
   tb_sideband_monitor                   sb_sent = new("sideband at mc_top_rx", 0);
   tb_sideband_errors                    sb_errors = new();
+  tb_sb_checker                         sb_check = new();
 
   // ===========================================================================
   // Top signals, tx is index 0 and rx index 1 where both have the port
@@ -255,6 +256,8 @@ module tb_top_b;
       sb_sent.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data, sb_left_ps());
       if (sb_rx_rst_pin_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, sb_left_ps());
       else sb_seen.edge_index = -1;
+      sb_check.sent_edge(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
+      sb_check.seen_edge(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, !sb_rx_rst_pin_n);
     end
   end
 
@@ -262,6 +265,8 @@ module tb_top_b;
   // together, and mc_top_tx then decides
   always @(negedge rst_n[0]) sb_seen.core_reset(1, longint'($time));
   always @(negedge rst_n[1]) if (rst_n[0]) sb_seen.core_reset(0, longint'($time));
+  always @(negedge rst_n[0]) sb_check.core_reset(1);
+  always @(negedge rst_n[1]) sb_check.core_reset(0);
 
   // Sync and data stay low during a sideband reset of mc_top_rx, once the
   // reset has reached the output registers
@@ -328,6 +333,11 @@ module tb_top_b;
     sb_seen.shadow = env.monitor[1];
     sb_sent.mon    = env.monitor[0];
     sb_sent.shadow = env.monitor[1];
+    sb_sent.checks  = sb_check;
+    sb_check.mon    = env.monitor[0];
+    sb_check.lane   = env.lane[0];
+    sb_check.sink   = env.sink[1];
+    env.monitor[0].tap = sb_check;
   endfunction
 
   initial begin
@@ -388,6 +398,8 @@ module tb_top_b;
     trace_ports();
     env.step(tb_cycle, out_tx, out_rx, out_reset);
     sb_seen.core_step(tb_cycle);
+    sb_check.wire_cycles = (sb_wire_ps + SbClockDelayPs) / 3000;
+    sb_check.core_step(tb_cycle, out_tx.phy_tx_data, out_rx.m_tdest, out_rx.m_tkeep);
     for (int i = 0; i < 2; i++) begin
       rst_n[i]   <= env.rst_n[i];
       psel[i]    <= env.apb[i].psel;
