@@ -63,11 +63,12 @@ endclass
 // =============================================================================
 
 class tb_sb_checker extends tb_wire_tap;
-  localparam int unsigned Window     = CFG_B.replay_window;
-  localparam int unsigned RxCells    = CFG_B.rx_cells;
+  // Signed, so that differences of counts compare as signed values
+  localparam longint      Window     = CFG_B.replay_window;
+  localparam longint      RxCells    = CFG_B.rx_cells;
+  localparam longint      NakSlack   = 200;
   localparam int unsigned History    = 4096;
   localparam int unsigned SeqRing    = 1024;
-  localparam int unsigned NakSlack   = 200;
   localparam int unsigned LaneDepth  = 512;
 
   tb_wire_monitor  mon;
@@ -252,7 +253,7 @@ class tb_sb_checker extends tb_wire_tap;
   // reached it in order and never moves back. A NAK carries the same E.
   function void check_ack(bit [SeqW-1:0] ack, bit nak);
     longint left = tb_cycle - wire_cycles;
-    int unsigned back;
+    longint back;
     longint ack_abs;
     longint bound;
     if (pair_epoch > mon.epoch) begin
@@ -278,7 +279,7 @@ class tb_sb_checker extends tb_wire_tap;
       naks_checked++;
       if (early >= 0 && hist_epoch[early%History] == mon.epoch &&
           hist_act[early%History] == mon.activations &&
-          last_kill_cycle < early - lane.delay) begin
+          last_kill_cycle < early - longint'(lane.delay)) begin
         nak_floor_checks++;
         if (ack_abs < hist_in_order[early%History])
           tb_fail($sformatf("sideband: NAK names flit %0d, but flits up to %0d were in order %0d cycles earlier",
@@ -327,9 +328,10 @@ class tb_sb_checker extends tb_wire_tap;
 
   // mc_replay takes an acknowledge inside its window
   function void acknowledged(bit [SeqW-1:0] ack);
-    int unsigned back = (mon.next_seq - ack) % 1024;
+    longint back = (mon.next_seq - ack) % 1024;
+    longint ack_abs = mon.next_abs - back;
     if (back > Window) return;
-    if (mon.next_abs - back > good_ack_abs) good_ack_abs = mon.next_abs - back;
+    if (ack_abs > good_ack_abs) good_ack_abs = ack_abs;
   endfunction
 
   // mc_txcred takes a limit that moves forward by 1 to 2,047
@@ -415,7 +417,7 @@ class tb_sb_checker extends tb_wire_tap;
         last_was_replay = 0;
         last_data_abs   = abs_seq;
       end else if (mon.replayed_flits != prev_replayed) begin
-        abs_seq = mon.next_abs - ((mon.next_seq - hdr.seq) % 1024);
+        abs_seq = mon.next_abs - longint'((mon.next_seq - hdr.seq) % 1024);
         if (!last_was_replay || abs_seq != last_data_abs + 1) begin
           go_backs_checked++;
           if (abs_seq > good_ack_abs)
@@ -437,7 +439,7 @@ class tb_sb_checker extends tb_wire_tap;
     // Flits whose good copy has had the lane delay to reach mc_top_rx
     while (in_order < mon.next_abs && good_abs[in_order%SeqRing] == in_order &&
            good_cycle[in_order%SeqRing] >= 0 &&
-           good_cycle[in_order%SeqRing] + lane.delay - 1 <= cycle)
+           good_cycle[in_order%SeqRing] + longint'(lane.delay) - 1 <= cycle)
       in_order++;
     hist_in_order[cycle%History] = in_order;
     hist_epoch[cycle%History]    = mon.epoch;
