@@ -318,8 +318,8 @@ class tb_wire_monitor;
       pos += RecHdrBytes;
       if (rec_is_release(hdr)) begin
         releases++;
-        consume(hdr.chan, hdr.len_m1 + 1);
         if (tap != null) tap.records_sent(hdr.chan, hdr.len_m1 + 1, 1);
+        consume(hdr.chan, hdr.len_m1 + 1);
         ends++;
         if (wire_pkt[hdr.chan] != null)
           tb_fail($sformatf("dir %0d chan %0d: release record inside a packet", dir, hdr.chan));
@@ -328,8 +328,8 @@ class tb_wire_monitor;
       if (!hdr.eop && hdr.len_m1 != 5'd31)
         tb_fail($sformatf("dir %0d chan %0d: non-final record of %0d bytes", dir, hdr.chan,
                           hdr.len_m1 + 1));
-      consume(hdr.chan, 1);
       if (tap != null) tap.records_sent(hdr.chan, 1, 0);
+      consume(hdr.chan, 1);
       chan_records[hdr.chan]++;
       record_start(hdr.chan, hdr.sop);
       if (hdr.sop) last_sop_flit_cycle = slot_start_cycle;

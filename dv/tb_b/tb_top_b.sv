@@ -253,11 +253,11 @@ module tb_top_b;
   // Frames as sent and as received, sampled where mc_top_tx samples them
   always @(sb_rx_clk) begin
     if (sb_rx_clk !== 1'bx) begin
+      sb_check.sent_edge(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
+      sb_check.seen_edge(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, !sb_rx_rst_pin_n);
       sb_sent.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data, sb_left_ps());
       if (sb_rx_rst_pin_n) sb_seen.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, sb_left_ps());
       else sb_seen.edge_index = -1;
-      sb_check.sent_edge(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data);
-      sb_check.seen_edge(sb_rx_clk, sb_rx_sync === 1'b1, sb_rx_data, !sb_rx_rst_pin_n);
     end
   end
 
