@@ -713,7 +713,11 @@ received decoder feeds every good normal frame to the checks below.
   back and that no record is sent beyond the limit. Updates that arrive between
   the receiver's training frames and the start of a new epoch are held and
   applied at the start, and frames older than the last training frame are not
-  used.
+  used. The updates of normal frames that ``mc_top_rx`` still sends after
+  ``mc_top_tx`` has begun to retrain are applied, as ``mc_top_tx`` applies
+  them. The return-direction monitor, which sees no flits, is marked as
+  initialized at the start of every epoch, so the credit check of section 1.2
+  runs in every test.
 - A frame belongs to the epoch in which it left ``mc_top_rx``. After a core
   reset of ``mc_top_rx`` alone, a frame whose last edge left before the reset
   began is applied to the current epoch, however late it reaches
@@ -1029,20 +1033,108 @@ before the first training frame after a reset of ``mc_top_rx`` alone as
 part of the old epoch, and holds only the frames after that training frame
 for the new one. All four seeds pass.
 
-6.4 Limits
+6.4 Sideband Checks
+-------------------
+
+The sideband monitor (``tb_sb_checker``) holds the acknowledge and credit
+invariants of the requirements in every build B test, from the first frame
+after each reset. It decodes the frames at the ``mc_top_tx`` end of the
+wires twice, before the error injector (the frames as ``mc_top_rx`` sent
+them) and after it (the frames as ``mc_top_tx`` takes them), with its own
+CRC-8 written from the interface specification (section 4.3) and the
+next-sync rule of the build B chapter (section 2.2). It takes the forward
+flits, records and go-back-Ns from the wire monitor, the bit errors from the
+lane model by comparing the lane model's input with ``phy_tx_data``, and the
+delivered cells from the output beats. It forces and reads nothing inside
+the tops.
+
+The monitor keeps the flits that have reached ``mc_top_rx`` in order. A data
+flit counts when it and every flit before it have had a copy without a bit
+error on the lanes for at least the lane delay. This count bounds E of
+``mc_top_rx`` from above at every cycle.
+
+The checks are listed in the table below. A failing check stops the test
+with a line that names it.
+
+===================== ======== ==============================================================
+Check                 Frames   Rule
+===================== ======== ==============================================================
+Frame                 Sent     Every complete frame that ``mc_top_rx`` sends has a good CRC-8,
+                               a known type and zero reserved bits
+Limit forward         Sent     Within an epoch of ``mc_top_rx``, each channel's limit moves
+                               forward by 0 to 2,047 modulo 4,096
+Buffer                Sent     Over the channels advertised in the epoch, the sum of limit
+                               less cells freed is at most 2,048, where the cells held at the
+                               initialization count as freed minus held
+Acknowledge bound     Sent     The acknowledge, with or without NAK, never passes the first
+                               flit not yet received in order at the time the frame left, and
+                               is zero before the first flit of the epoch
+Acknowledge order     Sent     The acknowledge never moves back within an epoch, retrains
+                               included
+NAK                   Sent     A NAK names a flit that had not been received in order 200
+                               cycles before its frame left, while the link stayed active
+                               and no lane was lost
+Credit                Received Records and release counts of each channel, counted on the
+                               lanes, never exceed the last limit that a good frame gave
+                               (``mc_txcred`` acceptance, 1 to 2,047 ahead)
+Window                Received A new data flit never has 511 or more flits outstanding from
+                               the last acknowledge of a good frame
+Go-back-N             Received A replay never starts past the last acknowledge of a good
+                               frame, the exchange frame's E included
+===================== ======== ==============================================================
+
+The three checks on received frames use only good frames, so they also show
+that a frame with a bad CRC-8 changes neither the credit that ``mc_top_tx``
+uses nor the acknowledge it acts on. They are taken at the pins, which lead
+the core of ``mc_top_tx``, so they can be lenient but never too strict. The
+buffer check counts a cell as freed when its beat leaves ``m_axis`` and
+includes records in flight, which the receiver counts as advertised and
+unused.
+
+Epochs are told from the frames and the reset pins. An exchange frame with
+``req`` or ``grant`` set shows that ``mc_top_rx`` initializes, and the next
+normal frame starts its epoch, because its framer drops every credit pair of
+the old one. The epoch of ``mc_top_tx`` starts with the first flit of a new
+epoch on the lanes. After a core reset of either top, and while the lanes
+train, normal frames that follow a training frame are held and applied when
+the flits start again, to a new epoch or to the resumed one. After a core
+reset of ``mc_top_rx`` alone, frames ahead of its first training frame still
+count for the old epoch, as ``mc_top_tx`` applies them there. At the end of
+every test the monitor prints its counts and fails the test when it checked
+no limit, acknowledge, record or new flit.
+
+6.5 Deliberate Faults
+---------------------
+
+FAULTS_PLACEHOLDER
+
+6.6 Limits
 ----------
 
 The wire monitor of section 1.2 checks replayed and idle flits against the
 build A window of 256 flits, so every build B test with a replay keeps the
 sideband wire at a few nanoseconds and the go-back-N distance below 256 flits.
 Only throughput uses the 288 ns wire, and it has no replay. The acknowledge
-check bounds the receiver's E from the flits that left ``mc_top_tx`` at least
-one lane delay earlier, so a fault that releases fewer than about 96 flits
-early is not caught by it. The figures of section 6.3 are taken at the
+check of the sideband model bounds the receiver's E from the flits that left
+``mc_top_tx`` at least one lane delay earlier, so a fault that releases fewer
+than about 96 flits early is not caught by it. The in-order bound of section
+6.4 is tighter, but E still trails it by the skew and the receive pipeline of
+``mc_top_rx``, so an acknowledge a few flits early while flits stream is
+caught only once the stream pauses. The figures of section 6.3 are taken at the
 sideband pins of ``mc_top_tx`` and leave out the crossing into its core,
-which the bounds of the build B chapter include. The global credit invariant
-of the receive buffer is not checked in build B, only the per-channel limit.
-The statistics of both tops are checked by stats_compare (section 7).
+which the bounds of the build B chapter include. The statistics of both
+tops are checked by stats_compare (section 7).
+
+The checks of section 6.4 see ``mc_top_tx`` only at its pins, so a frame with
+a bad CRC-8 that it applied shows only when the credit, acknowledge or
+go-back-N point taken from it is used. The buffer check takes every record
+sent and not delivered as held at an initialization after a core reset of
+``mc_top_tx`` alone, a record cut by the reset included, which ``mc_rxbuf``
+discards, so there it can be too strict by one cell per channel. The NAK
+check would be too strict for a flit that ``mc_top_rx`` refuses for room,
+which correct credits never cause. A fault that only delays, such as a credit
+update dropped together with its repeat, breaks no invariant and is found only
+by the throughput and return-time tests.
 
 7. Statistics, Error Log and Register Access
 ============================================
