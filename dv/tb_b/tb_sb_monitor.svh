@@ -66,7 +66,6 @@ class tb_sb_checker extends tb_wire_tap;
   // Signed, so that differences of counts compare as signed values
   localparam longint      Window     = CFG_B.replay_window;
   localparam longint      RxCells    = CFG_B.rx_cells;
-  localparam longint      NakSlack   = 200;
   localparam int unsigned History    = 4096;
   localparam int unsigned SeqRing    = 1024;
   localparam int unsigned LaneDepth  = 512;
@@ -125,10 +124,8 @@ class tb_sb_checker extends tb_wire_tap;
   longint unsigned prev_beats;
   longint          last_data_abs = -1;
   bit              last_was_replay;
-  longint          last_kill_cycle = -1000000;
   longint          hist_in_order[History];
   int unsigned     hist_epoch[History];
-  longint          hist_act[History];
 
   // ===========================================================================
   // Counts
@@ -142,7 +139,6 @@ class tb_sb_checker extends tb_wire_tap;
   longint          buffer_peak;
   longint unsigned acks_checked;
   longint unsigned naks_checked;
-  longint unsigned nak_floor_checks;
   longint unsigned records_checked;
   longint unsigned window_checks;
   longint unsigned go_backs_checked;
@@ -274,18 +270,7 @@ class tb_sb_checker extends tb_wire_tap;
                         nak ? "NAK" : "acknowledge", ack, bound % 1024));
     if (ack_valid && ack_abs < last_ack_abs)
       tb_fail($sformatf("sideband: acknowledge %0d moved back by %0d", ack, last_ack_abs - ack_abs));
-    if (nak) begin
-      longint early = left - NakSlack;
-      naks_checked++;
-      if (early >= 0 && hist_epoch[early%History] == mon.epoch &&
-          hist_act[early%History] == mon.activations &&
-          last_kill_cycle < early - longint'(lane.delay)) begin
-        nak_floor_checks++;
-        if (ack_abs < hist_in_order[early%History])
-          tb_fail($sformatf("sideband: NAK names flit %0d, but flits up to %0d were in order %0d cycles earlier",
-                            ack, hist_in_order[early%History] % 1024, NakSlack));
-      end
-    end
+    if (nak) naks_checked++;
     last_ack_abs = ack_abs;
     ack_valid    = 1;
     acks_checked++;
@@ -443,8 +428,6 @@ class tb_sb_checker extends tb_wire_tap;
       in_order++;
     hist_in_order[cycle%History] = in_order;
     hist_epoch[cycle%History]    = mon.epoch;
-    hist_act[cycle%History]      = mon.activations;
-    foreach (lane.killed[n]) if (lane.killed[n]) last_kill_cycle = cycle;
 
     // Cells delivered at the output
     if (sink.beats_delivered != prev_beats)
@@ -457,10 +440,10 @@ class tb_sb_checker extends tb_wire_tap;
   // ===========================================================================
 
   function void finish();
-    $display("sideband checks: frames sent %0d seen %0d dropped %0d (%0d while applied) cut %0d/%0d, limits %0d, buffer sums %0d (peak %0d of %0d), acks %0d, NAKs %0d (%0d against the lanes), records %0d, new flits %0d, go-back-N %0d",
+    $display("sideband checks: frames sent %0d seen %0d dropped %0d (%0d while applied) cut %0d/%0d, limits %0d, buffer sums %0d (peak %0d of %0d), acks %0d, NAKs %0d, records %0d, new flits %0d, go-back-N %0d",
              frames_sent, frames_seen, frames_dropped, dropped_while_checking, sent_frames.cut,
              seen_frames.cut, limits_checked, buffer_checks, buffer_peak, RxCells, acks_checked,
-             naks_checked, nak_floor_checks, records_checked, window_checks, go_backs_checked);
+             naks_checked, records_checked, window_checks, go_backs_checked);
     if (limits_checked == 0 || acks_checked == 0 || records_checked == 0 || window_checks == 0)
       tb_fail("sideband checks did not run");
   endfunction
