@@ -183,9 +183,6 @@ revision each run used.
   head register, which follows a pick by two cycles, so a latency beat that
   follows a bulk beat of its channel can wait behind two bulk beats of other
   channels (`unit.rxbuf.latency_head`). The top-level latency figures are met.
-- In build B the wire monitor's acknowledge and credit checks do not run,
-  except the credit limit check in five tests after a retrain started by
-  mc_top_rx (`tb.b_wire_checks`).
 - While active, the lanes are not realigned on markers. They are aligned once
   in discovery, markers check that alignment, and repeated marker errors force
   a retrain that realigns.
