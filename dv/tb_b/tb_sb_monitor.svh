@@ -440,10 +440,10 @@ class tb_sb_checker extends tb_wire_tap;
   // ===========================================================================
 
   function void finish();
-    $display("sideband checks: frames sent %0d seen %0d dropped %0d (%0d while applied) cut %0d/%0d, limits %0d, buffer sums %0d (peak %0d of %0d), acks %0d, NAKs %0d, records %0d, new flits %0d, go-back-N %0d",
+    $display("sideband checks: frames sent %0d seen %0d dropped %0d (%0d while applied) cut %0d/%0d, limits %0d, buffer sums %0d (peak %0d of %0d), acks %0d, NAKs %0d, records %0d (wire monitor %0d), new flits %0d, go-back-N %0d",
              frames_sent, frames_seen, frames_dropped, dropped_while_checking, sent_frames.cut,
              seen_frames.cut, limits_checked, buffer_checks, buffer_peak, RxCells, acks_checked,
-             naks_checked, records_checked, window_checks, go_backs_checked);
+             naks_checked, records_checked, mon.credit_checks, window_checks, go_backs_checked);
     if (limits_checked == 0 || acks_checked == 0 || records_checked == 0 || window_checks == 0)
       tb_fail("sideband checks did not run");
   endfunction
