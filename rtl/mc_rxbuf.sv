@@ -491,6 +491,7 @@ module mc_rxbuf
   // ===========================================================================
 
   logic       [1:0] head_direct;
+  ptr_t       [1:0] beat_link;
   logic             link_re;
   ptr_t             link_raddr;
   beat_desc_t       link_rdata;
@@ -506,6 +507,7 @@ module mc_rxbuf
       .src_chan   (src_chan),
       .beat_src   (beat_src),
       .head_direct(head_direct),
+      .link_waddr (beat_link),
       .link_re    (link_re),
       .link_raddr (link_raddr),
       .link_rdata (link_rdata)
@@ -675,6 +677,7 @@ module mc_rxbuf
       .beat_new     (beat_new),
       .src_chan     (src_chan),
       .beat_src     (beat_src),
+      .beat_link    (beat_link),
       .head_direct  (head_direct),
       .disc_wait    (disc_wait_q),
       .link_re      (link_re),

@@ -15,14 +15,17 @@ module mc_rxbuf_arb
     input  logic             rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic     [N-1:0] chan_ready,
-    input  logic     [N-1:0] head_lat,
     input  logic             hold,
     input  logic     [  1:0] inc_valid,
     input  mc_chan_t [  1:0] inc_chan,
+    input  logic     [  1:0] inc_cls,
+    input  logic             ahead_cls,
     output logic             pick,
     output logic             grant_valid,
     output mc_chan_t         grant_chan,
-    output logic     [N-1:0] has_beat
+    output logic             grant_lat,
+    output logic     [N-1:0] has_beat,
+    output logic     [N-1:0] has_two
 );
 
   typedef logic [CntW-1:0] count_t;
@@ -47,6 +50,7 @@ module mc_rxbuf_arb
   // Pick
   // ===========================================================================
 
+  logic     [N-1:0] head_lat_q;
   logic     [N-1:0] eligible;
   logic     [N-1:0] lat_req;
   logic     [N-1:0] request;
@@ -62,7 +66,7 @@ module mc_rxbuf_arb
 
   always_comb begin
     eligible = chan_ready & has_beat;
-    lat_req  = eligible & head_lat;
+    lat_req  = eligible & head_lat_q;
     pick_lat = |lat_req;
     request  = pick_lat ? lat_req : eligible;
     masked   = request & (pick_lat ? lat_mask_q : bulk_mask_q);
@@ -89,6 +93,8 @@ module mc_rxbuf_arb
   // step between minus one and plus two, and every outcome is prepared from
   // registers and the new beats, so the late pick only selects among them.
   count_t [N-1:0] count_q;
+  logic   [N-1:0] next_lat_q;
+  logic   [N-1:0] grant_oh_q;
 
   for (genvar c = 0; c < N; c++) begin : g_chan
     logic   inc_one;
@@ -100,6 +106,14 @@ module mc_rxbuf_arb
     count_t count_keep;
     logic   busy_pick;
     logic   busy_keep;
+    logic   only_head;
+    logic   new_first;
+    logic   cls_first;
+    logic   lat_pick;
+    logic   lat_keep;
+    logic   next_lat;
+
+    assign has_two[c] = count_q[c] > count_t'(1);
 
     always_comb begin
       inc_one    = inc_oh[0][c] ^ inc_oh[1][c];
@@ -119,20 +133,44 @@ module mc_rxbuf_arb
         count_pick = count_dec1;
         count_keep = count_q[c];
       end
-      busy_pick = inc_two || inc_one || (count_q[c] > count_t'(1));
+      busy_pick = inc_two || inc_one || has_two[c];
       busy_keep = inc_two || inc_one || has_beat[c];
+    end
+
+    // Class of the head beat and of the beat behind it. A new beat that
+    // becomes one of the two is taken directly. The head register of the
+    // reader follows a pick by two cycles, so a granted beat instead brings
+    // the class of the beat two behind it, which is the beat behind the new
+    // head.
+    always_comb begin
+      only_head = has_beat[c] && !has_two[c];
+      new_first = inc_oh[0][c] || inc_oh[1][c];
+      cls_first = inc_oh[0][c] ? inc_cls[0] : inc_cls[1];
+      lat_pick  = (only_head && new_first) ? cls_first : grant_oh_q[c] ? ahead_cls : next_lat_q[c];
+      lat_keep  = (!has_beat[c] && new_first) ? cls_first : head_lat_q[c];
+      if (!has_beat[c] && inc_two) next_lat = inc_cls[1];
+      else if (only_head && new_first) next_lat = cls_first;
+      else if (grant_oh_q[c]) next_lat = ahead_cls;
+      else next_lat = next_lat_q[c];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count_q[c]  <= '0;
-        has_beat[c] <= 1'b0;
-      end else if (pick_oh[c]) begin
-        count_q[c]  <= count_pick;
-        has_beat[c] <= busy_pick;
+        count_q[c]    <= '0;
+        has_beat[c]   <= 1'b0;
+        head_lat_q[c] <= 1'b0;
+        next_lat_q[c] <= 1'b0;
       end else begin
-        count_q[c]  <= count_keep;
-        has_beat[c] <= busy_keep;
+        if (pick_oh[c]) begin
+          count_q[c]    <= count_pick;
+          has_beat[c]   <= busy_pick;
+          head_lat_q[c] <= lat_pick;
+        end else begin
+          count_q[c]    <= count_keep;
+          has_beat[c]   <= busy_keep;
+          head_lat_q[c] <= lat_keep;
+        end
+        next_lat_q[c] <= next_lat;
       end
     end
   end
@@ -147,6 +185,8 @@ module mc_rxbuf_arb
       bulk_mask_q <= '0;
       grant_valid <= 1'b0;
       grant_chan  <= '0;
+      grant_lat   <= 1'b0;
+      grant_oh_q  <= '0;
     end else begin
       // Round robin restarts above the channel just served
       if (pick_any && pick_lat) lat_mask_q <= above;
@@ -154,6 +194,8 @@ module mc_rxbuf_arb
 
       grant_valid <= pick_any;
       grant_chan  <= pick_chan;
+      grant_lat   <= pick_lat;
+      grant_oh_q  <= pick_oh;
     end
   end
 

@@ -25,6 +25,7 @@ module mc_rxbuf_link
     input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
     input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
     input  logic     [          1:0]                head_direct,
+    output logic     [          1:0][     PtrW-1:0] link_waddr,
     input  logic                                    link_re,
     input  logic     [     PtrW-1:0]                link_raddr,
     output logic     [BeatDescW-1:0]                link_rdata
@@ -98,7 +99,6 @@ module mc_rxbuf_link
   // files and a flag per cell tells which one holds the newer word.
   beat_t [1:0] link_word;
   logic  [1:0] link_we;
-  ptr_t  [1:0] link_waddr;
 
   always_comb begin
     for (int i = 0; i < 2; i++) link_we[i] = beat_done[i] && !head_direct[i];

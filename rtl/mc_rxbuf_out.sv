@@ -27,6 +27,7 @@ module mc_rxbuf_out
     input  logic     [          1:0][BeatDescW-1:0] beat_new,
     input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
     input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
+    input  logic     [          1:0][     PtrW-1:0] beat_link,
     output logic     [          1:0]                head_direct,
     input  logic                                    disc_wait,
     output logic                                    link_re,
@@ -114,7 +115,9 @@ module mc_rxbuf_out
   // ===========================================================================
 
   beat_t               head_q     [N];
-  logic  [      N-1:0] head_lat;
+  logic  [      N-1:0] has_two;
+  logic                grant_lat;
+  logic                ahead_cls;
   logic                arb_hold;
   logic                pick;
   logic                pop;
@@ -122,10 +125,6 @@ module mc_rxbuf_out
   logic                out_full;
   beat_t               cur;
   logic                cur_shared;
-
-  always_comb begin
-    for (int c = 0; c < int'(N); c++) head_lat[c] = head_q[c].cls;
-  end
 
   assign pop        = m_tvalid && m_tready;
   assign out_full   = (resv_q - OutCntW'(pop)) >= OutCntW'(OutDepth);
@@ -141,14 +140,48 @@ module mc_rxbuf_out
       .clk        (clk),
       .rst_n      (rst_n),
       .chan_ready (rx_chan_ready),
-      .head_lat   (head_lat),
       .hold       (arb_hold),
       .inc_valid  (beat_done),
       .inc_chan   (beat_chan),
+      .inc_cls    ({written[1].cls, written[0].cls}),
+      .ahead_cls  (ahead_cls),
       .pick       (pick),
       .grant_valid(grant_valid),
       .grant_chan (grant_chan),
-      .has_beat   (has_beat)
+      .grant_lat  (grant_lat),
+      .has_beat   (has_beat),
+      .has_two    (has_two)
+  );
+
+  // Class of the beat two behind the granted one. A beat that closes with two
+  // beats of its channel not yet picked ahead of it is recorded at the first
+  // cell of the earlier one, before the reader gets there.
+  logic [BeatSrcs-1:0] src_one;
+  logic [BeatSrcs-1:0] src_two;
+  logic [         1:0] beat_far;
+
+  always_comb begin
+    for (int j = 0; j < int'(BeatSrcs); j++) begin
+      src_one[j] = has_beat[src_chan[j][ChanIdxW-1:0]];
+      src_two[j] = has_two[src_chan[j][ChanIdxW-1:0]];
+    end
+    beat_far[0] = src_two[beat_src[0]];
+    beat_far[1] = (beat_done[0] && beat_chan[0] == beat_chan[1]) ? src_one[beat_src[1]] :
+                  src_two[beat_src[1]];
+  end
+
+  mc_rxbuf_ahead #(
+      .CFG(CFG)
+  ) u_ahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_done(beat_done),
+      .beat_chan(beat_chan),
+      .beat_cls ({written[1].cls, written[0].cls}),
+      .beat_link(beat_link),
+      .beat_far (beat_far),
+      .read_ptr (cur.cell_a),
+      .ahead_cls(ahead_cls)
   );
 
   // ===========================================================================
@@ -391,6 +424,10 @@ module mc_rxbuf_out
     m_tvalid && !m_tready |=> m_tvalid && $stable(
       out_q[0]
   ));
+
+  // The arbiter acts on the class of the beat that it picks
+  a_pick_class :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> cur.cls == grant_lat);
 
   a_shared_gap :
   assert property (@(posedge clk) disable iff (!rst_n) cur_shared |=> !grant_valid);

@@ -16,6 +16,7 @@ rtl/mc_link_phy_rx.sv
 rtl/mc_rxchk.sv
 rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
+rtl/mc_rxbuf_ahead.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf_place.sv
 rtl/mc_rxbuf_link.sv

@@ -3,6 +3,7 @@ rtl/mc_ram_sp.sv
 rtl/mc_rf_1r1w.sv
 rtl/mc_rxbuf_parse.sv
 rtl/mc_rxbuf_arb.sv
+rtl/mc_rxbuf_ahead.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_onehot.sv
 rtl/mc_rxbuf_place.sv
