@@ -429,6 +429,7 @@ module mc_rxbuf
   beat_desc_t [1:0] beat_new;
   mc_chan_t   [1:0] beat_chan;
   beat_src_t  [1:0] beat_src;
+  logic       [Plans-1:0][1:0] plan_done;
   logic     [Plans-1:0]      plan_rel_take;
   mc_chan_t [Plans-1:0]      plan_rel_chan;
   logic     [Plans-1:0][4:0] plan_rel_len_m1;
@@ -477,6 +478,7 @@ module mc_rxbuf
       .beat_new       (beat_new),
       .beat_chan      (beat_chan),
       .beat_src       (beat_src),
+      .plan_done      (plan_done),
       .plan_rel_take  (plan_rel_take),
       .plan_rel_chan  (plan_rel_chan),
       .plan_rel_len_m1(plan_rel_len_m1),
@@ -678,6 +680,11 @@ module mc_rxbuf
       .src_chan     (src_chan),
       .beat_src     (beat_src),
       .beat_link    (beat_link),
+      .plan_done    (plan_done),
+      .plan_src     (plan_src),
+      .plan_sel     (plan_sel),
+      .sweep_now    (sweep_now),
+      .sweep_done   (sweep_done),
       .head_direct  (head_direct),
       .disc_wait    (disc_wait_q),
       .link_re      (link_re),

@@ -9,42 +9,25 @@ module mc_rxbuf_arb
     localparam int unsigned N = CFG.channels,
     localparam int unsigned CntW = $clog2(CFG.rx_cells + 1)
 ) (
-    input  logic             clk,
+    input  logic                    clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_n,
+    input  logic                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic     [N-1:0] chan_ready,
-    input  logic             hold,
-    input  logic     [  1:0] inc_valid,
-    input  mc_chan_t [  1:0] inc_chan,
-    input  logic     [  1:0] inc_cls,
-    input  logic             ahead_cls,
-    output logic             pick,
-    output logic             grant_valid,
-    output mc_chan_t         grant_chan,
-    output logic             grant_lat,
-    output logic     [N-1:0] has_beat,
-    output logic     [N-1:0] has_two
+    input  logic     [N-1:0]        chan_ready,
+    input  logic                    hold,
+    input  logic     [  1:0][N-1:0] inc_oh,
+    input  logic     [  1:0]        inc_cls,
+    input  logic                    ahead_cls,
+    output logic                    pick,
+    output logic                    grant_valid,
+    output mc_chan_t                grant_chan,
+    output logic                    grant_lat,
+    output logic     [N-1:0]        has_beat,
+    output logic     [N-1:0]        has_two
 );
 
   typedef logic [CntW-1:0] count_t;
-
-  // ===========================================================================
-  // New beats
-  // ===========================================================================
-
-  logic [1:0][N-1:0] inc_oh;
-
-  mc_onehot #(
-      .W      (ChanW),
-      .Outputs(N),
-      .Sources(2)
-  ) u_inc_dec (
-      .valid(inc_valid),
-      .index(inc_chan),
-      .hit  (inc_oh)
-  );
 
   // ===========================================================================
   // Pick

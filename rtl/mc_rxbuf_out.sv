@@ -13,41 +13,48 @@ module mc_rxbuf_out
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned AddrW = PtrW - BankW,
     localparam int unsigned BeatDescW = 2 * PtrW + 10,
+    localparam int unsigned Plans = 4,
+    localparam int unsigned SrcW = 2,
     localparam int unsigned BeatSrcs = 5,
     localparam int unsigned BeatSrcW = $clog2(BeatSrcs)
 ) (
-    input  logic                                    clk,
+    input  logic                                              clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                    rst_n,
+    input  logic                                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic     [        N-1:0]                rx_chan_ready,
-    input  logic     [          1:0]                beat_done,
-    input  mc_chan_t [          1:0]                beat_chan,
-    input  logic     [          1:0][BeatDescW-1:0] beat_new,
-    input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
-    input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
-    input  logic     [          1:0][     PtrW-1:0] beat_link,
-    output logic     [          1:0]                head_direct,
-    input  logic                                    disc_wait,
-    output logic                                    link_re,
-    output logic     [     PtrW-1:0]                link_raddr,
-    input  logic     [BeatDescW-1:0]                link_rdata,
-    input  mc_cell_t [    Banks-1:0]                bank_rdata,
-    output logic     [          2:0]                rd_en,
-    output logic     [          2:0][     PtrW-1:0] rd_ptr,
-    output logic     [    Banks-1:0]                read_banks,
-    output logic     [          1:0]                rd_free,
-    output logic     [          1:0]                rd_credit,
-    output logic     [          1:0][     PtrW-1:0] rd_free_ptr,
-    output mc_chan_t                                rd_free_chan,
-    output logic                                    m_tvalid,
-    input  logic                                    m_tready,
-    output logic     [    BeatW-1:0]                m_tdata,
-    output logic     [BeatBytes-1:0]                m_tkeep,
-    output logic                                    m_tlast,
-    output logic     [    ChanW-1:0]                m_tdest,
-    output logic     [          1:0]                m_tuser
+    input  logic     [        N-1:0]                          rx_chan_ready,
+    input  logic     [          1:0]                          beat_done,
+    input  mc_chan_t [          1:0]                          beat_chan,
+    input  logic     [          1:0][BeatDescW-1:0]           beat_new,
+    input  mc_chan_t [ BeatSrcs-1:0]                          src_chan,
+    input  logic     [          1:0][ BeatSrcW-1:0]           beat_src,
+    input  logic     [          1:0][     PtrW-1:0]           beat_link,
+    input  logic     [    Plans-1:0][          1:0]           plan_done,
+    input  logic     [    Plans-1:0][          1:0][SrcW-1:0] plan_src,
+    input  logic     [    Plans-1:0]                          plan_sel,
+    input  logic                                              sweep_now,
+    input  logic                                              sweep_done,
+    output logic     [          1:0]                          head_direct,
+    input  logic                                              disc_wait,
+    output logic                                              link_re,
+    output logic     [     PtrW-1:0]                          link_raddr,
+    input  logic     [BeatDescW-1:0]                          link_rdata,
+    input  mc_cell_t [    Banks-1:0]                          bank_rdata,
+    output logic     [          2:0]                          rd_en,
+    output logic     [          2:0][     PtrW-1:0]           rd_ptr,
+    output logic     [    Banks-1:0]                          read_banks,
+    output logic     [          1:0]                          rd_free,
+    output logic     [          1:0]                          rd_credit,
+    output logic     [          1:0][     PtrW-1:0]           rd_free_ptr,
+    output mc_chan_t                                          rd_free_chan,
+    output logic                                              m_tvalid,
+    input  logic                                              m_tready,
+    output logic     [    BeatW-1:0]                          m_tdata,
+    output logic     [BeatBytes-1:0]                          m_tkeep,
+    output logic                                              m_tlast,
+    output logic     [    ChanW-1:0]                          m_tdest,
+    output logic     [          1:0]                          m_tuser
 );
 
   // ===========================================================================
@@ -111,6 +118,74 @@ module mc_rxbuf_out
   assign stored = beat_t'(link_rdata);
 
   // ===========================================================================
+  // Closing beats by source
+  // ===========================================================================
+
+  // The check selects its plan late, so the per-channel enables of the
+  // closing beats are decoded from the registered channel of each source and
+  // the plan choice only gates them
+  localparam int unsigned Sweep = BeatSrcs - 1;
+
+  logic [BeatSrcs-1:0][       N-1:0] src_oh;
+  logic [BeatSrcs-1:0]               src_empty;
+  logic [BeatSrcs-1:0]               src_read;
+  logic [         1:0][BeatSrcs-1:0] done_src;
+  logic [         1:0][BeatSrcs-1:0] direct_src;
+  logic                              second_same;
+  logic [         1:0][       N-1:0] inc_oh;
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(BeatSrcs)
+  ) u_src_dec (
+      .valid('1),
+      .index(src_chan),
+      .hit  (src_oh)
+  );
+
+  // The second of two beats of one channel always links behind the first
+  logic [Plans-1:0] plan_same;
+
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) begin
+      plan_same[p] = plan_done[p][0] && src_chan[plan_src[p][0]] == src_chan[plan_src[p][1]];
+    end
+  end
+
+  always_comb begin
+    done_src    = '0;
+    direct_src  = '0;
+    second_same = 1'b0;
+    if (sweep_now) begin
+      done_src[0][Sweep]   = sweep_done;
+      direct_src[0][Sweep] = sweep_done && src_empty[Sweep];
+    end else begin
+      for (int p = 0; p < int'(Plans); p++) begin
+        if (plan_sel[p] && plan_done[p][1] && plan_same[p]) second_same = 1'b1;
+        for (int i = 0; i < 2; i++) begin
+          for (int j = 0; j < int'(Sweep); j++) begin
+            if (plan_sel[p] && plan_done[p][i] && plan_src[p][i] == SrcW'(j)) begin
+              done_src[i][j]   = 1'b1;
+              direct_src[i][j] = src_empty[j] && !(i == 1 && plan_same[p]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      head_direct[i] = |direct_src[i];
+      inc_oh[i]      = '0;
+      for (int j = 0; j < int'(BeatSrcs); j++) begin
+        if (done_src[i][j]) inc_oh[i] = inc_oh[i] | src_oh[j];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Output arbiter
   // ===========================================================================
 
@@ -141,8 +216,7 @@ module mc_rxbuf_out
       .rst_n      (rst_n),
       .chan_ready (rx_chan_ready),
       .hold       (arb_hold),
-      .inc_valid  (beat_done),
-      .inc_chan   (beat_chan),
+      .inc_oh     (inc_oh),
       .inc_cls    ({written[1].cls, written[0].cls}),
       .ahead_cls  (ahead_cls),
       .pick       (pick),
@@ -165,9 +239,8 @@ module mc_rxbuf_out
       src_one[j] = has_beat[src_chan[j][ChanIdxW-1:0]];
       src_two[j] = has_two[src_chan[j][ChanIdxW-1:0]];
     end
-    beat_far[0] = src_two[beat_src[0]];
-    beat_far[1] = (beat_done[0] && beat_chan[0] == beat_chan[1]) ? src_one[beat_src[1]] :
-                  src_two[beat_src[1]];
+    beat_far[0] = |(done_src[0] & src_two);
+    beat_far[1] = second_same ? |(done_src[1] & src_one) : |(done_src[1] & src_two);
   end
 
   mc_rxbuf_ahead #(
@@ -206,17 +279,12 @@ module mc_rxbuf_out
                          (grant_valid && grant_chan == prev_chan_q));
 
   // Every source that can close a beat looks up its channel by a registered
-  // number, so the late placement only selects the result. The second of two
-  // beats of one channel always links behind the first.
-  logic [BeatSrcs-1:0] src_empty;
-
+  // number, so the late placement only selects the result
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) begin
       src_empty[j] = !has_beat[src_chan[j][ChanIdxW-1:0]] &&
                      !(grant_valid && grant_chan == src_chan[j]);
     end
-    for (int i = 0; i < 2; i++) head_direct[i] = beat_done[i] && src_empty[beat_src[i]];
-    if (beat_done[0] && beat_chan[0] == beat_chan[1]) head_direct[1] = 1'b0;
   end
 
   assign link_re    = grant_valid;
@@ -226,9 +294,8 @@ module mc_rxbuf_out
   // its last beat, and that link is forwarded when the read is of that beat.
   // The channel compare stands for the address compare of the link write, so
   // the tail lookup of the writer stays off this path.
-  logic [BeatSrcs-1:0] src_read;
-  logic [         1:0] fwd_slot;
-  logic                read_last;
+  logic [1:0] fwd_slot;
+  logic       read_last;
 
   // The beat being read is its channel's last one when no other beat of the
   // channel waits for a pick
@@ -236,8 +303,8 @@ module mc_rxbuf_out
 
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) src_read[j] = grant_valid && grant_chan == src_chan[j];
-    fwd_slot[0] = beat_done[0] && src_read[beat_src[0]];
-    fwd_slot[1] = beat_done[1] && src_read[beat_src[1]] && !fwd_slot[0];
+    fwd_slot[0] = |(done_src[0] & src_read);
+    fwd_slot[1] = |(done_src[1] & src_read) && !fwd_slot[0];
   end
 
   always_comb begin
@@ -302,12 +369,21 @@ module mc_rxbuf_out
   mc_onehot #(
       .W      (ChanW),
       .Outputs(N),
-      .Sources(3)
+      .Sources(1)
   ) u_head_dec (
-      .valid({head_direct[1], head_direct[0], head_upd}),
-      .index({beat_chan[1], beat_chan[0], prev_chan_q}),
-      .hit  (head_we)
+      .valid(head_upd),
+      .index(prev_chan_q),
+      .hit  (head_we[0])
   );
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      head_we[1+i] = '0;
+      for (int j = 0; j < int'(BeatSrcs); j++) begin
+        if (direct_src[i][j]) head_we[1+i] = head_we[1+i] | src_oh[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(N); c++) begin
@@ -424,6 +500,13 @@ module mc_rxbuf_out
     m_tvalid && !m_tready |=> m_tvalid && $stable(
       out_q[0]
   ));
+
+  // The enables by source name the beats that the placement closes
+  for (genvar i = 0; i < 2; i++) begin : g_check
+    a_done_src :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_src[i] == (beat_done[i] ? BeatSrcs'(1) << beat_src[i] : '0));
+  end
 
   // The arbiter acts on the class of the beat that it picks
   a_pick_class :

@@ -42,6 +42,7 @@ module mc_rxbuf_place
     output logic        [      1:0][BeatDescW-1:0]           beat_new,
     output mc_chan_t    [      1:0]                          beat_chan,
     output logic        [      1:0][ BeatSrcW-1:0]           beat_src,
+    output logic        [Plans-1:0][          1:0]           plan_done,
     output logic        [Plans-1:0]                          plan_rel_take,
     output mc_chan_t    [Plans-1:0]                          plan_rel_chan,
     output logic        [Plans-1:0][          4:0]           plan_rel_len_m1,
@@ -395,6 +396,10 @@ module mc_rxbuf_place
         plan_disc_chan[p][s] = plan_disc_free[p][s] ? src_hdr[plan_src[p][s]].chan : '0;
       end
     end
+  end
+
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) plan_done[p] = plan[p].beat_done;
   end
 
   // The check outcome picks one plan
