@@ -28,7 +28,10 @@ The unit is built from the modules below.
 - ``mc_rxbuf_link`` links each finished beat behind its channel's last beat
   and keeps the tail pointers, the two link files and their selector.
 - ``mc_rxbuf_arb`` picks one channel per cycle from a busy flag per channel,
-  and keeps each channel's count of beats not yet picked.
+  and keeps each channel's count of beats not yet picked and the class of
+  its head beat and of the beat behind it.
+- ``mc_rxbuf_ahead`` holds the class of each beat at the first cell of the
+  beat two ahead of it, for the class registers of the arbiter.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
   three-entry output queue until the consumer takes it.
 - ``mc_onehot`` decodes channel and cell numbers into the one-hot
@@ -85,8 +88,8 @@ A record moves through the stages below. Cycle a is the cycle in which
 Cycle Stage
 ===== ========================================================================
 a     Parse, records and partial registered
-a+1   Check, receive events, placement, cell write, beat count update
-a+2   Arbiter pick among eligible channels
+a+1   Check, receive events, placement, cell write, beat counts, head classes
+a+2   Arbiter pick among eligible channels by head class
 a+3   Grant register, cell RAM and link reads
 a+4   RAM data, beat assembled into the output queue, free events on ``evt``
 a+5   ``m_tvalid`` with the beat on the port
@@ -96,6 +99,10 @@ The latency from ``acc_valid`` of a packet's last flit to TLAST valid on the
 port is therefore 5 cycles into an idle buffer with the consumer ready. No
 bypass of the RAM is used. A beat whose two cells share a bank takes one more
 cycle.
+
+The check outcome is the late signal of cycle a+1. The placement, the
+events and the per-channel enables of the closing beats are prepared for
+every outcome, and the outcome only selects among them (section 6.3).
 
 The placement stage writes two cells per cycle and closes up to two beats per
 cycle, and the reader delivers one beat per cycle, also to a single channel.
@@ -229,6 +236,35 @@ count update adds no carry chain to the pick path. The pick finds the lowest
 request above the round-robin mask with a parallel prefix OR over the 256
 requests, and the same prefix gives the mask for the next pick.
 
+The pick reads the class of each channel's head beat from a register of the
+arbiter, which holds the class of the beat behind the head as well. The head
+descriptor register cannot serve the pick, because it follows the pick by
+two cycles, the time of the link read. The class registers are kept as
+listed below, where a beat's position counts the beats of its channel not
+yet picked ahead of it when it closes.
+
+=============================== ==============================================
+Event                           Update
+=============================== ==============================================
+Beat closes at position 0       Its class is the head class
+Beat closes at position 1       Its class is the class behind the head
+Beat closes further back        Its class is written to a bit of the beat
+                                two ahead, at that beat's first cell
+Grant of a channel              The bit of the granted beat is read and
+                                becomes the class behind the head
+Pick of a channel               The class behind the head becomes the head
+                                class, or the bit read by a grant of the same
+                                channel in that cycle when there is one
+=============================== ==============================================
+
+A closing beat takes precedence over the bit read by a grant in the same
+cycle, and a beat that closes at position 1 in the cycle of a pick of its
+channel becomes the head class directly. The bits are written one cycle
+after the beat closes, by the link address of the channel's previous beat,
+and a read in that cycle is forwarded, so the lookup and the 2,048-way
+decoder start from registers. The arbiter therefore acts on the true class
+of every head beat, also when one channel is picked in consecutive cycles.
+
 ``rx_chan_ready`` is sampled in the pick cycle. No more than 3 beats are picked
 and not yet accepted over all channels, because the output queue holds three
 beats, so after the cycle in which a channel's ready bit is sampled low, at
@@ -324,6 +360,12 @@ Per-channel state  256 x 26           flip-flops   open, abort, half, class, pen
                                                    first cell, tail cell
 Head descriptors   256 x 32           flip-flops   descriptor of each channel's head
                                                    beat
+Head classes       256 x 2            flip-flops   class of each channel's head beat
+                                                   and of the beat behind it
+Class ahead        2,048 x 1          flip-flops   class of the beat two behind the
+                                                   beat at each first cell
+Previous links     256 x 11           flip-flops   link address of each channel's
+                                                   last beat
 Record FIFO        8 x 274            flip-flops
 ================== ================== ============ ====================================
 
@@ -401,6 +443,15 @@ which records they place. The per-channel state that a plan reads (the
 waiting first cell, the tail of the last beat) is looked up once per source,
 by registered channel numbers, and the abort sweep channel is a fifth source
 for the tail lookup.
+
+The per-channel enables of a closing beat do not wait for the chosen plan
+either. The channel of every source is decoded from its registered number.
+Each plan states for both slots whether the slot closes a beat and from which
+source, and the check result selects one set of these source flags, which
+then gate the decoded channels. The head descriptors, the beat counts and
+class registers of the arbiter and the forward hit of the reader are enabled
+in this way, so the check reaches them through a few gates instead of
+through the chosen channel, a channel compare and a decoder.
 
 The banks of the two slots are also prepared ahead of the plans. For each
 source, the allowed banks (free, not being read, and other than the bank of a
@@ -801,13 +852,27 @@ them is delivered in 2,000 cycles and every flit is refused for room, because
 the marker cells are charged to no credit. The fix belongs to the credit rules
 and has not been made.
 
-The named test ``latency_head`` also fails and is a known issue. Channels 100
-to 131 hold three bulk beats each and channel 140 a bulk beat followed by a
-latency beat, all behind low ready bits, which are then raised together. The
-latency beat of channel 140 must be the next beat on the port after its bulk
-beat (section 4.5), but two bulk beats of other channels come first on seeds
-1 and 2. The arbiter reads the class from the head descriptor register, which
-the reader advances two cycles after the pick.
+The named test ``latency_head`` runs on seeds 1 and 2. Channels 100 to 131
+hold three bulk beats each and channel 140 a bulk beat followed by a latency
+beat, all behind low ready bits, which are then raised together. The latency
+beat of channel 140 must be the next beat on the port after its bulk beat
+(section 4.5). It passes on both seeds. On the design before the class
+registers of section 4.5, which took the class from the head descriptor
+register, two bulk beats of other channels came first on both seeds. In every
+phase the assertion ``a_pick_class`` requires the class of each granted beat
+to equal the class on which the arbiter picked its channel.
+
+Two copies of the design outside the repository were run with the unit test
+to check the class registers. In the first, a pick in the cycle after a pick
+of the same channel took the class behind the head instead of the bit of the
+grant. In the second, the bits written in the read cycle were not forwarded.
+``a_pick_class`` fired in the rate phase of seed 1 in the first copy and on
+seeds 1 to 3 in the second. ``latency_head`` passed on the first copy,
+because it picks no channel in consecutive cycles.
+
+The enables of section 6.3 that the plan choice gates are checked by the
+assertion ``a_done_src``, which requires the source flags of each slot to
+name exactly the beat that the placement closes.
 
 The overrun phase fails on the design before the exact check, which read two
 registered bits per channel (at least one and at least two credits left) and
