@@ -443,7 +443,12 @@ over 52 cells. The unit run of ``mc_rxbuf`` on the same RTL (section 4,
 revision 55e3f77) kept +418.6 ps on its worst register-to-register path, so
 the difference comes from the synthesis of the whole top. Another register
 stage on this path would add a cycle to the receive latency, which meets its
-12-cycle target with none to spare. In ``mc_top_tx`` the
+12-cycle target with none to spare. The head registers, the beat counts and
+the forward hit of the reader are now enabled through flags per source that
+the check outcome only gates (Receive Buffer chapter, section 6.3), so the
+path no longer passes the chosen beat channel, its compare and the head
+decoder behind the check, and no cycle is added. The whole tops have not been
+synthesized with this change. In ``mc_top_tx`` the
 worst path, 50 cells with +369.4 ps, runs from the link state register of
 ``mc_train_fsm`` into the deficit registers of ``mc_sched``, and the worst
 path of ``mc_top_rx`` outside ``mc_rxbuf`` is the sideband output at
