@@ -429,6 +429,7 @@ module mc_rxbuf
   beat_desc_t [1:0] beat_new;
   mc_chan_t   [1:0] beat_chan;
   beat_src_t  [1:0] beat_src;
+  logic       [Plans-1:0][1:0] plan_done;
   logic     [Plans-1:0]      plan_rel_take;
   mc_chan_t [Plans-1:0]      plan_rel_chan;
   logic     [Plans-1:0][4:0] plan_rel_len_m1;
@@ -477,6 +478,7 @@ module mc_rxbuf
       .beat_new       (beat_new),
       .beat_chan      (beat_chan),
       .beat_src       (beat_src),
+      .plan_done      (plan_done),
       .plan_rel_take  (plan_rel_take),
       .plan_rel_chan  (plan_rel_chan),
       .plan_rel_len_m1(plan_rel_len_m1),
@@ -491,6 +493,7 @@ module mc_rxbuf
   // ===========================================================================
 
   logic       [1:0] head_direct;
+  ptr_t       [1:0] beat_link;
   logic             link_re;
   ptr_t             link_raddr;
   beat_desc_t       link_rdata;
@@ -506,6 +509,7 @@ module mc_rxbuf
       .src_chan   (src_chan),
       .beat_src   (beat_src),
       .head_direct(head_direct),
+      .link_waddr (beat_link),
       .link_re    (link_re),
       .link_raddr (link_raddr),
       .link_rdata (link_rdata)
@@ -675,6 +679,12 @@ module mc_rxbuf
       .beat_new     (beat_new),
       .src_chan     (src_chan),
       .beat_src     (beat_src),
+      .beat_link    (beat_link),
+      .plan_done    (plan_done),
+      .plan_src     (plan_src),
+      .plan_sel     (plan_sel),
+      .sweep_now    (sweep_now),
+      .sweep_done   (sweep_done),
       .head_direct  (head_direct),
       .disc_wait    (disc_wait_q),
       .link_re      (link_re),
