@@ -58,6 +58,18 @@ the 12-bit wrap needs no state of its own. A ghost value per channel, L less
 the credit of every record kept in the epoch, gives the credit that the peer
 was sent and has not used.
 
+The model also holds the close of aborted packets. A ``link.init`` pulse
+chooses for each channel whether a packet is open, and whether its first cell
+is waiting: an open packet with a waiting first cell needs one cell of the
+channel held in the FIFO or the banks, and one without needs two, because
+its cells then form at least one beat. The pulse sets a barrier at the
+records in the FIFO, and the sweep closes the aborted packets once they are
+placed. No pulse is allowed while aborts are pending. The constant
+``MARKER_CELL`` selects the rule. At 1 the model follows the earlier design,
+in which a close without a waiting first cell takes a marker cell that no
+credit covers until the marker beat is read. At 0 it follows the design, in
+which no close takes a cell (mc_rxbuf chapter, section 5.2).
+
 1.2 Delivery Model
 ------------------
 
@@ -153,6 +165,29 @@ mc_credit       457,441    10,313,597    61 s       23 MB      No error found
 mc_credit_queue 849,373    5,554,720     35 s       52 MB      No error found
 =============== ========== ============= ========== ========== ================
 
+The close of aborted packets was added to the receive check model after
+those runs. The runs below were made on a machine shared with several
+simulations and syntheses (load average 25 to 50 on eight cores), with the
+binary that ``make model`` builds, so their times are far longer than those
+above. The model before the change ran on the same machine for comparison.
+
+=============================== ========== ============= ========== ================
+Receive check model             States     Rules fired   Run time   Result
+=============================== ========== ============= ========== ================
+Before the change               457,441    10,313,597    356 s      No error found
+With the sweep, ``MARKER_CELL`` 744,644    18,023,144    646 s      No error found
+at 0 (the design)
+With the sweep, ``MARKER_CELL`` 11,051     99,438        12 s       "held and advertised
+at 1 (the earlier rule)                                             cells within the
+                                                                    buffer" fails
+=============================== ========== ============= ========== ================
+
+The model with the sweep has 1.6 times the states of the model before it. At
+the rate of the runs in the first table it would take about 100 s, within the
+300 s that ``make model`` allows each model, but that was not measured. On
+the shared machine it exceeded that limit, as did the model before the
+change.
+
 The cover points of the delivery model, which show that the cases of interest
 are reached, are hit as below.
 
@@ -182,8 +217,8 @@ received within the advertised limit    the credit of the kept records of an
 held and advertised cells within the    cells held in the FIFO and the banks
 window                                  plus the unused advertised credit are at
                                         most T, per channel
-held and advertised cells within the    the same sum over all channels is at
-buffer                                  most BUF_CELLS
+held and advertised cells within the    the same sum over all channels, marker
+buffer                                  cells included, is at most BUF_CELLS
 sum of windows exceeds buffer           sum of T at most BUF_CELLS
 credit conserved per channel            for a correct peer, the unused advertised
                                         credit equals (L_rx - L_tx) + A + records
@@ -283,6 +318,16 @@ initialization and is kept. Voiding only the queued releases, or only the one
 placed in the pulse cycle, still fails the window property (after 10,695 and
 14,657 states). With both, the search above finds no error.
 
+With ``MARKER_CELL`` set to 1, the earlier close of aborted packets, "held
+and advertised cells within the buffer" fails after 11,051 states in 12 s. In
+the trace channel 0 borrows a second cell and holds two cells of a packet
+that is open at a ``link.init`` pulse, one placed and one still in the record
+FIFO. The initialization leaves channel 0 no credit and channel 1 its one
+credit of reservation, so all three cells are held or advertised. The sweep
+follows the record in the FIFO and takes a marker cell as a fourth. With
+``MARKER_CELL`` at 0, the rule of the design, the search finds no error
+(section 2).
+
 5. Decisions
 ============
 
@@ -333,11 +378,21 @@ The receive check model leaves out the following, each for the reason given.
   abstracted. Any channel with A of 1 or more may send, and a release takes any
   count within A.
 - One free per cycle. The share and the cap are kept, with a share shift of
-  zero. The reservation step, TBL_CAP writes and the aborts and markers of the
-  initialization are not modelled. U never reaches its saturation at these
-  sizes.
+  zero. The reservation step and TBL_CAP writes are not modelled. U never
+  reaches its saturation at these sizes.
 - Packet rules (SOP, EOP, open packets) are left out, so every data record
-  fills one cell.
+  fills one cell and no record is discarded. Which packets are open at a
+  pulse is chosen freely within the cells each channel holds, which only adds
+  behaviours. Beats are not
+  held, so a cell may be read as soon as it is placed. The abort flag, the
+  aborted last beat, the abort entry of a lost record and the order of flag
+  beats behind the beats of their channel hold no cell and no credit, and are
+  left out. The assertions of ``mc_rxbuf_abort`` and ``mc_rxbuf_out`` and the
+  ``mc_rxbuf`` unit test check them.
+- The sweep closes every aborted packet in the cycle in which the last entry
+  ahead of its barrier is placed, instead of one per cycle. The records behind
+  it only wait, and the FIFO head may wait any number of cycles in the model
+  anyway, so this removes no behaviour of the credit loop.
 - A faulty peer overruns once per epoch and then stops accepting updates, which
   keeps the search within the time limit. With a peer that keeps going, the
   search passed 2,000,000 states in 250 s and was stopped.

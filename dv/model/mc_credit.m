@@ -19,6 +19,9 @@ const
   SLOTS     : 2;   -- updates on the wire
   NONE      : CHANNELS;
   VOID      : REL_MAX + 1;   -- entry kind of a voided release
+  -- 1 gives the earlier rule, where a close without a waiting first cell
+  -- takes a marker cell that no credit covers
+  MARKER_CELL : 0;
 
 -- =============================================================================
 -- Types
@@ -34,6 +37,7 @@ type
   depth_t  : 0..DEPTH;
   lag_t    : 0..HALF-1;         -- advertised limit less the value
   kind_t   : 0..VOID;           -- 0 data, 1..REL_MAX release, VOID
+  abort_t  : 0..2;              -- no abort, with a waiting first cell, without
   wide_t   : -8..8;
 
   update_t: record
@@ -59,6 +63,8 @@ type
     seen       : wide_t;     -- registered U less the takes of two cycles back
     placed     : cells_t;    -- cells written and not yet read
     advertised : wide_t;     -- ghost, L less the credit of kept records
+    abort      : abort_t;    -- open at link.init, not yet closed
+    marker     : 0..2;       -- earlier rule: marker cells not yet read
   end;
 
   entry_t: record
@@ -84,6 +90,7 @@ var
   fcount   : depth_t;
   wire     : array [slot_t] of update_t;
   applying : boolean;                 -- initialization registered in credgen
+  barrier  : depth_t;                 -- FIFO entries ahead of the sweep
 
 -- =============================================================================
 -- Helpers
@@ -214,9 +221,34 @@ var n: wide_t;
 begin
   n := 0;
   for c: chan_t do
-    n := n + rx[c].placed + fifo_cells(c) + rx[c].advertised;
+    n := n + rx[c].placed + rx[c].marker + fifo_cells(c) + rx[c].advertised;
   end;
   return n < 0 ? 0 : n;
+end;
+
+function sweeping(): boolean;
+begin
+  for c: chan_t do
+    if rx[c].abort != 0 then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Open packets at a pulse, 3 per channel: none, one whose first cell waits
+-- (it holds a cell), one whose beats are all formed (it holds two)
+function opens_fit(opens: 0..8): boolean;
+var code: 0..8;
+begin
+  code := opens;
+  for c: chan_t do
+    if code % 3 > rx[c].placed + fifo_cells(c) then
+      return false;
+    end;
+    code := code / 3;
+  end;
+  return true;
 end;
 
 -- =============================================================================
@@ -358,16 +390,28 @@ begin
 end;
 end;
 
+-- earlier rule: the marker cell returns to the bitmap without an event
+ruleset c: chan_t do
+rule "marker beat read"
+  rx[c].marker > 0
+==>
+begin
+  rx[c].marker := rx[c].marker - 1;
+end;
+end;
+
 -- =============================================================================
 -- Receive cycle: header take, check, placement, read, update stage
 -- =============================================================================
 
--- arrival 0 none, 1..C data record of channel a-1, C+1..2C release record
+-- arrival 0 none, 1..C data record of channel a-1, C+1..2C release record.
+-- opens codes the packets open at a link.init pulse (opens_fit).
 ruleset a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; place: boolean;
-        free: 0..CHANNELS; take: 0..CHANNELS; init: boolean do
+        free: 0..CHANNELS; take: 0..CHANNELS; init: boolean; opens: 0..8 do
 rule "receive cycle"
   (a1 = 0 | a0 != 0) &
-  (!init | (a0 = 0 & take = NONE & !applying)) &
+  (!init | (a0 = 0 & take = NONE & !applying & !sweeping() & opens_fit(opens))) &
+  (init | opens = 0) &
   (take = NONE | !applying) &
   (!place | fcount > 0) &
   (free = NONE | rx[free].placed > 0) &
@@ -388,6 +432,7 @@ var c       : chan_t;
 var n       : count_t;
 var slot    : 0..2;
 var placed  : boolean;
+var code    : 0..8;
 begin
   -- header take reads L before this cycle's write
   if take != NONE then
@@ -414,6 +459,9 @@ begin
   next_rc := NONE;
   next_rn := 0;
   if place then
+    if barrier > 0 then
+      barrier := barrier - 1;
+    end;
     kind := fifo[0].kind;
     if kind != VOID then
       c := fifo[0].chan;
@@ -470,6 +518,20 @@ begin
     end;
   end;
 
+  -- The sweep follows the entries ahead of the barrier. A close without a
+  -- waiting first cell takes a marker cell in the earlier rule and no cell
+  -- in the design's rule. Records behind the sweep only wait, and the head
+  -- of the FIFO may wait any number of cycles anyway, so the closes are
+  -- taken together.
+  if barrier = 0 then
+    for i: chan_t do
+      if MARKER_CELL = 1 & rx[i].abort = 2 then
+        rx[i].marker := rx[i].marker + 1;
+      end;
+      rx[i].abort := 0;
+    end;
+  end;
+
   -- cell read, free event in this cycle
   if free != NONE then
     rx[free].placed := rx[free].placed - 1;
@@ -508,12 +570,18 @@ begin
     end;
     for k: 0..DEPTH-1 do
       if k < fcount then
-        if fifo[k].kind >= 1 then
+        if fifo[k].kind >= 1 & fifo[k].kind <= REL_MAX then
           fifo[k].kind := VOID;
           undefine fifo[k].chan;
         end;
       end;
     end;
+    code := opens;
+    for i: chan_t do
+      rx[i].abort := code % 3;
+      code := code / 3;
+    end;
+    barrier := fcount;
     applying := true;
   end;
 
@@ -541,7 +609,10 @@ begin
     rx[c].seen := RESV;
     rx[c].placed := 0;
     rx[c].advertised := RESV;
+    rx[c].abort := 0;
+    rx[c].marker := 0;
   end;
+  barrier := 0;
   for k: 0..DEPTH-1 do
     undefine fifo[k];
   end;
