@@ -53,6 +53,7 @@ rtl/mc_rxbuf_arb.sv
 rtl/mc_rxbuf_out.sv
 rtl/mc_rxbuf_place.sv
 rtl/mc_rxbuf_link.sv
+rtl/mc_rxbuf_abort.sv
 rtl/mc_rxbuf.sv
 rtl/mc_credgen_read.sv
 rtl/mc_credgen_rule.sv

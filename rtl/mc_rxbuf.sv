@@ -58,11 +58,12 @@ module mc_rxbuf
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [BeatDescW-1:0] beat_desc_t;
 
-  typedef enum logic [1:0] {
-    K_CELL = 2'd0,
-    K_REL  = 2'd1,
-    K_DISC = 2'd2,
-    K_VOID = 2'd3
+  typedef enum logic [2:0] {
+    K_CELL  = 3'd0,
+    K_REL   = 3'd1,
+    K_DISC  = 3'd2,
+    K_VOID  = 3'd3,
+    K_ABORT = 3'd4
   } kind_e;
 
   typedef struct packed {
@@ -150,6 +151,8 @@ module mc_rxbuf
   logic   [          1:0]              recv;
   logic   [          1:0]              drop;
   logic   [          1:0]              keep_rec;
+  logic   [          1:0]              abort_rec;
+  logic   [          1:0]              enter;
   kind_e  [          1:0]              kind;
   logic   [          1:0]              dec_n;
   entry_t [          1:0]              dec_ent;
@@ -215,6 +218,7 @@ module mc_rxbuf
     recv       = '0;
     drop       = '0;
     keep_rec   = '0;
+    abort_rec  = '0;
     kind       = {K_CELL, K_CELL};
     first_open = 1'b0;
 
@@ -247,14 +251,23 @@ module mc_rxbuf
           open_upd[i] = 1'b1;
           open_val[i] = !hdr.eop;
         end
+
+        // A data record lost from an open packet closes the packet as
+        // aborted, through an entry in the place of the record
+        if (drop[i] && !rec_is_release(hdr) && is_open) begin
+          abort_rec[i] = 1'b1;
+          kind[i]      = K_ABORT;
+          open_upd[i]  = 1'b1;
+        end
       end
       if (i == 0) first_open = open_val[0];
     end
 
-    // Kept records move to the front
-    dec_n   = 2'(keep_rec[0]) + 2'(keep_rec[1]);
+    // Kept records and aborts move to the front
+    enter   = keep_rec | abort_rec;
+    dec_n   = 2'(enter[0]) + 2'(enter[1]);
     dec_ent = '0;
-    if (keep_rec[0]) begin
+    if (enter[0]) begin
       dec_ent[0] = '{kind: kind[0], rec: prs_rec[0]};
       dec_ent[1] = '{kind: kind[1], rec: prs_rec[1]};
     end else begin
@@ -294,6 +307,7 @@ module mc_rxbuf
   // registers
   logic [FifoCntW-1:0] barrier_q;
   logic                sweep_pend;
+  logic                head_abort;
 
   assign sweep_pend = |abort_req_q;
 
@@ -323,6 +337,7 @@ module mc_rxbuf
   logic        [Plans-1:0][1:0] plan_void;
   src_t        [Plans-1:0][1:0] plan_src;
   logic        [Plans-1:0]      plan_sel;
+  logic        [      1:0]      plan_idx;
   src_t        [      1:0]      cand_src;
   mc_rec_hdr_t [ Srcs-1:0]      src_hdr;
 
@@ -393,6 +408,10 @@ module mc_rxbuf
         plan_valid[p][0] = barrier_q >= FifoCntW'(1);
         plan_valid[p][1] = barrier_q >= FifoCntW'(2);
       end
+
+      // Nothing is placed beside an abort entry, so the records behind it
+      // stay behind the close
+      if (fifo_cnt_q >= FifoCntW'(2) && fifo_q[1].kind == K_ABORT) plan_valid[p][1] = 1'b0;
       for (int s = 0; s < 2; s++) begin
         plan_release[p][s] = slot_kind[s] == K_REL;
         plan_discard[p][s] = slot_kind[s] == K_DISC;
@@ -401,9 +420,12 @@ module mc_rxbuf
     end
   end
 
+  // A cycle that makes an abort entry places only FIFO entries, and its
+  // kept records join the FIFO behind the entries ahead of them
   always_comb begin
+    plan_idx = (abort_rec != '0) ? 2'd0 : keep_rec;
     plan_sel = '0;
-    plan_sel[keep_rec] = 1'b1;
+    plan_sel[plan_idx] = 1'b1;
   end
 
   // ===========================================================================
@@ -436,19 +458,25 @@ module mc_rxbuf
   mc_chan_t [Plans-1:0][1:0] plan_disc_chan;
   logic             disc_wait;
   logic             sweep_now;
-  mc_chan_t         sweep_chan;
-  logic             sweep_done;
+  logic             close_now;
+  mc_chan_t         close_chan;
+  logic             close_done;
+  logic             close_empty;
+  logic             close_cls;
 
-  // Close one aborted packet per cycle once the records ahead are placed
+  // Close one aborted packet per cycle once the records ahead are placed,
+  // either of the sweep or of the abort entry at the FIFO head
   assign sweep_now  = sweep_pend && (barrier_q == '0);
-  assign sweep_chan = lowest_chan(abort_req_q);
+  assign head_abort = !sweep_now && (fifo_cnt_q != '0) && (fifo_q[0].kind == K_ABORT);
+  assign close_now  = sweep_now || head_abort;
+  assign close_chan = sweep_now ? lowest_chan(abort_req_q) : fifo_q[0].rec.hdr.chan;
 
   // Channels that can close a beat: the four candidate sources and the sweep
   mc_chan_t [Srcs:0] src_chan;
 
   always_comb begin
     for (int j = 0; j < int'(Srcs); j++) src_chan[j] = src_hdr[j].chan;
-    src_chan[Srcs] = sweep_chan;
+    src_chan[Srcs] = close_chan;
   end
 
   mc_rxbuf_place #(
@@ -464,8 +492,8 @@ module mc_rxbuf
       .plan_src       (plan_src),
       .plan_sel       (plan_sel),
       .cand_src       (cand_src),
-      .sweep_now      (sweep_now),
-      .sweep_chan     (sweep_chan),
+      .sweep_now      (close_now),
+      .sweep_chan     (close_chan),
       .read_banks     (read_banks),
       .rd_free        (rd_free),
       .rd_credit      (rd_credit),
@@ -483,7 +511,9 @@ module mc_rxbuf
       .plan_disc_free (plan_disc_free),
       .plan_disc_chan (plan_disc_chan),
       .disc_wait      (disc_wait),
-      .sweep_done     (sweep_done)
+      .sweep_done     (close_done),
+      .sweep_empty    (close_empty),
+      .sweep_cls      (close_cls)
   );
 
   // ===========================================================================
@@ -494,6 +524,7 @@ module mc_rxbuf
   logic             link_re;
   ptr_t             link_raddr;
   beat_desc_t       link_rdata;
+  ptr_t             close_tail;
 
   mc_rxbuf_link #(
       .CFG(CFG)
@@ -508,7 +539,8 @@ module mc_rxbuf
       .head_direct(head_direct),
       .link_re    (link_re),
       .link_raddr (link_raddr),
-      .link_rdata (link_rdata)
+      .link_rdata (link_rdata),
+      .close_tail (close_tail)
   );
 
   // ===========================================================================
@@ -522,7 +554,7 @@ module mc_rxbuf
   entry_t [FifoDepth+1:0] fifo_ahead;
 
   always_comb begin
-    n_take     = 2'(take[0]) + 2'(take[1]);
+    n_take     = 2'(take[0]) + 2'(take[1]) + 2'(head_abort);
     fifo_pops  = (32'(n_take) > 32'(fifo_cnt_q)) ? 2'(fifo_cnt_q) : n_take;
     dec_used   = n_take - fifo_pops;
     n_push     = dec_n - dec_used;
@@ -583,8 +615,8 @@ module mc_rxbuf
       .Outputs(N),
       .Sources(ChanSrcs)
   ) u_chan_dec (
-      .valid({sweep_done, open_upd[1], open_upd[0]}),
-      .index({sweep_chan, prs_rec[1].hdr.chan, prs_rec[0].hdr.chan}),
+      .valid({close_done && sweep_now, open_upd[1], open_upd[0]}),
+      .index({close_chan, prs_rec[1].hdr.chan, prs_rec[0].hdr.chan}),
       .hit  (chan_hit)
   );
 
@@ -664,6 +696,38 @@ module mc_rxbuf
 
   logic disc_wait_q;
 
+  // ===========================================================================
+  // Abort flags and aborted tail beats
+  // ===========================================================================
+
+  logic [    N-1:0] chan_busy;
+  logic [    N-1:0] flag;
+  logic [    N-1:0] flag_cls;
+  logic [    N-1:0] flag_take;
+  logic [Cells-1:0] tail_abort;
+  logic [      1:0] alloc_cells;
+
+  // Every cell written is a newly taken one
+  assign alloc_cells = wr_data;
+
+  mc_rxbuf_abort #(
+      .CFG(CFG)
+  ) u_abort (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .close_valid(close_done && close_empty),
+      .close_chan (close_chan),
+      .close_cls  (close_cls),
+      .close_held (chan_busy[close_chan[ChanIdxW-1:0]]),
+      .close_tail (close_tail),
+      .alloc      (alloc_cells),
+      .alloc_ptr  (alloc_ptr),
+      .flag_take  (flag_take),
+      .flag       (flag),
+      .flag_cls   (flag_cls),
+      .tail_abort (tail_abort)
+  );
+
   mc_rxbuf_out #(
       .CFG(CFG)
   ) u_out (
@@ -677,6 +741,11 @@ module mc_rxbuf
       .beat_src     (beat_src),
       .head_direct  (head_direct),
       .disc_wait    (disc_wait_q),
+      .flag         (flag),
+      .flag_cls     (flag_cls),
+      .tail_abort   (tail_abort),
+      .flag_take    (flag_take),
+      .chan_busy    (chan_busy),
       .link_re      (link_re),
       .link_raddr   (link_raddr),
       .link_rdata   (link_rdata),
@@ -743,7 +812,7 @@ module mc_rxbuf
   // grant and the placement off the event lookups of mc_credgen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) late_evt_q <= '0;
-    else late_evt_q <= plan_evt[keep_rec];
+    else late_evt_q <= plan_evt[plan_idx];
   end
 
   always_comb begin
@@ -752,7 +821,7 @@ module mc_rxbuf
     evt.recv_chan  = {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
   end
 
-  assign disc_free = plan_disc_free[keep_rec];
+  assign disc_free = plan_disc_free[plan_idx];
 
   // Two more records must fit behind everything already accepted
   always_comb begin
@@ -819,5 +888,44 @@ module mc_rxbuf
 
   a_barrier_no_release :
   assert property (@(posedge clk) disable iff (!rst_n) !release_ahead(fifo_q, barrier_q));
+
+  // Cells held plus credit advertised and unused, over all channels, never
+  // exceed the buffer. The credit is the check's own view, U less the takes
+  // that U does not show yet. The taken cells are a running count, but U is
+  // an input that can move on every channel in one cycle, so it is summed.
+`ifndef SYNTHESIS
+  int cells_used_q;
+  int cells_ahead;
+  int credit_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cells_used_q <= 0;
+    else cells_used_q <= cells_used_q + int'(wr_data[0]) + int'(wr_data[1]) -
+                         int'(rd_free[0]) - int'(rd_free[1]);
+  end
+
+  always_comb begin
+    cells_ahead = cells_used_q;
+    credit_left = 0;
+    for (int c = 0; c < int'(N); c++) credit_left += int'(unused_q[c]);
+    for (int l = 0; l < int'(Lag); l++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (lag_q[l][k].valid) credit_left -= int'(lag_q[l][k].count);
+      end
+    end
+    if (late_evt_q.rel_valid) credit_left -= int'(late_evt_q.rel_count);
+    for (int e = 0; e < int'(FifoDepth); e++) begin
+      if (FifoCntW'(e) < fifo_cnt_q && fifo_q[e].kind == K_CELL) cells_ahead += 1;
+      if (FifoCntW'(e) < fifo_cnt_q && fifo_q[e].kind == K_REL)
+        credit_left -= int'(fifo_q[e].rec.hdr.len_m1) + 1;
+    end
+  end
+
+  a_cells_within_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) cells_ahead + credit_left <= int'(Cells));
+
+  a_cells_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cells_used_q >= 0 && cells_used_q <= int'(Cells));
+`endif
 
 endmodule

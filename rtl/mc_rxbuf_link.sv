@@ -27,7 +27,8 @@ module mc_rxbuf_link
     input  logic     [          1:0]                head_direct,
     input  logic                                    link_re,
     input  logic     [     PtrW-1:0]                link_raddr,
-    output logic     [BeatDescW-1:0]                link_rdata
+    output logic     [BeatDescW-1:0]                link_rdata,
+    output logic     [     PtrW-1:0]                close_tail
 );
 
   // ===========================================================================
@@ -87,6 +88,9 @@ module mc_rxbuf_link
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) src_tail[j] = tail_q[src_chan[j][ChanIdxW-1:0]];
   end
+
+  // The last source is the channel of an abort close
+  assign close_tail = src_tail[BeatSrcs-1];
 
   // ===========================================================================
   // Link files

@@ -9,7 +9,8 @@ module mc_rxbuf_out
     localparam int unsigned N = CFG.channels,
     localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned Banks = CFG.rx_banks,
-    localparam int unsigned PtrW = $clog2(CFG.rx_cells),
+    localparam int unsigned Cells = CFG.rx_cells,
+    localparam int unsigned PtrW = $clog2(Cells),
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned AddrW = PtrW - BankW,
     localparam int unsigned BeatDescW = 2 * PtrW + 10,
@@ -29,6 +30,11 @@ module mc_rxbuf_out
     input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
     output logic     [          1:0]                head_direct,
     input  logic                                    disc_wait,
+    input  logic     [        N-1:0]                flag,
+    input  logic     [        N-1:0]                flag_cls,
+    input  logic     [    Cells-1:0]                tail_abort,
+    output logic     [        N-1:0]                flag_take,
+    output logic     [        N-1:0]                chan_busy,
     output logic                                    link_re,
     output logic     [     PtrW-1:0]                link_raddr,
     input  logic     [BeatDescW-1:0]                link_rdata,
@@ -133,14 +139,17 @@ module mc_rxbuf_out
 
   // A shared-bank pair reads its second cell in the next cycle, and a waiting
   // discard needs a cycle without read frees.
-  assign arb_hold   = out_full || cur_shared || disc_wait;
+  logic flag_any;
 
+  assign arb_hold   = out_full || cur_shared || disc_wait || flag_any;
+
+  // The beats of a channel wait behind its flag beat
   mc_rxbuf_arb #(
       .CFG(CFG)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .chan_ready (rx_chan_ready),
+      .chan_ready (rx_chan_ready & ~flag),
       .head_lat   (head_lat),
       .hold       (arb_hold),
       .inc_valid  (beat_done),
@@ -150,6 +159,48 @@ module mc_rxbuf_out
       .grant_chan (grant_chan),
       .has_beat   (has_beat)
   );
+
+  assign chan_busy = has_beat;
+
+  // ===========================================================================
+  // Flag beats
+  // ===========================================================================
+
+  // A ready channel with its flag set takes the grant slot of a cycle in
+  // which the arbiter is held, lowest channel first. The flag beat reads no
+  // cell and frees nothing.
+  logic     [N-1:0] flag_ready;
+  logic     [N-1:0] flag_above;
+  logic             flag_go;
+  mc_chan_t         flag_chan;
+  logic             flag_grant_q;
+  mc_chan_t         flag_chan_q;
+  logic             flag_cls_q;
+
+  always_comb begin
+    flag_ready = flag & rx_chan_ready;
+    flag_any   = flag_ready != '0;
+    flag_go    = flag_any && !out_full && !cur_shared && !disc_wait;
+    flag_above = flag_ready << 1;
+    for (int l = 1; l < int'(N); l = l * 2) flag_above = flag_above | (flag_above << l);
+    flag_take = flag_go ? (flag_ready & ~flag_above) : '0;
+    flag_chan = '0;
+    for (int c = 0; c < int'(N); c++) begin
+      if (flag_take[c]) flag_chan = flag_chan | mc_chan_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flag_grant_q <= 1'b0;
+    else flag_grant_q <= flag_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (flag_go) begin
+      flag_chan_q <= flag_chan;
+      flag_cls_q  <= flag_cls[flag_chan[ChanIdxW-1:0]];
+    end
+  end
 
   // ===========================================================================
   // Read stage
@@ -212,7 +263,7 @@ module mc_rxbuf_out
     rd_ptr[0]  = cur.cell_a;
     rd_ptr[1]  = cur.cell_b;
     rd_ptr[2]  = sec_ptr_q;
-    rd_en[0]   = grant_valid && !cur.marker;
+    rd_en[0]   = grant_valid;
     rd_en[1]   = grant_valid && cur.two && !cur_shared;
     rd_en[2]   = sec_valid_q;
 
@@ -223,14 +274,13 @@ module mc_rxbuf_out
     if (grant_valid && cur.two) read_banks = read_banks | bank_bit(cur.cell_b);
     if (rd_en[2]) read_banks = read_banks | bank_bit(sec_ptr_q);
 
-    // Marker cells return to the bitmap without a credit event
     rd_free      = '0;
     rd_credit    = '0;
     rd_free_ptr  = '0;
     rd_free_chan = grant_valid ? grant_chan : prev_chan_q;
     if (grant_valid) begin
       rd_free[0]     = 1'b1;
-      rd_credit[0]   = !cur.marker;
+      rd_credit[0]   = 1'b1;
       rd_free_ptr[0] = cur.cell_a;
       rd_free[1]     = rd_en[1];
       rd_credit[1]   = rd_en[1];
@@ -254,7 +304,7 @@ module mc_rxbuf_out
       prev_chan_q <= grant_valid ? grant_chan : prev_chan_q;
       fwd_hit_q    <= read_last && (fwd_slot != '0);
       sec_valid_q <= cur_shared;
-      resv_q <= resv_q + OutCntW'(pick) - OutCntW'(pop);
+      resv_q <= resv_q + OutCntW'(pick) + OutCntW'(flag_go) - OutCntW'(pop);
     end
   end
 
@@ -296,6 +346,8 @@ module mc_rxbuf_out
   mc_chan_t  p2_chan_q;
   beat_t     p2_beat_q;
   mc_cell_t  p2_low_q;
+  logic      p1_abort;
+  logic      p2_abort_q;
   logic      push;
   out_beat_t push_beat;
 
@@ -304,7 +356,7 @@ module mc_rxbuf_out
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= grant_valid;
+      p1_valid_q <= grant_valid || flag_grant_q;
       p2_valid_q <= p1_valid_q && p1_shared_q;
     end
   end
@@ -314,13 +366,25 @@ module mc_rxbuf_out
       p1_chan_q   <= grant_chan;
       p1_beat_q   <= cur;
       p1_shared_q <= cur_shared;
+    end else if (flag_grant_q) begin
+      p1_chan_q         <= flag_chan_q;
+      p1_beat_q         <= '0;
+      p1_beat_q.last    <= 1'b1;
+      p1_beat_q.aborted <= 1'b1;
+      p1_beat_q.marker  <= 1'b1;
+      p1_beat_q.cls     <= flag_cls_q;
+      p1_shared_q       <= 1'b0;
     end
     if (p1_valid_q && p1_shared_q) begin
-      p2_chan_q <= p1_chan_q;
-      p2_beat_q <= p1_beat_q;
-      p2_low_q  <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+      p2_chan_q  <= p1_chan_q;
+      p2_beat_q  <= p1_beat_q;
+      p2_low_q   <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+      p2_abort_q <= p1_abort;
     end
   end
+
+  // A beat closed as the last one of an aborted packet after it was written
+  assign p1_abort = tail_abort[p1_beat_q.cell_a];
 
   always_comb begin
     beat_t    bt;
@@ -341,8 +405,8 @@ module mc_rxbuf_out
       push_beat.data = {{CellW{1'b0}}, low};
       push_beat.keep = {{HalfBytes{1'b0}}, half_keep(bt.len_m1)};
     end
-    push_beat.last = bt.last;
-    push_beat.user = {bt.aborted, bt.cls};
+    push_beat.last = bt.last || (p2_valid_q ? p2_abort_q : p1_abort);
+    push_beat.user = {bt.aborted || (p2_valid_q ? p2_abort_q : p1_abort), bt.cls};
   end
 
   // ===========================================================================
@@ -394,5 +458,8 @@ module mc_rxbuf_out
 
   a_shared_gap :
   assert property (@(posedge clk) disable iff (!rst_n) cur_shared |=> !grant_valid);
+
+  a_flag_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_grant_q |-> !grant_valid && !sec_valid_q);
 
 endmodule

@@ -48,7 +48,9 @@ module mc_rxbuf_place
     output logic        [Plans-1:0][          1:0]           plan_disc_free,
     output mc_chan_t    [Plans-1:0][          1:0]           plan_disc_chan,
     output logic                                             disc_wait,
-    output logic                                             sweep_done
+    output logic                                             sweep_done,
+    output logic                                             sweep_empty,
+    output logic                                             sweep_cls
 );
 
   // ===========================================================================
@@ -71,7 +73,7 @@ module mc_rxbuf_place
     logic [4:0] len_m1;   // data bytes of the last cell minus one
     logic       last;
     logic       aborted;
-    logic       marker;   // no data, closes an aborted packet
+    logic       marker;   // no data, a flag beat that closes an aborted packet
     logic       cls;
   } beat_t;
 
@@ -117,23 +119,6 @@ module mc_rxbuf_place
       end
     end
     return index[0];
-  endfunction
-
-  // First set bit of mask at or after start, wrapping
-  function automatic logic [BankW-1:0] first_bank(bank_mask_t mask, logic [BankW-1:0] start);
-    logic [BankW-1:0] found;
-    logic             hit;
-    found = '0;
-    hit   = 1'b0;
-    for (int i = 0; i < int'(Banks); i++) begin
-      logic [BankW-1:0] b;
-      b = start + BankW'(i);
-      if (!hit && mask[b]) begin
-        found = b;
-        hit   = 1'b1;
-      end
-    end
-    return found;
   endfunction
 
   // One-hot first and second set bits of mask in rotation order. The banks at
@@ -237,8 +222,6 @@ module mc_rxbuf_place
   logic        [      1:0] set_half;
   logic        [      1:0] clr_half;
   beat_t       [      1:0] beat;
-  bank_mask_t              sweep_used;
-  logic        [BankW-1:0] sweep_bank;
 
   assign rd_frees = 2'(rd_credit[0]) + 2'(rd_credit[1]);
 
@@ -410,10 +393,10 @@ module mc_rxbuf_place
     for (int s = 0; s < 2; s++) cand_hdr[s] = src_hdr[cand_src[s]];
   end
 
-  // Close one aborted packet per cycle, with a marker beat if no cell is left.
-  // No record is placed in that cycle.
-  assign sweep_used = bank_free & ~read_banks;
-  assign sweep_bank = first_bank(sweep_used, rot_q);
+  // Close one aborted packet per cycle. A waiting first cell becomes an
+  // aborted one-cell beat. Without one the close takes no cell and goes to
+  // mc_rxbuf_abort. No record is placed in that cycle.
+  assign sweep_cls = cls_q[sweep_chan[ChanIdxW-1:0]];
 
   always_comb begin
     take       = '0;
@@ -426,28 +409,24 @@ module mc_rxbuf_place
     beat       = '0;
     beat_chan  = '0;
     beat_src   = '0;
-    disc_wait  = 1'b0;
-    sweep_done = 1'b0;
+    disc_wait   = 1'b0;
+    sweep_done  = 1'b0;
+    sweep_empty = 1'b0;
 
     if (sweep_now) begin
       beat_chan[0]    = sweep_chan;
       beat_src[0]     = BeatSrcW'(Srcs);
       beat[0].last    = 1'b1;
       beat[0].aborted = 1'b1;
-      beat[0].cls     = cls_q[sweep_chan[ChanIdxW-1:0]];
+      beat[0].cls     = sweep_cls;
+      sweep_done      = 1'b1;
       if (half_q[sweep_chan[ChanIdxW-1:0]]) begin
         beat[0].cell_a = pend_q[sweep_chan[ChanIdxW-1:0]];
         beat[0].len_m1 = 5'(CellBytes - 1);
         beat_done[0]   = 1'b1;
         clr_half[0]    = 1'b1;
-        sweep_done     = 1'b1;
-      end else if (sweep_used != '0) begin
-        alloc[0]       = 1'b1;
-        alloc_ptr[0]   = {sweep_bank, free_addr[sweep_bank]};
-        beat[0].cell_a = alloc_ptr[0];
-        beat[0].marker = 1'b1;
-        beat_done[0]   = 1'b1;
-        sweep_done     = 1'b1;
+      end else begin
+        sweep_empty = 1'b1;
       end
     end else begin
       take      = chosen.take;

@@ -7,6 +7,7 @@ rtl/mc_rxbuf_out.sv
 rtl/mc_onehot.sv
 rtl/mc_rxbuf_place.sv
 rtl/mc_rxbuf_link.sv
+rtl/mc_rxbuf_abort.sv
 rtl/mc_rxbuf.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv

@@ -24,6 +24,9 @@ module tb_rxbuf;
   localparam int StaleAhead = 4;
   localparam int unsigned Shapes = 11;
   localparam int InitOffsets = 16;
+  localparam int LostBase = 242;
+  localparam int LostChans = 3;
+  localparam int LostWindow[LostChans] = '{3, 2, 2};
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -101,6 +104,8 @@ module tb_rxbuf;
     logic [BeatBytes-1:0] keep;
     logic                 last;
     logic [1:0]           user;
+    bit                   alt;      // may close an aborted packet, see model_abort
+    logic                 alt_cls;
   } beat_t;
 
   typedef struct {
@@ -121,6 +126,7 @@ module tb_rxbuf;
   rec_t half_rec[N];
   int drops_expected;
   int drops_seen;
+  int lost_closes;
   mc_chan_t dropq[$];  // channels of dropped records, in arrival order
   bit burst_armed;
   int burst_first_expected;
@@ -159,7 +165,13 @@ module tb_rxbuf;
     bt.last = two ? b.hdr.eop : a.hdr.eop;
     bt.last = bt.last | aborted;
     bt.user = {aborted, a.hdr.cls};
+    bt.alt  = 1'b0;
+    bt.alt_cls = 1'b0;
     return bt;
+  endfunction
+
+  function automatic beat_t flag_beat(logic cls);
+    return '{data: '0, keep: '0, last: 1'b1, user: {1'b1, cls}, alt: 1'b0, alt_cls: 1'b0};
   endfunction
 
   // Credits a record takes at the check
@@ -170,6 +182,23 @@ module tb_rxbuf;
   // Reference rules for one complete record reaching the check, in arrival
   // order. A release takes its count, any other record one credit, and a
   // record that finds less credit left is dropped.
+  // Close of an aborted packet. A waiting first cell becomes an aborted
+  // one-cell beat. Otherwise the last beat still expected carries the abort,
+  // or leaves unchanged and is followed by a flag beat when it was picked
+  // before the close. With no beat left to deliver a flag beat follows.
+  function automatic void model_abort(mc_chan_t c);
+    if (half_m[c]) begin
+      expq[c].push_back(make_beat(half_rec[c], half_rec[c], 1'b0, 1'b1));
+    end else if (expq[c].size() != 0) begin
+      expq[c][$].alt     = 1'b1;
+      expq[c][$].alt_cls = half_rec[c].hdr.cls;
+    end else begin
+      expq[c].push_back(flag_beat(half_rec[c].hdr.cls));
+    end
+    open_m[c] = 1'b0;
+    half_m[c] = 1'b0;
+  endfunction
+
   function automatic void model_record(rec_t r);
     mc_chan_t c;
     c = r.hdr.chan;
@@ -177,6 +206,11 @@ module tb_rxbuf;
       drops_expected++;
       dropq.push_back(c);
       if (burst_armed && burst_first_expected < 0) burst_first_expected = int'(c);
+      // A data record lost from an open packet closes it as aborted
+      if (!rec_is_release(r.hdr) && open_m[c]) begin
+        model_abort(c);
+        lost_closes++;
+      end
       return;
     end
     if (overdraw[c]) od_left[c] -= record_need(r);
@@ -199,16 +233,7 @@ module tb_rxbuf;
 
   function automatic void model_init();
     for (int c = 0; c < int'(N); c++) begin
-      if (open_m[c]) begin
-        beat_t bt;
-        if (half_m[c]) begin
-          bt = make_beat(half_rec[c], half_rec[c], 1'b0, 1'b1);
-        end else begin
-          bt      = '{data: '0, keep: '0, last: 1'b1, user: 2'b10};
-          bt.user = {1'b1, half_rec[c].hdr.cls};
-        end
-        expq[c].push_back(bt);
-      end
+      if (open_m[c]) model_abort(c);
       open_m[c] = 1'b0;
       half_m[c] = 1'b0;
     end
@@ -528,6 +553,14 @@ module tb_rxbuf;
       end else begin
         beat_t e;
         e = expq[c].pop_front();
+        if (e.alt) begin
+          if (m_tuser[1]) begin
+            e.last    = 1'b1;
+            e.user[1] = 1'b1;
+          end else begin
+            expq[c].push_front(flag_beat(e.alt_cls));
+          end
+        end
         if (m_tkeep != e.keep || m_tlast != e.last || m_tuser != e.user ||
             m_tdata != (e.data & byte_mask(
                 e.keep
@@ -557,8 +590,10 @@ module tb_rxbuf;
   int               cov_shared;
   int               cov_back_to_back;
   int               cov_forward;
-  int               cov_marker;
+  int               cov_flag;
+  int               cov_tail_mark;
   int               cov_abort_half;
+  int               cov_lost_close;
   int               cov_discard;
   int               cov_release;
   int               cov_full_cycles;
@@ -585,15 +620,17 @@ module tb_rxbuf;
       cov_shared += int'(dut.u_out.cur_shared);
       cov_back_to_back += int'(dut.u_out.back_to_back);
       cov_forward += int'(dut.u_out.fwd_hit_q);
-      cov_marker += int'(dut.sweep_done && dut.u_place.alloc[0]);
-      cov_abort_half += int'(dut.sweep_done && !dut.u_place.alloc[0]);
+      cov_flag += int'(dut.u_abort.set_flag);
+      cov_tail_mark += int'(dut.u_abort.mark_tail);
+      cov_abort_half += int'(dut.close_done && !dut.close_empty);
+      cov_lost_close += int'(dut.head_abort);
       cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
       cov_release += int'(evt.rel_valid);
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
       cov_full_cycles += int'(dut.u_place.bank_free == '0);
       // Releases placed in the pulse cycle, and voided releases still queued
-      cov_release_in_pulse += int'(link.init && dut.plan_rel_take[dut.keep_rec]);
+      cov_release_in_pulse += int'(link.init && dut.plan_rel_take[dut.plan_idx]);
       for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++) begin
         cov_release_voided += int'(e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 3);
       end
@@ -741,10 +778,10 @@ module tb_rxbuf;
     end
   endtask
 
-  // Markers on a full buffer. Nine stalled channels hold open packets that
-  // fill their windows, so the sweep takes nine marker cells that no credit
-  // covers. A stalled channel with credit then takes the last free cell, and
-  // the records of a ready channel wait behind its next one.
+  // Aborts on a full buffer. Nine stalled channels hold open packets that
+  // fill their windows, and the sweep closes them without taking a cell. A
+  // stalled channel with credit then takes its whole window, and the records
+  // of a ready channel must still find cells behind it.
   localparam int HoldOpen = 9;
   localparam mc_chan_t HoldStalled = 8'(HoldOpen);
   localparam mc_chan_t HoldReady = 8'(N - 1);
@@ -754,6 +791,7 @@ module tb_rxbuf;
     int waited;
     int delivered;
     int free_before;
+    int free_after;
     ready_force = 1'b1;
     ready_mask  = '0;
     tready_pct  = 100;
@@ -772,9 +810,11 @@ module tb_rxbuf;
     free_before = $countones(dut.u_place.free_q);
     pulse_init();
     repeat (20) @(posedge clk);
+    free_after = $countones(dut.u_place.free_q);
     $display("marker hold: %0d free cells before the sweep, %0d after it", free_before,
-             $countones(dut.u_place.free_q));
+             free_after);
     if (sweep_busy) fail("marker hold: sweep not done");
+    if (free_after != free_before) fail("marker hold: the sweep took cells");
 
     // The stalled channel uses its whole window, then the ready channel
     ready_mask[HoldReady] = 1'b1;
@@ -1092,6 +1132,78 @@ module tb_rxbuf;
       credit[c] = Window;
     end
 
+    // Records lost from open packets. Each channel loses the rest of a packet
+    // for lack of credit, which closes the packet as aborted: with a waiting
+    // first cell, with its last beat still held, and with every beat already
+    // delivered. Orphaned records sent within credit afterwards are
+    // discarded, and the next packet is delivered whole.
+    begin
+      rec_t     prefix   [$];
+      int       start_closes;
+      mc_chan_t c;
+      start_closes = lost_closes;
+      ready_force  = 1'b1;
+      ready_mask   = '1;
+      tready_pct   = 100;
+      pad_pct      = 0;
+      for (int k = 0; k < LostChans; k++) begin
+        c             = mc_chan_t'(LostBase + k);
+        ready_mask[c] = 1'b0;
+        overdraw[c]   = 1'b1;
+        window[c]     = LostWindow[k];
+        credit[c]     = LostWindow[k];
+        od_left[c]    = LostWindow[k];
+      end
+
+      // Waiting first cell and held last beat, the channels in one stream
+      queue_packet(mc_chan_t'(LostBase), 160, 1'b0);
+      queue_packet(mc_chan_t'(LostBase + 1), 128, 1'b1);
+      while (pending_records() != 0) @(posedge clk);
+
+      // Every beat delivered before the loss, the rest sent without credit
+      c = mc_chan_t'(LostBase + 2);
+      ready_mask[c] = 1'b1;
+      queue_packet(c, 128, 1'b0);
+      while (txq[c].size() > 2) prefix.push_front(txq[c].pop_back());
+      while (pending_records() != 0 || expq[c].size() != 0) @(posedge clk);
+      repeat (10) @(posedge clk);
+      window[c] = 0;
+      repeat (4) @(posedge clk);
+      while (prefix.size() != 0) txq[c].push_back(prefix.pop_front());
+      while (pending_records() != 0) @(posedge clk);
+      repeat (30) @(posedge clk);
+      if (lost_closes - start_closes != LostChans)
+        fail($sformatf("lost record: %0d packets closed, expected %0d", lost_closes - start_closes,
+                       LostChans));
+
+      // New credit, orphaned records, then a whole packet
+      for (int k = 0; k < LostChans; k++) begin
+        c = mc_chan_t'(LostBase + k);
+        window[c]  = held[c] + 4;
+        credit[c]  = 4;
+        od_left[c] = 4;
+      end
+      repeat (6) @(posedge clk);
+      for (int k = 0; k < LostChans; k++) begin
+        c = mc_chan_t'(LostBase + k);
+        queue_packet(c, 96, 1'b0);
+        void'(txq[c].pop_front());
+        queue_packet(c, 64, 1'b0);
+      end
+      while (pending_records() != 0) @(posedge clk);
+      repeat (30) @(posedge clk);
+      for (int k = 0; k < LostChans; k++) begin
+        c = mc_chan_t'(LostBase + k);
+        if (open_m[c]) fail($sformatf("lost record: channel %0d left open", c));
+      end
+    end
+    drain("lost record");
+    for (int k = 0; k < LostChans; k++) begin
+      overdraw[LostBase+k] = 1'b0;
+      window[LostBase+k]   = Window;
+      credit[LostBase+k]   = Window;
+    end
+
     // Full buffer: 255 stalled channels hold cells and one channel keeps flowing
     set_windows(StallWindow);
     pad_pct     = 0;
@@ -1369,8 +1481,10 @@ module tb_rxbuf;
 
     if (drops_seen != drops_expected)
       fail($sformatf("drops %0d, expected %0d", drops_seen, drops_expected));
-    $display("cases: shared %0d, back-to-back %0d, forwarded %0d, markers %0d, aborted halves %0d",
-             cov_shared, cov_back_to_back, cov_forward, cov_marker, cov_abort_half);
+    $display("cases: shared %0d, back-to-back %0d, forwarded %0d", cov_shared, cov_back_to_back,
+             cov_forward);
+    $display("cases: flag beats %0d, aborted tail beats %0d, aborted halves %0d, closes for a lost record %0d",
+             cov_flag, cov_tail_mark, cov_abort_half, cov_lost_close);
     $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
              cov_release, cov_full_cycles);
     $display("cases: cycles dropping records of two channels %0d", cov_drop_pair);
@@ -1380,7 +1494,8 @@ module tb_rxbuf;
              cov_append_read, cov_link_follow);
     $display("cases: releases placed in a pulse cycle %0d, cycles with a voided release %0d",
              cov_release_in_pulse, cov_release_voided);
-    if (cov_shared == 0 || cov_marker == 0 || cov_abort_half == 0 || cov_discard == 0 ||
+    if (cov_shared == 0 || cov_flag == 0 || cov_tail_mark == 0 || cov_abort_half == 0 ||
+        cov_lost_close == 0 || cov_discard == 0 ||
         cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0 ||
         cov_drop_pair == 0 || cov_third_credit == 0 || cov_behind_release == 0 ||
         cov_release_waiting == 0 || cov_release_in_pulse == 0 || cov_release_voided == 0)
