@@ -445,6 +445,7 @@ module mc_rxbuf
   // ===========================================================================
 
   logic       [1:0] take;
+  logic       [1:0] cell_taken;
   ptr_t       [1:0] alloc_ptr;
   logic       [1:0] wr_data;
   logic       [1:0] beat_done;
@@ -499,6 +500,7 @@ module mc_rxbuf
       .rd_credit      (rd_credit),
       .rd_free_ptr    (rd_free_ptr),
       .take           (take),
+      .cell_taken     (cell_taken),
       .alloc_ptr      (alloc_ptr),
       .wr_data        (wr_data),
       .beat_done      (beat_done),
@@ -705,10 +707,6 @@ module mc_rxbuf
   logic [    N-1:0] flag_cls;
   logic [    N-1:0] flag_take;
   logic [Cells-1:0] tail_abort;
-  logic [      1:0] alloc_cells;
-
-  // Every cell written is a newly taken one
-  assign alloc_cells = wr_data;
 
   mc_rxbuf_abort #(
       .CFG(CFG)
@@ -720,7 +718,7 @@ module mc_rxbuf
       .close_cls  (close_cls),
       .close_held (chan_busy[close_chan[ChanIdxW-1:0]]),
       .close_tail (close_tail),
-      .alloc      (alloc_cells),
+      .alloc      (cell_taken),
       .alloc_ptr  (alloc_ptr),
       .flag_take  (flag_take),
       .flag       (flag),
@@ -893,15 +891,19 @@ module mc_rxbuf
   // exceed the buffer. The credit is the check's own view, U less the takes
   // that U does not show yet. The taken cells are a running count, but U is
   // an input that can move on every channel in one cycle, so it is summed.
+  // Data records in the record FIFO will take a cell each.
 `ifndef SYNTHESIS
   int cells_used_q;
   int cells_ahead;
   int credit_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cells_used_q <= 0;
-    else cells_used_q <= cells_used_q + int'(wr_data[0]) + int'(wr_data[1]) -
-                         int'(rd_free[0]) - int'(rd_free[1]);
+    if (!rst_n) begin
+      cells_used_q <= 0;
+    end else begin
+      cells_used_q <= cells_used_q + int'(cell_taken[0]) + int'(cell_taken[1]) -
+                      int'(rd_free[0]) - int'(rd_free[1]);
+    end
   end
 
   always_comb begin

@@ -11,22 +11,22 @@ module mc_rxbuf_abort
     localparam int unsigned Cells = CFG.rx_cells,
     localparam int unsigned PtrW = $clog2(Cells)
 ) (
-    input  logic                            clk,
+    input  logic                           clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                            rst_n,
+    input  logic                           rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                            close_valid,
-    input  mc_chan_t                        close_chan,
-    input  logic                            close_cls,
-    input  logic                            close_held,
-    input  logic     [     PtrW-1:0]        close_tail,
-    input  logic     [          1:0]        alloc,
-    input  logic     [          1:0][PtrW-1:0] alloc_ptr,
-    input  logic     [        N-1:0]        flag_take,
-    output logic     [        N-1:0]        flag,
-    output logic     [        N-1:0]        flag_cls,
-    output logic     [    Cells-1:0]        tail_abort
+    input  logic                           close_valid,
+    input  mc_chan_t                       close_chan,
+    input  logic                           close_cls,
+    input  logic                           close_held,
+    input  logic     [ PtrW-1:0]           close_tail,
+    input  logic     [      1:0]           alloc,
+    input  logic     [      1:0][PtrW-1:0] alloc_ptr,
+    input  logic     [    N-1:0]           flag_take,
+    output logic     [    N-1:0]           flag,
+    output logic     [    N-1:0]           flag_cls,
+    output logic     [Cells-1:0]           tail_abort
 );
 
   // ===========================================================================

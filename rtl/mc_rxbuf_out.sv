@@ -141,7 +141,7 @@ module mc_rxbuf_out
   // discard needs a cycle without read frees.
   logic flag_any;
 
-  assign arb_hold   = out_full || cur_shared || disc_wait || flag_any;
+  assign arb_hold = out_full || cur_shared || disc_wait || flag_any;
 
   // The beats of a channel wait behind its flag beat
   mc_rxbuf_arb #(
@@ -176,6 +176,7 @@ module mc_rxbuf_out
   logic             flag_grant_q;
   mc_chan_t         flag_chan_q;
   logic             flag_cls_q;
+  beat_t            flag_beat;
 
   always_comb begin
     flag_ready = flag & rx_chan_ready;
@@ -200,6 +201,14 @@ module mc_rxbuf_out
       flag_chan_q <= flag_chan;
       flag_cls_q  <= flag_cls[flag_chan[ChanIdxW-1:0]];
     end
+  end
+
+  always_comb begin
+    flag_beat         = '0;
+    flag_beat.last    = 1'b1;
+    flag_beat.aborted = 1'b1;
+    flag_beat.marker  = 1'b1;
+    flag_beat.cls     = flag_cls_q;
   end
 
   // ===========================================================================
@@ -367,13 +376,9 @@ module mc_rxbuf_out
       p1_beat_q   <= cur;
       p1_shared_q <= cur_shared;
     end else if (flag_grant_q) begin
-      p1_chan_q         <= flag_chan_q;
-      p1_beat_q         <= '0;
-      p1_beat_q.last    <= 1'b1;
-      p1_beat_q.aborted <= 1'b1;
-      p1_beat_q.marker  <= 1'b1;
-      p1_beat_q.cls     <= flag_cls_q;
-      p1_shared_q       <= 1'b0;
+      p1_chan_q   <= flag_chan_q;
+      p1_beat_q   <= flag_beat;
+      p1_shared_q <= 1'b0;
     end
     if (p1_valid_q && p1_shared_q) begin
       p2_chan_q  <= p1_chan_q;

@@ -36,6 +36,7 @@ module mc_rxbuf_place
     input  logic        [      1:0]                          rd_credit,
     input  logic        [      1:0][     PtrW-1:0]           rd_free_ptr,
     output logic        [      1:0]                          take,
+    output logic        [      1:0]                          cell_taken,
     output logic        [      1:0][     PtrW-1:0]           alloc_ptr,
     output logic        [      1:0]                          wr_data,
     output logic        [      1:0]                          beat_done,
@@ -399,16 +400,16 @@ module mc_rxbuf_place
   assign sweep_cls = cls_q[sweep_chan[ChanIdxW-1:0]];
 
   always_comb begin
-    take       = '0;
-    alloc      = '0;
-    alloc_ptr  = '0;
-    wr_data    = '0;
-    set_half   = '0;
-    clr_half   = '0;
-    beat_done  = '0;
-    beat       = '0;
-    beat_chan  = '0;
-    beat_src   = '0;
+    take        = '0;
+    alloc       = '0;
+    alloc_ptr   = '0;
+    wr_data     = '0;
+    set_half    = '0;
+    clr_half    = '0;
+    beat_done   = '0;
+    beat        = '0;
+    beat_chan   = '0;
+    beat_src    = '0;
     disc_wait   = 1'b0;
     sweep_done  = 1'b0;
     sweep_empty = 1'b0;
@@ -445,7 +446,8 @@ module mc_rxbuf_place
     end
   end
 
-  assign beat_new = beat;
+  assign beat_new   = beat;
+  assign cell_taken = alloc;
 
   // ===========================================================================
   // Index decoders

@@ -165,7 +165,7 @@ module tb_rxbuf;
     bt.last = two ? b.hdr.eop : a.hdr.eop;
     bt.last = bt.last | aborted;
     bt.user = {aborted, a.hdr.cls};
-    bt.alt  = 1'b0;
+    bt.alt = 1'b0;
     bt.alt_cls = 1'b0;
     return bt;
   endfunction
@@ -811,8 +811,7 @@ module tb_rxbuf;
     pulse_init();
     repeat (20) @(posedge clk);
     free_after = $countones(dut.u_place.free_q);
-    $display("marker hold: %0d free cells before the sweep, %0d after it", free_before,
-             free_after);
+    $display("marker hold: %0d free cells before the sweep, %0d after it", free_before, free_after);
     if (sweep_busy) fail("marker hold: sweep not done");
     if (free_after != free_before) fail("marker hold: the sweep took cells");
 
@@ -1138,7 +1137,7 @@ module tb_rxbuf;
     // delivered. Orphaned records sent within credit afterwards are
     // discarded, and the next packet is delivered whole.
     begin
-      rec_t     prefix   [$];
+      rec_t     prefix       [$];
       int       start_closes;
       mc_chan_t c;
       start_closes = lost_closes;
@@ -1173,14 +1172,15 @@ module tb_rxbuf;
       while (pending_records() != 0) @(posedge clk);
       repeat (30) @(posedge clk);
       if (lost_closes - start_closes != LostChans)
-        fail($sformatf("lost record: %0d packets closed, expected %0d", lost_closes - start_closes,
-                       LostChans));
+        fail($sformatf(
+             "lost record: %0d packets closed, expected %0d", lost_closes - start_closes, LostChans
+             ));
 
       // New credit, orphaned records, then a whole packet
       for (int k = 0; k < LostChans; k++) begin
         c = mc_chan_t'(LostBase + k);
-        window[c]  = held[c] + 4;
-        credit[c]  = 4;
+        window[c] = held[c] + 4;
+        credit[c] = 4;
         od_left[c] = 4;
       end
       repeat (6) @(posedge clk);
@@ -1483,8 +1483,9 @@ module tb_rxbuf;
       fail($sformatf("drops %0d, expected %0d", drops_seen, drops_expected));
     $display("cases: shared %0d, back-to-back %0d, forwarded %0d", cov_shared, cov_back_to_back,
              cov_forward);
-    $display("cases: flag beats %0d, aborted tail beats %0d, aborted halves %0d, closes for a lost record %0d",
-             cov_flag, cov_tail_mark, cov_abort_half, cov_lost_close);
+    $display(
+        "cases: flag beats %0d, aborted tail beats %0d, aborted halves %0d, closes for a lost record %0d",
+        cov_flag, cov_tail_mark, cov_abort_half, cov_lost_close);
     $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
              cov_release, cov_full_cycles);
     $display("cases: cycles dropping records of two channels %0d", cov_drop_pair);
