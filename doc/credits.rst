@@ -130,8 +130,15 @@ The rules keep the following invariants in every cycle:
   unused advertised credit never exceed T.
 - Per channel: T is at most 2,047, so every step between two limits is inside
   the acceptance window of section 2.2.
+- Buffer: every cell that the receive buffer holds is charged to the channel
+  whose record it holds, from the receive event of the record to the free
+  event of the cell. No cell is taken for any other purpose. In particular an
+  aborted packet is closed without a cell (mc_rxbuf chapter, section 5.2).
 
-Together they mean that the cells received never exceed the buffer. A record
+Together they mean that the occupied cells plus the unused advertised credit,
+over all channels, never exceed the 2,048 cells, across any number of
+initializations. The receive buffer checks this sum in every cycle with the
+assertion ``a_cells_within_buffer``. A record
 that arrives on a channel with no unused credit proves a protocol fault. A
 release record of N needs N of unused credit, its whole count, because
 the transmitter consumed all N at its grant, and one that finds less is a
@@ -158,6 +165,11 @@ belongs to the old epoch and is voided, so it raises no event afterwards
   Build B leaves the changed queue empty instead, and the calendar sweep that
   initialization starts sends every channel's new limit (mc_credgen chapter,
   section 4.1).
+
+Every packet that is open at the pulse is closed as aborted in the receive
+buffer. The close takes no cell and raises no event, so it leaves R, F and L
+of its channel unchanged. A packet that loses a record to the credit check is
+closed in the same way.
 
 After a reset of both sides nothing is occupied, so every channel starts with T
 equal to its reservation and L = T. The same rule serves the side that was not

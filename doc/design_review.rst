@@ -107,4 +107,11 @@ L2   A release still in the record FIFO of  High     Release entries of the FIFO
      mc_rxbuf at link.init is applied in             link.init, and a release placed in the     top.reinit_stalled_release,
      the new epoch, and the exact check              pulse cycle raises no event                model mc_credit
      then drops legal records
+L3   The marker beat that closes an open    High     An aborted packet is closed without a      unit.rxbuf (marker_hold, initialization,
+     packet after link.init takes a cell             cell: a waiting first cell becomes an      second initialization and lost record
+     that no credit covers, so with full             aborted one-cell beat, the last beat not   phases), assertion a_cells_within_buffer,
+     windows a ready channel waits behind            yet picked carries the abort, and any      model mc_credit (MARKER_CELL 1 fails
+     a stalled one. A record dropped from            other channel gets a flag beat. A dropped  after 11,051 states)
+     an open packet leaves a hole that the           data record closes its open packet the
+     consumer takes as good                          same way
 ==== ====================================== ======== ========================================== ==========================================

@@ -30,7 +30,10 @@ The unit is built from the modules below.
 - ``mc_rxbuf_arb`` picks one channel per cycle from a busy flag per channel,
   and keeps each channel's count of beats not yet picked.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
-  three-entry output queue until the consumer takes it.
+  three-entry output queue until the consumer takes it. It also sends the
+  flag beats that close aborted packets.
+- ``mc_rxbuf_abort`` holds the abort flag of each channel and the abort bit
+  of each cell (section 5.2).
 - ``mc_onehot`` decodes channel and cell numbers into the one-hot
   enables of the per-channel and per-cell registers.
 
@@ -66,7 +69,7 @@ m_tdata          out   512      Byte k at bits 8k+7:8k
 m_tkeep          out   64       Contiguous from byte 0
 m_tlast          out   1        Last beat of a packet
 m_tdest          out   8        Channel
-m_tuser          out   2        Bit 0 class, bit 1 packet aborted by a peer reset
+m_tuser          out   2        Bit 0 class, bit 1 packet aborted (section 5)
 rx_chan_ready    in    N        Channel may be picked
 drop_evt         out   1        One or two records dropped in the check cycle before
 drop_second      out   1        Two records dropped, only with ``drop_evt``
@@ -136,15 +139,21 @@ taken. The credit left on the channel is defined after the table.
 ============================================ ===================================
 Record                                       Outcome
 ============================================ ===================================
-Takes more credit than is left               Dropped, ``drop_evt``, no event
+Takes more credit than is left               Dropped, ``drop_evt``, no event,
+                                             open packet aborted
 Release (SOP, no EOP, length field below 31) No cell, one release event
-SOP while the channel has an open packet     Dropped, ``drop_evt``, no event
+SOP while the channel has an open packet     Dropped, ``drop_evt``, no event,
+                                             open packet aborted
 No SOP and no open packet                    Discarded, receive and free event
 Otherwise                                    Stored, receive event
 ============================================ ===================================
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
-record leaves the channel state unchanged. The drops of a check cycle are
+release record leaves the channel state unchanged. A dropped data record on a
+channel with an open packet closes that packet as aborted (section 5.3), so
+the consumer never takes a packet with a hole as good. The later records of
+that packet carry no SOP and find no open packet, so they are discarded, or
+dropped when they exceed the credit, until the next SOP record. The drops of a check cycle are
 reported together in the next cycle. ``drop_evt`` is high when one or two
 records were dropped, ``drop_second`` is high as well when both were, and
 ``drop_chan`` holds the channel of the earlier dropped record. No drop waits
@@ -202,11 +211,12 @@ output fields of a beat are listed below.
 Field        Value
 ============ =================================================================
 TDATA        First cell in bytes 0 to 31, second cell in bytes 32 to 63
-TKEEP        Bytes of the record data, from byte 0; zero for a marker beat
+TKEEP        Bytes of the record data, from byte 0, or zero for a flag beat
 TLAST        The beat holds the EOP record, or closes an aborted packet
 TDEST        Channel
 TUSER[0]     Class bit of the records
-TUSER[1]     The packet was aborted by initialization
+TUSER[1]     The beat closes a packet aborted by initialization or by a
+             lost record
 ============ =================================================================
 
 Bytes of TDATA outside TKEEP are zero.
@@ -234,13 +244,22 @@ and not yet accepted over all channels, because the output queue holds three
 beats, so after the cycle in which a channel's ready bit is sampled low, at
 most 3 beats of that channel leave the port, whatever ``m_tready`` does.
 
+A channel with its abort flag set (section 5.2) is not eligible for beats.
+While any ready channel has its flag set, the arbiter is held. In a cycle in
+which the output queue has room and no shared-bank pair or discard waits,
+the lowest such channel takes the grant slot of the next cycle with a flag
+beat, which reads no cell. The flag beat counts against the three beats of
+the output queue and follows the ready bit like any other beat. The flag is
+cleared in the cycle it is taken, so the channel's own beats can be picked
+in the next cycle.
+
 4.6 Credit events
 -----------------
 
 Receive events are driven in the check cycle. A free event is raised for every cell read from
 the RAM, in the cycle after the read. A discarded record takes a free slot
 that the reader leaves unused, and its free event also follows one cycle
-later. When it waits for a slot, the arbiter skips a pick so that one becomes
+later. A flag beat raises no event, because it holds no cell. When it waits for a slot, the arbiter skips a pick so that one becomes
 free. A release record raises one release event in the cycle after it leaves
 the record FIFO, with ``rel_count`` equal to its length field plus one. A
 release checked before an initialization may raise none (section 5).
@@ -258,20 +277,20 @@ register, two for a flit in the parse stage and two more still fit into the
 record FIFO. It is computed from registers and ``acc_valid``. A flit may
 follow only a cycle in which ``room`` was high.
 
-5. Initialization
-=================
+5. Initialization and Aborted Packets
+=====================================
+
+5.1 Initialization
+------------------
 
 A ``link.init`` pulse flushes the parse stage, so the partial record and
 records not yet checked are discarded without credit events. Every open packet
 is closed and marked for abort. Records checked before the pulse are still
-placed. After them, the placement stage closes one aborted packet per cycle.
-If a first cell of the packet is waiting, it becomes a one-cell beat with
-TLAST and TUSER[1]. Otherwise a marker beat with TKEEP zero, TLAST and TUSER[1]
-is added. A marker takes a cell address but no RAM write and raises no credit
-event. Records that arrive after the pulse wait in the record FIFO until
-every abort is placed. Complete packets held in the buffer are delivered
-normally. The aborts take one cycle per open channel once a free cell is
-available, at most 256 cycles after the records ahead of them.
+placed. After them, the placement stage closes one aborted packet per cycle
+as section 5.2 describes. Records that arrive after the pulse wait in the
+record FIFO until every abort is placed. Complete packets held in the buffer
+are delivered normally. The aborts take one cycle per open channel, at most
+256 cycles after the records ahead of them, and never wait for a free cell.
 
 ``sweep_busy`` tells the training state machine that aborts are still to be
 placed. It is a register that follows the internal abort bits one cycle
@@ -301,6 +320,67 @@ the closed epoch reaches ``evt`` after the pulse.
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
 
+5.2 Closing an aborted packet
+-----------------------------
+
+An aborted packet is closed without taking a cell, so every occupied cell
+stays charged to the credit of its channel. The close takes the first of the
+forms below that applies, judged in the close cycle. No record is placed in
+that cycle.
+
+================================== ==========================================
+Channel state at the close         Close
+================================== ==========================================
+First cell of the packet waiting   The cell becomes a one-cell beat with TLAST
+                                   and TUSER[1]
+Beats not yet picked               The last beat, which holds the packet's
+                                   last cell, leaves with TLAST and TUSER[1]
+No beat left to pick               The abort flag of the channel is set, and
+                                   a flag beat with TKEEP zero, TLAST and
+                                   TUSER[1] is sent
+================================== ==========================================
+
+A beat that is not yet picked is marked through the abort bit of its first
+cell, set at the tail pointer of the channel. The reader looks the bit up in
+the cycle after the grant and ORs it into TLAST and TUSER[1]. The bit is
+cleared when its cell is taken again, which is never earlier than the cycle
+after the read, so a read never misses it. A beat that was picked before the
+close, but has not left the port, is followed by a flag beat instead. The
+flag beat goes ahead of every later beat of its channel, because the channel
+is not eligible for beats while its flag is set (section 4.5). A channel
+needs a flag only when it has no beat to pick, and its next close needs a
+placed cell, which cannot be picked while the flag waits, so a channel never
+holds two flags. The assertion ``a_one_flag`` checks this. TUSER[0] of a flag
+beat is the class of the channel's last waiting first cell, which belongs to
+the aborted packet.
+
+5.3 Lost records
+----------------
+
+A data record dropped by the check on a channel with an open packet closes
+that packet (section 4.2). The record is replaced by an abort entry in the
+record FIFO, in its own place, so the close follows the records of the packet
+ahead of it and precedes the records behind it. ``room`` needs no change
+because the entry takes the slot that the record would have taken. A check
+cycle that makes an abort entry places only records already in the FIFO,
+and its kept records join the FIFO behind the entries ahead of them. An
+abort entry at the head of the FIFO closes its packet as in section 5.2,
+and no record is placed beside it. The drop itself is reported on
+``drop_evt`` and counted as any other drop.
+
+5.4 Buffer bound
+----------------
+
+The assertion ``a_cells_within_buffer`` checks in every cycle that the cells
+taken in the banks, plus the data records waiting in the record FIFO, plus
+the credit that the check would still grant over all channels, never exceed
+the 2,048 cells. The credit is that of section 4.2, the registered U less the
+takes it does not show yet. The taken cells are a running count of the
+writes and read frees. U is an input that can move on every channel in one
+cycle, at an initialization, so the assertion sums it over all channels. It
+is in ``mc_rxbuf`` and runs in every simulation that contains the unit, and
+synthesis leaves it out.
+
 6. Storage
 ==========
 
@@ -320,11 +400,12 @@ Link files         2 x 2,048 x 32     mc_rf_1r1w   32 ``fakeregfile_128x64``, 16
                                                    per file, 32 of 64 bits used
 Link selector      2,048 x 1          flip-flops
 Free bitmap        2,048 x 1          flip-flops
-Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
-                                                   first cell, tail cell
+Per-channel state  256 x 27           flip-flops   open, abort, half, class, pending
+                                                   first cell, tail cell, abort flag
+Cell abort bits    2,048 x 1          flip-flops   last beat of an aborted packet
 Head descriptors   256 x 32           flip-flops   descriptor of each channel's head
                                                    beat
-Record FIFO        8 x 274            flip-flops
+Record FIFO        8 x 275            flip-flops
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -674,7 +755,11 @@ credit in the same cycle, which is the earliest cycle in which the check can
 show it, and sends a release only within its credit. On the channels of the
 credit and overrun phases a release returns borrowed cells, so it lowers the
 window by its count, and the sender ignores its credit there. The model then
-drops each record that takes more than the credit left in arrival order. The test is built with
+drops each record that takes more than the credit left in arrival order, and
+a dropped data record on a channel with an open packet closes that packet as
+section 5.2 gives. Where the last beat of an aborted packet may have been
+picked before the close, the model accepts that beat either with TLAST and
+TUSER[1], or unchanged and followed at once by a flag beat. The test is built with
 ``MC_FAKERAM`` defined, so the cell banks and link files run on the
 simulation models of the ASAP7 macros in ``dv/macros``, as in synthesis. The
 top-level tests run the behavioural models of the same wrappers. The phases
@@ -706,6 +791,14 @@ Stall                  255 stalled channels hold 2,040 cells, the remaining
                        channel delivers 60 packets and the others do not move,
                        then all are released and 1,000 beats leave within
                        1,010 cycles
+Lost record            Three stalled or ready channels lose the rest of a
+                       packet for lack of credit: with a first cell waiting
+                       (window 3, five records), with its last beat held
+                       (window 2, four records) and with every beat already
+                       delivered (two records delivered, then the window set
+                       to zero). Each packet ends with one aborted beat, the
+                       orphaned records sent within new credit are discarded,
+                       and the next packet is delivered whole
 Shared bank            Full buffer, two freed cells in one bank take a pair,
                        which is read in two cycles
 Initialization         Open packets on 40 channels and a partial record at
@@ -778,7 +871,8 @@ were reached:
 - back-to-back reads of one channel;
 - a link read in the cycle after it was written, served by the held write of
   the register file wrapper;
-- marker beats, aborted half beats and discards;
+- flag beats, aborted last beats, aborted half beats, closes for a lost
+  record and discards;
 - a cycle in which records of two channels are dropped;
 - a record checked behind two receives of its channel that ``unused`` does not
   show yet, behind a release event of its channel, and behind a release of its
@@ -790,24 +884,36 @@ before it pass on that copy, because each of their pulses follows eight quiet
 cycles.
 
 The named test ``marker_hold`` (``+TEST=marker_hold``, listed in
-``dv/unit/rxbuf/tests``) fails and is a known issue. Every window is 8 cells,
-so the windows fill the buffer. Nine stalled channels hold open packets of 8
-cells each, which need a marker each at ``link.init``. 245 stalled channels
-hold 8 cells each, and channels 9 (stalled) and 255 (ready) hold none, so 16
-cells are free before the sweep and 7 after it. Channel 9 then sends its 8
-credits, of which the last waits for a cell at the head of the record FIFO,
-and the 8 one-cell packets of channel 255 wait behind it. On seed 1 none of
-them is delivered in 2,000 cycles and every flit is refused for room, because
-the marker cells are charged to no credit. The fix belongs to the credit rules
-and has not been made.
+``dv/unit/rxbuf/tests``) fills the buffer with windows. Every window is 8
+cells, nine stalled channels hold open packets of 8 cells each at
+``link.init``, 245 stalled channels hold 8 cells each, and channels 9 (stalled)
+and 255 (ready) hold none, so 16 cells are free before the sweep. The test
+requires that the sweep takes no cell, so 16 are free after it as well.
+Channel 9 then sends its 8 credits, and the 8 one-cell packets of channel 255
+must all be delivered within 2,000 cycles. It passes on seed 1, where the
+packets are delivered in 14 cycles. On the earlier design each of the nine
+aborts took a marker cell that no credit covered, 7 cells were free after the
+sweep, and none of the packets of channel 255 was delivered in 2,000 cycles.
+The expectations of the test changed only in that the sweep may no longer
+take a cell.
 
-The named test ``latency_head`` also fails and is a known issue. Channels 100
+The named test ``latency_head`` fails and is a known issue. Channels 100
 to 131 hold three bulk beats each and channel 140 a bulk beat followed by a
 latency beat, all behind low ready bits, which are then raised together. The
 latency beat of channel 140 must be the next beat on the port after its bulk
 beat (section 4.5), but two bulk beats of other channels come first on seeds
 1 and 2. The arbiter reads the class from the head descriptor register, which
 the reader advances two cycles after the pick.
+
+The lost record phase fails on the design before the close of section 5.3,
+run with this testbench (a copy of the design outside the repository, with the
+coverage counts of the new design taken out). On seed 1 none of the three
+packets ended with an aborted beat. The held beat of channel 243 left without
+TLAST, channel 244 got no flag beat, and the waiting first cell of channel
+242 stayed waiting until the cells of the next packet joined it. The phases
+before it passed on that design. The named test ``marker_hold`` failed on it
+too, with 16 free cells before the sweep and 7 after it and none of the 8
+packets of channel 255 delivered.
 
 The overrun phase fails on the design before the exact check, which read two
 registered bits per channel (at least one and at least two credits left) and
