@@ -1022,3 +1022,15 @@ with the unit test on seeds 1 to 3 (``make unit U=rxbuf``), which passed.
 The unit test printed the same output with the registered events alone and
 with both changes, cycle and case counts included, so the last-beat test
 changes no cycle. The latency phase still measures 5 cycles.
+
+The cell-less close of section 5 was checked with the unit test on seeds 1
+to 3 and the named test ``marker_hold`` on seed 1 (``make unit U=rxbuf``),
+which passed. The latency phase still measures 5 cycles, and the rate and
+read rate phases print the same figures as before the change. On seed 1 the
+main sequence closed 218 packets with a flag beat, 9 through their last beat
+and 254 through a waiting first cell. The assertion ``a_cells_within_buffer``
+was also added to a copy of the earlier design outside the repository, where
+it fails in ``marker_hold`` at the sweep. Verilator and slang lint of the
+three tops and their reduced wrappers and ``make elab`` passed. The unit was
+not synthesized after this change, which adds the 2,048 cell abort bits, the
+256 flags and their decoders, all behind registers.
