@@ -1025,8 +1025,11 @@ changes no cycle. The latency phase still measures 5 cycles.
 
 The cell-less close of section 5 was checked with the unit test on seeds 1
 to 3 and the named test ``marker_hold`` on seed 1 (``make unit U=rxbuf``),
-which passed. The latency phase still measures 5 cycles, and the rate and
-read rate phases print the same figures as before the change. On seed 1 the
+which passed. The latency phase still measures 5 cycles, the rate phase
+takes a flit in every cycle (6,696 flits in 6,696 cycles on seed 1) and the
+read rate phase moves 1,000 beats in 1,008 cycles, within its bound of
+1,010. The figures differ slightly from a run of the earlier design, because
+the random stimulus differs. On seed 1 the
 main sequence closed 218 packets with a flag beat, 9 through their last beat
 and 254 through a waiting first cell. The assertion ``a_cells_within_buffer``
 was also added to a copy of the earlier design outside the repository, where
