@@ -186,7 +186,8 @@ The model with the sweep has 1.6 times the states of the model before it. At
 the rate of the runs in the first table it would take about 100 s, within the
 300 s that ``make model`` allows each model, but that was not measured. On
 the shared machine it exceeded that limit, as did the model before the
-change.
+change, and ``make model`` stopped it there. The other three models were not
+run again, because they did not change.
 
 The cover points of the delivery model, which show that the cases of interest
 are reached, are hit as below.
