@@ -1037,3 +1037,17 @@ it fails in ``marker_hold`` at the sweep. Verilator and slang lint of the
 three tops and their reduced wrappers and ``make elab`` passed. The unit was
 not synthesized after this change, which adds the 2,048 cell abort bits, the
 256 flags and their decoders, all behind registers.
+
+The build A tests ``latency_idle``, ``latency_bulk``, ``credit_return``,
+``throughput``, ``throughput_stalled``, ``overrun_peer``, ``pool_exhaust``,
+``random_traffic``, ``mixed_class``, ``reset_stalled``, ``reset_mid_a``,
+``reset_mid_b``, ``reinit_lane_loss`` and ``stress`` passed on seed 1
+(``make top``), and ``overrun_peer`` and ``random_traffic`` on seed 2 as well.
+They measured 12 cycles from the first lane word to TLAST, 2 extra cycles
+behind bulk, 6 cycles of credit return and 94.1% of payload. The tests
+``reinit_sweep`` and ``reinit_stalled_release`` failed on seed 1 at their own
+check that the sweep of B is still busy when B owes its second
+initialization. The sweep ended after 205 and 199 cycles, because it no
+longer waits for a free cell while the consumers are stalled, so these tests
+no longer reach the hold that they were written for. The build B tests were
+not run on this change.
