@@ -15,6 +15,8 @@ module mc_rxbuf_arb
     input  logic                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic     [N-1:0]        chan_ready,
+    input  logic     [N-1:0]        flag_req,
+    input  logic     [N-1:0]        flag_cls,
     input  logic                    hold,
     input  logic     [  1:0][N-1:0] inc_oh,
     input  logic     [  1:0]        inc_cls,
@@ -23,6 +25,8 @@ module mc_rxbuf_arb
     output logic                    grant_valid,
     output mc_chan_t                grant_chan,
     output logic                    grant_lat,
+    output logic                    flag_grant,
+    output logic     [N-1:0]        flag_take,
     output logic     [N-1:0]        has_beat,
     output logic     [N-1:0]        has_two
 );
@@ -41,15 +45,19 @@ module mc_rxbuf_arb
   logic     [N-1:0] pool;
   logic     [N-1:0] above;
   logic     [N-1:0] pick_oh;
+  logic     [N-1:0] beat_oh;
   logic     [N-1:0] lat_mask_q;
   logic     [N-1:0] bulk_mask_q;
   logic             pick_lat;
   logic             pick_any;
+  logic             pick_flag;
   mc_chan_t         pick_chan;
 
+  // A channel with a flag beat requests with the class of that beat, and its
+  // own beats are held back by its ready bit until the flag is taken
   always_comb begin
-    eligible = chan_ready & has_beat;
-    lat_req  = eligible & head_lat_q;
+    eligible = (chan_ready & has_beat) | flag_req;
+    lat_req  = (chan_ready & has_beat & head_lat_q) | (flag_req & flag_cls);
     pick_lat = |lat_req;
     request  = pick_lat ? lat_req : eligible;
     masked   = request & (pick_lat ? lat_mask_q : bulk_mask_q);
@@ -60,6 +68,9 @@ module mc_rxbuf_arb
     above    = pool << 1;
     for (int l = 1; l < int'(N); l = l * 2) above = above | (above << l);
     pick_oh   = pick_any ? (pool & ~above) : '0;
+    flag_take = pick_oh & flag_req;
+    beat_oh   = pick_oh & ~flag_req;
+    pick_flag = |flag_take;
 
     pick      = pick_any;
     pick_chan = '0;
@@ -144,7 +155,7 @@ module mc_rxbuf_arb
         head_lat_q[c] <= 1'b0;
         next_lat_q[c] <= 1'b0;
       end else begin
-        if (pick_oh[c]) begin
+        if (beat_oh[c]) begin
           count_q[c]    <= count_pick;
           has_beat[c]   <= busy_pick;
           head_lat_q[c] <= lat_pick;
@@ -169,16 +180,18 @@ module mc_rxbuf_arb
       grant_valid <= 1'b0;
       grant_chan  <= '0;
       grant_lat   <= 1'b0;
+      flag_grant  <= 1'b0;
       grant_oh_q  <= '0;
     end else begin
       // Round robin restarts above the channel just served
       if (pick_any && pick_lat) lat_mask_q <= above;
       if (pick_any && !pick_lat) bulk_mask_q <= above;
 
-      grant_valid <= pick_any;
+      grant_valid <= pick_any && !pick_flag;
       grant_chan  <= pick_chan;
       grant_lat   <= pick_lat;
-      grant_oh_q  <= pick_oh;
+      flag_grant  <= pick_flag;
+      grant_oh_q  <= beat_oh;
     end
   end
 
@@ -190,7 +203,10 @@ module mc_rxbuf_arb
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_oh));
 
   a_grant_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> |(pick_oh & has_beat));
+  assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> |(pick_oh & (has_beat | flag_req)));
+
+  a_flag_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) (chan_ready & flag_req) == '0);
 
   for (genvar c = 0; c < N; c++) begin : g_check
     a_count_no_wrap :

@@ -9,7 +9,8 @@ module mc_rxbuf_out
     localparam int unsigned N = CFG.channels,
     localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned Banks = CFG.rx_banks,
-    localparam int unsigned PtrW = $clog2(CFG.rx_cells),
+    localparam int unsigned Cells = CFG.rx_cells,
+    localparam int unsigned PtrW = $clog2(Cells),
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned AddrW = PtrW - BankW,
     localparam int unsigned BeatDescW = 2 * PtrW + 10,
@@ -33,10 +34,15 @@ module mc_rxbuf_out
     input  logic     [    Plans-1:0][          1:0]           plan_done,
     input  logic     [    Plans-1:0][          1:0][SrcW-1:0] plan_src,
     input  logic     [    Plans-1:0]                          plan_sel,
-    input  logic                                              sweep_now,
-    input  logic                                              sweep_done,
+    input  logic                                              close_now,
+    input  logic                                              close_beat,
     output logic     [          1:0]                          head_direct,
     input  logic                                              disc_wait,
+    input  logic     [        N-1:0]                          flag,
+    input  logic     [        N-1:0]                          flag_cls,
+    input  logic     [    Cells-1:0]                          tail_abort,
+    output logic     [        N-1:0]                          flag_take,
+    output logic     [        N-1:0]                          chan_busy,
     output logic                                              link_re,
     output logic     [     PtrW-1:0]                          link_raddr,
     input  logic     [BeatDescW-1:0]                          link_rdata,
@@ -124,7 +130,7 @@ module mc_rxbuf_out
   // The check selects its plan late, so the per-channel enables of the
   // closing beats are decoded from the registered channel of each source and
   // the plan choice only gates them
-  localparam int unsigned Sweep = BeatSrcs - 1;
+  localparam int unsigned CloseSrc = BeatSrcs - 1;
 
   logic [BeatSrcs-1:0][       N-1:0] src_oh;
   logic [BeatSrcs-1:0]               src_empty;
@@ -157,14 +163,14 @@ module mc_rxbuf_out
     done_src    = '0;
     direct_src  = '0;
     second_same = 1'b0;
-    if (sweep_now) begin
-      done_src[0][Sweep]   = sweep_done;
-      direct_src[0][Sweep] = sweep_done && src_empty[Sweep];
+    if (close_now) begin
+      done_src[0][CloseSrc]   = close_beat;
+      direct_src[0][CloseSrc] = close_beat && src_empty[CloseSrc];
     end else begin
       for (int p = 0; p < int'(Plans); p++) begin
         if (plan_sel[p] && plan_done[p][1] && plan_same[p]) second_same = 1'b1;
         for (int i = 0; i < 2; i++) begin
-          for (int j = 0; j < int'(Sweep); j++) begin
+          for (int j = 0; j < int'(CloseSrc); j++) begin
             if (plan_sel[p] && plan_done[p][i] && plan_src[p][i] == SrcW'(j)) begin
               done_src[i][j]   = 1'b1;
               direct_src[i][j] = src_empty[j] && !(i == 1 && plan_same[p]);
@@ -209,12 +215,17 @@ module mc_rxbuf_out
   // discard needs a cycle without read frees.
   assign arb_hold   = out_full || cur_shared || disc_wait;
 
+  // The beats of a channel wait behind its flag beat
+  logic flag_grant;
+
   mc_rxbuf_arb #(
       .CFG(CFG)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .chan_ready (rx_chan_ready),
+      .chan_ready (rx_chan_ready & ~flag),
+      .flag_req   (rx_chan_ready & flag),
+      .flag_cls   (flag_cls),
       .hold       (arb_hold),
       .inc_oh     (inc_oh),
       .inc_cls    ({written[1].cls, written[0].cls}),
@@ -223,9 +234,13 @@ module mc_rxbuf_out
       .grant_valid(grant_valid),
       .grant_chan (grant_chan),
       .grant_lat  (grant_lat),
+      .flag_grant (flag_grant),
+      .flag_take  (flag_take),
       .has_beat   (has_beat),
       .has_two    (has_two)
   );
+
+  assign chan_busy = has_beat;
 
   // Class of the beat two behind the granted one. A beat that closes with two
   // beats of its channel not yet picked ahead of it is recorded at the first
@@ -256,6 +271,24 @@ module mc_rxbuf_out
       .read_ptr (cur.cell_a),
       .ahead_cls(ahead_cls)
   );
+
+  // ===========================================================================
+  // Flag beats
+  // ===========================================================================
+
+  // A flag beat takes the grant slot of its pick but reads no cell and frees
+  // nothing. Its class is looked up in the grant cycle, which is safe because
+  // the flag of the channel is still set at the pick and a new flag cannot
+  // be written before the next cycle.
+  beat_t flag_beat;
+
+  always_comb begin
+    flag_beat         = '0;
+    flag_beat.last    = 1'b1;
+    flag_beat.aborted = 1'b1;
+    flag_beat.marker  = 1'b1;
+    flag_beat.cls     = flag_cls[grant_chan[ChanIdxW-1:0]];
+  end
 
   // ===========================================================================
   // Read stage
@@ -312,7 +345,7 @@ module mc_rxbuf_out
     rd_ptr[0]  = cur.cell_a;
     rd_ptr[1]  = cur.cell_b;
     rd_ptr[2]  = sec_ptr_q;
-    rd_en[0]   = grant_valid && !cur.marker;
+    rd_en[0]   = grant_valid;
     rd_en[1]   = grant_valid && cur.two && !cur_shared;
     rd_en[2]   = sec_valid_q;
 
@@ -323,14 +356,13 @@ module mc_rxbuf_out
     if (grant_valid && cur.two) read_banks = read_banks | bank_bit(cur.cell_b);
     if (rd_en[2]) read_banks = read_banks | bank_bit(sec_ptr_q);
 
-    // Marker cells return to the bitmap without a credit event
     rd_free      = '0;
     rd_credit    = '0;
     rd_free_ptr  = '0;
     rd_free_chan = grant_valid ? grant_chan : prev_chan_q;
     if (grant_valid) begin
       rd_free[0]     = 1'b1;
-      rd_credit[0]   = !cur.marker;
+      rd_credit[0]   = 1'b1;
       rd_free_ptr[0] = cur.cell_a;
       rd_free[1]     = rd_en[1];
       rd_credit[1]   = rd_en[1];
@@ -405,6 +437,8 @@ module mc_rxbuf_out
   mc_chan_t  p2_chan_q;
   beat_t     p2_beat_q;
   mc_cell_t  p2_low_q;
+  logic      p1_abort;
+  logic      p2_abort_q;
   logic      push;
   out_beat_t push_beat;
 
@@ -413,7 +447,7 @@ module mc_rxbuf_out
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= grant_valid;
+      p1_valid_q <= grant_valid || flag_grant;
       p2_valid_q <= p1_valid_q && p1_shared_q;
     end
   end
@@ -423,13 +457,21 @@ module mc_rxbuf_out
       p1_chan_q   <= grant_chan;
       p1_beat_q   <= cur;
       p1_shared_q <= cur_shared;
+    end else if (flag_grant) begin
+      p1_chan_q   <= grant_chan;
+      p1_beat_q   <= flag_beat;
+      p1_shared_q <= 1'b0;
     end
     if (p1_valid_q && p1_shared_q) begin
-      p2_chan_q <= p1_chan_q;
-      p2_beat_q <= p1_beat_q;
-      p2_low_q  <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+      p2_chan_q  <= p1_chan_q;
+      p2_beat_q  <= p1_beat_q;
+      p2_low_q   <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+      p2_abort_q <= p1_abort;
     end
   end
+
+  // A beat closed as the last one of an aborted packet after it was written
+  assign p1_abort = tail_abort[p1_beat_q.cell_a];
 
   always_comb begin
     beat_t    bt;
@@ -450,8 +492,8 @@ module mc_rxbuf_out
       push_beat.data = {{CellW{1'b0}}, low};
       push_beat.keep = {{HalfBytes{1'b0}}, half_keep(bt.len_m1)};
     end
-    push_beat.last = bt.last;
-    push_beat.user = {bt.aborted, bt.cls};
+    push_beat.last = bt.last || (p2_valid_q ? p2_abort_q : p1_abort);
+    push_beat.user = {bt.aborted || (p2_valid_q ? p2_abort_q : p1_abort), bt.cls};
   end
 
   // ===========================================================================
@@ -514,5 +556,12 @@ module mc_rxbuf_out
 
   a_shared_gap :
   assert property (@(posedge clk) disable iff (!rst_n) cur_shared |=> !grant_valid);
+
+  a_flag_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_grant |-> !grant_valid && !sec_valid_q);
+
+  // A flag beat is picked by its own class as well
+  a_flag_class :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_grant |-> flag_beat.cls == grant_lat);
 
 endmodule

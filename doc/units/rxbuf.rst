@@ -27,13 +27,17 @@ The unit is built from the modules below.
   the check selects one of them (section 6.3).
 - ``mc_rxbuf_link`` links each finished beat behind its channel's last beat
   and keeps the tail pointers, the two link files and their selector.
-- ``mc_rxbuf_arb`` picks one channel per cycle from a busy flag per channel,
-  and keeps each channel's count of beats not yet picked and the class of
-  its head beat and of the beat behind it.
+- ``mc_rxbuf_arb`` picks one channel per cycle, for a beat or a flag beat,
+  from a busy flag and an abort flag per channel, and keeps each channel's
+  count of beats not yet picked and the class of its head beat and of the
+  beat behind it.
 - ``mc_rxbuf_ahead`` holds the class of each beat at the first cell of the
   beat two ahead of it, for the class registers of the arbiter.
 - ``mc_rxbuf_out`` reads the picked beat, assembles it and keeps it in a
-  three-entry output queue until the consumer takes it.
+  three-entry output queue until the consumer takes it. It also builds the
+  flag beats that close aborted packets.
+- ``mc_rxbuf_abort`` holds the abort flag of each channel and the abort bit
+  of each cell (section 5.2).
 - ``mc_onehot`` decodes channel and cell numbers into the one-hot
   enables of the per-channel and per-cell registers.
 
@@ -69,7 +73,7 @@ m_tdata          out   512      Byte k at bits 8k+7:8k
 m_tkeep          out   64       Contiguous from byte 0
 m_tlast          out   1        Last beat of a packet
 m_tdest          out   8        Channel
-m_tuser          out   2        Bit 0 class, bit 1 packet aborted by a peer reset
+m_tuser          out   2        Bit 0 class, bit 1 packet aborted (section 5)
 rx_chan_ready    in    N        Channel may be picked
 drop_evt         out   1        One or two records dropped in the check cycle before
 drop_second      out   1        Two records dropped, only with ``drop_evt``
@@ -143,15 +147,21 @@ taken. The credit left on the channel is defined after the table.
 ============================================ ===================================
 Record                                       Outcome
 ============================================ ===================================
-Takes more credit than is left               Dropped, ``drop_evt``, no event
+Takes more credit than is left               Dropped, ``drop_evt``, no event,
+                                             open packet aborted
 Release (SOP, no EOP, length field below 31) No cell, one release event
-SOP while the channel has an open packet     Dropped, ``drop_evt``, no event
+SOP while the channel has an open packet     Dropped, ``drop_evt``, no event,
+                                             open packet aborted
 No SOP and no open packet                    Discarded, receive and free event
 Otherwise                                    Stored, receive event
 ============================================ ===================================
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
-record leaves the channel state unchanged. The drops of a check cycle are
+release record leaves the channel state unchanged. A dropped data record on a
+channel with an open packet closes that packet as aborted (section 5.3), so
+the consumer never takes a packet with a hole as good. The later records of
+that packet carry no SOP and find no open packet, so they are discarded, or
+dropped when they exceed the credit, until the next SOP record. The drops of a check cycle are
 reported together in the next cycle. ``drop_evt`` is high when one or two
 records were dropped, ``drop_second`` is high as well when both were, and
 ``drop_chan`` holds the channel of the earlier dropped record. No drop waits
@@ -209,11 +219,12 @@ output fields of a beat are listed below.
 Field        Value
 ============ =================================================================
 TDATA        First cell in bytes 0 to 31, second cell in bytes 32 to 63
-TKEEP        Bytes of the record data, from byte 0; zero for a marker beat
+TKEEP        Bytes of the record data, from byte 0, or zero for a flag beat
 TLAST        The beat holds the EOP record, or closes an aborted packet
 TDEST        Channel
 TUSER[0]     Class bit of the records
-TUSER[1]     The packet was aborted by initialization
+TUSER[1]     The beat closes a packet aborted by initialization or by a
+             lost record
 ============ =================================================================
 
 Bytes of TDATA outside TKEEP are zero.
@@ -270,13 +281,26 @@ and not yet accepted over all channels, because the output queue holds three
 beats, so after the cycle in which a channel's ready bit is sampled low, at
 most 3 beats of that channel leave the port, whatever ``m_tready`` does.
 
+A channel with its abort flag set (section 5.2) holds a flag beat ahead of
+all of its beats. Its beats are not eligible while the flag is set, and the
+channel is eligible for the flag beat when its ready bit is set. The flag
+beat takes part in the pick with the class of the flag (TUSER[0] of the flag
+beat), so the latency rule and the round robin above apply to flag beats
+exactly as to other beats. A flag pick does not move the beat count or the
+class registers of its channel. It takes the grant slot of the next cycle
+but reads no cell, and it counts against the three beats of the output
+queue like any other beat. The flag is cleared in the cycle of its pick, so
+the channel's own beats can be picked in the next cycle. The assertion
+``a_flag_class`` requires the class of each flag beat to equal the class on
+which the arbiter picked it.
+
 4.6 Credit events
 -----------------
 
 Receive events are driven in the check cycle. A free event is raised for every cell read from
 the RAM, in the cycle after the read. A discarded record takes a free slot
 that the reader leaves unused, and its free event also follows one cycle
-later. When it waits for a slot, the arbiter skips a pick so that one becomes
+later. A flag beat raises no event, because it holds no cell. When it waits for a slot, the arbiter skips a pick so that one becomes
 free. A release record raises one release event in the cycle after it leaves
 the record FIFO, with ``rel_count`` equal to its length field plus one. A
 release checked before an initialization may raise none (section 5).
@@ -294,20 +318,20 @@ register, two for a flit in the parse stage and two more still fit into the
 record FIFO. It is computed from registers and ``acc_valid``. A flit may
 follow only a cycle in which ``room`` was high.
 
-5. Initialization
-=================
+5. Initialization and Aborted Packets
+=====================================
+
+5.1 Initialization
+------------------
 
 A ``link.init`` pulse flushes the parse stage, so the partial record and
 records not yet checked are discarded without credit events. Every open packet
 is closed and marked for abort. Records checked before the pulse are still
-placed. After them, the placement stage closes one aborted packet per cycle.
-If a first cell of the packet is waiting, it becomes a one-cell beat with
-TLAST and TUSER[1]. Otherwise a marker beat with TKEEP zero, TLAST and TUSER[1]
-is added. A marker takes a cell address but no RAM write and raises no credit
-event. Records that arrive after the pulse wait in the record FIFO until
-every abort is placed. Complete packets held in the buffer are delivered
-normally. The aborts take one cycle per open channel once a free cell is
-available, at most 256 cycles after the records ahead of them.
+placed. After them, the placement stage closes one aborted packet per cycle
+as section 5.2 describes. Records that arrive after the pulse wait in the
+record FIFO until every abort is placed. Complete packets held in the buffer
+are delivered normally. The aborts take one cycle per open channel, at most
+256 cycles after the records ahead of them, and never wait for a free cell.
 
 ``sweep_busy`` tells the training state machine that aborts are still to be
 placed. It is a register that follows the internal abort bits one cycle
@@ -337,6 +361,67 @@ the closed epoch reaches ``evt`` after the pulse.
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
 
+5.2 Closing an aborted packet
+-----------------------------
+
+An aborted packet is closed without taking a cell, so every occupied cell
+stays charged to the credit of its channel. The close takes the first of the
+forms below that applies, judged in the close cycle. No record is placed in
+that cycle.
+
+================================== ==========================================
+Channel state at the close         Close
+================================== ==========================================
+First cell of the packet waiting   The cell becomes a one-cell beat with TLAST
+                                   and TUSER[1]
+Beats not yet picked               The last beat, which holds the packet's
+                                   last cell, leaves with TLAST and TUSER[1]
+No beat left to pick               The abort flag of the channel is set, and
+                                   a flag beat with TKEEP zero, TLAST and
+                                   TUSER[1] is sent
+================================== ==========================================
+
+A beat that is not yet picked is marked through the abort bit of its first
+cell, set at the tail pointer of the channel. The reader looks the bit up in
+the cycle after the grant and ORs it into TLAST and TUSER[1]. The bit is
+cleared when its cell is taken again, which is never earlier than the cycle
+after the read, so a read never misses it. A beat that was picked before the
+close, but has not left the port, is followed by a flag beat instead. The
+flag beat goes ahead of every later beat of its channel, because the channel
+is not eligible for beats while its flag is set (section 4.5). A channel
+needs a flag only when it has no beat to pick, and its next close needs a
+placed cell, which cannot be picked while the flag waits, so a channel never
+holds two flags. The assertion ``a_one_flag`` checks this. TUSER[0] of a flag
+beat is the class of the channel's last waiting first cell, which belongs to
+the aborted packet.
+
+5.3 Lost records
+----------------
+
+A data record dropped by the check on a channel with an open packet closes
+that packet (section 4.2). The record is replaced by an abort entry in the
+record FIFO, in its own place, so the close follows the records of the packet
+ahead of it and precedes the records behind it. ``room`` needs no change
+because the entry takes the slot that the record would have taken. A check
+cycle that makes an abort entry places only records already in the FIFO,
+and its kept records join the FIFO behind the entries ahead of them. An
+abort entry at the head of the FIFO closes its packet as in section 5.2,
+and no record is placed beside it. The drop itself is reported on
+``drop_evt`` and counted as any other drop.
+
+5.4 Buffer bound
+----------------
+
+The assertion ``a_cells_within_buffer`` checks in every cycle that the cells
+taken in the banks, plus the data records waiting in the record FIFO, plus
+the credit that the check would still grant over all channels, never exceed
+the 2,048 cells. The credit is that of section 4.2, the registered U less the
+takes it does not show yet. The taken cells are a running count of the
+writes and read frees. U is an input that can move on every channel in one
+cycle, at an initialization, so the assertion sums it over all channels. It
+is in ``mc_rxbuf`` and runs in every simulation that contains the unit, and
+synthesis leaves it out.
+
 6. Storage
 ==========
 
@@ -356,8 +441,10 @@ Link files         2 x 2,048 x 32     mc_rf_1r1w   32 ``fakeregfile_128x64``, 16
                                                    per file, 32 of 64 bits used
 Link selector      2,048 x 1          flip-flops
 Free bitmap        2,048 x 1          flip-flops
-Per-channel state  256 x 26           flip-flops   open, abort, half, class, pending
-                                                   first cell, tail cell
+Per-channel state  256 x 28           flip-flops   open, abort, half, class, pending
+                                                   first cell, tail cell, abort flag
+                                                   and its class
+Cell abort bits    2,048 x 1          flip-flops   last beat of an aborted packet
 Head descriptors   256 x 32           flip-flops   descriptor of each channel's head
                                                    beat
 Head classes       256 x 2            flip-flops   class of each channel's head beat
@@ -366,7 +453,7 @@ Class ahead        2,048 x 1          flip-flops   class of the beat two behind 
                                                    beat at each first cell
 Previous links     256 x 11           flip-flops   link address of each channel's
                                                    last beat
-Record FIFO        8 x 274            flip-flops
+Record FIFO        8 x 275            flip-flops
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -441,8 +528,8 @@ plan places the candidates that this outcome gives, starting from registers
 only. The check result then selects one plan, and the plans differ only in
 which records they place. The per-channel state that a plan reads (the
 waiting first cell, the tail of the last beat) is looked up once per source,
-by registered channel numbers, and the abort sweep channel is a fifth source
-for the tail lookup.
+by registered channel numbers, and the channel of an abort close
+(section 5.2) is a fifth source for the tail lookup.
 
 The per-channel enables of a closing beat do not wait for the chosen plan
 either. The channel of every source is decoded from its registered number.
@@ -725,7 +812,11 @@ credit in the same cycle, which is the earliest cycle in which the check can
 show it, and sends a release only within its credit. On the channels of the
 credit and overrun phases a release returns borrowed cells, so it lowers the
 window by its count, and the sender ignores its credit there. The model then
-drops each record that takes more than the credit left in arrival order. The test is built with
+drops each record that takes more than the credit left in arrival order, and
+a dropped data record on a channel with an open packet closes that packet as
+section 5.2 gives. Where the last beat of an aborted packet may have been
+picked before the close, the model accepts that beat either with TLAST and
+TUSER[1], or unchanged and followed at once by a flag beat. The test is built with
 ``MC_FAKERAM`` defined, so the cell banks and link files run on the
 simulation models of the ASAP7 macros in ``dv/macros``, as in synthesis. The
 top-level tests run the behavioural models of the same wrappers. The phases
@@ -757,6 +848,14 @@ Stall                  255 stalled channels hold 2,040 cells, the remaining
                        channel delivers 60 packets and the others do not move,
                        then all are released and 1,000 beats leave within
                        1,010 cycles
+Lost record            Three stalled or ready channels lose the rest of a
+                       packet for lack of credit: with a first cell waiting
+                       (window 3, five records), with its last beat held
+                       (window 2, four records) and with every beat already
+                       delivered (two records delivered, then the window set
+                       to zero). Each packet ends with one aborted beat, the
+                       orphaned records sent within new credit are discarded,
+                       and the next packet is delivered whole
 Shared bank            Full buffer, two freed cells in one bank take a pair,
                        which is read in two cycles
 Initialization         Open packets on 40 channels and a partial record at
@@ -829,7 +928,8 @@ were reached:
 - back-to-back reads of one channel;
 - a link read in the cycle after it was written, served by the held write of
   the register file wrapper;
-- marker beats, aborted half beats and discards;
+- flag beats, aborted last beats, aborted half beats, closes for a lost
+  record and discards;
 - a cycle in which records of two channels are dropped;
 - a record checked behind two receives of its channel that ``unused`` does not
   show yet, behind a release event of its channel, and behind a release of its
@@ -841,16 +941,18 @@ before it pass on that copy, because each of their pulses follows eight quiet
 cycles.
 
 The named test ``marker_hold`` (``+TEST=marker_hold``, listed in
-``dv/unit/rxbuf/tests``) fails and is a known issue. Every window is 8 cells,
-so the windows fill the buffer. Nine stalled channels hold open packets of 8
-cells each, which need a marker each at ``link.init``. 245 stalled channels
-hold 8 cells each, and channels 9 (stalled) and 255 (ready) hold none, so 16
-cells are free before the sweep and 7 after it. Channel 9 then sends its 8
-credits, of which the last waits for a cell at the head of the record FIFO,
-and the 8 one-cell packets of channel 255 wait behind it. On seed 1 none of
-them is delivered in 2,000 cycles and every flit is refused for room, because
-the marker cells are charged to no credit. The fix belongs to the credit rules
-and has not been made.
+``dv/unit/rxbuf/tests``) fills the buffer with windows. Every window is 8
+cells, nine stalled channels hold open packets of 8 cells each at
+``link.init``, 245 stalled channels hold 8 cells each, and channels 9 (stalled)
+and 255 (ready) hold none, so 16 cells are free before the sweep. The test
+requires that the sweep takes no cell, so 16 are free after it as well.
+Channel 9 then sends its 8 credits, and the 8 one-cell packets of channel 255
+must all be delivered within 2,000 cycles. It passes on seed 1, where the
+packets are delivered in 14 cycles. On the earlier design each of the nine
+aborts took a marker cell that no credit covered, 7 cells were free after the
+sweep, and none of the packets of channel 255 was delivered in 2,000 cycles.
+The expectations of the test changed only in that the sweep may no longer
+take a cell.
 
 The named test ``latency_head`` runs on seeds 1 and 2. Channels 100 to 131
 hold three bulk beats each and channel 140 a bulk beat followed by a latency
@@ -873,6 +975,16 @@ because it picks no channel in consecutive cycles.
 The enables of section 6.3 that the plan choice gates are checked by the
 assertion ``a_done_src``, which requires the source flags of each slot to
 name exactly the beat that the placement closes.
+
+The lost record phase fails on the design before the close of section 5.3,
+run with this testbench (a copy of the design outside the repository, with the
+coverage counts of the new design taken out). On seed 1 none of the three
+packets ended with an aborted beat. The held beat of channel 243 left without
+TLAST, channel 244 got no flag beat, and the waiting first cell of channel
+242 stayed waiting until the cells of the next packet joined it. The phases
+before it passed on that design. The named test ``marker_hold`` failed on it
+too, with 16 free cells before the sweep and 7 after it and none of the 8
+packets of channel 255 delivered.
 
 The overrun phase fails on the design before the exact check, which read two
 registered bits per channel (at least one and at least two credits left) and
@@ -981,3 +1093,32 @@ with the unit test on seeds 1 to 3 (``make unit U=rxbuf``), which passed.
 The unit test printed the same output with the registered events alone and
 with both changes, cycle and case counts included, so the last-beat test
 changes no cycle. The latency phase still measures 5 cycles.
+
+The cell-less close of section 5 was checked with the unit test on seeds 1
+to 3 and the named test ``marker_hold`` on seed 1 (``make unit U=rxbuf``),
+which passed. The latency phase still measures 5 cycles, the rate phase
+takes a flit in every cycle (6,696 flits in 6,696 cycles on seed 1) and the
+read rate phase moves 1,000 beats in 1,008 cycles, within its bound of
+1,010. The figures differ slightly from a run of the earlier design, because
+the random stimulus differs. On seed 1 the
+main sequence closed 218 packets with a flag beat, 9 through their last beat
+and 254 through a waiting first cell. The assertion ``a_cells_within_buffer``
+was also added to a copy of the earlier design outside the repository, where
+it fails in ``marker_hold`` at the sweep. Verilator and slang lint of the
+three tops and their reduced wrappers and ``make elab`` passed. The unit was
+not synthesized after this change, which adds the 2,048 cell abort bits, the
+256 flags and their decoders, all behind registers.
+
+The build A tests ``latency_idle``, ``latency_bulk``, ``credit_return``,
+``throughput``, ``throughput_stalled``, ``overrun_peer``, ``pool_exhaust``,
+``random_traffic``, ``mixed_class``, ``reset_stalled``, ``reset_mid_a``,
+``reset_mid_b``, ``reinit_lane_loss`` and ``stress`` passed on seed 1
+(``make top``), and ``overrun_peer`` and ``random_traffic`` on seed 2 as well.
+They measured 12 cycles from the first lane word to TLAST, 2 extra cycles
+behind bulk, 6 cycles of credit return and 94.1% of payload. The tests
+``reinit_sweep`` and ``reinit_stalled_release`` failed on seed 1 at their own
+check that the sweep of B is still busy when B owes its second
+initialization. The sweep ended after 205 and 199 cycles, because it no
+longer waits for a free cell while the consumers are stalled, so these tests
+no longer reach the hold that they were written for. The build B tests were
+not run on this change.
