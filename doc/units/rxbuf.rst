@@ -976,6 +976,20 @@ The enables of section 6.3 that the plan choice gates are checked by the
 assertion ``a_done_src``, which requires the source flags of each slot to
 name exactly the beat that the placement closes.
 
+The named test ``latency_flag`` runs on seeds 1 and 2. Channel 140 closes an
+open bulk packet and channel 141 an open latency packet at ``link.init``,
+each with a flag beat because its only beat was already delivered. Channels
+100 to 131 hold two latency beats each and channels 150 to 181 two bulk
+beats each. All ready bits are low until the flag beats wait, and are then
+raised together. The latency flag beat must leave ahead of every bulk beat,
+and the bulk flag beat behind every latency beat (section 4.5). It passes on
+both seeds, with the latency flag beat 33rd and the bulk flag beat 98th of
+the 132 beats. On a copy of the design outside the repository in which
+flag beats took the grant slot ahead of every pick, lowest channel first,
+both flag beats left first on seed 1 and the test failed. In every phase the
+assertion ``a_flag_class`` requires the class of each flag beat to equal the
+class on which the arbiter picked it.
+
 The lost record phase fails on the design before the close of section 5.3,
 run with this testbench (a copy of the design outside the repository, with the
 coverage counts of the new design taken out). On seed 1 none of the three

@@ -887,6 +887,78 @@ module tb_rxbuf;
     end
   endtask
 
+  // Latency class first for flag beats. Channel FlagBulk closes a bulk packet
+  // and channel FlagLat a latency packet with a flag beat each, while 32
+  // channels hold latency beats and 32 more hold bulk beats, all behind low
+  // ready bits that are then raised together. The latency flag beat must
+  // leave ahead of every bulk beat, and the bulk flag beat behind every
+  // latency beat.
+  localparam mc_chan_t FlagBulk = 8'd140;
+  localparam mc_chan_t FlagLat = 8'd141;
+  localparam int FlagLatBase = 100;
+  localparam int FlagBulkBase = 150;
+
+  task automatic latency_flag();
+    int at_bulk_flag;
+    int at_lat_flag;
+    int last_lat;
+    int first_bulk;
+    ready_force          = 1'b1;
+    ready_mask           = '0;
+    tready_pct           = 100;
+    pad_pct              = 0;
+
+    // Open packets whose only beat is delivered, so the close needs a flag
+    ready_mask[FlagBulk] = 1'b1;
+    ready_mask[FlagLat]  = 1'b1;
+    queue_packet(FlagBulk, 96, 1'b0);
+    void'(txq[FlagBulk].pop_back());
+    queue_packet(FlagLat, 96, 1'b1);
+    void'(txq[FlagLat].pop_back());
+    for (int c = 0; c < 32; c++) begin
+      for (int p = 0; p < 2; p++) begin
+        queue_packet(8'(FlagLatBase + c), 64, 1'b1);
+        queue_packet(8'(FlagBulkBase + c), 64, 1'b0);
+      end
+    end
+    send_en = 1'b1;
+    while (pending_records() != 0 || expq[FlagBulk].size() != 0 || expq[FlagLat].size() != 0)
+      @(posedge clk);
+    ready_mask[FlagBulk] = 1'b0;
+    ready_mask[FlagLat]  = 1'b0;
+    repeat (30) @(posedge clk);
+    pulse_init();
+    repeat (30) @(posedge clk);
+    if (sweep_busy) fail("latency flag: sweep not done");
+    if (expq[FlagBulk].size() != 1 || expq[FlagLat].size() != 1)
+      fail("latency flag: the closes do not wait as flag beats");
+    out_chan_log.delete();
+    out_cls_log.delete();
+    ready_mask = '1;
+    drain("latency flag");
+
+    at_bulk_flag = -1;
+    at_lat_flag  = -1;
+    last_lat     = -1;
+    first_bulk   = -1;
+    foreach (out_chan_log[k]) begin
+      if (out_chan_log[k] == FlagBulk) at_bulk_flag = k;
+      else if (out_chan_log[k] == FlagLat) at_lat_flag = k;
+      else if (out_cls_log[k]) last_lat = k;
+      else if (first_bulk < 0) first_bulk = k;
+    end
+    $display("latency flag: latency flag beat at %0d, first bulk beat at %0d", at_lat_flag,
+             first_bulk);
+    $display("latency flag: bulk flag beat at %0d, last latency beat at %0d", at_bulk_flag,
+             last_lat);
+    if (at_lat_flag < 0 || at_bulk_flag < 0 || first_bulk < 0 || last_lat < 0)
+      fail("latency flag: a flag beat or a class of beats not seen");
+    else if (at_lat_flag > first_bulk)
+      fail($sformatf("latency flag: latency flag beat of channel %0d behind a bulk beat", FlagLat));
+    else if (at_bulk_flag < last_lat)
+      fail($sformatf("latency flag: bulk flag of channel %0d before a latency beat", FlagBulk));
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -932,6 +1004,7 @@ module tb_rxbuf;
     if ($value$plusargs("TEST=%s", test_name)) begin
       if (test_name == "marker_hold") marker_hold();
       else if (test_name == "latency_head") latency_head();
+      else if (test_name == "latency_flag") latency_flag();
       else fail($sformatf("unknown test %s", test_name));
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED seed %0d test %s", seed, test_name);

@@ -173,16 +173,6 @@ revision each run used.
   channels above 15 cannot run on the reduced tops. In the netlist tests of
   `make gatesim` the flip-flops inside the netlist library may start at zero
   rather than at random values.
-- The marker beat that the receive buffer adds after `link.init` for an open
-  packet without a waiting first cell takes a cell that no credit covers. When
-  the windows fill the 2,048 cells, a record of a stalled channel can then
-  wait for a cell at the head of the record FIFO, and the records of every
-  other channel wait behind it until a stalled consumer reads
-  (`unit.rxbuf.marker_hold`, Receive Buffer chapter, section 7).
-- The output arbiter of the receive buffer reads a channel's class from its
-  head register, which follows a pick by two cycles, so a latency beat that
-  follows a bulk beat of its channel can wait behind two bulk beats of other
-  channels (`unit.rxbuf.latency_head`). The top-level latency figures are met.
 - In build B the wire monitor's acknowledge and credit checks do not run,
   except the credit limit check in five tests after a retrain started by
   mc_top_rx (`tb.b_wire_checks`).
