@@ -1049,5 +1049,7 @@ behind bulk, 6 cycles of credit return and 94.1% of payload. The tests
 check that the sweep of B is still busy when B owes its second
 initialization. The sweep ended after 205 and 199 cycles, because it no
 longer waits for a free cell while the consumers are stalled, so these tests
-no longer reach the hold that they were written for. The build B tests were
-not run on this change.
+no longer reach the hold that they were written for. The build B tests
+``latency_idle`` (12 cycles from the first lane word to TLAST),
+``throughput`` (94.1%), ``window_full``, ``reset_tx_core`` and
+``random_traffic`` passed on seed 1 (``make top_b``).
