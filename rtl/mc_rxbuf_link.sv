@@ -25,9 +25,11 @@ module mc_rxbuf_link
     input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
     input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
     input  logic     [          1:0]                head_direct,
+    output logic     [          1:0][     PtrW-1:0] link_waddr,
     input  logic                                    link_re,
     input  logic     [     PtrW-1:0]                link_raddr,
-    output logic     [BeatDescW-1:0]                link_rdata
+    output logic     [BeatDescW-1:0]                link_rdata,
+    output logic     [     PtrW-1:0]                close_tail
 );
 
   // ===========================================================================
@@ -88,6 +90,9 @@ module mc_rxbuf_link
     for (int j = 0; j < int'(BeatSrcs); j++) src_tail[j] = tail_q[src_chan[j][ChanIdxW-1:0]];
   end
 
+  // The last source is the channel of an abort close
+  assign close_tail = src_tail[BeatSrcs-1];
+
   // ===========================================================================
   // Link files
   // ===========================================================================
@@ -98,7 +103,6 @@ module mc_rxbuf_link
   // files and a flag per cell tells which one holds the newer word.
   beat_t [1:0] link_word;
   logic  [1:0] link_we;
-  ptr_t  [1:0] link_waddr;
 
   always_comb begin
     for (int i = 0; i < 2; i++) link_we[i] = beat_done[i] && !head_direct[i];

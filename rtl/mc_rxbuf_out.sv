@@ -9,44 +9,58 @@ module mc_rxbuf_out
     localparam int unsigned N = CFG.channels,
     localparam int unsigned ChanIdxW = (N > 1) ? $clog2(N) : 1,
     localparam int unsigned Banks = CFG.rx_banks,
-    localparam int unsigned PtrW = $clog2(CFG.rx_cells),
+    localparam int unsigned Cells = CFG.rx_cells,
+    localparam int unsigned PtrW = $clog2(Cells),
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned AddrW = PtrW - BankW,
     localparam int unsigned BeatDescW = 2 * PtrW + 10,
+    localparam int unsigned Plans = 4,
+    localparam int unsigned SrcW = 2,
     localparam int unsigned BeatSrcs = 5,
     localparam int unsigned BeatSrcW = $clog2(BeatSrcs)
 ) (
-    input  logic                                    clk,
+    input  logic                                              clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                    rst_n,
+    input  logic                                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic     [        N-1:0]                rx_chan_ready,
-    input  logic     [          1:0]                beat_done,
-    input  mc_chan_t [          1:0]                beat_chan,
-    input  logic     [          1:0][BeatDescW-1:0] beat_new,
-    input  mc_chan_t [ BeatSrcs-1:0]                src_chan,
-    input  logic     [          1:0][ BeatSrcW-1:0] beat_src,
-    output logic     [          1:0]                head_direct,
-    input  logic                                    disc_wait,
-    output logic                                    link_re,
-    output logic     [     PtrW-1:0]                link_raddr,
-    input  logic     [BeatDescW-1:0]                link_rdata,
-    input  mc_cell_t [    Banks-1:0]                bank_rdata,
-    output logic     [          2:0]                rd_en,
-    output logic     [          2:0][     PtrW-1:0] rd_ptr,
-    output logic     [    Banks-1:0]                read_banks,
-    output logic     [          1:0]                rd_free,
-    output logic     [          1:0]                rd_credit,
-    output logic     [          1:0][     PtrW-1:0] rd_free_ptr,
-    output mc_chan_t                                rd_free_chan,
-    output logic                                    m_tvalid,
-    input  logic                                    m_tready,
-    output logic     [    BeatW-1:0]                m_tdata,
-    output logic     [BeatBytes-1:0]                m_tkeep,
-    output logic                                    m_tlast,
-    output logic     [    ChanW-1:0]                m_tdest,
-    output logic     [          1:0]                m_tuser
+    input  logic     [        N-1:0]                          rx_chan_ready,
+    input  logic     [          1:0]                          beat_done,
+    input  mc_chan_t [          1:0]                          beat_chan,
+    input  logic     [          1:0][BeatDescW-1:0]           beat_new,
+    input  mc_chan_t [ BeatSrcs-1:0]                          src_chan,
+    input  logic     [          1:0][ BeatSrcW-1:0]           beat_src,
+    input  logic     [          1:0][     PtrW-1:0]           beat_link,
+    input  logic     [    Plans-1:0][          1:0]           plan_done,
+    input  logic     [    Plans-1:0][          1:0][SrcW-1:0] plan_src,
+    input  logic     [    Plans-1:0]                          plan_sel,
+    input  logic                                              close_now,
+    input  logic                                              close_beat,
+    output logic     [          1:0]                          head_direct,
+    input  logic                                              disc_wait,
+    input  logic     [        N-1:0]                          flag,
+    input  logic     [        N-1:0]                          flag_cls,
+    input  logic     [    Cells-1:0]                          tail_abort,
+    output logic     [        N-1:0]                          flag_take,
+    output logic     [        N-1:0]                          chan_busy,
+    output logic                                              link_re,
+    output logic     [     PtrW-1:0]                          link_raddr,
+    input  logic     [BeatDescW-1:0]                          link_rdata,
+    input  mc_cell_t [    Banks-1:0]                          bank_rdata,
+    output logic     [          2:0]                          rd_en,
+    output logic     [          2:0][     PtrW-1:0]           rd_ptr,
+    output logic     [    Banks-1:0]                          read_banks,
+    output logic     [          1:0]                          rd_free,
+    output logic     [          1:0]                          rd_credit,
+    output logic     [          1:0][     PtrW-1:0]           rd_free_ptr,
+    output mc_chan_t                                          rd_free_chan,
+    output logic                                              m_tvalid,
+    input  logic                                              m_tready,
+    output logic     [    BeatW-1:0]                          m_tdata,
+    output logic     [BeatBytes-1:0]                          m_tkeep,
+    output logic                                              m_tlast,
+    output logic     [    ChanW-1:0]                          m_tdest,
+    output logic     [          1:0]                          m_tuser
 );
 
   // ===========================================================================
@@ -110,11 +124,81 @@ module mc_rxbuf_out
   assign stored = beat_t'(link_rdata);
 
   // ===========================================================================
+  // Closing beats by source
+  // ===========================================================================
+
+  // The check selects its plan late, so the per-channel enables of the
+  // closing beats are decoded from the registered channel of each source and
+  // the plan choice only gates them
+  localparam int unsigned CloseSrc = BeatSrcs - 1;
+
+  logic [BeatSrcs-1:0][       N-1:0] src_oh;
+  logic [BeatSrcs-1:0]               src_empty;
+  logic [BeatSrcs-1:0]               src_read;
+  logic [         1:0][BeatSrcs-1:0] done_src;
+  logic [         1:0][BeatSrcs-1:0] direct_src;
+  logic                              second_same;
+  logic [         1:0][       N-1:0] inc_oh;
+
+  mc_onehot #(
+      .W      (ChanW),
+      .Outputs(N),
+      .Sources(BeatSrcs)
+  ) u_src_dec (
+      .valid('1),
+      .index(src_chan),
+      .hit  (src_oh)
+  );
+
+  // The second of two beats of one channel always links behind the first
+  logic [Plans-1:0] plan_same;
+
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) begin
+      plan_same[p] = plan_done[p][0] && src_chan[plan_src[p][0]] == src_chan[plan_src[p][1]];
+    end
+  end
+
+  always_comb begin
+    done_src    = '0;
+    direct_src  = '0;
+    second_same = 1'b0;
+    if (close_now) begin
+      done_src[0][CloseSrc]   = close_beat;
+      direct_src[0][CloseSrc] = close_beat && src_empty[CloseSrc];
+    end else begin
+      for (int p = 0; p < int'(Plans); p++) begin
+        if (plan_sel[p] && plan_done[p][1] && plan_same[p]) second_same = 1'b1;
+        for (int i = 0; i < 2; i++) begin
+          for (int j = 0; j < int'(CloseSrc); j++) begin
+            if (plan_sel[p] && plan_done[p][i] && plan_src[p][i] == SrcW'(j)) begin
+              done_src[i][j]   = 1'b1;
+              direct_src[i][j] = src_empty[j] && !(i == 1 && plan_same[p]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      head_direct[i] = |direct_src[i];
+      inc_oh[i]      = '0;
+      for (int j = 0; j < int'(BeatSrcs); j++) begin
+        if (done_src[i][j]) inc_oh[i] = inc_oh[i] | src_oh[j];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Output arbiter
   // ===========================================================================
 
   beat_t               head_q     [N];
-  logic  [      N-1:0] head_lat;
+  logic  [      N-1:0] has_two;
+  logic                grant_lat;
+  logic                ahead_cls;
   logic                arb_hold;
   logic                pick;
   logic                pop;
@@ -122,10 +206,6 @@ module mc_rxbuf_out
   logic                out_full;
   beat_t               cur;
   logic                cur_shared;
-
-  always_comb begin
-    for (int c = 0; c < int'(N); c++) head_lat[c] = head_q[c].cls;
-  end
 
   assign pop        = m_tvalid && m_tready;
   assign out_full   = (resv_q - OutCntW'(pop)) >= OutCntW'(OutDepth);
@@ -135,21 +215,80 @@ module mc_rxbuf_out
   // discard needs a cycle without read frees.
   assign arb_hold   = out_full || cur_shared || disc_wait;
 
+  // The beats of a channel wait behind its flag beat
+  logic flag_grant;
+
   mc_rxbuf_arb #(
       .CFG(CFG)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .chan_ready (rx_chan_ready),
-      .head_lat   (head_lat),
+      .chan_ready (rx_chan_ready & ~flag),
+      .flag_req   (rx_chan_ready & flag),
+      .flag_cls   (flag_cls),
       .hold       (arb_hold),
-      .inc_valid  (beat_done),
-      .inc_chan   (beat_chan),
+      .inc_oh     (inc_oh),
+      .inc_cls    ({written[1].cls, written[0].cls}),
+      .ahead_cls  (ahead_cls),
       .pick       (pick),
       .grant_valid(grant_valid),
       .grant_chan (grant_chan),
-      .has_beat   (has_beat)
+      .grant_lat  (grant_lat),
+      .flag_grant (flag_grant),
+      .flag_take  (flag_take),
+      .has_beat   (has_beat),
+      .has_two    (has_two)
   );
+
+  assign chan_busy = has_beat;
+
+  // Class of the beat two behind the granted one. A beat that closes with two
+  // beats of its channel not yet picked ahead of it is recorded at the first
+  // cell of the earlier one, before the reader gets there.
+  logic [BeatSrcs-1:0] src_one;
+  logic [BeatSrcs-1:0] src_two;
+  logic [         1:0] beat_far;
+
+  always_comb begin
+    for (int j = 0; j < int'(BeatSrcs); j++) begin
+      src_one[j] = has_beat[src_chan[j][ChanIdxW-1:0]];
+      src_two[j] = has_two[src_chan[j][ChanIdxW-1:0]];
+    end
+    beat_far[0] = |(done_src[0] & src_two);
+    beat_far[1] = second_same ? |(done_src[1] & src_one) : |(done_src[1] & src_two);
+  end
+
+  mc_rxbuf_ahead #(
+      .CFG(CFG)
+  ) u_ahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_done(beat_done),
+      .beat_chan(beat_chan),
+      .beat_cls ({written[1].cls, written[0].cls}),
+      .beat_link(beat_link),
+      .beat_far (beat_far),
+      .read_ptr (cur.cell_a),
+      .ahead_cls(ahead_cls)
+  );
+
+  // ===========================================================================
+  // Flag beats
+  // ===========================================================================
+
+  // A flag beat takes the grant slot of its pick but reads no cell and frees
+  // nothing. Its class is looked up in the grant cycle, which is safe because
+  // the flag of the channel is still set at the pick and a new flag cannot
+  // be written before the next cycle.
+  beat_t flag_beat;
+
+  always_comb begin
+    flag_beat         = '0;
+    flag_beat.last    = 1'b1;
+    flag_beat.aborted = 1'b1;
+    flag_beat.marker  = 1'b1;
+    flag_beat.cls     = flag_cls[grant_chan[ChanIdxW-1:0]];
+  end
 
   // ===========================================================================
   // Read stage
@@ -173,17 +312,12 @@ module mc_rxbuf_out
                          (grant_valid && grant_chan == prev_chan_q));
 
   // Every source that can close a beat looks up its channel by a registered
-  // number, so the late placement only selects the result. The second of two
-  // beats of one channel always links behind the first.
-  logic [BeatSrcs-1:0] src_empty;
-
+  // number, so the late placement only selects the result
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) begin
       src_empty[j] = !has_beat[src_chan[j][ChanIdxW-1:0]] &&
                      !(grant_valid && grant_chan == src_chan[j]);
     end
-    for (int i = 0; i < 2; i++) head_direct[i] = beat_done[i] && src_empty[beat_src[i]];
-    if (beat_done[0] && beat_chan[0] == beat_chan[1]) head_direct[1] = 1'b0;
   end
 
   assign link_re    = grant_valid;
@@ -193,9 +327,8 @@ module mc_rxbuf_out
   // its last beat, and that link is forwarded when the read is of that beat.
   // The channel compare stands for the address compare of the link write, so
   // the tail lookup of the writer stays off this path.
-  logic [BeatSrcs-1:0] src_read;
-  logic [         1:0] fwd_slot;
-  logic                read_last;
+  logic [1:0] fwd_slot;
+  logic       read_last;
 
   // The beat being read is its channel's last one when no other beat of the
   // channel waits for a pick
@@ -203,8 +336,8 @@ module mc_rxbuf_out
 
   always_comb begin
     for (int j = 0; j < int'(BeatSrcs); j++) src_read[j] = grant_valid && grant_chan == src_chan[j];
-    fwd_slot[0] = beat_done[0] && src_read[beat_src[0]];
-    fwd_slot[1] = beat_done[1] && src_read[beat_src[1]] && !fwd_slot[0];
+    fwd_slot[0] = |(done_src[0] & src_read);
+    fwd_slot[1] = |(done_src[1] & src_read) && !fwd_slot[0];
   end
 
   always_comb begin
@@ -212,7 +345,7 @@ module mc_rxbuf_out
     rd_ptr[0]  = cur.cell_a;
     rd_ptr[1]  = cur.cell_b;
     rd_ptr[2]  = sec_ptr_q;
-    rd_en[0]   = grant_valid && !cur.marker;
+    rd_en[0]   = grant_valid;
     rd_en[1]   = grant_valid && cur.two && !cur_shared;
     rd_en[2]   = sec_valid_q;
 
@@ -223,14 +356,13 @@ module mc_rxbuf_out
     if (grant_valid && cur.two) read_banks = read_banks | bank_bit(cur.cell_b);
     if (rd_en[2]) read_banks = read_banks | bank_bit(sec_ptr_q);
 
-    // Marker cells return to the bitmap without a credit event
     rd_free      = '0;
     rd_credit    = '0;
     rd_free_ptr  = '0;
     rd_free_chan = grant_valid ? grant_chan : prev_chan_q;
     if (grant_valid) begin
       rd_free[0]     = 1'b1;
-      rd_credit[0]   = !cur.marker;
+      rd_credit[0]   = 1'b1;
       rd_free_ptr[0] = cur.cell_a;
       rd_free[1]     = rd_en[1];
       rd_credit[1]   = rd_en[1];
@@ -269,12 +401,21 @@ module mc_rxbuf_out
   mc_onehot #(
       .W      (ChanW),
       .Outputs(N),
-      .Sources(3)
+      .Sources(1)
   ) u_head_dec (
-      .valid({head_direct[1], head_direct[0], head_upd}),
-      .index({beat_chan[1], beat_chan[0], prev_chan_q}),
-      .hit  (head_we)
+      .valid(head_upd),
+      .index(prev_chan_q),
+      .hit  (head_we[0])
   );
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      head_we[1+i] = '0;
+      for (int j = 0; j < int'(BeatSrcs); j++) begin
+        if (direct_src[i][j]) head_we[1+i] = head_we[1+i] | src_oh[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(N); c++) begin
@@ -296,6 +437,8 @@ module mc_rxbuf_out
   mc_chan_t  p2_chan_q;
   beat_t     p2_beat_q;
   mc_cell_t  p2_low_q;
+  logic      p1_abort;
+  logic      p2_abort_q;
   logic      push;
   out_beat_t push_beat;
 
@@ -304,7 +447,7 @@ module mc_rxbuf_out
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= grant_valid;
+      p1_valid_q <= grant_valid || flag_grant;
       p2_valid_q <= p1_valid_q && p1_shared_q;
     end
   end
@@ -314,13 +457,21 @@ module mc_rxbuf_out
       p1_chan_q   <= grant_chan;
       p1_beat_q   <= cur;
       p1_shared_q <= cur_shared;
+    end else if (flag_grant) begin
+      p1_chan_q   <= grant_chan;
+      p1_beat_q   <= flag_beat;
+      p1_shared_q <= 1'b0;
     end
     if (p1_valid_q && p1_shared_q) begin
-      p2_chan_q <= p1_chan_q;
-      p2_beat_q <= p1_beat_q;
-      p2_low_q  <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+      p2_chan_q  <= p1_chan_q;
+      p2_beat_q  <= p1_beat_q;
+      p2_low_q   <= bank_rdata[bank_of(p1_beat_q.cell_a)];
+      p2_abort_q <= p1_abort;
     end
   end
+
+  // A beat closed as the last one of an aborted packet after it was written
+  assign p1_abort = tail_abort[p1_beat_q.cell_a];
 
   always_comb begin
     beat_t    bt;
@@ -341,8 +492,8 @@ module mc_rxbuf_out
       push_beat.data = {{CellW{1'b0}}, low};
       push_beat.keep = {{HalfBytes{1'b0}}, half_keep(bt.len_m1)};
     end
-    push_beat.last = bt.last;
-    push_beat.user = {bt.aborted, bt.cls};
+    push_beat.last = bt.last || (p2_valid_q ? p2_abort_q : p1_abort);
+    push_beat.user = {bt.aborted || (p2_valid_q ? p2_abort_q : p1_abort), bt.cls};
   end
 
   // ===========================================================================
@@ -392,7 +543,25 @@ module mc_rxbuf_out
       out_q[0]
   ));
 
+  // The enables by source name the beats that the placement closes
+  for (genvar i = 0; i < 2; i++) begin : g_check
+    a_done_src :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_src[i] == (beat_done[i] ? BeatSrcs'(1) << beat_src[i] : '0));
+  end
+
+  // The arbiter acts on the class of the beat that it picks
+  a_pick_class :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> cur.cls == grant_lat);
+
   a_shared_gap :
   assert property (@(posedge clk) disable iff (!rst_n) cur_shared |=> !grant_valid);
+
+  a_flag_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_grant |-> !grant_valid && !sec_valid_q);
+
+  // A flag beat is picked by its own class as well
+  a_flag_class :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_grant |-> flag_beat.cls == grant_lat);
 
 endmodule
