@@ -227,6 +227,7 @@ mc_sched            ``make synth SYN_TOP=mc_sched SYN_UNIT=sched``             2
 mc_txbuf            ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             367,780  52,379 -249.9   653.8
 mc_txbuf (2)        ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             333,233  47,059 -279.3   502.8
 mc_txbuf (3)        ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             176,709  20,261 -276.7   466.9
+mc_txbuf (4)        ``make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf``             191,653  20,265 -276.7   468.2
 mc_rxbuf            ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             315,197  28,297 -199.7   -114.2
 mc_rxbuf (2)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             328,195  28,704 -57.7    428.2
 mc_rxbuf (3)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             334,314  28,738 118.1    393.5
@@ -261,6 +262,16 @@ the unit's own level and 128 in the write address registers of the link file
 banks. Register to register it keeps +466.9 ps, from a read of ``u_chan_word``
 into the cell count of ``mc_txbuf_list``. Inside ``mc_top_tx`` the grant comes
 from a register of ``mc_sched``.
+
+``mc_txbuf`` (4) adds the staging share of the Staging Buffer chapter
+(section 5), with the same flags and ``SYN_CORES=2``. It took 9 minutes at a
+peak of 1.1 GB. The share adds 14,944 cells, most of them the compare of
+each channel's count with the share, and 4 flip-flops. The worst path and
+its endpoints are those of (3): it fails only from the ``grant_onehot``
+port, by up to 276.7 ps (2,865 endpoints, total negative slack 120,268 ps).
+Register to register it keeps +468.2 ps on the same path as (3), from a
+read of ``u_chan_word`` into the cell count of ``mc_txbuf_list``, and no
+path through the share is among the ten worst.
 
 ``mc_rxbuf`` (4) carries the exact receive check and the one-hot head writes.
 It has 8,518 more cells and 2,354 more flip-flops than (3). Its worst path overall is +136.0

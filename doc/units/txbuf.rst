@@ -1115,6 +1115,25 @@ path runs from the ``shared_used`` register through the share and one
 channel's compare into its ``tx_chan_ready`` flop. The placement check now
 compares only the carried count and quota, and no longer the shared space.
 
+The full-size unit of this revision was synthesized with ``make synth
+SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0 SYN_CORES=2``. The results are listed below
+against the run of section 9.7 at full size.
+
+================= ============ ============
+Figure            Before       After
+================= ============ ============
+Cells (mapped)    176,709      191,653
+Flops             20,261       20,265
+Macros            42           42
+Worst slack       -276.7 ps    -276.7 ps
+Internal slack    +466.9 ps    +468.2 ps
+================= ============ ============
+
+The worst path still runs from the ``grant_onehot`` port into the carried
+state of the holding register, and the worst register-to-register path from
+the read data of ``u_chan_word`` into the cell count of ``mc_txbuf_list``.
+
 The build A top of this revision was built with ``make top`` and run with
 ``build/top/Vtb +TEST=<name> +seed=1``, with the results below.
 
