@@ -1118,7 +1118,8 @@ compares only the carried count and quota, and no longer the shared space.
 The full-size unit of this revision was synthesized with ``make synth
 SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYNTH_HIERARCHICAL=1
 SYNTH_MINIMUM_KEEP_SIZE=0 SYN_CORES=2``. The results are listed below
-against the run of section 9.7 at full size.
+against the previous full-size run, of revision 46c4f59 with the register
+file macros of section 9.7 (Implementation Notes, section 4).
 
 ================= ============ ============
 Figure            Before       After
