@@ -1723,3 +1723,13 @@ never delivered, because the receive buffer keeps the packet open.
 
 throughput_stalled and reinit_stalled_release pass on seed 1 with the same
 build. The tests of this section took 4 to 18 s of CPU each.
+
+In build B (``make top_b``) every test of this section fails in the same
+way, and each is listed as a known issue. In reinit_open_hold, seeds 1 and
+2, the load left 197 and 203 packets open on the lanes with 2,044 records
+held and limits summing to 2,048 cells, and the first packet of channel 255
+(one record within its limit of 4) was not delivered within the bound of
+11,366 cycles. In stalled_2, stalled_8 and stalled_64 the stalled channels
+held 692, 944 and 1,272 cells, and no bulk record left ``mc_top_tx`` in the
+window (0.0 % against 40.6 %, 21.1 % and 12.7 %). throughput_stalled measured
+65.6 % on seed 1, its known figure.
