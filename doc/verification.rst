@@ -1707,7 +1707,11 @@ The held cells of the stalled channels equal the share rule of section 9.2
 on every run (691, 943 and 1,266 cells for 2, 8 and 64 channels, in both
 directions), but the bulk channels fall far below their bound, as the table
 below shows. In stalled_2 and stalled_8 no bulk record left A in the window,
-so their windows stayed at the 128 cells of the reservations.
+so their windows stayed at the 128 cells of the reservations. At the end of
+the window the stalled channels held about 517 staging cells in stalled_2
+(529 in stalled_8, 640 in stalled_64), and the source presented a beat of a
+bulk channel whose ``tx_chan_ready`` bit had been high, with
+``s_axis_tready`` low.
 
 ========== ======== ======== ============ ==========
 Test       W model  W seen   Required     Measured
