@@ -929,11 +929,16 @@ Freed cell to its credit, 8 channels pending     181      121      32 cells
 
 In ``make test`` every build B test and seed of the list passes, except
 throughput_stalled, which misses its target (section 4 of this chapter and
-the known issues). With the sideband checks of section 6.4 in place, every
-test of the list was run on its listed seeds and on seeds 11 and 12
-(``make top_b``, then ``build/top_b/Vtb +TEST=<test> +seed=<n>``), and every
-run passed except throughput_stalled on seeds 1, 11 and 12, for its target
-alone. The busiest runs held up to 2,044 of the 2,048 cells in the buffer
+the known issues). With the first revision of the sideband checks of
+section 6.4, every test of the list was run on its listed seeds and on seeds
+11 and 12 (``make top_b``, then ``build/top_b/Vtb +TEST=<test> +seed=<n>``),
+and every run passed except throughput_stalled on seeds 1, 11 and 12, for its
+target alone. That revision compared some counts as unsigned values, which
+left its NAK floor check idle. The revision with signed counts was run on the
+listed seeds through the copy of section 6.5 with no fault enabled, where
+only the NAK floor check failed (reset_rx_core, section 6.6), and that check
+was then removed. The revision without it was not built again before this
+release. The busiest runs reached 2,044 of the 2,048 cells in the buffer
 check (stress, seed 1).
 ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
