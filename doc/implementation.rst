@@ -232,6 +232,7 @@ mc_rxbuf (2)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             3
 mc_rxbuf (3)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             334,314  28,738 118.1    393.5
 mc_rxbuf (4)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             342,832  31,092 136.0    296.1
 mc_rxbuf (5)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             341,470  31,091 121.2    418.6
+mc_rxbuf (6)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             404,485  36,769 218.6    470.4
 mc_stats            ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``             131,794  18,215 649.7    971.4
 mc_csr              ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                 139,794  19,249 937.8    937.8
 mc_txbuf_reduced    ``make synth SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf``     41,772   4,800  218.4    901.8
@@ -271,6 +272,17 @@ the record FIFO count through the placement plan into the byte count of
 minutes), keeps every endpoint positive (+121.2 ps) and +418.6 ps register
 to register over 50 cells, from the parsed record into a head descriptor of
 ``mc_rxbuf_out``.
+
+``mc_rxbuf`` (6), of revision 20dddfe (``SYN_CORES=2``, 23 minutes), adds the
+head class registers of the output arbiter and enables the head registers,
+beat counts and forward hit of ``mc_rxbuf_out`` through flags per source
+that the check outcome only gates (Receive Buffer chapter, sections 4.5 and
+6.3). No endpoint fails. Register to register the worst path, +470.4 ps
+over 49 cells, runs from the grant channel register of ``mc_rxbuf_arb`` into
+a beat count of the same module, so the path from the parsed record into the
+head registers (+418.6 ps in (5)) is no longer the worst. The worst path
+overall, +218.6 ps, runs from the ``link`` input to the ``evt`` output, both
+ends ports. The two changes add 5,678 flip-flops and 63,015 cells.
 
 ``mc_credgen`` (4) exports the unused credit and adds the build B head order
 of the changed queue. Its worst register-to-register path is +1,032.1 ps.
@@ -447,8 +459,9 @@ stage on this path would add a cycle to the receive latency, which meets its
 the forward hit of the reader are now enabled through flags per source that
 the check outcome only gates (Receive Buffer chapter, section 6.3), so the
 path no longer passes the chosen beat channel, its compare and the head
-decoder behind the check, and no cycle is added. The whole tops have not been
-synthesized with this change. In ``mc_top_tx`` the
+decoder behind the check, and no cycle is added. The unit run of this
+revision, row (6) of section 4, keeps +470.4 ps register to register. The
+whole tops have not been synthesized with this change. In ``mc_top_tx`` the
 worst path, 50 cells with +369.4 ps, runs from the link state register of
 ``mc_train_fsm`` into the deficit registers of ``mc_sched``, and the worst
 path of ``mc_top_rx`` outside ``mc_rxbuf`` is the sideband output at

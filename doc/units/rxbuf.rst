@@ -709,6 +709,15 @@ this change, so the figures above are for the indexed writes.
 
 The run took 109 minutes on a shared machine with a peak of 2.1 GB.
 
+The head class registers of section 4.5 and the enables of section 6.3 that
+the plan choice gates were synthesized with the command above and
+``SYN_CORES=2``. The run gave 404,485 cells, 36,769 flops and 40 macros, with
+no failing endpoint. The worst register-to-register path, +470.4 ps over 49
+cells, runs from the grant channel register into a beat count of the
+arbiter. The path from the parsed record into the head registers, the worst
+one before at +418.6 ps, is no longer the worst. The worst path overall is
++218.6 ps, from the ``link`` input to ``evt``.
+
 7. Verification
 ===============
 
