@@ -108,7 +108,8 @@ Event          Action
 ============== =============================================================
 Cell received  R rises by 1. For the n-th valid receive of the cycle (n = 1
                or 2), if B is below the share, B is below the cap, T is below
-               2,047 and pool_free is at least n, then B, T and L rise by 1.
+               2,047, pool_free is at least n and, in build B, the occupancy
+               hold (section 3.5) allows it, then B, T and L rise by 1.
 Cell freed     F rises by 1. If B is above the share, B and T fall by 1 and
                the cell returns to the pool. Otherwise L rises by 1.
 Release of N   R and F rise by N. B and T fall by d, the smaller of N and B,
@@ -137,6 +138,34 @@ release record of N needs N of unused credit, its whole count, because
 the transmitter consumed all N at its grant, and one that finds less is a
 fault as well. The receive buffer drops such a record and logs it, and it
 raises no event.
+
+3.5 Occupancy hold in build B
+-----------------------------
+
+The credit loop of build B runs through the sideband and is several times
+longer than in build A, and the bulk channels need a large part of the pool
+to cover it. A channel whose consumer stalls would otherwise borrow up to the
+share, and those cells are not freed while the stall lasts. Build B therefore
+bounds the borrowing of a channel by its occupancy. A receive of a channel
+with O occupied cells and window T is allowed to grow only if
+
+  O < 16  or  2 x O < T.
+
+O is R - F before the receive and counts the receives before it in the same
+cycle. T is the window as left by the receives before it. A channel whose
+consumer reads its cells keeps few of them occupied and is not held. A
+stalled channel with a reservation of at most 16 cells stops at exactly 16
+borrowed cells. Its cells that are freed later are handled by the rules of
+section 3.3 as before. Build A has no hold, because its credit loop is
+covered by the share rule alone.
+
+The hold constant is listed below.
+
+============ ======= =====================================================
+Constant     Value   Use
+============ ======= =====================================================
+Hold cells   16      Occupied cells from which the hold of build B applies
+============ ======= =====================================================
 
 4. Initialization and Release
 =============================

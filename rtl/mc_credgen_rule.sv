@@ -53,6 +53,8 @@ module mc_credgen_rule
   localparam int unsigned SmallW = RelW + 1;
   localparam int unsigned StepW = RelW + 3;
   localparam int unsigned Outcomes = 5;
+  localparam int unsigned HoldCells = 16;
+  localparam bit Hold = CFG.sideband != 0;
 
   typedef logic [WideW-1:0] wide_t;
   typedef logic signed [StepW-1:0] delta_t;
@@ -67,6 +69,9 @@ module mc_credgen_rule
 
   wide_t borrow_w;
   wide_t share_w;
+  wide_t occupied;
+  logic  hold_ok1;
+  logic  hold_ok2;
   logic  below1;
   logic  below2;
   logic  above1;
@@ -74,12 +79,26 @@ module mc_credgen_rule
   logic  grow0;
   logic  grow1;
 
+  // Occupancy hold of build B
+  //
+  // The build B credit loop is long, so a stalled channel would otherwise
+  // borrow up to the share and starve the channels that are read. A channel
+  // with HoldCells occupied cells or more grows only while they are less than
+  // half its window. The second receive sees the first one and, because it is
+  // used only when the first grew, a window one cell larger.
+  always_comb begin
+    occupied = WideW'(window) - WideW'(room);
+    hold_ok1 = !Hold || (occupied < WideW'(HoldCells)) || ({occupied, 1'b0} < (WideW + 1)'(window));
+    hold_ok2 = !Hold || (occupied + 1'b1 < WideW'(HoldCells)) ||
+               ({occupied, 1'b1} < (WideW + 1)'(window));
+  end
+
   always_comb begin
     borrow_w = WideW'(borrow);
     share_w = WideW'(share);
-    below1 = (borrow_w < share_w) && (borrow < cap) && (window < CW'(WindowMax));
+    below1 = (borrow_w < share_w) && (borrow < cap) && (window < CW'(WindowMax)) && hold_ok1;
     below2   = (borrow_w + 1'b1 < share_w) && (borrow_w + 1'b1 < WideW'(cap)) &&
-               (WideW'(window) + 1'b1 < WideW'(WindowMax));
+               (WideW'(window) + 1'b1 < WideW'(WindowMax)) && hold_ok2;
     above1 = borrow_w > share_w;
     above2 = borrow_w > share_w + 1'b1;
 

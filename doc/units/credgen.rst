@@ -150,7 +150,11 @@ round trip. With a reservation of 4 and a round trip of about 220 cycles (96
 cycles of lane delay each way, as in the top-level testbench), a stalled
 channel alone takes about 28,000 cycles to hold 500 cells. It stops growing
 when B reaches half of the pool that was free when it started (one cell more
-when two cells arrive in the last growing cycle), or its cap.
+when two cells arrive in the last growing cycle), or its cap. In build B the
+occupancy hold (Credit Rules chapter, section 3.5) stops it at 16 borrowed
+cells. The hold reads the occupied cells as T - D, so it needs no register of
+its own, and its compares run from the read-ahead registers in parallel with
+the share compare.
 
 4. Slot Allocation
 ==================
@@ -358,14 +362,18 @@ cycles, that no channel goes more than 2,048 headers without being sent, and
 that a boosted sweep covers every channel within 512 headers.
 
 A second instance, built with the build B configuration, receives the same
-events, tables and link controls, and its framer takes one pair in cycles 0, 21
-and 42 of every 64. Its unused credit and table reads must equal those of the first
-instance, and its offered limits are checked against the model with the same
-timing. For each of its takes the testbench checks that limits never move
+tables and link controls, and its framer takes one pair in cycles 0, 21 and 42
+of every 64. It receives the events of the first instance that it has credit
+and cells for, and a release record cut to its unused credit. A second model,
+the first one with the occupancy hold, checks its unused credit, table reads and
+offered limits with the same timing. The two models may part only in a cycle in
+which the hold refuses a receive, and wherever they agree on a channel the two
+instances must show the same unused credit. For each of its takes the testbench checks that limits never move
 back, that a change reaches a take within 514 takes, that a boosted sweep
 covers every channel within 512 takes and that no channel goes more than 2,048
 takes without being sent. At the end every final limit must have been sent,
-and the head order of section 5 must have moved at least one entry.
+the head order of section 5 must have moved at least one entry, and the hold
+must have refused at least one receive.
 
 The test runs the phases below, on seeds 1, 2 and 3.
 
@@ -386,7 +394,8 @@ Low load                      Random events on 8 channels with the 12-cycle boun
 Stalled channel               Channel 250 receives two cells a cycle without frees until its
                               credit runs out. B must end where the share rule or the cap
                               stops it, computed from the pool free at the start, with L
-                              raised by the same count. Release records must then return
+                              raised by the same count. In build B, B must end at 16 and
+                              L 16 above its start. Release records must then return
                               every borrowed cell
 Pool                          pool_free of 2, 0 and 1 with two growing receives in one cycle,
                               then an exhausted pool under traffic on 192 channels
@@ -411,7 +420,8 @@ and the rules repeat only the queue entry.
 
 In the stalled-channel phase the pool free at the start was 527, 606 and 535
 cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed, and
-channel 250 ended with 264, 304 and 268 borrowed cells.
+channel 250 ended with 264, 304 and 268 borrowed cells. In build B it ended
+with 16 borrowed cells on every seed.
 
 The results of ``make unit U=credgen`` are listed below. The worst figures are
 those of the checked updates. The calendar gap is the longest run of headers
@@ -426,16 +436,17 @@ Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
 
 The build B instance of the same runs gave the figures below, in takes. The
-wait is the longest from a change to its first take, over the whole test, and
-Moved counts the head entries moved to the tail.
+wait is the longest from a change to its first take, over the whole test,
+Moved counts the head entries moved to the tail and Held the receives that
+the occupancy hold refused.
 
-===== ======= ========= ============ ============ ====== ======
-Seed  Takes   Credits   Worst wait   Calendar gap Moved  Result
-===== ======= ========= ============ ============ ====== ======
-1     3,230   3,588     232          921          949    Pass
-2     3,241   3,599     226          917          911    Pass
-3     3,237   3,659     243          966          955    Pass
-===== ======= ========= ============ ============ ====== ======
+===== ======= ========= ============ ============ ====== ====== ======
+Seed  Takes   Credits   Worst wait   Calendar gap Moved  Held   Result
+===== ======= ========= ============ ============ ====== ====== ======
+1     3,230   3,577     227          827          1,003  1,807  Pass
+2     3,241   3,599     212          811          968    2,063  Pass
+3     3,237   3,597     222          888          972    1,747  Pass
+===== ======= ========= ============ ============ ====== ====== ======
 
 To confirm that the checks can fail, four one-line faults were put into copies
 of the RTL and run on seed 1. Each one stopped the test, as listed below.

@@ -67,8 +67,10 @@ module tb_credgen;
 
   always @(posedge clk) if (u_dut_b.u_queue.rotate) moves_b++;
 
-  // Same events as u_dut, so its state, unused credit and limits must match the
-  // model. Only its slot choice differs.
+  // The events of u_dut that build B has credit and cells for, checked against
+  // the build B model, which adds the occupancy hold
+  mc_rx_evt_t evt_b;
+
   mc_credgen #(
       .CFG(CFG_FRAME)
   ) u_dut_b (
@@ -76,7 +78,7 @@ module tb_credgen;
       .rst_n        (rst_n),
       .link         (link),
       .ctrl         (ctrl),
-      .evt          (evt),
+      .evt          (evt_b),
       .unused       (unused_now_b),
       .peer_nak     (peer_nak),
       .hdr_cred     (hdr_cred_b),
@@ -161,6 +163,116 @@ module tb_credgen;
     end
     if (sum > BufCells) $fatal(1, "model: sum of windows %0d", sum);
     if (mPool != BufCells - sum) $fatal(1, "model: pool_free %0d, windows %0d", mPool, sum);
+  endfunction
+
+  // ===========================================================================
+  // Build B model
+  // ===========================================================================
+
+  // Build B holds a channel with HoldCells occupied cells or more while they
+  // are at least half its window
+  localparam int HoldCells = 16;
+
+  int bL   [N];
+  int bR   [N];
+  int bF   [N];
+  int bT   [N];
+  int bB   [N];
+  int bResv[N];
+  int bPool;
+  int bU1  [N];
+  int bL1  [N];
+  bit b_adj_on;
+  int b_adj_window;
+
+  // Receives the hold alone refused, in all and in the current cycle
+  int holds_b;
+  int holds_now_b;
+  int split_cycles_b;
+
+  function automatic int unused_b(int chan);
+    int diff;
+    diff = wrap(bL[chan] - bR[chan]);
+    return (diff >= Half) ? 0 : diff;
+  endfunction
+
+  function automatic int occupied_b(int chan);
+    return wrap(bR[chan] - bF[chan]);
+  endfunction
+
+  function automatic void model_reset_b();
+    for (int c = 0; c < N; c++) begin
+      bResv[c] = DefResvCells;
+      bT[c]    = DefResvCells;
+      bB[c]    = 0;
+      bL[c]    = DefResvCells;
+      bR[c]    = 0;
+      bF[c]    = 0;
+      bU1[c]   = DefResvCells;
+      bL1[c]   = DefResvCells;
+    end
+    bPool          = BufCells - N * int'(DefResvCells);
+    b_adj_on       = 1'b0;
+    holds_b        = 0;
+    split_cycles_b = 0;
+  endfunction
+
+  function automatic void model_check_b();
+    int sum;
+    sum = 0;
+    for (int c = 0; c < N; c++) begin
+      sum += bT[c];
+      if (bB[c] < 0 || bT[c] > WindowMax)
+        $fatal(1, "build B model: channel %0d T=%0d B=%0d out of range", c, bT[c], bB[c]);
+      if (wrap(bT[c] - wrap(bL[c] - bF[c])) >= Half)
+        $fatal(1, "build B model: channel %0d L-F exceeds T", c);
+    end
+    if (bPool != BufCells - sum) $fatal(1, "build B model: pool_free %0d, windows %0d", bPool, sum);
+  endfunction
+
+  // Both models agree on every value that the outputs show
+  function automatic bit models_agree();
+    if (bPool != mPool) return 0;
+    for (int c = 0; c < N; c++)
+    if (bL[c] != mL[c] || bR[c] != mR[c] || bF[c] != mF[c] || bT[c] != mT[c] ||
+        bB[c] != mB[c] || bResv[c] != mResv[c])
+      return 0;
+    return 1;
+  endfunction
+
+  // A receive or free that build B has no credit or cell for is dropped, and
+  // a release is cut to the unused credit of build B
+  function automatic mc_rx_evt_t events_b(mc_rx_evt_t all);
+    mc_rx_evt_t kept;
+    int         rx_taken  [N];
+    int         free_taken[N];
+    int         chan;
+    int         count;
+    kept = all;
+    for (int c = 0; c < N; c++) begin
+      rx_taken[c]   = 0;
+      free_taken[c] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      chan = int'(all.recv_chan[k]);
+      if (all.recv_valid[k]) begin
+        if (unused_b(chan) - rx_taken[chan] >= 1) rx_taken[chan]++;
+        else kept.recv_valid[k] = 1'b0;
+      end
+      chan = int'(all.free_chan[k]);
+      if (all.free_valid[k]) begin
+        if (occupied_b(chan) - free_taken[chan] >= 1) free_taken[chan]++;
+        else kept.free_valid[k] = 1'b0;
+      end
+    end
+    if (all.rel_valid) begin
+      chan  = int'(all.rel_chan);
+      count = unused_b(chan) - rx_taken[chan];
+      if (count > int'(all.rel_count)) count = int'(all.rel_count);
+      if (count < 1) kept.rel_valid = 1'b0;
+      else kept.rel_count = 6'(count);
+    end
+    return kept;
   endfunction
 
   // ===========================================================================
@@ -272,6 +384,7 @@ module tb_credgen;
   int     repeat_hits;
   int     sweeps;
   int     exp_rdata;
+  int     exp_rdata_b;
   bit     rdata_valid;
 
   function automatic void start_sweep();
@@ -450,6 +563,9 @@ module tb_credgen;
       wait_start[chan] = now;
       wait_bound[chan] = bound_mode && waiting <= BoundPending;
     end
+  endfunction
+
+  function automatic void note_change_b(int chan);
     if (change_take_b[chan] < 0) begin
       change_take_b[chan]  = takes_b;
       change_cycle_b[chan] = now;
@@ -569,6 +685,117 @@ module tb_credgen;
     model_check();
   endfunction
 
+  // The rules of model_step with the occupancy hold of build B. The hold reads
+  // the occupied cells and the window as left by the receives before it.
+  function automatic void model_step_b(mc_rx_evt_t ev);
+    int share;
+    int grown;
+    int returned;
+    int nth;
+    int chan;
+    int count;
+    int fall;
+    int busy;
+    bit below;
+    bit held;
+    int old_limit[N];
+
+    for (int c = 0; c < N; c++) begin
+      old_limit[c] = bL[c];
+      bU1[c]       = wrap(bL[c] - bR[c]);
+      bL1[c]       = bL[c];
+    end
+    share        = bPool >> share_shift;
+    grown        = 0;
+    returned     = 0;
+    nth          = 0;
+    holds_now_b  = 0;
+    b_adj_window = bT[adj_chan];
+
+    // Receives
+    for (int k = 0; k < 2; k++) begin
+      if (ev.recv_valid[k]) begin
+        nth++;
+        chan = int'(ev.recv_chan[k]);
+        busy = occupied_b(chan);
+        bR[chan] = wrap(bR[chan] + 1);
+        below = bB[chan] < share && bB[chan] < mCap[chan] && bT[chan] < WindowMax && bPool >= nth;
+        held = busy >= HoldCells && 2 * busy >= bT[chan];
+        if (below && held) holds_now_b++;
+        if (below && !held) begin
+          bB[chan]++;
+          bT[chan]++;
+          bL[chan] = wrap(bL[chan] + 1);
+          grown++;
+          if (chan == adj_chan) b_adj_window++;
+        end
+      end
+    end
+
+    // Frees
+    for (int k = 0; k < 2; k++) begin
+      if (ev.free_valid[k]) begin
+        chan = int'(ev.free_chan[k]);
+        bF[chan] = wrap(bF[chan] + 1);
+        if (bB[chan] > share) begin
+          bB[chan]--;
+          bT[chan]--;
+          returned++;
+        end else begin
+          bL[chan] = wrap(bL[chan] + 1);
+        end
+      end
+    end
+
+    // Release
+    if (ev.rel_valid) begin
+      chan = int'(ev.rel_chan);
+      count = int'(ev.rel_count);
+      fall = (count < bB[chan]) ? count : bB[chan];
+      bR[chan] = wrap(bR[chan] + count);
+      bF[chan] = wrap(bF[chan] + count);
+      bB[chan] -= fall;
+      bT[chan] -= fall;
+      bL[chan] = wrap(bL[chan] + count - fall);
+      returned += fall;
+    end
+
+    // Reservation change in progress, one cell per cycle
+    if (b_adj_on) begin
+      chan = adj_chan;
+      if (bResv[chan] < adj_target) begin
+        if (bPool >= nth + 1 && b_adj_window < WindowMax) begin
+          bResv[chan]++;
+          bT[chan]++;
+          grown++;
+        end else begin
+          b_adj_on = 1'b0;
+        end
+      end else if (bResv[chan] > adj_target) begin
+        bResv[chan]--;
+        bB[chan]++;
+      end else begin
+        b_adj_on = 1'b0;
+      end
+    end
+    if (nx_tbl.wr && nx_tbl.tbl == TBL_RESV && !active) b_adj_on = 1'b1;
+
+    bPool = bPool - grown + returned;
+
+    // Initialization, after everything else of the cycle
+    if (nx_init) begin
+      for (int c = 0; c < N; c++) begin
+        bF[c] = wrap(bF[c] - bR[c]);
+        bR[c] = 0;
+        bL[c] = wrap(bF[c] + bT[c]);
+      end
+    end
+
+    holds_b += holds_now_b;
+    for (int c = 0; c < N; c++) if (bL[c] != old_limit[c]) note_change_b(c);
+    model_check_b();
+  endfunction
+
   // ===========================================================================
   // Cycle: check at the falling edge, then drive and commit
   // ===========================================================================
@@ -594,10 +821,25 @@ module tb_credgen;
           );
       end
     end
-    if (unused_now_b !== unused_now) $fatal(1, "build B unused credit differs from build A");
+
+    // Build B matches its own model, and build A on every channel where the
+    // two models agree
+    for (int c = 0; c < N; c++) begin
+      if (bU1[c] >= Half) $fatal(1, "build B model: channel %0d unused credit below zero", c);
+      if (unused_now_b[c] !== 11'(bU1[c]))
+        $fatal(
+            1,
+            "build B unused credit of channel %0d is %0d, expected %0d",
+            c,
+            unused_now_b[c],
+            bU1[c]
+        );
+      if (bU1[c] == mU1[c] && bL1[c] == mL1[c] && unused_now_b[c] !== unused_now[c])
+        $fatal(1, "build B unused credit of channel %0d differs from build A", c);
+    end
     if (active) begin
       for (int k = 0; k < 2; k++) begin
-        expect_limit = init0 ? 0 : mL1[hdr_cred_b[k].chan];
+        expect_limit = init0 ? 0 : bL1[hdr_cred_b[k].chan];
         if ($isunknown(hdr_cred_b[k]) || int'(hdr_cred_b[k].limit) != expect_limit)
           $fatal(
               1,
@@ -609,7 +851,8 @@ module tb_credgen;
           );
       end
     end
-    if (rdata_valid && tbl_rdata_b !== tbl_rdata) $fatal(1, "build B tbl_rdata differs");
+    if (rdata_valid && int'(tbl_rdata_b) != exp_rdata_b)
+      $fatal(1, "build B tbl_rdata %0d, expected %0d", tbl_rdata_b, exp_rdata_b);
     if (rdata_valid && int'(tbl_rdata) != exp_rdata)
       $fatal(1, "tbl_rdata %0d, expected %0d", tbl_rdata, exp_rdata);
   endfunction
@@ -631,9 +874,11 @@ module tb_credgen;
   endfunction
 
   function automatic void commit();
+    bit agreed;
     if (!active || init0) nx_take = 1'b0;
 
     evt              = nx_evt;
+    evt_b            = events_b(nx_evt);
     hdr_cred_take    = nx_take;
     hdr_cred_take_b  = frame_take();
     peer_nak         = nx_nak;
@@ -650,6 +895,7 @@ module tb_credgen;
         TBL_CAP:  exp_rdata = mCap[nx_tbl.chan];
         default:  exp_rdata = 0;
       endcase
+      exp_rdata_b = (nx_tbl.tbl == TBL_RESV) ? bResv[nx_tbl.chan] : exp_rdata;
     end
 
     if (nx_take) begin
@@ -668,7 +914,14 @@ module tb_credgen;
       check_calendar_b();
     end
 
+    // The models may part only in a cycle in which the hold refuses a receive
+    agreed = models_agree();
+    model_step_b(evt_b);
     model_step();
+    if (!models_agree()) begin
+      split_cycles_b++;
+      if (agreed && holds_now_b == 0) $fatal(1, "build B model parted from build A without a hold");
+    end
 
     if (nx_init) forget_sent();
     if (nx_init) forget_sent_b();
@@ -1039,16 +1292,22 @@ module tb_credgen;
     idle(4);
   endtask
 
-  // A stalled channel alone borrows until the share rule or its cap stops it
+  // A stalled channel alone borrows until the share rule or its cap stops it.
+  // In build B the hold stops it once HoldCells are occupied, because with a
+  // reservation of at most HoldCells they are then half its window or more.
   task automatic test_stalled_alone(int chan);
     int pool_start;
     int limit_start;
+    int limit_start_b;
     int expect_borrow;
     int share;
     int count;
 
     pool_start = mPool;
     limit_start = mL[chan];
+    limit_start_b = bL[chan];
+    if (bB[chan] != 0 || occupied_b(chan) != 0 || bResv[chan] > HoldCells)
+      $fatal(1, "build B stalled channel %0d does not start empty", chan);
 
     // Two receives a cycle, and the second one compares against the share of
     // the cycle start, so the channel can end one cell past half of the pool
@@ -1083,6 +1342,16 @@ module tb_credgen;
 
     $display("stalled channel %0d borrowed %0d cells from a free pool of %0d", chan, mB[chan],
              pool_start);
+    if (bB[chan] != HoldCells || int'(u_dut_b.limit[chan]) != wrap(limit_start_b + HoldCells))
+      $fatal(
+          1,
+          "build B stalled channel %0d: limit %0d, borrowed %0d, expected %0d more cells",
+          chan,
+          u_dut_b.limit[chan],
+          bB[chan],
+          HoldCells
+      );
+    $display("build B stalled channel %0d borrowed %0d cells", chan, bB[chan]);
 
     // Freed cells stay with the channel below its share, so release records return them
     drain_cells(chan, 1);
@@ -1225,6 +1494,7 @@ module tb_credgen;
     void'($urandom(seed));
 
     model_reset();
+    model_reset_b();
     clear_next();
     now                  = 0;
     active_now           = 0;
@@ -1245,6 +1515,7 @@ module tb_credgen;
     sweeps               = 0;
     rdata_valid          = 1'b0;
     exp_rdata            = 0;
+    exp_rdata_b          = 0;
     share_shift          = 0;
     active               = 1'b0;
     for (int c = 0; c < N; c++) begin
@@ -1274,6 +1545,7 @@ module tb_credgen;
     ctrl.release_idle  = DefReleaseIdle;
     ctrl.release_floor = DefReleaseFloor;
     evt                = '0;
+    evt_b              = '0;
     peer_nak           = 1'b0;
     hdr_cred_take      = 1'b0;
     hdr_cred_take_b    = 1'b0;
@@ -1368,7 +1640,7 @@ module tb_credgen;
       if (repeat_wait[c]) $fatal(1, "channel %0d final repeat missing", c);
     end
     for (int c = 0; c < N; c++) begin
-      if (!sent_valid_b[c] || last_sent_b[c] != mL[c])
+      if (!sent_valid_b[c] || last_sent_b[c] != bL[c])
         $fatal(1, "build B channel %0d final limit not sent", c);
     end
     if (sweeps_b == 0 || waits_b < 1000)
@@ -1392,6 +1664,8 @@ module tb_credgen;
     $display("build B: takes %0d sweeps %0d credits %0d worst wait %0d takes, worst gap %0d takes",
              takes_b, sweeps_b, waits_b, worst_wait_b, worst_gap_b);
     $display("build B: %0d head entries moved to the tail", moves_b);
+    $display("build B: %0d receives held, %0d cycles apart from build A", holds_b, split_cycles_b);
+    if (holds_b == 0) $fatal(1, "build B never held a receive");
     if (moves_b == 0) $fatal(1, "build B never moved a head entry with a small return");
     $display("TEST PASSED");
     $finish;
