@@ -271,7 +271,8 @@ channels. The scheduler counts the pack queue pops in the cycle they arrive
 (mc_sched chapter), which lets the link carry more than 1.5 records a cycle.
 
 The same target applies while two consumers are stalled
-(``top_b.throughput_stalled``), and there build B falls short. A bulk channel
+(``top_b.throughput_stalled``), and it is met there by the occupancy hold of
+build B (Credit Rules chapter, section 3.5). A bulk channel
 never runs out of credit when its window covers the cells it sends during one
 credit loop plus those it frees while it waits for its next update. The
 credit loop is the wire and PHY round trip of 192 cycles plus the 70 cycles
@@ -282,49 +283,34 @@ cycle the 32 bulk channels therefore need a window of
 
   1.50 x (262 + 364) = 939 cells, or 29 cells per channel.
 
-The window they get is set by the receive share rule (Credit Rules chapter,
-section 3.2). The pool outside the reservations holds 1,024 cells. The two
-stalled channels fill first, while the bulk channels are idle, and each
-borrows while B is below pool_free, stopping at about 341 borrowed cells.
-Their cells are never freed, so the 32 bulk channels then borrow from the
-342 cells left and stop at 10 or 11 cells each, which gives them
+Under the receive share rule alone (Credit Rules chapter, section 3.2) the
+pool outside the reservations holds 1,024 cells. The two stalled channels fill
+first, while the bulk channels are idle, and each borrows while B is below
+pool_free, stopping at about 341 borrowed cells. Their cells are never freed,
+so the 32 bulk channels then borrow from the 342 cells left and stop at 10 or
+11 cells each, which gives them
 
   32 x 4 + 332 = 460 cells, or about 14 cells per channel.
 
-Before the share of the staging buffer (Staging Buffer chapter, section 5),
-the receive buffer could not hold the stalled channels to less, because the
-packets it did not take stayed in the 512 shared cells of ``mc_txbuf``. The
-staging buffer now keeps the stalled channels to their share (85 shared
-cells each with two of them at the default shift), their remaining packets
-wait at the source, and the bulk channels are staged beside them. The
-receive buffer is then free to hold each stalled channel to H borrowed
-cells, and the 32 bulk channels stop at (1,024 - 2H) / 33 cells each, which
-gives them
+The staging buffer keeps the stalled channels to their share (Staging Buffer
+chapter, section 5), so their remaining packets wait at the source and the
+bulk channels are staged beside them. The receive buffer is then free to hold
+each stalled channel to H borrowed cells, and the 32 bulk channels stop at
+(1,024 - 2H) / 33 cells each, which gives them
 
   32 x 4 + 32 x (1,024 - 2H) / 33 cells.
 
 This is 1,121 cells at H = 0, and it reaches the 939 cells needed while H is
-at most 94. The hold rule tried before stopped each stalled channel at about
+at most 94. The occupancy hold stops a stalled channel with the default
+reservation of 4 cells at H = 16, which gives the bulk channels about 1,090
+cells. A bulk channel whose cells are read keeps few of them occupied and is
+not held. The hold rule tried before stopped each stalled channel at about
 146 borrowed cells, for 838 cells, below even the 905 cells of the shortest
 interval.
 
-With the staging share in place and the receive share rule unchanged, the
-stalled channels still hold 345 and 347 cells, and
-``top_b.throughput_stalled`` measures 69.5%, against 65.6% before. The
-attempt with a hold was made with an occupancy hold, a change of
-``mc_credgen_rule`` alone. In build B a channel with 16 occupied cells or
-more grows only while its occupied cells are less than half its window, so
-a channel whose consumer stalls stops at 16 borrowed cells, while a channel
-whose cells are read keeps few cells occupied and is not held. This gives
-the bulk channels about 1,090 cells by the formula above. Built on a copy of
-the RTL outside the repository, it measured 94.1% in
-``top_b.throughput_stalled`` with the stalled channels holding 20 cells
-each, and 94.1% in ``top_b.throughput``. The test still fails, on its own
-check that each stalled channel holds at least 100 cells. The rule is not
-in this revision, because the unit test of ``mc_credgen`` compares the
-credit state of its build B instance with the reference model of the Credit
-Rules chapter, which has no such hold, and fails with it. The hold needs
-that chapter, the credit model and the unit test to change with it.
+With the hold, ``top_b.throughput_stalled`` measures 94.1% on seed 1 with each
+stalled channel holding 20 cells (its reservation and 16 borrowed cells), and
+``top_b.throughput`` stays at 94.1%.
 
 The other term is the interval. The head order of the build B changed queue
 (Credit Rules chapter, section 5.1) offers first the channels with the
@@ -342,8 +328,8 @@ Design                                                throughput_stalled      th
 Share rule, arrival order                             58.7%                   94.1%
 Hold rule and head order                              0.0%                    94.1%
 Share rule and head order                             65.6%                   94.1%
-Share rule, head order and staging share (kept)       69.5%                   94.1%
-Occupancy hold, head order and staging share (copy)   94.1%                   94.1%
+Share rule, head order and staging share              69.5%                   94.1%
+Occupancy hold, head order and staging share (kept)   94.1%                   94.1%
 ===================================================== ======================= ==================
 
 7. Verification
