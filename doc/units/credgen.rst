@@ -448,7 +448,7 @@ Seed  Takes   Credits   Worst wait   Calendar gap Moved  Held   Result
 3     3,237   3,597     222          888          972    1,747  Pass
 ===== ======= ========= ============ ============ ====== ====== ======
 
-To confirm that the checks can fail, four one-line faults were put into copies
+To confirm that the checks can fail, five one-line faults were put into copies
 of the RTL and run on seed 1. Each one stopped the test, as listed below.
 
 =================================================== ==============================
@@ -459,6 +459,11 @@ pop cycle                                           the re-queue phase
 Bitmaps not lowered in the event cycle              Testbench, avail check
 Every event slot owns its channel (no merging)      a_one_owner_per_channel
 Second receive grows at pool_free 1                 a_windows_fit_buffer
+No occupancy hold in build B                        Testbench, build B unused
+                                                    credit in the back-to-back
+                                                    phase, and with that check
+                                                    off, the build B limit of
+                                                    the stalled channel
 =================================================== ==============================
 
 The figures above are unchanged on all three seeds with the read-ahead stage
