@@ -243,7 +243,8 @@ crc_stall              One data flit corrupted under steady traffic. The stall i
 throughput_after_burst The throughput run after one channel ran alone at full rate
                        and then idled past RELEASE_IDLE, so that its credit returns
 throughput_stalled     The throughput run while the consumers of two other channels
-                       are stalled and hold about 345 cells each
+                       are stalled and hold what the share rule leaves them (about
+                       345 cells each in build A)
 header_errors          One bit of the header word of 8 idle and 8 data flits each way
                        (the four type bits first, then random bits). ``crc_err``
                        must count exactly 16 on each side, with at least 8 replays
@@ -906,8 +907,8 @@ throughput_after_burst   800 packets of 256 bytes on channel 10 alone, drained, 
 throughput_one           1,800 packets of 256 bytes on channel 10 alone, with the window
                          of throughput
 throughput_stalled       Channels 20 and 21 stalled at the output with 256 single-beat
-                         packets each until their held cells stop growing (at least 100
-                         each), then the load and window of throughput
+                         packets each until their held cells stop growing (the count is
+                         printed), then the load and window of throughput
 crc_stall                One data flit of a steady stream corrupted. The stall runs from
                          the bad copy at ``phy_rx_data`` of ``mc_top_rx`` to the replayed
                          copy there, against the measured round trip (lane delay plus
@@ -1061,9 +1062,9 @@ Bad lane word to the NAK                         76       56       4 NAKs
 Freed cell to its credit, 8 channels pending     181      121      32 cells
 ================================================ ======== ======== =====================
 
-In ``make test`` every build B test and seed of the list passes, except
-throughput_stalled, which misses its target (section 4 of this chapter and
-the known issues). With the first revision of the sideband checks of
+The runs of this paragraph were made before the occupancy hold of the Credit
+Rules chapter, section 3.5. With the hold, throughput_stalled reaches 94.1%
+on seed 1, its stalled channels holding 20 cells each. With the first revision of the sideband checks of
 section 6.4, every test of the list was run on its listed seeds and on seeds
 11 and 12 (``make top_b``, then ``build/top_b/Vtb +TEST=<test> +seed=<n>``),
 and every run passed except throughput_stalled on seeds 1, 11 and 12, for its
