@@ -5,6 +5,8 @@
 localparam bit [11:0]   QuotaAddr       = 12'h090;
 localparam bit [11:0]   QuantumAddr     = 12'h08C;
 localparam int unsigned OwnStageCells   = 2;
+localparam int unsigned SharedStage     = CFG_A.tx_cells - CFG_A.channels * OwnStageCells;
+localparam bit [11:0]   TxShareShiftAddr = 12'h09C;
 localparam int unsigned QuantumFloor    = 68;
 localparam int unsigned SettlePolls     = 4;
 
@@ -157,20 +159,42 @@ task automatic quota_settle(string phase);
 endtask
 
 // With no credit left, a channel takes two-cell beats while its shared use
-// stays within the quota. It ends one cell short of its own cells plus the
-// quota when credit ran out between the two records of a beat.
+// stays within the quota and, after two beats, within the share. The quota
+// alone ends it at its own cells plus the quota, one cell short when credit
+// ran out between the two records of a beat. The share is the free shared
+// space shifted right by TX_SHARE_SHIFT, and once the background has
+// drained only the quota channels hold shared cells. A channel below its
+// quota value must be stopped by the share of the settled buffer. Where
+// exactly the share stops it depends on the order in which the channels
+// filled, so no single count is expected there.
 task automatic quota_check(string phase, int unsigned quota[QuotaChans]);
+  longint held[QuotaChans];
+  longint shared = 0, share;
+  bit [31:0] shift;
   back_drain();
   quota_settle(phase);
+  apb_read(0, TxShareShiftAddr, shift);
   for (int k = 0; k < QuotaChans; k++) begin
-    longint held = quota_held(k);
+    held[k] = quota_held(k);
+    if (held[k] > OwnStageCells) shared += held[k] - OwnStageCells;
+  end
+  share = shared < SharedStage ? (longint'(SharedStage) - shared) >>> shift[3:0] : 0;
+  for (int k = 0; k < QuotaChans; k++) begin
     longint unsigned sent = env.monitor[0].chan_records[QuotaFirst+k];
-    longint expected = OwnStageCells + quota[k] - (sent + quota[k]) % 2;
-    $display("[%0d] %s: chan %0d holds %0d cells at A with a quota of %0d, %0d records sent",
-             tb_cycle, phase, QuotaFirst + k, held, quota[k], sent);
-    if (held != expected)
-      defer_fail($sformatf("%s: chan %0d holds %0d staging cells, expected %0d", phase,
-                           QuotaFirst + k, held, expected));
+    longint by_quota = OwnStageCells + quota[k] - (sent + quota[k]) % 2;
+    bit quota_ok = held[k] <= quota[k];
+    bit share_ok = held[k] == 0 || held[k] + 2 <= share;
+    bit space_ok = shared + (held[k] + 2 > OwnStageCells ? held[k] + 2 - OwnStageCells : 0) -
+                   (held[k] > OwnStageCells ? held[k] - OwnStageCells : 0) <= SharedStage;
+    $display("[%0d] %s: chan %0d holds %0d cells at A with a quota of %0d and a share of %0d, %0d records sent",
+             tb_cycle, phase, QuotaFirst + k, held[k], quota[k], share, sent);
+    if (held[k] > by_quota || (held[k] < by_quota && share_ok))
+      defer_fail($sformatf("%s: chan %0d holds %0d staging cells, expected %0d by its quota of %0d or fewer stopped by the share of %0d",
+                           phase, QuotaFirst + k, held[k], by_quota, quota[k], share));
+    if (tx_chan_ready[0][QuotaFirst+k] != (quota_ok && share_ok && space_ok))
+      defer_fail($sformatf("%s: chan %0d tx_chan_ready %0d with %0d cells held, quota %0d, share %0d",
+                           phase, QuotaFirst + k, tx_chan_ready[0][QuotaFirst+k], held[k],
+                           quota[k], share));
   end
 endtask
 

@@ -15,7 +15,6 @@ localparam int unsigned ResvReset        = 4;
 localparam int unsigned FastReleaseIdle  = 16;
 localparam int unsigned FlowMaxLen       = 128;
 localparam int unsigned StalledRounds    = 3;
-localparam int unsigned SecondResetSpan  = 300;
 localparam int unsigned FlatPolls        = 4;
 localparam int unsigned CalendarWait     = 3000;
 localparam int unsigned StuckCycles      = 20000;
@@ -289,11 +288,11 @@ endfunction
 task automatic stalled_round(int unsigned round);
   tb_apb_req first_apb, second_apb;
   tb_packet first_packet, second_packet;
-  int unsigned delay = round * SecondResetSpan + $urandom % SecondResetSpan;
+  string when = $sformatf("round %0d", round);
+  int unsigned open, delay;
   int unsigned prior;
-  int unsigned state, tx_width, rx_width;
-  longint init_cycle, start;
-  longint unsigned hold_before, sweep_before, releases_before, records_before;
+  longint sweep_start, second_reset;
+  longint unsigned hold_before, sweep_before, second_before, releases_before, records_before;
 
   load_held_channels();
 
@@ -301,42 +300,37 @@ task automatic stalled_round(int unsigned round);
   set_fast_release();
   run_sparse_flow(200 + $urandom % 200);
   withdraw_pending(0);
+  open = open_on_wire(0);
+  delay = round * open / 4 + $urandom % (open / 4);
   prior = env.monitor[1].epoch;
+  hold_before = b_hold_cycles;
+  sweep_before = b_sweep_cycles;
   reset_instance(0, 20, first_apb, first_packet);
   set_fast_release();
-  wait_epoch(1, prior, 200000);
-  init_cycle = tb_cycle;
-  sweep_before = b_sweep_cycles;
+  wait_sweep_start(200000);
+  sweep_start = tb_cycle;
   releases_before = env.monitor[0].releases;
   records_before = env.monitor[0].records;
-  while (tb_cycle - init_cycle < delay) begin
+  while (tb_cycle - sweep_start < delay) begin
     top_up(1, 32, 0, ReinitChans, 1, 1024, 10);
     cycles(1);
   end
-  $display("[%0d] round %0d: second reset of A %0d cycles after B's initialization",
-           tb_cycle, round, tb_cycle - init_cycle);
+  check_reset_in_sweep(when, open, sweep_start);
+  $display("[%0d] %s: second reset of A %0d cycles into B's sweep, %0d packets open on the wire A to B",
+           tb_cycle, when, tb_cycle - sweep_start, open);
 
-  // Second reset, owed by B while its sweep waits
-  hold_before = b_hold_cycles;
+  // Second reset, owed after the sweep
+  second_reset = tb_cycle;
   reset_instance(0, 20, second_apb, second_packet);
-  start = tb_cycle;
-  while (b_hold_cycles == hold_before) begin
-    if (!b_sweep_busy)
-      tb_fail($sformatf("B's sweep ended after %0d cycles, before B owed its second initialization",
-                        b_sweep_cycles - sweep_before));
-    if (tb_cycle - start > 100000) tb_fail("B owed no second initialization during its sweep");
-    cycles(1);
-  end
-  read_status(1, state, tx_width, rx_width);
-  if (state != StateExchange)
-    tb_fail($sformatf("B reports STATE %0d while it holds its initialization", state));
-  cycles(ReinitHoldCycles);
-  $display("[%0d] round %0d: B held its second initialization for %0d cycles in STATE %0d, sweep busy for %0d, A sent %0d releases and %0d data records between the resets",
-           tb_cycle, round, b_hold_cycles - hold_before, state, b_sweep_cycles - sweep_before,
-           env.monitor[0].releases - releases_before, env.monitor[0].records - records_before);
-  if (!b_sweep_busy) tb_fail("B's sweep ended while every held consumer was stalled");
-  if (env.monitor[1].epoch != prior + 1)
-    tb_fail("B started an epoch while its second initialization was held");
+  check_sweep_end($sformatf("%s, first initialization", when), sweep_before);
+  second_before = b_sweep_cycles;
+  wait_epoch(1, prior + 1, 200000);
+  $display("[%0d] %s: B's second epoch %0d cycles after the second reset of A, A sent %0d releases and %0d data records between the resets",
+           tb_cycle, when, tb_cycle - second_reset, env.monitor[0].releases - releases_before,
+           env.monitor[0].records - records_before);
+  check_no_hold(when, hold_before);
+  cycles(4);
+  check_sweep_end($sformatf("%s, second initialization", when), second_before);
 
   // Retrain, then every channel up to its credit
   env.sink[1].all_ready();
@@ -360,7 +354,7 @@ endtask
 
 // B keeps the consumers of channels 8 to 255 stalled across a reset of A
 // while channels 0 to 7 keep freeing cells and A releases idle credit, and A
-// is reset again while B's sweep still waits for free cells
+// is reset again during B's sweep
 task automatic test_reinit_stalled_release();
   fork
     watch_stalled_limits();

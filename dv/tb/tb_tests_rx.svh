@@ -254,12 +254,16 @@ localparam int unsigned ReinitChans        = 256;
 localparam int unsigned ReinitOpenMin      = 64;
 localparam int unsigned ReinitMinLen       = 40;
 localparam int unsigned ReinitMaxLen       = 256;
-localparam int unsigned ReinitHoldCycles   = 200;
+
+// The sweep closes one open packet per cycle without waiting for a cell,
+// behind at most the records of the record FIFO, so sweep_busy stays high for
+// at most this many cycles after a link.init
+localparam int unsigned SweepBound         = CFG_A.channels + CFG_A.rx_rec_fifo_depth;
 
 // Shared staging cells that the loader may fill. The margin covers the
 // two-cell beat that tx_chan_ready is computed for.
 localparam int unsigned TxSharedBudget = CFG_A.tx_cells - CFG_A.channels * CFG_A.tx_resv_cells - 32;
-localparam int unsigned ReinitDelays[4]    = '{5, 50, 150, 250};
+localparam int unsigned ReinitQuarters[4]  = '{0, 1, 2, 3};
 localparam int unsigned ReinitKillDelay[4] = '{0, 4, 16, 48};
 
 // Last packet given to each loaded channel, and the records given and sent
@@ -359,50 +363,90 @@ task automatic wait_epoch(int unsigned dir, int unsigned prior, int unsigned tim
   end
 endtask
 
-// B keeps its consumers stalled across the first reset of A, so its receive
-// buffer has no free cell and the sweep of that initialization waits. The
-// second reset of A makes B owe another initialization during the sweep,
-// which B must hold until the stalls are released and the sweep ends.
+// =============================================================================
+// Sweep of B
+// =============================================================================
+
+task automatic wait_sweep_start(int unsigned timeout);
+  longint start = tb_cycle;
+  while (b_sweep_busy !== 1'b1) begin
+    if (tb_cycle - start > timeout)
+      tb_fail($sformatf("B started no sweep within %0d cycles of the reset of A", timeout));
+    cycles(1);
+  end
+endtask
+
+// Waits out B's sweep and checks the cycles it was busy since `before`
+task automatic check_sweep_end(string when, longint unsigned before);
+  longint start = tb_cycle;
+  while (b_sweep_busy === 1'b1 && tb_cycle - start <= 4 * SweepBound) cycles(1);
+  $display("[%0d] %s: B's sweep busy for %0d cycles, bound %0d", tb_cycle, when,
+           b_sweep_cycles - before, SweepBound);
+  if (b_sweep_cycles - before > SweepBound)
+    tb_fail($sformatf("%s: B's sweep busy for %0d cycles with its consumers stalled, expected at most %0d",
+                      when, b_sweep_cycles - before, SweepBound));
+endtask
+
+// A reset peer stays quiet for 1,024 cycles, longer than the sweep, so the
+// initialization owed for the second reset comes after the sweep and is
+// never held
+task automatic check_no_hold(string when, longint unsigned before);
+  if (b_hold_cycles != before)
+    tb_fail($sformatf("%s: B held an initialization for %0d cycles after its sweep of at most %0d cycles",
+                      when, b_hold_cycles - before, SweepBound));
+endtask
+
+// The second reset must land while the sweep still closes the packets left
+// open by the first one
+task automatic check_reset_in_sweep(string when, int unsigned open, longint sweep_start);
+  if (b_sweep_busy !== 1'b1)
+    tb_fail($sformatf("%s: B's sweep ended within %0d cycles, before the second reset of A, with %0d packets open on the wire",
+                      when, tb_cycle - sweep_start, open));
+endtask
+
+// B keeps its consumers stalled across two resets of A. The second reset
+// lands inside the sweep of B's first initialization, a quarter step of the
+// open packets further in each round.
 task automatic test_reinit_sweep();
   tb_apb_req first_apb, second_apb;
   tb_packet first_packet, second_packet;
   bring_up();
-  foreach (ReinitDelays[r]) begin
-    int unsigned delay = ReinitDelays[r] + $urandom % 4;
+  foreach (ReinitQuarters[r]) begin
+    string when = $sformatf("round %0d", r);
+    int unsigned open, delay;
     int unsigned prior;
-    longint init_cycle, start;
-    longint unsigned hold_before, sweep_before;
+    longint sweep_start, second_reset;
+    longint unsigned hold_before, sweep_before, second_before;
 
     load_open_packets();
+    open = open_on_wire(0);
+    delay = open * ReinitQuarters[r] / 4 + $urandom % 4;
     prior = env.monitor[1].epoch;
+    hold_before = b_hold_cycles;
+    sweep_before = b_sweep_cycles;
     reset_instance(0, 20, first_apb, first_packet);
     env.sink[0].all_ready();
-    wait_epoch(1, prior, 200000);
-    init_cycle = tb_cycle;
-    sweep_before = b_sweep_cycles;
-    while (tb_cycle - init_cycle < delay) begin
+    wait_sweep_start(200000);
+    sweep_start = tb_cycle;
+    while (tb_cycle - sweep_start < delay) begin
       for (int i = 0; i < 2; i++) top_up(i, 32, 0, ReinitChans, 1, 1024, 10);
       cycles(1);
     end
-    $display("[%0d] round %0d: second reset of A %0d cycles after B's initialization, B's sweep busy for %0d cycles so far",
-             tb_cycle, r, tb_cycle - init_cycle, b_sweep_cycles - sweep_before);
+    check_reset_in_sweep(when, open, sweep_start);
+    $display("[%0d] %s: second reset of A %0d cycles into B's sweep, %0d packets open on the wire A to B",
+             tb_cycle, when, tb_cycle - sweep_start, open);
 
-    // Second reset and the hold
-    hold_before = b_hold_cycles;
+    // Second reset, owed after the sweep
+    second_reset = tb_cycle;
     reset_instance(0, 20, second_apb, second_packet);
-    start = tb_cycle;
-    while (b_hold_cycles == hold_before) begin
-      if (!b_sweep_busy)
-        tb_fail($sformatf("B's sweep ended after %0d cycles, before B owed its second initialization",
-                          b_sweep_cycles - sweep_before));
-      if (tb_cycle - start > 100000) tb_fail("B owed no second initialization during its sweep");
-      cycles(1);
-    end
-    cycles(ReinitHoldCycles);
-    $display("[%0d] round %0d: B held its second initialization for %0d cycles, sweep busy for %0d",
-             tb_cycle, r, b_hold_cycles - hold_before, b_sweep_cycles - sweep_before);
-    if (env.monitor[1].epoch != prior + 1)
-      tb_fail("B started an epoch while its second initialization was held");
+    check_sweep_end($sformatf("%s, first initialization", when), sweep_before);
+    second_before = b_sweep_cycles;
+    wait_epoch(1, prior + 1, 200000);
+    $display("[%0d] %s: B's second epoch %0d cycles after the second reset of A", tb_cycle, when,
+             tb_cycle - second_reset);
+    check_no_hold(when, hold_before);
+    cycles(4);
+    check_sweep_end($sformatf("%s, second initialization", when), second_before);
     env.sink[1].all_ready();
 
     wait_link_up(200000);
