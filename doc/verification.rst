@@ -338,14 +338,20 @@ quota_change           B gives channels 40 to 43 a ``CHAN_CAP`` of zero and stal
                        high. ``CHAN_QUOTA`` is drawn per seed, even, below 64 at
                        first (zero on channel 40) and then raised by 2 to 64 under
                        traffic. Once the other traffic has drained, each channel
-                       must hold exactly 2 cells plus its quota at A (beats taken
-                       less records on the wire), or one cell less when an odd
-                       number of its records has left. Lowered below the cells
-                       held, the bits must stay low with no beat taken for 1,500
-                       cycles. After the cells drain under a cap of 64, the refill
-                       must stop at the lowered quota by the same rule. The channel
-                       statistics of both ends must count every packet, and
-                       ``tkeep_err`` must read zero
+                       holds its cells at A (beats taken less records on the wire).
+                       It must hold exactly 2 cells plus its quota, or one cell less
+                       when an odd number of its records has left, unless the
+                       staging share stops it first. The share is the free shared
+                       space of the settled buffer shifted right by
+                       ``TX_SHARE_SHIFT``, and a channel below its quota value must
+                       be one that the share refuses (u + 2 above the share). Each
+                       ``tx_chan_ready`` bit must equal the three conditions of the
+                       Staging Buffer chapter, section 5.1, on the settled counts.
+                       Lowered below the cells held, the bits must stay low with no
+                       beat taken for 1,500 cycles. After the cells drain under a
+                       cap of 64, the refill must stop at the lowered quota or the
+                       share by the same rule. The channel statistics of both ends
+                       must count every packet, and ``tkeep_err`` must read zero
 drr_quantum            Four bulk channels each way with a ``CHAN_QUOTA`` of 120 get
                        one 64-byte packet at a time while ready. ``CHAN_QUANTUM``
                        is drawn per seed from 0 to 500, with one value below 68
@@ -1603,14 +1609,15 @@ reinit_sweep           Four rounds. Consumers of every channel are stalled at bo
                        ends, and each channel is given one packet of 40 to 256 bytes
                        at a time, within the shared staging space, until at least 64
                        packets are open on the wire each way and no record moves. A
-                       is reset while B's consumers stay stalled, so B's sweep waits
-                       for free cells, and A is reset again 5, 50, 150 and 250 cycles
-                       (plus 0 to 3) after B's first flit of the new epoch. B must
-                       then owe an initialization while its sweep is busy, hold it
-                       for 200 cycles without a new epoch, and the stalls are
-                       released. The link must come up, 2,000 cycles of traffic on
-                       all channels must drain, and the packet and read presented
-                       after the second reset must complete
+                       is reset while B's consumers stay stalled, and A is reset
+                       again 0, 1/4, 1/2 and 3/4 of the packets then open on the wire
+                       A to B (plus 0 to 3) cycles after B's sweep starts, which must
+                       still be busy then. Each of B's two sweeps must end within 264
+                       cycles with its consumers stalled, and B must not be held.
+                       After B's second epoch the stalls are released. The link must
+                       come up, 2,000 cycles of traffic on all channels must drain,
+                       and the packet and read presented after the second reset must
+                       complete
 reinit_lane_loss       Four rounds with the same load and one reset of A. Lane 2 of A to
                        B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
                        lost 0, 4, 16 and 48 cycles after B first reports the exchange
@@ -1629,15 +1636,16 @@ reinit_stalled_release Three rounds on seeds 1 to 3. B gives channels 0 to 7 a C
                        are open on the wire and no record of them moves. A then gets
                        a RELEASE_IDLE of 16 and a RELEASE_FLOOR of zero and is reset
                        while flow packets and releases are in flight, and again
-                       after the same writes 0 to 299, 300 to 599 or 600 to 899
-                       cycles (random per seed and round) after B's first flit of the
-                       new epoch. A sends only release records between the resets.
-                       B must hold its second initialization for 200 cycles with its
-                       sweep busy and STATE reading exchange. After the stalls are
-                       released and the link is up, every consumer of B is stalled
-                       and A sends on every channel until no record moves, so every
-                       channel uses its whole credit. Then 2,000 cycles of traffic
-                       on all channels and one packet per channel each way must
+                       after the same writes inside B's sweep, in round r at r/4 to
+                       (r+1)/4 of the packets then open on the wire A to B (random
+                       per seed) cycles after the sweep starts. A sends only release
+                       records between the resets. Both sweeps of B must end within
+                       264 cycles, and B must not be held. After B's second epoch
+                       the stalls are released and the link is up, every consumer of
+                       B is stalled and A sends on every channel until no record
+                       moves, so every channel uses its whole credit. Then 2,000
+                       cycles of traffic on all channels and one packet per channel
+                       each way must
                        drain, with COUNT[10] of B read every 100 cycles and zero
 ====================== ================================================================
 
@@ -1651,6 +1659,25 @@ The hold is read inside B: the test counts the cycles in which B's receive
 buffer reports its sweep busy while B's training unit is in the exchange
 state with an initialization owed. A packet that A had started before one of
 its resets loses its tail, and the scoreboard requires B to abort it.
+
+The two tests were written when the sweep waited for free cells, so a sweep
+behind stalled consumers lasted until the stalls were released, and a second
+reset of A made B owe its initialization during the sweep. The sweep now
+takes no cell (Receive Buffer chapter, section 5). It closes one open packet
+per cycle behind at most the 8 records of the record FIFO, so ``sweep_busy``
+is high for at most 256 + 8 = 264 cycles after a ``link.init``. A reset peer
+stays quiet for 1,024 cycles before its discovery starts (Link Training
+chapter, section 8), so B owes the second initialization more than 1,024
+cycles after the second reset. B's first initialization needs exchange words
+that A sent before that reset, so it comes at most a wire delay after it. No
+timing of a reset of A therefore makes B owe an initialization while its
+sweep is busy. The tests
+still place the second reset inside the sweep, now timed from the rise of
+``sweep_busy`` by the packets left open, and check the sweep bound and that
+B is never held instead of the hold. The checks of the credit limits, the
+drops, the drain and the first accesses are unchanged. The hold itself is
+checked by the unit test of the training unit, which drives ``init_hold``
+directly (Link Training chapter, section 10).
 
 In reinit_stalled_release the credit limits are compared with the credit
 rules on the wire. A was reset before every epoch, so the first limit it
