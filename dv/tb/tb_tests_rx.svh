@@ -376,24 +376,24 @@ task automatic wait_sweep_start(int unsigned timeout);
   end
 endtask
 
-// Waits out B's sweep and checks the cycles it was busy since `before`
-task automatic check_sweep_end(string when, longint unsigned before);
+// Waits out B's sweep and checks the cycles it was busy since `base`
+task automatic check_sweep_end(string when, longint unsigned base);
   longint start = tb_cycle;
   while (b_sweep_busy === 1'b1 && tb_cycle - start <= 4 * SweepBound) cycles(1);
   $display("[%0d] %s: B's sweep busy for %0d cycles, bound %0d", tb_cycle, when,
-           b_sweep_cycles - before, SweepBound);
-  if (b_sweep_cycles - before > SweepBound)
+           b_sweep_cycles - base, SweepBound);
+  if (b_sweep_cycles - base > SweepBound)
     tb_fail($sformatf("%s: B's sweep busy for %0d cycles with its consumers stalled, expected at most %0d",
-                      when, b_sweep_cycles - before, SweepBound));
+                      when, b_sweep_cycles - base, SweepBound));
 endtask
 
 // A reset peer stays quiet for 1,024 cycles, longer than the sweep, so the
 // initialization owed for the second reset comes after the sweep and is
 // never held
-task automatic check_no_hold(string when, longint unsigned before);
-  if (b_hold_cycles != before)
+task automatic check_no_hold(string when, longint unsigned base);
+  if (b_hold_cycles != base)
     tb_fail($sformatf("%s: B held an initialization for %0d cycles after its sweep of at most %0d cycles",
-                      when, b_hold_cycles - before, SweepBound));
+                      when, b_hold_cycles - base, SweepBound));
 endtask
 
 // The second reset must land while the sweep still closes the packets left
