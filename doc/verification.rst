@@ -1710,6 +1710,20 @@ be delivered exactly once.
 8.3 Results
 -----------
 
+With the cell-less sweep (``make top``), reinit_sweep passes on seed 1 and
+reinit_stalled_release on seeds 1 to 3. Every first sweep of B lasted
+exactly one cycle per packet open on the wire A to B (185 to 216 cycles),
+the second sweeps found no open packet, B was never held, and B's second
+epoch started 1,459 cycles after the second reset in every round. In
+reinit_stalled_release A sent no release record between the resets, because
+the short epoch now ends within the sweep. reinit_sweep fails on seed 2 in
+its last round. Its sweeps ended within the bound, but after the link came
+up no packet was accepted or delivered for 100,000 cycles and the watchdog
+ended the run (cycle 153,325). The cause is not yet known, and the case is
+listed in ``dv/tests/known_issues.txt``. quota_change passes on seeds 1 and
+2. On seed 1 the share of 71 cells stops channel 43 at 70 cells under a
+raised quota of 74, and every other channel ends at its quota value.
+
 drop_burst, seq_loss_exit and reinit_sweep pass on seeds 1 and 2 in ``make
 coverage``. In every round of reinit_sweep the load left 194 to 216 packets
 open on the wire each way, with all 2,048 receive cells of B held, and B held
