@@ -1147,3 +1147,22 @@ no longer reach the hold that they were written for. The build B tests
 ``latency_idle`` (12 cycles from the first lane word to TLAST),
 ``throughput`` (94.1%), ``window_full``, ``reset_tx_core`` and
 ``random_traffic`` passed on seed 1 (``make top_b``).
+
+The flag beats were then moved into the pick of the arbiter, beside the head
+class registers of section 4.5. With that design the unit test on seeds 1 to
+8 and the named tests ``marker_hold``, ``latency_head`` and ``latency_flag``
+on their seeds passed (``make unit U=rxbuf``), and so did
+``make unit U=credgen``. On seed 1 the main sequence closed 219 packets with
+a flag beat, 10 through their last beat and 240 through a waiting first
+cell. It measured 5 cycles of latency, 6,696 flits in 6,696 cycles and 1,000
+beats in 1,004 cycles. The build A tests ``latency_idle``, ``latency_bulk``,
+``throughput``, ``credit_return``, ``overrun_peer`` and ``stress`` and the
+build B tests ``latency_idle``, ``latency_bulk``, ``throughput``,
+``window_full`` and ``reset_tx_core`` passed on seed 1. Both builds measured
+12 cycles from the first lane word to TLAST, 2 extra cycles behind bulk and
+94.1% of payload, and build A 6 cycles of credit return. ``reinit_sweep`` on
+seeds 1 and 2 and ``reinit_stalled_release`` on seeds 1 to 3 failed at the
+check described above. Lint, ``make elab`` and
+``python3 dv/mutants/mutate.py check`` passed. The unit was not synthesized
+with this change, which adds the flag requests to the pick and the flag
+match of the picked channel to the grant register.
