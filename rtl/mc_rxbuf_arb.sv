@@ -53,8 +53,8 @@ module mc_rxbuf_arb
   logic             pick_flag;
   mc_chan_t         pick_chan;
 
-  // A channel with a flag beat requests with the class of that beat, and its
-  // own beats are held back by its ready bit until the flag is taken
+  // A channel with a flag beat requests with the class of that beat. Its
+  // ready bit comes masked, so its own beats wait until the flag is taken.
   always_comb begin
     eligible = (chan_ready & has_beat) | flag_req;
     lat_req  = (chan_ready & has_beat & head_lat_q) | (flag_req & flag_cls);
