@@ -619,6 +619,7 @@ Make target                                            Cells  Area    Util Setup
 ``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane``          17,617 1,970.0 33.6 246.6   0.0    36.7 0.0  0   0
 ``make pnr SYN_TOP=mc_lane_rx SYN_UNIT=lane``          37,263 5,916.1 35.0 13.6    0.0    22.2 0.0  0   0
 ``make pnr SYN_TOP=mc_train_send SYN_UNIT=train``     15,178 1,733.9 32.8 68.9    0.0    33.0 0.0  0   0
+``make pnr SYN_TOP=mc_link_phy_tx SYN_UNIT=trainb``   14,993 1,771.4 32.2 250.0   0.0    27.2 0.0  0   0
 ====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
 
 The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
@@ -690,7 +691,9 @@ their own. ``mc_train_send`` contains ``mc_lane_tx`` and ``mc_train_receive``
 contains ``mc_lane_rx``. ``mc_train_send`` (revision 88b6463,
 ``SYN_CORES=2``) is placed at 30% utilization and a placement density of
 0.45, as ``mc_lane_tx`` is, and routed in 1 h 07 at a peak of 5.3 GB on a
-loaded machine. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
+loaded machine. ``mc_link_phy_tx`` (revision 5f1156f, the RTL of 4621371,
+same settings) holds ``mc_train_fsm`` and ``mc_train_send`` with the build B
+transmit glue, and routed in 42 minutes at a peak of 5.5 GB. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
 macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
 peak of 6.9 GB.
 
@@ -790,7 +793,7 @@ table that contain it. A module in a ``_reduced`` run is routed at
 +----------------------------------------------+----------------------------------------------+
 | mc_replay, mc_ram_sp                         | mc_replay                                    |
 +----------------------------------------------+----------------------------------------------+
-| mc_train_fsm                                 | mc_train_fsm                                 |
+| mc_train_fsm                                 | mc_train_fsm, mc_link_phy_tx                 |
 +----------------------------------------------+----------------------------------------------+
 | mc_train_disc                                | mc_train_disc                                |
 +----------------------------------------------+----------------------------------------------+
@@ -801,7 +804,9 @@ table that contain it. A module in a ``_reduced`` run is routed at
 +----------------------------------------------+----------------------------------------------+
 | mc_lane_tx                                   | mc_lane_tx, mc_train_send                    |
 +----------------------------------------------+----------------------------------------------+
-| mc_train_send                                | mc_train_send                                |
+| mc_train_send                                | mc_train_send, mc_link_phy_tx                |
++----------------------------------------------+----------------------------------------------+
+| mc_link_phy_tx                               | mc_link_phy_tx                               |
 +----------------------------------------------+----------------------------------------------+
 | mc_lane_rx, mc_lane_rx_deskew, mc_rf_1r1w    | mc_lane_rx                                   |
 +----------------------------------------------+----------------------------------------------+
@@ -834,8 +839,8 @@ the reason.
 | mc_train_receive                             | Own logic not run, its ``mc_lane_rx`` and    |
 |                                              | ``mc_train_disc`` are routed                 |
 +----------------------------------------------+----------------------------------------------+
-| mc_link_phy_tx, mc_link_phy_rx               | Build B training glue with one counter each, |
-|                                              | not run                                      |
+| mc_link_phy_rx                               | Build B training glue with one counter, not  |
+|                                              | run                                          |
 +----------------------------------------------+----------------------------------------------+
 | mc_link_phy, mc_tx_path, mc_rx_path          | Connecting wrappers without registers        |
 +----------------------------------------------+----------------------------------------------+

@@ -46,16 +46,20 @@ Build B:
   own channel.
 - Staging buffer of 1,024 cells in 8 banks with per-channel linked lists held
   in per-bank register files, two reserved cells per channel plus a shared
-  pool under a per-channel quota, and a RAM bypass for an empty, credited
-  channel.
+  pool under a per-channel quota and a dynamic share of the free shared cells
+  (`TX_SHARE_SHIFT`), so channels without credit cannot fill it, and a RAM
+  bypass for an empty, credited channel.
 - One-cycle scheduler over 256 channels built from log-depth pick trees:
   latency class with strict priority and round robin, deficit round robin
   among credited bulk channels.
 - Credits sent as cumulative 12-bit limits compared modulo 4,096. Receive
   buffer of 2,048 cells with per-channel reservations, a shared pool under a
-  dynamic share rule, a changed-channel queue with repeats, a calendar sweep,
-  and release of idle credit. Credit state is updated by event slots read and
-  written by channel.
+  dynamic share rule (with an occupancy hold of stalled channels in build B),
+  a changed-channel queue with repeats, a calendar sweep, and release of idle
+  credit. Credit state is updated by event slots read and written by channel.
+  Packets left open by an initialization or by a record lost to the credit
+  check are closed with TLAST and TUSER[1] without taking a cell, and the
+  output arbiter acts on the class of each channel's next beat.
 - Record packing into 52-byte payloads, CRC-32 in two stages, 256-flit (A) or
   512-entry, 511-flit (B) replay buffer, acknowledge and NAK carrying the next
   expected sequence, replay and NAK timers, replay limit escalating to retrain,
@@ -88,6 +92,7 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 | `make formal` | SymbiYosys proofs of `mc_txcred` and `mc_replay` at reduced size in `dv/formal/` |
 | `make coverage` | The `make test` suite built with line, branch and user coverage in `build/cov`, then `make coverage_report`; exits with the test status, or fails when the report fails |
 | `make coverage_report` | Sums the coverage data of the passing runs of a build folder per source line of `rtl/`, applies `dv/coverage_exclude.txt` (every entry with a reason) and fails under 90% of lines or branches, on a cover point never hit, or on missing or unreadable data |
+| `make cputime` | Lists the CPU seconds that the last `make coverage`, `make mutants`, `make formal`, `make lint` and `make elab` of a build folder recorded per build, run, mutant and proof, summed by kind, and fails on a missing or unreadable time |
 | `make model` | The four rumur protocol models in `dv/model/`: credit check, credit delivery, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI); a wrapper name of `syn/reduced` (`mc_top_duplex_reduced`) gives the reduced configuration |
 | `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, then `syn/pnr_report.py` prints cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, DRC count and unrouted nets, and fails on a missing report or any violation (outside CI) |
@@ -119,7 +124,7 @@ as the Build B chapter of the specification defines it.
 | Payload, 256-byte packets, 32 bulk channels, each way | 92% | 94.1% | top.throughput | 94.1% | top_b.throughput |
 | Same, after one channel ran alone and went idle | 92% | 94.1% | top.throughput_after_burst | 94.1% | top_b.throughput_after_burst |
 | Same, one channel alone | 92% | 94.1% | top.throughput_one | 94.1% | top_b.throughput_one |
-| Same, two stalled consumers holding about 345 cells each | 92% | 94.1% | top.throughput_stalled | 65.6% (missed) | top_b.throughput_stalled |
+| Same, two stalled consumers (345 cells each in A, 20 in B) | 92% | 94.0% | top.throughput_stalled | 94.1% | top_b.throughput_stalled |
 
 Degraded widths are measured without a target (the requirements state x8
 targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
