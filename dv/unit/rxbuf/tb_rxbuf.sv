@@ -27,6 +27,11 @@ module tb_rxbuf;
   localparam int LostBase = 242;
   localparam int LostChans = 3;
   localparam int LostWindow[LostChans] = '{3, 2, 2};
+  localparam mc_chan_t HoleChan = 8'd245;
+  localparam mc_chan_t HoleLead = 8'd246;
+  localparam int HoleCases = 16;
+  localparam int HoleLoad = 40;
+  localparam int HoleHeld = 3;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -1275,6 +1280,45 @@ module tb_rxbuf;
       overdraw[LostBase+k] = 1'b0;
       window[LostBase+k]   = Window;
       credit[LostBase+k]   = Window;
+    end
+
+    // Lost second record of a two-record packet. The first cell waits as the
+    // first half of a beat when the second record is dropped. The case bits
+    // select a lead record that moves the second record into the next flit,
+    // a stalled channel with earlier packets held, the class of the packet
+    // and traffic on other channels.
+    for (int k = 0; k < HoleCases; k++) begin
+      int start_closes;
+      int held_packets;
+      held_packets         = k[1] ? HoleHeld : 0;
+      start_closes         = lost_closes;
+      ready_force          = 1'b1;
+      ready_mask           = '1;
+      ready_mask[HoleChan] = !k[1];
+      tready_pct           = 100;
+      pad_pct              = 0;
+      overdraw[HoleChan]   = 1'b1;
+      window[HoleChan]     = held_packets + 1;
+      credit[HoleChan]     = held_packets + 1;
+      od_left[HoleChan]    = held_packets + 1;
+      repeat (6) @(posedge clk);
+      for (int i = 0; i < held_packets; i++) queue_packet(HoleChan, 20, 1'b0);
+      while (pending_records() != 0) @(posedge clk);
+      repeat (10) @(posedge clk);
+      if (k[3]) begin
+        for (int i = 0; i < 64; i++) queue_packet(mc_chan_t'(HoleLoad + i % 8), random_size(), i[3]);
+        repeat (40) @(posedge clk);
+      end
+      if (k[0]) queue_packet(HoleLead, 8, 1'b0);
+      queue_packet(HoleChan, 42, k[2]);
+      while (pending_records() != 0) @(posedge clk);
+      repeat (30) @(posedge clk);
+      if (lost_closes - start_closes != 1)
+        fail($sformatf("hole %0d: %0d packets closed, expected 1", k, lost_closes - start_closes));
+      drain($sformatf("hole %0d", k));
+      overdraw[HoleChan] = 1'b0;
+      window[HoleChan]   = Window;
+      credit[HoleChan]   = Window;
     end
 
     // Full buffer: 255 stalled channels hold cells and one channel keeps flowing
