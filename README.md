@@ -141,11 +141,14 @@ SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
 (ae501ae) with no failing endpoint: mc_top_duplex 1,344,537 cells at
 +42.8 ps, mc_top_tx 615,222 cells at +369.4 ps and mc_top_rx 887,754 cells
 at +161.0 ps. The later timer changes of mc_replay, mc_train_fsm and
-mc_txcred (56 flip-flops) are not in these runs.
+mc_txcred (56 flip-flops) and the changes of mc_txbuf, mc_rxbuf and
+mc_credgen listed under the known issues are not in these runs. The unit run
+of the staging share (`make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf`) keeps
++468.2 ps register to register (+466.9 ps before it).
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
-mc_lane_tx, mc_lane_rx and mc_train_send at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
+mc_lane_tx, mc_lane_rx, mc_train_send and mc_link_phy_tx at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
 (`SYN_TOP=mc_txcred_reduced` and `mc_sched_reduced`, wrappers in
 `syn/reduced`), each unit on its own, with no DRC violation or unrouted net,
 positive setup slack at the slow corner and positive hold slack at the fast
@@ -160,17 +163,22 @@ revision each run used.
 
 ## Known issues
 
-- The worst path of the full-size mc_top_duplex, from the record register
-  of mc_rxbuf_parse through the credit check and placement into the head
-  registers of mc_rxbuf_out, meets with only +42.8 ps over 56 cells before
-  placement (+161.0 ps in mc_top_rx), under the 300 ps aimed for, so it is
-  likely to fail after placement. No top has been laid out.
+- In the whole-top syntheses of ae501ae the worst path of mc_top_duplex,
+  from the record register of mc_rxbuf_parse through the credit check and
+  placement into the head registers of mc_rxbuf_out, met with only +42.8 ps
+  over 56 cells (+161.0 ps in mc_top_rx), under the 300 ps aimed for. The head
+  and count enables are now decoded per source and only gated by the late
+  check outcome, with no added cycle, and `make synth SYN_TOP=mc_rxbuf
+  SYN_UNIT=rxbuf` of that change keeps +470.4 ps on every register-to-register
+  path. No whole top has been synthesized since, and the merged receive
+  buffer (with the cell-less close) and the build B occupancy hold of
+  mc_credgen have not been synthesized at all. No top has been laid out.
 - Layout has not closed on every unit. mc_csr and mc_credgen at
   `CFG_REDUCED` and mc_pack at full size (49,289 cells) were stopped in
   detailed routing in both their attempts. mc_txbuf at `CFG_REDUCED` (41,772
   cells) was not laid out, mc_rxbuf at `CFG_REDUCED` is 133,460 cells because
   most of it does not scale with the channel count, and mc_train_receive,
-  mc_link_phy_tx, mc_link_phy_rx and the tops have not been laid out.
+  mc_link_phy_rx and the tops have not been laid out.
 - The gate-level check from X (`make gatex`) passes on the three reduced
   tops but has not been run on a full-size top, because the Icarus compile
   of mc_top_rx ran out of memory at 7.2 GiB. The build B netlist test runs
@@ -200,19 +208,28 @@ revision each run used.
   frame is chosen, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
-- In build B, 32 bulk channels reach 65.6% of payload capacity while two
-  stalled consumers hold about 345 cells each, against the 92% target
-  (top_b.throughput_stalled). Build A reaches 94.1% in the same test. The
-  bulk channels need a credit window of about 939 cells (payload rate times
-  the credit loop plus the interval between two sideband updates of one
-  channel) and the share rule leaves them about 460 (Build B chapter,
-  section 6). Sending the largest returns first in build B raised the
-  figure from 58.7% but does not close the gap, and a share rule that held back the stalled channels stopped bulk
-  traffic, because their packets then filled the staging buffer.
+- With 64 stalled consumers each way, the 32 bulk channels of build A reach
+  34.2% of payload capacity against the 35.4% that 90% of their share-rule
+  credit window allows (`top.stalled_64`). With 2 and 8 stalled consumers,
+  and in build B, the figure is met. The cause was not determined.
+- In round 3 of `top.reinit_sweep` seed 2 (a second reset of A inside B's
+  sweep, B's consumers stalled until B's second epoch), no packet is accepted
+  or delivered for 100,000 cycles after the link comes up. Whether this is a
+  hang of the design or of the test's stall release was not determined, so
+  the release criterion of no known hang is not met.
+- `make model` stops the credit check model (`mc_credit`) at its 300 s limit
+  since it holds the close of aborted packets (744,644 states, 646 s on a
+  loaded machine). It has not been run on a quiet machine or cut down.
+- The build B sideband checks miss a NAK sent one flit behind the expected
+  flit (a deliberate test bug on a copy). After a core reset of mc_top_rx
+  alone, mc_top_rx NAKs flits that arrived without a bit error
+  (`reset_rx_core`), for a reason not found.
 - bash .ci/run passed in 33.7 minutes on 8 cores on a quiet machine
   (revision 6aa505b). On 2 cores it misses the aim of 75 minutes: a quiet
   run of the same revision was stopped after 60 minutes with 121 of the 217
-  coverage runs done (Top-Level Testbench chapter, section 4.3).
+  coverage runs done. Every step now records its CPU seconds (`make
+  cputime`), and the first cuts saved about 680 s of CPU. No 2-core run has
+  been made since (Top-Level Testbench chapter, section 4.3).
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
