@@ -1163,6 +1163,9 @@ build B tests ``latency_idle``, ``latency_bulk``, ``throughput``,
 94.1% of payload, and build A 6 cycles of credit return. ``reinit_sweep`` on
 seeds 1 and 2 and ``reinit_stalled_release`` on seeds 1 to 3 failed at the
 check described above. Lint, ``make elab`` and
-``python3 dv/mutants/mutate.py check`` passed. The unit was not synthesized
+``python3 dv/mutants/mutate.py check`` passed. The two tests were then
+reworked to time the second reset of A from the start of B's sweep, as the
+Top-Level Testbench chapter describes, and pass on their seeds except
+``reinit_sweep`` seed 2 (a known issue). The unit was not synthesized
 with this change, which adds the flag requests to the pick and the flag
 match of the picked channel to the grant register.
