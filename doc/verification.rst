@@ -752,6 +752,8 @@ cb7111a    8     no     32.3 min  11,351 s  Pass, 191 runs, two known issues
 ae501ae    8     yes    28.3 min  n/a       Pass, the run that landed the revision
 6aa505b    2     yes    60 min    n/a       Stopped at 121 of 217 coverage runs
 6aa505b    8     yes    33.7 min  13,900 s  Pass, 214 runs, three known issues
+6098f96    8     no     16.9 min  5,346 s   Stopped after coverage, 5 unexpected failures
+0c98211    8     yes    17.5 min  7,050 s   Pass, 230 runs, two known issues, 50 mutants
 ========== ===== ====== ========= ========= ===========================================
 
 The run of cb7111a shared the machine with a testbench build and top-level
@@ -762,7 +764,11 @@ minutes, with 17 of the 18 testbenches of ``make coverage`` built and 121 of
 its 217 runs done, to leave time for the 8-core run. At that rate the whole
 run takes well over the aim of 75 minutes on 2 cores. The last complete
 2-core run, of an earlier release on a machine that also ran other builds,
-took 93.1 minutes and 10,623 s of CPU time.
+took 93.1 minutes and 10,623 s of CPU time. The run of 6098f96 shared the
+machine with layout and testbench builds, and the CPU time given is that of
+its lint and coverage steps, after which it stopped. The run of 0c98211 was
+made with nothing else on the machine, after every change of this release
+except documents. No 2-core run was made of it.
 
 5. Limits of the Testbench
 ==========================
