@@ -33,15 +33,16 @@ Core utilization      40%
 1.1 Corners
 -----------
 
-Two corners are defined. Setup is checked at the slow corner and hold at the
-fast corner. The macros use the same library file in both corners.
+Two corners are defined. Synthesis timing reports setup at the slow corner,
+and a routed layout is signed off with setup and hold at both corners. The
+macros use the same library file in both corners.
 
-====== =================================== =================
+====== =================================== ===========================
 Corner Libraries                           Check
-====== =================================== =================
-WC     ASAP7 RVT SS, fakeram               Setup
-BC     ASAP7 RVT FF, fakeram               Hold
-====== =================================== =================
+====== =================================== ===========================
+WC     ASAP7 RVT SS, fakeram               Setup and hold after layout
+BC     ASAP7 RVT FF, fakeram               Setup and hold after layout
+====== =================================== ===========================
 
 1.2 Memories
 ------------
@@ -590,13 +591,12 @@ at both corners. For example:
 
 Hold repair aims 20 ps beyond zero slack (``HOLD_SLACK_MARGIN`` in the flow
 configuration). After the flow, ``syn/signoff.tcl`` loads the routed design
-with its extracted parasitics and writes the setup slack at the slow corner,
-the hold slack at the fast corner and the number of signal nets without a
-routed wire to ``reports/asap7/<module>/base/6_signoff.rpt``.
-``syn/pnr_report.py`` then prints the figures of the run in one table. The
-target fails when a report or a figure is missing or cannot be read, when
-either worst slack is negative, and when a router DRC violation or an
-unrouted net remains.
+with its extracted parasitics and writes the setup and hold slack at the slow
+and at the fast corner and the number of signal nets without a routed wire to
+``reports/asap7/<module>/base/6_signoff.rpt``. ``syn/pnr_report.py`` then
+prints the figures of the run in one table. The target fails when a report or
+a figure is missing or cannot be read, when any of the four worst slacks is
+negative, and when a router DRC violation or an unrouted net remains.
 
 The results are listed in the table below. Cells include the tap and tie
 cells and every buffer added by the flow, but no filler cells. Slack is in

@@ -9,6 +9,7 @@ import re
 import sys
 from pathlib import Path
 
+CHECKS = [("setup", "WC"), ("hold", "WC"), ("setup", "BC"), ("hold", "BC")]
 SIGNOFF_LINE = re.compile(r"^(setup|hold)\s+(\w+)\s+wns\s+(-?[\d.]+)\s+tns\s+(-?[\d.]+)$")
 
 
@@ -35,13 +36,14 @@ def read_signoff(path):
         match = SIGNOFF_LINE.match(line.strip())
         if match:
             check, corner, wns, tns = match.groups()
-            slack[check] = (corner, float(wns), float(tns))
+            slack[(check, corner)] = (float(wns), float(tns))
         elif re.fullmatch(r"unrouted \d+", line.strip()):
             unrouted = int(line.split()[1])
         elif line.strip():
             fail(f"cannot parse '{line}' in {path.name}")
-    if set(slack) != {"setup", "hold"} or unrouted is None:
-        fail(f"{path.name} lacks the setup, hold or unrouted line")
+    missing = [f"{check} {corner}" for check, corner in CHECKS if (check, corner) not in slack]
+    if missing or unrouted is None:
+        fail(f"{path.name} lacks the line of {', '.join(missing) or 'unrouted nets'}")
     return slack, unrouted
 
 
@@ -62,18 +64,20 @@ def main():
     ])
     (drc,) = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     slack, unrouted = read_signoff(reports / "6_signoff.rpt")
-    setup_corner, setup_wns, setup_tns = slack["setup"]
-    hold_corner, hold_wns, hold_tns = slack["hold"]
 
     # Table
     rows = [
         ("Cells", f"{cells:,.0f}"),
         ("Area um2", f"{area:,.1f}"),
         ("Utilization %", f"{100 * utilization:.1f}"),
-        (f"Setup WNS ps ({setup_corner})", f"{setup_wns:,.1f}"),
-        (f"Setup TNS ps ({setup_corner})", f"{setup_tns:,.1f}"),
-        (f"Hold WNS ps ({hold_corner})", f"{hold_wns:,.1f}"),
-        (f"Hold TNS ps ({hold_corner})", f"{hold_tns:,.1f}"),
+    ]
+    for check, corner in CHECKS:
+        wns, tns = slack[(check, corner)]
+        rows += [
+            (f"{check.capitalize()} WNS ps ({corner})", f"{wns:,.1f}"),
+            (f"{check.capitalize()} TNS ps ({corner})", f"{tns:,.1f}"),
+        ]
+    rows += [
         ("DRC violations", f"{drc:.0f}"),
         ("Unrouted nets", f"{unrouted}"),
     ]
@@ -83,10 +87,9 @@ def main():
 
     # Verdict
     faults = []
-    if setup_wns < 0:
-        faults.append("setup")
-    if hold_wns < 0:
-        faults.append("hold")
+    for check, corner in CHECKS:
+        if slack[(check, corner)][0] < 0:
+            faults.append(f"{check} at {corner}")
     if drc > 0:
         faults.append("DRC")
     if unrouted > 0:

@@ -13,12 +13,14 @@ set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 # Slack by corner
 # ===========================================================================
 
-# The flow's own report gives the worst over both corners, so setup and hold
-# are read again at the corner that bounds each
-foreach {check corner min_max} {setup WC -max hold BC -min} {
-  puts $report [format "%-5s %s wns %.2f tns %.2f" $check $corner \
-                  [sta::worst_slack -corner $corner $min_max] \
-                  [sta::total_negative_slack -corner $corner $min_max]]
+# The flow's own report gives the worst over both corners, so every check is
+# read again at each corner
+foreach corner {WC BC} {
+  foreach {check min_max} {setup -max hold -min} {
+    puts $report [format "%-5s %s wns %.2f tns %.2f" $check $corner \
+                    [sta::worst_slack -corner $corner $min_max] \
+                    [sta::total_negative_slack -corner $corner $min_max]]
+  }
 }
 
 # ===========================================================================

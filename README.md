@@ -95,7 +95,7 @@ make lint && make -j4 JOBS=2 coverage && make -j3 -O elab mutants formal
 | `make cputime` | Lists the CPU seconds that the last `make coverage`, `make mutants`, `make formal`, `make lint` and `make elab` of a build folder recorded per build, run, mutant and proof, summed by kind, and fails on a missing or unreadable time |
 | `make model` | The four rumur protocol models in `dv/model/`: credit check, credit delivery, link and build B sideband (outside CI) |
 | `make synth SYN_TOP=<module>` | OpenROAD flow synthesis on ASAP7 at 333 MHz (outside CI); a wrapper name of `syn/reduced` (`mc_top_duplex_reduced`) gives the reduced configuration |
-| `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, then `syn/pnr_report.py` prints cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, DRC count and unrouted nets, and fails on a missing report or any violation (outside CI) |
+| `make pnr SYN_TOP=<module> SYN_UNIT=<unit>` | OpenROAD flow layout of one unit on ASAP7 at 333 MHz, then `syn/pnr_report.py` prints cells, area, utilization, setup and hold slack at the slow and the fast corner, DRC count and unrouted nets, and fails on a missing report or any violation (outside CI) |
 | `make gatex SYN_TOP=<module>` | Reset from X in Icarus on the netlist of `make synth`, every control output known afterwards (outside CI) |
 | `make gatecells` | Compares the two-state cell models that `dv/gate/cell_models.py` generates from the ASAP7 Liberty files with the PDK's Verilog models in Icarus (outside CI) |
 | `make gatesim` | The build A top-level testbench in Verilator on two instances of the `mc_top_duplex_reduced` netlist, or with `GSIM_BUILD=b` the build B testbench on the `mc_top_tx_reduced` and `mc_top_rx_reduced` netlists, or on RTL with `GSIM_RTL=1`, tests of `GSIM_TESTS` (outside CI) |
