@@ -123,3 +123,7 @@ Consumed cell to credit in a header, 8 channels pending        12 cycles
 Corrupted flit stall                                           224 cycles
 Payload capacity used, 256-byte packets, 32 bulk channels      92%
 ============================================================= ==============
+
+The extra wait behind saturating bulk is counted over either of the first two
+figures, in each direction. A marker column that falls between the measured
+words of those two figures adds one cycle.

@@ -280,7 +280,8 @@ complete and the sweep is done. A round that ends in a resume is never held.
 
 The bounds of build A at x8 are given below. They are measured at the lanes
 on the slowest lane after deskew, with the round trip of wire and PHY at 192
-cycles.
+cycles. The acknowledge bound counts from the cycle mc_rxchk accepts the flit,
+6 cycles after its last lane word enters the PHY receive port at zero skew.
 
 ==================================================== ==========
 Path                                                 Cycles

@@ -117,7 +117,7 @@ as the Build B chapter of the specification defines it.
 |---|---|---|---|---|---|
 | TVALID to last lane word, 64-byte latency packet, idle link | 8 cycles | 8 | top.latency_idle | 8 | top_b.latency_idle |
 | First lane word to TLAST, same packet, zero skew | 12 cycles | 12 | top.latency_idle | 12 | top_b.latency_idle |
-| Extra wait behind saturating bulk | 2 cycles | 2 | top.latency_bulk | 2 | top_b.latency_bulk |
+| Extra wait behind saturating bulk, over either of the two figures above, in each direction | 2 cycles | 2 | top.latency_bulk | 2 | top_b.latency_bulk |
 | Freed cell to credit in a header, 8 channels pending | 12 cycles | 6 | top.credit_return | 121 at the sideband pins (bound 181) | top_b.return_times |
 | Same, right after a NAK | 12 cycles | 6 | top.credit_return | 133 at the sideband pins (bound 181) | top_b.credit_after_nak |
 | Corrupted-flit stall | round trip + 32 | 213 (target 224) | top.crc_stall | 158 (target 189) | top_b.crc_stall |
