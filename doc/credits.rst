@@ -195,6 +195,9 @@ belongs to the old epoch and is voided, so it raises no event afterwards
   initialization starts sends every channel's new limit (mc_credgen chapter,
   section 4.1).
 
+A header committed after ``link.init`` carries each channel's new limit, or
+zero in the first header after it, which the peer ignores as a repeat.
+
 Every packet that is open at the pulse is closed as aborted in the receive
 buffer. The close takes no cell and raises no event, so it leaves R, F and L
 of its channel unchanged. A packet that loses a record to the credit check is
@@ -218,8 +221,10 @@ granted only while pool_free is at least one more than the receives of that
 cycle and T stays at most 2,047, and T rises with it. The first cell that
 cannot be granted ends the change, and the register then reads the value
 reached. Each removed cell raises B by one and keeps T, so the cell returns to
-the pool through the freed-cell rule. A new write replaces a change still in
-progress. The new window reaches L at the next initialization.
+the pool through the freed-cell rule. A write for any channel ends a change
+still in progress, so software writes the next channel once a change has had
+one cycle per cell, or reads the register back. The new window reaches L at
+the next initialization.
 
 4.3 Release records
 -------------------
@@ -317,5 +322,7 @@ RELEASE_IDLE   1024    Idle cycles before a transmit channel releases
 RELEASE_FLOOR  16      Credit an idle transmit channel keeps
 ============== ======= ===================================================
 
-The sum of reservations must not exceed 2,048 cells. A channel with a
-reservation of zero receives no credit until it is given one.
+The sum of reservations must not exceed 2,048 cells. A lowered reservation
+leaves the removed cells in the channel's window as borrowed cells until the
+freed-cell rule returns them (section 4.2), so the next initialization can
+still give the channel credit.

@@ -299,8 +299,8 @@ Table       Reset    Write
 =========== ======== ===============================================================
 TBL_RESV    4        Ignored while ``link.active`` is high. Otherwise the
                      reservation moves to min(wdata, 2047) by one cell per cycle
-                     as the credit rules state, and a new write replaces a
-                     change in progress.
+                     as the credit rules state, and a write for any channel
+                     ends a change in progress.
 TBL_CAP     512      wdata[11:0] applies to the events of the next cycle.
 =========== ======== ===============================================================
 
