@@ -212,7 +212,8 @@ Offset   Name              Access Reset        Fields
 
 STATE encodes reset (0), waiting for the PHY (1), discovery (2), exchange (3),
 active (4), retrain (5) and down (6). The widths encode none (0), x2 (1), x4 (2)
-and x8 (3), and they are the current lane width of each direction.
+and x8 (3), and they are the current lane width of each direction. Bit i of
+RX_LANES is set while physical receive lane i is healthy and identified.
 
 The four channel table registers read and write the entry of the channel in
 ``CHAN_SEL``. The reset values apply to every channel. ``CHAN_RESV`` may be
@@ -238,14 +239,16 @@ zero after a read of a 32-bit counter.
 === ============== == =============================================================
 i   Counter        T  Counts
 === ============== == =============================================================
-0   flit_tx        T  Flits sent
-1   data_tx        T  Data flits sent, new or replayed
+0   flit_tx        T  Flits sent, counted when the flit passes to the lanes, so a
+                      flit held while ``phy_tx_ready`` is low is already counted
+1   data_tx        T  Data flits sent, new or replayed, counted as flit_tx
 2   flit_rx        T  Flits received, good or bad
 3   crc_err           Flits received with a bad CRC or type
 4   seq_err           Data flits received out of sequence while the link is active
 5   nak_tx            NAKs sent
 6   nak_rx            NAKs received
-7   replay            Go-back-N replays started
+7   replay            Go-back-N replays that resend at least one flit, after a NAK,
+                      the replay timer or a resume
 8   replay_limit      Replay limits reached, each requesting a retrain
 9   retrain           Retrains entered
 10  rec_drop          Records dropped for lack of credit or for an SOP inside an
@@ -292,12 +295,11 @@ it. When several logged errors occur in one cycle, the lowest KIND is recorded
 and the others are counted in MORE. Every logged error after the first adds one
 to MORE. ``ERR_INFO`` describes the recorded error and is cleared with
 ``ERR_LOG``. The expected sequence is the receiver's next expected sequence in
-the cycle the error was counted, which is the value a NAK for it carries. For a
-marker error, ERR_INFO.CHANNEL holds the physical lane of the lowest logical
-lane whose marker failed. Every dropped record is counted and is a logged
-error, however long a burst of drops lasts. When two records are dropped in
-one cycle, ERR_INFO.CHANNEL holds the channel of the earlier one, and the
-other adds one to MORE.
+the cycle the error was counted. For a marker error, ERR_INFO.CHANNEL holds the
+physical lane of the lowest logical lane whose marker failed. Every dropped
+record is counted and is a logged error, however long a burst of drops lasts.
+When two records are dropped in one cycle, ERR_INFO.CHANNEL holds the channel
+of the earlier one, and the other adds one to MORE.
 
 2.3 Channel statistics
 ----------------------

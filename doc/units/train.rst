@@ -539,8 +539,9 @@ receiving end ignores those two fields. Its states differ from section 4 as belo
   request is recorded, the peer is ready and the recorded ``rx_lanes`` give a
   width other than none. The lane map and width follow section 5.3.
 - While active, a training frame other than an exchange frame with ``ready``
-  set and ``req`` clear starts a retrain. The other retrain causes are
-  ``ctrl.retrain_req`` and ``retrain_req`` of mc_replay.
+  set and ``req`` clear starts a retrain. A training frame that retrains an
+  active side does not count as the first of its new round. The other retrain
+  causes are ``ctrl.retrain_req`` and ``retrain_req`` of mc_replay.
 
 On ``link.resume`` the side sets ``link.peer_exp`` to the ``exp`` of the last
 exchange frame without request, and mc_replay resumes with go-back-N from it.
