@@ -234,6 +234,7 @@ module tb_sbfc;
   longint      nak_times                                                         [$];
   int unsigned nak_sent_count;
   int unsigned cred_take_count;
+  int unsigned sb_low_edges;
 
   function automatic pair_t make_pair(int unsigned serial);
     mc_cred_upd_t [1:0] pair;
@@ -246,9 +247,12 @@ module tb_sbfc;
 
   always @(posedge clk_t) begin
     // Transfers taken at this edge
+    if (!sb_rst_n) sb_low_edges++;
+    else sb_low_edges = 0;
     if (nak_sent) begin
       if (!nak_req) fail("nak_sent without nak_req");
-      nak_times.push_back($time);
+      // The sideband half already dropped it
+      if (sb_rst_n) nak_times.push_back($time);
       nak_sent_count++;
     end
     if (hdr_cred_take) begin
@@ -256,7 +260,9 @@ module tb_sbfc;
       cred_take_count++;
       cred_serial++;
     end
-    if ((!rst_t_n || !sb_rst_n) && (nak_sent || hdr_cred_take))
+
+    // The core half follows a sideband reset at the second or third edge
+    if ((!rst_t_n || sb_low_edges > 3) && (nak_sent || hdr_cred_take))
       fail("transfer accepted while the transmit side is in reset");
 
     // Next inputs
@@ -990,6 +996,111 @@ module tb_sbfc;
   endtask
 
   // ===========================================================================
+  // Sideband resets between core edges
+  // ===========================================================================
+
+  int unsigned edge_trials[3];
+
+  // The reset falls inside a core cycle that ends with a frame popped, a NAK
+  // taken or a credit pair taken. Every signal that a core register loads
+  // from must still hold its value just before the next edge.
+  task automatic edge_reset(int unsigned kind);
+    longint      edge_time;
+    longint      period;
+    longint      hold;
+    logic        pop_valid_before;
+    logic        bad_before;
+    mc_sb_type_e type_before;
+    mc_sb_body_t body_before;
+    logic        nak_before;
+    logic        take_before;
+    string       what;
+
+    nak_pause = 1'b1;
+    #(600_000);
+    hold = 64'($urandom_range(100_000, 400_000));
+
+    // Wait for the transfer
+    case (kind)
+      0: begin
+        what = "frame pop";
+        do begin
+          @(posedge clk_r);
+          edge_time = $time;
+          #1;
+        end while (!u_rx.pop_normal);
+        period = 64'(2 * rx_core_half);
+      end
+      1: begin
+        what = "NAK take";
+        // Sample after the request has reached nak_sent
+        do begin
+          @(posedge clk_t);
+          edge_time = $time;
+          #1;
+          nak_req = 1'b1;
+          #1;
+        end while (!nak_sent);
+        period = 64'(2 * tx_core_half);
+      end
+      default: begin
+        what = "credit take";
+        do begin
+          @(posedge clk_t);
+          edge_time = $time;
+          #1;
+        end while (!hdr_cred_take);
+        period = 64'(2 * tx_core_half);
+      end
+    endcase
+    pop_valid_before = u_rx.pop_valid;
+    bad_before       = u_rx.pop_entry.bad;
+    type_before      = u_rx.pop_entry.ftype;
+    body_before      = u_rx.pop_entry.body;
+    nak_before       = nak_sent;
+    take_before      = hdr_cred_take;
+
+    // Reset inside the cycle
+    #(edge_time + 64'($urandom_range(50, int'(period) - 100)) - $time);
+    if (kind == 0) begin
+      sb_rx_rst_n = 1'b0;
+    end else begin
+      sb_rst_n         = 1'b0;
+      flush_time       = $time;
+      last_tx_sb_reset = $time;
+    end
+
+    // Just before the next edge
+    #(edge_time + period - 1 - $time);
+    if (kind == 0) begin
+      if (u_rx.pop_valid != pop_valid_before || u_rx.pop_entry.bad != bad_before ||
+          u_rx.pop_entry.ftype != type_before || u_rx.pop_entry.body != body_before)
+        fail("sideband reset changed the popped frame before the next core edge");
+    end else begin
+      if (nak_sent != nak_before)
+        fail($sformatf("sideband reset during a %s changed nak_sent before the next edge", what));
+      if (hdr_cred_take != take_before)
+        fail($sformatf("sideband reset during a %s changed hdr_cred_take before the next edge", what
+             ));
+    end
+    edge_trials[kind]++;
+
+    #(hold);
+    if (kind == 0) begin
+      sb_rx_rst_n = 1'b1;
+    end else begin
+      sb_rst_n = 1'b1;
+      last_tx_sb_reset = $time;
+      expect_first_frame(what);
+    end
+    tx_disturb  = $time;
+    rx_disturb  = $time;
+    ack_disturb = $time;
+    #(600_000);
+    nak_pause = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1083,6 +1194,8 @@ module tb_sbfc;
     wire_train_index = 0;
     held_slots       = 0;
     first_frames     = 0;
+    sb_low_edges     = 0;
+    edge_trials      = '{0, 0, 0};
     ack_lag_max      = 0;
     nak_lag_max      = 0;
     cred_lag_max     = 0;
@@ -1154,6 +1267,21 @@ module tb_sbfc;
       aimed_sideband_reset();
     end
     checkpoint("held resets", 1'b0);
+
+    // Sideband resets between core edges
+    order = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2, 2};
+    order.shuffle();
+    foreach (order[index]) begin
+      err_percent = 10;
+      #($urandom_range(1_000_000, 2_000_000));
+      edge_reset(order[index]);
+    end
+    checkpoint("edge resets", 1'b0);
+    foreach (edge_trials[kind]) begin
+      if (edge_trials[kind] != 6)
+        fail($sformatf("%0d sideband resets between core edges of kind %0d", edge_trials[kind], kind
+             ));
+    end
 
     // Fast acknowledge steps and NAKs
     step_percent = 100;
