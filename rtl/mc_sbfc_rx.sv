@@ -41,12 +41,10 @@ module mc_sbfc_rx
   // Resets
   // ===========================================================================
 
-  logic cross_rst_in_n;
+  logic core_cross_sync_n;
   logic core_cross_rst_n;
   logic sb_cross_rst_n;
   logic sb_local_rst_n;
-
-  assign cross_rst_in_n = rst_n && sb_rx_rst_n;
 
   mc_sync_reset #(
       .STAGES(SyncStages)
@@ -56,20 +54,31 @@ module mc_sbfc_rx
       .rst_out_n(sb_local_rst_n)
   );
 
+  // Core half of the frame FIFO. A sideband reset enters through a
+  // synchronizer, so the read side is cleared at a clk edge and never in the
+  // middle of a pop. The AND with rst_n only matters in simulation, where
+  // the chain starts at random.
+  mc_sync_bit #(
+      .STAGES   (SyncStages),
+      .RESET_VAL(1'b0)
+  ) u_core_cross_rst (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (sb_rx_rst_n),
+      .q    (core_cross_sync_n)
+  );
+
+  assign core_cross_rst_n = core_cross_sync_n && rst_n;
+
+  // Sideband half, cleared only after the core half. Clearing the write
+  // pointer first would let the read side see a torn pointer and pop stale
+  // entries.
   mc_sync_reset #(
       .STAGES(SyncStages)
   ) u_sb_cross_rst (
       .clk      (sb_rx_clk),
-      .rst_in_n (cross_rst_in_n),
+      .rst_in_n (core_cross_rst_n),
       .rst_out_n(sb_cross_rst_n)
-  );
-
-  mc_sync_reset #(
-      .STAGES(SyncStages)
-  ) u_core_cross_rst (
-      .clk      (clk),
-      .rst_in_n (cross_rst_in_n),
-      .rst_out_n(core_cross_rst_n)
   );
 
   // ===========================================================================
@@ -120,12 +129,8 @@ module mc_sbfc_rx
       locked    <= 1'b0;
       count     <= '0;
       pending_q <= 1'b0;
-      done_q    <= 1'b0;
-      drop_q    <= 1'b0;
     end else begin
       pending_q <= last_beat;
-      done_q    <= pending_q && sync_in;
-      drop_q    <= (pending_q && !sync_in) || (locked && sync_in);
       if (sync_in) begin
         locked <= 1'b1;
         count  <= FrameBeatW'(1);
@@ -135,6 +140,19 @@ module mc_sbfc_rx
       end else if (locked) begin
         count <= count + 1'b1;
       end
+    end
+  end
+
+  // The push flags belong to the crossing. A sideband reset only stops new
+  // frames, and the FIFO write side keeps every push whole until the core
+  // half has been cleared.
+  always_ff @(posedge sb_rx_clk or negedge sb_cross_rst_n) begin
+    if (!sb_cross_rst_n) begin
+      done_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else begin
+      done_q <= pending_q && sync_in;
+      drop_q <= (pending_q && !sync_in) || (locked && sync_in);
     end
   end
 

@@ -62,23 +62,31 @@ module mc_sbfc_tx
   // Resets
   // ===========================================================================
 
-  // Every crossing is reset from both sides, so a reset of either domain
-  // clears both halves.
-
-  logic cross_rst_in_n;
+  logic core_cross_sync_n;
   logic core_cross_rst_n;
+  logic cross_rst_in_n;
   logic sb_cross_rst_n;
   logic sb_local_rst_n;
 
-  assign cross_rst_in_n = rst_n && sb_rst_n;
-
-  mc_sync_reset #(
-      .STAGES(SyncStages)
+  // Core half of the crossings. A sideband reset enters through a
+  // synchronizer, so the core half enters reset at a clk edge and nak_sent
+  // and hdr_cred_take never fall inside a cycle. The AND with rst_n only
+  // matters in simulation, where the chain starts at random.
+  mc_sync_bit #(
+      .STAGES   (SyncStages),
+      .RESET_VAL(1'b0)
   ) u_core_cross_rst (
-      .clk      (clk),
-      .rst_in_n (cross_rst_in_n),
-      .rst_out_n(core_cross_rst_n)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (sb_rst_n),
+      .q    (core_cross_sync_n)
   );
+
+  assign core_cross_rst_n = core_cross_sync_n && rst_n;
+
+  // Sideband half, cleared at once by either reset. It leaves reset only
+  // after the core half has, so it never sees the core half being cleared.
+  assign cross_rst_in_n   = sb_rst_n && core_cross_rst_n;
 
   mc_sync_reset #(
       .STAGES(SyncStages)
