@@ -63,7 +63,10 @@ module mc_sbfc_tx
   // ===========================================================================
 
   logic core_cross_sync_n;
+  /* verilator lint_off SYNCASYNCNET */
+  // Also disables the assertions of the core half
   logic core_cross_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic cross_rst_in_n;
   logic sb_cross_rst_n;
   logic sb_local_rst_n;
