@@ -159,6 +159,13 @@ Each top has a core domain (``rst_n``) and a sideband domain (``sb_rx_rst_n``
 at ``mc_top_tx``, ``sb_rst_n`` at ``mc_top_rx``). Every reset is asserted
 asynchronously and released through a two-stage synchronizer of its own
 clock. A reset of either side of a clock crossing clears both sides of it.
+The one exception to the asynchronous assertion is the core half of each
+sideband crossing, which takes a sideband reset in through a two-stage
+synchronizer of ``clk`` and enters reset at a clock edge. A sideband reset
+alone therefore leaves every core register with a value it could have had at
+a clock edge, and the core half keeps working for the two or three cycles
+before it is cleared (Build B Sideband chapter, section 6).
+
 The table below gives what a reset of each domain alone does.
 
 ======================= =================================================== ===================================================
@@ -172,8 +179,9 @@ mc_top_tx core          Every unit returns to reset. Staged user data is    mc_t
 mc_top_tx sideband      The deframer's input registers, frame assembly and  No effect on mc_top_rx. Frames sent during the reset
                         crossing FIFO return to reset. The core keeps       are lost. Acknowledges resume with the next good
                         running, with no acknowledge or credit arriving     frame, credits with the calendar, and a lost NAK
-                                                                            with the NAK timer. A reset longer than the replay
-                                                                            timer times the replay limit leads to a retrain
+                        once the frames already in the FIFO are delivered.  with the NAK timer. A reset longer than the replay
+                        ``ret`` keeps the acknowledge and credit limits of  timer times the replay limit leads to a retrain
+                        the last frame delivered
 mc_top_rx core          Every unit returns to reset. Packets held are lost. mc_top_tx sees no frame during the reset, then a
                         The framer's crossings are cleared, so it sends no  training frame while active, retrains and
                         frame until training supplies a message after the   initializes with mc_top_rx. Its replay buffer is
@@ -182,7 +190,10 @@ mc_top_rx core          Every unit returns to reset. Packets held are lost. mc_t
                                                                             initialization
 mc_top_rx sideband      The framer returns to reset and its crossings are   As a sideband reset of mc_top_tx. The first normal
                         cleared. The forwarded clock keeps running, and     frame follows the rule of section 2.2
-                        sync and data are low during the reset
+                        sync and data are low during the reset. The core
+                        keeps running. A NAK or credit pair handed over
+                        in the cycles before the core half is cleared is
+                        lost, and the NAK timer and the calendar cover it
 ======================= =================================================== ===================================================
 
 No port accepts a transfer while the logic behind it is in reset.

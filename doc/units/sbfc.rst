@@ -206,17 +206,36 @@ Epoch               core to sideband    2 stages                 Either reset
 Frames              sideband to core    FIFO, 4 entries of 57    Either reset
 =================== =================== ======================== ===========================
 
-"Either reset" means the AND of the two domain resets, synchronized into each
-domain by its own ``mc_sync_reset``. A reset of one domain therefore clears
-both ends of the crossing at once, and each end leaves reset in its own
-clock.
+"Either reset" means that a reset of either domain clears both ends, and each
+end leaves reset in its own clock. The core reset clears the core end at once.
+A sideband reset reaches the core end through a two-stage synchronizer of
+``clk`` (``u_core_cross_rst``), so the core end is cleared at a clock edge and
+no core register loads from a signal that changed inside a cycle. The order of
+the two ends is given in the table below.
+
+============ ====================================== ==========================================
+Module       Sideband end cleared                   Sideband end released
+============ ====================================== ==========================================
+mc_sbfc_tx   At once, by either reset               Two ``sb_clk`` cycles after the sideband
+                                                    reset and the core end are both released
+mc_sbfc_rx   When the core end is cleared           Two ``sb_rx_clk`` cycles after the core
+                                                    end is released
+============ ====================================== ==========================================
+
+In ``mc_sbfc_tx`` the core end reads the sideband end only through
+synchronizers, so the sideband end can be cleared first. In ``mc_sbfc_rx`` the
+core end reads the frame words directly, qualified by the synchronized write
+pointer. The write pointer is therefore kept until the read side has been
+cleared, because a pointer reset sampled part way could release stale entries.
+The push flags of the frame FIFO belong to the sideband end, so a sideband
+reset stops new frames without cutting a push in two.
 
 6. Resets
 =========
 
-The effect of each reset alone is given in the table below. While a reset is
-asserted, ``nak_sent`` and ``hdr_cred_take`` stay low, and the deframer
-outputs stay low.
+The effect of each reset alone is given in the table below. While a core
+reset is asserted, ``nak_sent``, ``hdr_cred_take`` and the deframer outputs
+are low.
 
 ================== ============================================================================
 Reset              Effect
@@ -227,12 +246,35 @@ mc_sbfc_tx rst_n   Crossings and credit FIFO cleared. The framer keeps running w
 mc_sbfc_tx         Framer cleared. Outputs are low, the forwarded clock keeps running, and
 sb_rst_n           the first frame starts eight cycles after the reset leaves, so the frame
                    cut by the reset is dropped by the deframer. Crossings and credit FIFO
-                   cleared, so the first frame also waits for the training body.
+                   cleared, the core end at a clock edge, so the first frame also waits for
+                   the training body.
 mc_sbfc_rx rst_n   Frame FIFO, on both sides, and outputs cleared. Frames arriving meanwhile
                    are lost.
-mc_sbfc_rx         Assembly and frame FIFO cleared. The deframer waits for the next sync.
-sb_rx_rst_n
+mc_sbfc_rx         Assembly cleared at once and frame FIFO cleared from the core end. Frames
+sb_rx_rst_n        already in the FIFO can still be delivered. The deframer waits for the
+                   next sync.
 ================== ============================================================================
+
+The core end is cleared at the second rising edge of ``clk`` after a sideband
+reset is asserted, or at the third when the first synchronizer stage resolves
+late. Until then it works normally. The core side after a sideband reset alone
+is given in the table below.
+
+================ ============ ===============================================================
+Signal           Module       After a sideband reset alone
+================ ============ ===============================================================
+nak_sent         mc_sbfc_tx   Can be asserted at the first three ``clk`` edges after the reset
+                              is asserted and never later, until the core end leaves reset.
+                              A NAK taken at those edges is lost
+hdr_cred_take    mc_sbfc_tx   As ``nak_sent``. A credit pair taken at those edges is lost
+ack_gray         mc_sbfc_tx   Keeps following ``exp_seq``
+ret.valid,       mc_sbfc_rx   Raised only for frames popped at the first three ``clk`` edges,
+train_valid,                  then low
+crc_err_evt
+ret.ack,         mc_sbfc_rx   Hold the values of the last frame delivered
+ret.cred,
+train_body
+================ ============ ===============================================================
 
 7. Lags
 =======
@@ -253,7 +295,7 @@ Lag          Worst-case budget                             Worst      Measured  
                                                            (cycles)   worst       mean
 ============ ============================================= ========== =========== ===========
 Acknowledge  Tc + 24 Ts + Ts/4 + 4 Tc                      70         67          56
-NAK          Tc + 24 Ts + Ts/4 + 4 Tc                      70         65          56
+NAK          Tc + 24 Ts + Ts/4 + 4 Tc                      70         65          55
 Credit       Tc + 24 Ts + Ts/4 + 4 Tc                      70         58          58
 ============ ============================================= ========== =========== ===========
 
@@ -308,7 +350,8 @@ project constraints, which hold only the core clock today.
 - A maximum delay of one core period, without hold checks, from the Gray
   registers and the handshake words to the first synchronizer stage, so
   that the bits of a bus arrive together.
-- False paths on the combined reset inputs of the reset synchronizers.
+- False paths on the combined reset inputs of the reset synchronizers and
+  on the sideband reset into the first stage of ``u_core_cross_rst``.
 
 10. Verification
 ================
@@ -346,6 +389,12 @@ Each seed runs the phases below in order.
   us past the sideband reset, so that the framer runs while the training
   body cannot cross, each followed by a sideband reset of the framer released
   50 to 400 ps ahead of a sideband edge.
+- Eighteen sideband resets in random order that fall inside a core cycle at
+  whose end a transfer is taken. Six are resets of the deframer while a good
+  normal frame is popped, six are resets of the framer while a NAK is taken
+  and six while a credit pair is taken. Just before the next ``clk`` edge the
+  popped FIFO entry (valid flag, outcome, type and body), ``nak_sent`` and
+  ``hdr_cred_take`` must still hold the values they had after the edge before.
 - ``exp_seq`` moving every cycle with frequent NAKs, then a drain.
 
 The testbench checks that every acknowledge is a value ``exp_seq`` held, never
@@ -361,9 +410,11 @@ starts later than 12 sideband cycles after the framer core reset falls while
 that reset is held, and the first frame after each transmit-side reset starts
 within the bound of section 3.2. At least 40 frame slots per seed must have
 been held empty, and the frame after every transmit-side reset checked. No
-transfer is accepted during a reset, and the held acknowledge never changes
-without a good frame. The concurrent assertions of both modules and of their
-wrappers run in every test.
+transfer is accepted during a core reset or later than the third ``clk`` edge
+of a sideband reset, and a NAK taken at those edges is not expected on the
+wire. The held acknowledge never changes without a good frame. The
+concurrent assertions of both modules and of their wrappers run in every
+test.
 
 The results below were measured by ``make JOBS=2 unit U=sbfc``.
 
@@ -371,11 +422,11 @@ The results below were measured by ``make JOBS=2 unit U=sbfc``.
 Seed Sideband clock  Wire       Frames     Corrupted    Generated    Slots held   Result
                                                         and dropped  empty
 ==== =============== ========== ========== ============ ============ ============ ========
-1    125.1 MHz       4.3 ns     2,879      128          79           135          Pass
-2    125.0 MHz       4.8 ns     2,851      125          96           121          Pass
-3    124.9 MHz       0.7 ns     2,871      147          92           119          Pass
-4    124.9 MHz       1.5 ns     2,882      127          80           107          Pass
-5    125.1 MHz       3.0 ns     2,876      126          73           132          Pass
+1    125.1 MHz       4.3 ns     3,713      154          89           157          Pass
+2    125.0 MHz       4.8 ns     3,677      130          96           121          Pass
+3    124.9 MHz       0.7 ns     3,681      154          84           146          Pass
+4    124.9 MHz       1.5 ns     3,707      122          96           137          Pass
+5    125.1 MHz       3.0 ns     3,745      127          73           132          Pass
 ==== =============== ========== ========== ============ ============ ============ ========
 
 Frames counts the frames sent by the framer, and Slots held empty the frame
@@ -421,8 +472,8 @@ meet their port budgets with 496 ps and 391 ps to spare.
   failing in the unit testbench, because the eight idle cycles after a
   framer reset already exceed the synchronizer load time, and the core reset
   returns ``exp_seq`` to zero with the Gray register.
-- A NAK taken just before a reset of either domain is lost. The NAK timer
-  covers it.
+- A NAK taken just before a reset of either domain, or at the first three
+  ``clk`` edges of a sideband reset, is lost. The NAK timer covers it.
 - While normal frames are held back, training frames are sent even with
   ``train_en`` low. The training logic of ``mc_top_tx`` must ignore a ready
   exchange frame while it is active.
