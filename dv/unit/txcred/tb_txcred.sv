@@ -18,6 +18,12 @@ module tb_txcred;
   localparam int CoverMin = 100;
   localparam int WatchdogCycles = 100_000;
 
+  localparam mc_cfg_t FullCfg = CFG_A;
+  localparam int FullN = FullCfg.channels;
+  localparam int OffIdle = 400;
+  localparam int OffFloor = 16;
+  localparam int OffRaise = 90;
+
   // ===========================================================================
   // Harnesses
   // ===========================================================================
@@ -57,6 +63,18 @@ module tb_txcred;
   mc_chan_t             write_rel_chan;
   logic         [N-1:0] write_rel_onehot;
   logic         [  4:0] write_rel_m1;
+
+  // Unit alone at full size, for the RELEASE_IDLE write to zero
+  mc_link_ctl_t             full_link;
+  mc_ctrl_t                 full_ctrl;
+  mc_ret_t                  full_ret;
+  logic         [FullN-1:0] full_ge1;
+  logic         [FullN-1:0] full_ge2;
+  logic                     full_rel_issue;
+  logic                     full_rel_valid;
+  mc_chan_t                 full_rel_chan;
+  logic         [FullN-1:0] full_rel_onehot;
+  logic         [      4:0] full_rel_m1;
 
   always #5 clk = ~clk;
 
@@ -110,6 +128,26 @@ module tb_txcred;
       .rel_chan  (write_rel_chan),
       .rel_onehot(write_rel_onehot),
       .rel_m1    (write_rel_m1)
+  );
+
+  mc_txcred #(
+      .CFG(FullCfg)
+  ) u_full (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link      (full_link),
+      .ctrl      (full_ctrl),
+      .ret       (full_ret),
+      .take_one  ('0),
+      .take_two  ('0),
+      .busy      ('0),
+      .rel_issue (full_rel_issue),
+      .ge1       (full_ge1),
+      .ge2       (full_ge2),
+      .rel_valid (full_rel_valid),
+      .rel_chan  (full_rel_chan),
+      .rel_onehot(full_rel_onehot),
+      .rel_m1    (full_rel_m1)
   );
 
   // ===========================================================================
@@ -319,6 +357,73 @@ module tb_txcred;
   endtask
 
   // ===========================================================================
+  // Release turned off at full size
+  // ===========================================================================
+
+  // Every offer is granted at once, as the scheduler does with queue room.
+  // Returns the credits released on any channel over the given cycles.
+  task automatic full_run(input int cycles, input int chan, output int credits);
+    credits = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      full_ret       = '0;
+      full_rel_issue = 1'b0;
+      #1;
+      if (full_rel_valid) begin
+        full_rel_issue = 1'b1;
+        credits += int'(full_rel_m1) + 1;
+        if (int'(full_rel_chan) != chan)
+          $fatal(1, "release off: release offered on channel %0d, credit is on %0d", full_rel_chan,
+                 chan);
+      end
+    end
+    @(negedge clk);
+    full_rel_issue = 1'b0;
+  endtask
+
+  // RELEASE_IDLE is OffIdle at link-up and written 0 after three epochs of
+  // an idle channel, whose age has reached 2. Once the running epoch has
+  // ended the peer raises the limit by OffRaise, and nothing may be released.
+  // Writing OffIdle again must return the surplus above OffFloor within two
+  // epochs and a scan.
+  task automatic release_off();
+    int chan;
+    int credits;
+    chan = $urandom_range(FullN - 1);
+
+    @(negedge clk);
+    full_ctrl.release_idle  = 16'(OffIdle);
+    full_ctrl.release_floor = 12'(OffFloor);
+    full_link.active        = 1'b1;
+    full_link.init          = 1'b1;
+    @(negedge clk);
+    full_link.init = 1'b0;
+
+    full_run(3 * OffIdle, chan, credits);
+    if (credits != 0) $fatal(1, "release off: %0d credits released without credit", credits);
+    full_ctrl.release_idle = '0;
+    full_run(2 * OffIdle, chan, credits);
+
+    full_ret.valid         = 1'b1;
+    full_ret.cred_valid    = 2'b01;
+    full_ret.cred[0].chan  = mc_chan_t'(chan);
+    full_ret.cred[0].limit = mc_limit_t'(OffRaise);
+    full_run(2 * OffIdle + FullN + 8, chan, credits);
+    if (full_ge1[chan] !== 1'b1) $fatal(1, "release off: raise of channel %0d not accepted", chan);
+    if (credits != 0)
+      $fatal(1, "release off: release records for %0d credits on channel %0d after RELEASE_IDLE 0",
+             credits, chan);
+    $display("tb_txcred: release off, no release on channel %0d", chan);
+
+    full_ctrl.release_idle = 16'(OffIdle);
+    full_run(2 * OffIdle + FullN + 8, chan, credits);
+    if (credits != OffRaise - OffFloor)
+      $fatal(1, "release off: %0d credits released after the rewrite, expected %0d", credits,
+             OffRaise - OffFloor);
+    $display("tb_txcred: release on again, %0d credits released", credits);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -348,6 +453,10 @@ module tb_txcred;
     write_ctrl                = '0;
     write_ctrl.release_idle   = 16'd3;
     write_ctrl.release_floor  = 12'd1;
+    full_link                 = '0;
+    full_ctrl                 = '0;
+    full_ret                  = '0;
+    full_rel_issue            = 1'b0;
 
     drive_idle();
     repeat (4) @(posedge clk);
@@ -365,6 +474,7 @@ module tb_txcred;
     // RELEASE_IDLE written below the epoch count and above its end
     release_write("release idle lowered", 60, 30, 8);
     release_write("release idle raised", 8, 4, 60);
+    release_off();
     @(negedge clk);
     drive_idle();
     repeat (4) @(posedge clk);
