@@ -69,6 +69,7 @@ module mc_txcred
   logic  [       15:0] epoch_limit;
   logic                epoch_start;
   logic                tick;
+  logic                release_on;
 
   logic                cand_valid_q;
   idx_t                cand_chan_q;
@@ -271,7 +272,9 @@ module mc_txcred
 
   // Each epoch takes its length when it starts, so a write of RELEASE_IDLE
   // never moves the end of the running one. While release is off the epoch
-  // is held at its start and follows the register.
+  // is held at its start and follows the register. Ages already at 2 are
+  // kept, so the scan and the offer test release_on, a copy of
+  // epoch_limit != 0 that keeps the wide compare off the rel_valid path.
   assign tick = (epoch_limit != '0) && (epoch_q >= epoch_limit - 16'd1);
   assign epoch_start = link.init || tick || epoch_limit == '0;
 
@@ -282,8 +285,13 @@ module mc_txcred
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) epoch_limit <= '0;
-    else if (epoch_start) epoch_limit <= ctrl.release_idle;
+    if (!rst_n) begin
+      epoch_limit <= '0;
+      release_on  <= 1'b0;
+    end else if (epoch_start) begin
+      epoch_limit <= ctrl.release_idle;
+      release_on  <= ctrl.release_idle != '0;
+    end
   end
 
   logic  [N-1:0] active;
@@ -335,7 +343,7 @@ module mc_txcred
 
   assign scan_avail = avail_q[scan_q];
   assign scan_surplus = scan_avail - floor_cap;
-  assign scan_ok = link.active && (age_q[scan_q] == 2'(AgeIdle)) && !busy[scan_q] &&
+  assign scan_ok = release_on && link.active && (age_q[scan_q] == 2'(AgeIdle)) && !busy[scan_q] &&
       (scan_avail > floor_cap);
 
   always_comb begin
@@ -350,9 +358,10 @@ module mc_txcred
   // The offer is withdrawn when a raised release_floor no longer leaves room
   // for it, and the scan then latches a smaller amount. The floor sum is formed
   // beside the one-hot select to keep the sched loop shallow.
-  assign cand_need    = wide_t'(floor_cap) + wide_t'(cand_m1_q) + wide_t'(1);
+  assign cand_need = wide_t'(floor_cap) + wide_t'(cand_m1_q) + wide_t'(1);
   assign cand_covered = wide_t'(cand_avail) >= cand_need;
-  assign cand_live    = cand_valid_q && cand_covered && link.active && cand_idle && !cand_busy;
+  assign cand_live    = cand_valid_q && release_on && cand_covered && link.active && cand_idle &&
+      !cand_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,6 +444,9 @@ module mc_txcred
 
   // Running epoch keeps its length
   assert property (@(posedge clk) disable iff (!rst_n) !epoch_start |=> $stable(epoch_limit));
+
+  // No offer while release is off
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> epoch_limit != '0);
 
   assert property (@(posedge clk) disable iff (!rst_n) rel_issue |-> rel_valid);
 

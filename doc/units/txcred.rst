@@ -129,6 +129,14 @@ the next epoch and never moves the end of the running one. While release is
 off, the epoch counter is held at zero and takes every new value of the
 register, so a nonzero write starts a full epoch in the next cycle.
 
+Release is on while the running epoch has a nonzero length. The flag is a
+register written with the epoch length, so it adds no compare to the
+``rel_valid`` path. Ages stop rising while release is off but are not
+cleared, so the scan and the offer both test the flag. Once the epoch that
+runs at a write of zero has ended, no channel is latched or offered, whatever
+its age and credit. A channel that stays idle while release is off keeps its
+age, and it can be offered one scan after a nonzero write.
+
 A scan pointer visits one channel per cycle. When it finds a channel with
 age 2, no ``busy`` bit and A above the floor, it latches the channel and the
 amount min(A - floor, 31) and offers it on ``rel_valid``. The pointer stays on
@@ -140,9 +148,10 @@ repeated per channel.
 
 The floor is taken from ``ctrl.release_floor`` through a register, so a new
 floor applies from the cycle after it is written. While the offer waits, A can
-only grow, but the floor can be raised. The offer is therefore valid only while A of the offered channel,
-less the current floor, is at least ``rel_m1`` + 1, the channel's age is 2 and
-its ``busy`` bit is clear. It is withdrawn when this fails. A take on the
+only grow, but the floor can be raised. The offer is therefore valid only
+while release is on, A of the offered channel, less the current floor, is at
+least ``rel_m1`` + 1, the channel's age is 2 and its ``busy`` bit is clear. It
+is withdrawn when this fails. A take on the
 offered channel clears its age, so the offer falls in the next cycle, and a
 release is never granted in the cycle of a take. The scan pointer has not
 moved on, so the channel is latched again with the smaller amount two cycles
@@ -177,6 +186,8 @@ release issue                      ``rel_issue`` only with ``rel_valid`` and no
 release amount                     the offered amount never exceeds A
 epoch kept                         the length of a running epoch does not
                                    change
+release off                        no ``rel_valid`` while the running epoch has
+                                   a length of zero
 ================================== ============================================
 
 The release floor is not asserted in the unit. It is checked by the
@@ -214,6 +225,8 @@ the busy test of the offered channel, and is combinational between the two
 counts and the stage event, and ``rel_valid`` gates the release grant, so
 this path is timed only as part of the whole scheduler. The registered floor
 of section 5 removed the earlier worst path from ``ctrl.release_floor``. The
+release-on flag of section 5 was not synthesized. It adds one flop and one
+input to the AND that forms ``rel_valid``. The
 next paths, from ``ret`` to the L registers through 32 cells, keep 381.8 ps,
 and the worst register-to-register path, from the pending increase to the A
 registers through 28 cells, keeps 1,496.5 ps. Hold at the fast corner showed
@@ -231,7 +244,7 @@ seeds 1 to 3) runs the proof harness in simulation with at most one take per
 cycle and passes. It also counts, and requires at least 100 of each,
 back-to-back takes of one channel, accepted updates and pending increases
 that meet a take of their channel, and accepted limits that wrap past 15.
-Seed 1 gave 2,414, 1,100, 1,047 and 1,898 of them.
+Seed 1 gave 2,500, 1,045, 1,096 and 1,878 of them.
 
 After the random run, ``tb_txcred`` writes ``ctrl.release_idle`` while an
 epoch runs, in the harness with rewritten settings. Channel 0 is given 7
@@ -249,6 +262,27 @@ Length taken    Write           Offer expected Seeds 1 to 3
 
 A unit that compares the epoch count with the live register offers after 42
 cycles in the first phase and not within 75 cycles in the second.
+
+The last step turns release off at full size, on a second instance of the
+unit at ``CFG_A`` whose offers are all granted at once. ``release_idle`` is
+400 and ``release_floor`` is 16 at ``link.init``. One channel, chosen by the
+seed, stays idle without credit for 1,200 cycles, so its age reaches 2.
+``release_idle`` is then written 0, and 800 cycles later, when the running
+epoch has ended, the peer raises the limit of the channel by 90. No release
+may follow within two epochs and a scan (1,064 cycles). ``release_idle`` is
+then written 400 again, and exactly 74 credits (90 less the floor) must be
+released within the same time. The results are listed below.
+
+====== ======= =================== ==========================
+Seed   Channel Released while off  Released after the rewrite
+====== ======= =================== ==========================
+1      72      0                   74
+2      75      0                   74
+3      209     0                   74
+====== ======= =================== ==========================
+
+A unit whose scan and offer do not test that release is on releases 74
+credits while release is off.
 
 The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
 chapter. Their results for this revision are listed below.
