@@ -25,8 +25,8 @@ stage of ``mc_credgen``, with the exact check of the receive buffer chapter
 and release records, and the header wire, which carries credit updates and may
 lose or reorder them. Initialization can pulse in any receive cycle.
 
-A receive cycle does the following in one rule, with every result written at
-the clock edge:
+A receive cycle does the following, with every result written at the clock
+edge:
 
 - a header may take the L register of one channel, before this cycle's write;
 - the head of the record FIFO may be placed. A data record takes its cell, and
@@ -43,6 +43,14 @@ the clock edge:
   the previous cycle is then applied, which sets L and U to D;
 - a ``link.init`` pulse in this cycle zeroes the transmitter, empties the link
   and the wire and flushes the records not yet checked.
+
+Both kinds of receive cycle run one procedure. A cycle with a ``link.init``
+pulse takes no arrival and no header, so it is a rule of its own over the
+placement, the cell read and the open packets, and the rule for the other
+cycles has no pulse parameters. rumur evaluates the guard of every parameter
+tuple of a ruleset in every state, and the split leaves 504 tuples a state
+where one rule over both kinds of cycle had 8,100. The two forms have the
+same transitions and give the same counts of states and rules fired.
 
 The transmit side grants a data record or a release record of any count within
 A, and accepts updates from the wire with the modular step of the credit rules.
@@ -153,41 +161,26 @@ GAP_NORMAL         3       headers without a calendar slot before it is due
 GAP_BOOST          1       the same during a boosted sweep
 ================== ======= ================================================
 
-The results of ``make model BUILD=build_model`` are given below. The run took
-all eight cores of the machine and 167 s for the four models, with compilation.
-The peak memory of each verifier was taken in a separate run of the same
-binary.
+The results of the credit models in ``make model`` are given below. The
+machine has eight cores and was shared with simulations and syntheses, at a
+load average of 14 to 18 during the run. Each checker runs eight threads, the
+number of hardware threads where rumur generated it, and the run time is the
+one the checker reports.
 
-=============== ========== ============= ========== ========== ================
-Model           States     Rules fired   Run time   Memory     Result
-=============== ========== ============= ========== ========== ================
-mc_credit       457,441    10,313,597    61 s       23 MB      No error found
-mc_credit_queue 849,373    5,554,720     35 s       52 MB      No error found
-=============== ========== ============= ========== ========== ================
+=============== ========== ============= ========== ================
+Model           States     Rules fired   Run time   Result
+=============== ========== ============= ========== ================
+mc_credit       744,644    18,023,144    188 s      No error found
+mc_credit_queue 849,373    5,554,720     46 s       No error found
+=============== ========== ============= ========== ================
 
-The close of aborted packets was added to the receive check model after
-those runs. The runs below were made on a machine shared with several
-simulations and syntheses (load average 25 to 50 on eight cores), with the
-binary that ``make model`` builds, so their times are far longer than those
-above. The model before the change ran on the same machine for comparison.
-
-=============================== ========== ============= ========== ================
-Receive check model             States     Rules fired   Run time   Result
-=============================== ========== ============= ========== ================
-Before the change               457,441    10,313,597    356 s      No error found
-With the sweep, ``MARKER_CELL`` 744,644    18,023,144    646 s      No error found
-at 0 (the design)
-With the sweep, ``MARKER_CELL`` 11,051     99,438        12 s       "held and advertised
-at 1 (the earlier rule)                                             cells within the
-                                                                    buffer" fails
-=============================== ========== ============= ========== ================
-
-The model with the sweep has 1.6 times the states of the model before it. At
-the rate of the runs in the first table it would take about 100 s, within the
-300 s that ``make model`` allows each model, but that was not measured. On
-the shared machine it exceeded that limit, as did the model before the
-change, and ``make model`` stopped it there. The other three models were not
-run again, because they did not change.
+The receive check model is run whole. Its run time grows with the load of
+the machine, because the checker gets only the cores that are free. A second
+run of the same checker at a load average of 15 to 26 took 218 s, and a run
+at a higher load can pass the 300 s that ``make model`` allows.
+The model is not cut in size, because the smallest cut tried, a counter range
+of 6 (``HALF`` of 3), removed only 16% of the states. The same checker built
+with ``-O3`` instead of ``-O2`` took 159 s at a load average of 19.
 
 The cover points of the delivery model, which show that the cases of interest
 are reached, are hit as below.
@@ -320,10 +313,11 @@ placed in the pulse cycle, still fails the window property (after 10,695 and
 14,657 states). With both, the search above finds no error.
 
 With ``MARKER_CELL`` set to 1, the earlier close of aborted packets, "held
-and advertised cells within the buffer" fails after 11,051 states in 12 s. In
-the trace channel 0 borrows a second cell and holds two cells of a packet
-that is open at a ``link.init`` pulse, one placed and one still in the record
-FIFO. The initialization leaves channel 0 no credit and channel 1 its one
+and advertised cells within the buffer" fails within a few seconds, after
+8,692 and 12,780 states in two runs (the count depends on the thread
+schedule). In the trace channel 0 borrows a second cell and holds two cells
+of a packet that is open at a ``link.init`` pulse, one placed and one still
+in the record FIFO. The initialization leaves channel 0 no credit and channel 1 its one
 credit of reservation, so all three cells are held or advertised. The sweep
 follows the record in the FIFO and takes a marker cell as a fourth. With
 ``MARKER_CELL`` at 0, the rule of the design, the search finds no error

@@ -406,22 +406,9 @@ end;
 
 -- arrival 0 none, 1..C data record of channel a-1, C+1..2C release record.
 -- opens codes the packets open at a link.init pulse (opens_fit).
-ruleset a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; place: boolean;
-        free: 0..CHANNELS; take: 0..CHANNELS; init: boolean; opens: 0..8 do
-rule "receive cycle"
-  (a1 = 0 | a0 != 0) &
-  (!init | (a0 = 0 & take = NONE & !applying & !sweeping() & opens_fit(opens))) &
-  (init | opens = 0) &
-  (take = NONE | !applying) &
-  (!place | fcount > 0) &
-  (free = NONE | rx[free].placed > 0) &
-  (forall c: chan_t do
-     arrivals(a0, a1, c) <= tx[c].records &
-     (tx[c].release > 0 | (a0 != c + 1 + CHANNELS & a1 != c + 1 + CHANNELS)) &
-     (a0 != c + 1 + CHANNELS | a1 != c + 1 + CHANNELS)
-   end) &
-  fcount - (place ? 1 : 0) + (a0 != 0 ? 1 : 0) + (a1 != 0 ? 1 : 0) <= DEPTH
-==>
+procedure receive_cycle(a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; place: boolean;
+                        free: 0..CHANNELS; take: 0..CHANNELS; init: boolean;
+                        opens: 0..8);
 var left    : array [chan_t] of wide_t;
 var cur     : event_t;
 var next_rc : opt_t;
@@ -588,6 +575,41 @@ begin
   events := cur;
   rel_chan := next_rc;
   rel_count := next_rn;
+end;
+
+-- A pulse cycle takes no arrival and no header. Pulse cycles get a ruleset
+-- of their own because the checker evaluates the guard of every parameter
+-- tuple in every state, and one ruleset over both kinds has 16 times the
+-- tuples.
+ruleset a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; place: boolean;
+        free: 0..CHANNELS; take: 0..CHANNELS do
+rule "receive cycle"
+  (a1 = 0 | a0 != 0) &
+  (take = NONE | !applying) &
+  (!place | fcount > 0) &
+  fcount - (place ? 1 : 0) + (a0 != 0 ? 1 : 0) + (a1 != 0 ? 1 : 0) <= DEPTH &
+  (free = NONE | rx[free].placed > 0) &
+  (forall c: chan_t do
+     arrivals(a0, a1, c) <= tx[c].records &
+     (tx[c].release > 0 | (a0 != c + 1 + CHANNELS & a1 != c + 1 + CHANNELS)) &
+     (a0 != c + 1 + CHANNELS | a1 != c + 1 + CHANNELS)
+   end)
+==>
+begin
+  receive_cycle(a0, a1, place, free, take, false, 0);
+end;
+end;
+
+ruleset place: boolean; free: 0..CHANNELS; opens: 0..8 do
+rule "receive cycle with link.init"
+  !applying &
+  (!place | fcount > 0) &
+  (free = NONE | rx[free].placed > 0) &
+  !sweeping() &
+  opens_fit(opens)
+==>
+begin
+  receive_cycle(0, 0, place, free, NONE, true, opens);
 end;
 end;
 
