@@ -151,9 +151,9 @@ floor applies from the cycle after it is written. While the offer waits, A can
 only grow, but the floor can be raised. The offer is therefore valid only
 while release is on, A of the offered channel, less the current floor, is at
 least ``rel_m1`` + 1, the channel's age is 2 and its ``busy`` bit is clear. It
-is withdrawn when this fails. A take on the
-offered channel clears its age, so the offer falls in the next cycle, and a
-release is never granted in the cycle of a take. The scan pointer has not
+is withdrawn when this fails. A take on the offered channel clears its age,
+so the offer falls in the next cycle, and a release is never granted in the
+cycle of a take. The scan pointer has not
 moved on, so the channel is latched again with the smaller amount two cycles
 later. A of the offered channel is selected by an AND-OR over ``rel_onehot``,
 and the floor plus the amount is summed beside it, so the check adds one
@@ -263,7 +263,7 @@ Length taken    Write           Offer expected Seeds 1 to 3
 A unit that compares the epoch count with the live register offers after 42
 cycles in the first phase and not within 75 cycles in the second.
 
-The last step turns release off at full size, on a second instance of the
+The last step turns release off at full size, on another instance of the
 unit at ``CFG_A`` whose offers are all granted at once. ``release_idle`` is
 400 and ``release_floor`` is 16 at ``link.init``. One channel, chosen by the
 seed, stays idle without credit for 1,200 cycles, so its age reaches 2.
