@@ -217,9 +217,9 @@ revision each run used.
   or delivered for 100,000 cycles after the link comes up. Whether this is a
   hang of the design or of the test's stall release was not determined, so
   the release criterion of no known hang is not met.
-- `make model` stops the credit check model (`mc_credit`) at its 300 s limit
-  since it holds the close of aborted packets (744,644 states, 646 s on a
-  loaded machine). It has not been run on a quiet machine or cut down.
+- `make model` passes the credit check model (`mc_credit`, 744,644 states)
+  in 188 s and 218 s on a loaded machine, and the link model in 215 s, inside
+  the 300 s limit of each model but with little margin.
 - The build B sideband checks miss a NAK sent one flit behind the expected
   flit (a deliberate test bug on a copy). After a core reset of mc_top_rx
   alone, mc_top_rx NAKs flits that arrived without a bit error
