@@ -488,16 +488,45 @@ endtask
 // Measurements
 // =============================================================================
 
+// Marker columns that fell inside each figure come back separately, because
+// each one adds a cycle that the targets allow
+task automatic latency_sample(int unsigned inst, bit [7:0] chan, output longint tx_lat,
+                              output longint rx_lat, output int tx_markers,
+                              output int rx_markers);
+  tb_packet p = tb_packet::make(chan, 1'b1, 64);
+  longint unsigned markers_seen = env.monitor[inst].markers;
+  longint marker_cycles[$];
+  longint arrival;
+  env.source[inst].push_urgent(p);
+  for (int t = 0; t < 5000 && p.deliver_cycle < 0; t++) begin
+    cycles(1);
+    if (env.monitor[inst].markers != markers_seen) begin
+      marker_cycles.push_back(tb_cycle);
+      markers_seen = env.monitor[inst].markers;
+    end
+  end
+  if (p.deliver_cycle < 0) tb_fail("latency packet not delivered");
+
+  arrival    = p.sop_cycle + env.lane[inst].delay;
+  tx_lat     = p.eop_cycle - p.present_cycle;
+  rx_lat     = p.deliver_cycle - arrival;
+  tx_markers = 0;
+  rx_markers = 0;
+  foreach (marker_cycles[k]) begin
+    if (marker_cycles[k] > p.present_cycle && marker_cycles[k] < p.eop_cycle) tx_markers++;
+    if (marker_cycles[k] + env.lane[inst].delay > arrival &&
+        marker_cycles[k] + env.lane[inst].delay < p.deliver_cycle)
+      rx_markers++;
+  end
+  $display("latency probe inst %0d chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d, markers %0d/%0d",
+           inst, chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle,
+           tx_markers, rx_markers);
+endtask
+
 task automatic latency_probe(int unsigned inst, bit [7:0] chan, output longint tx_lat,
                              output longint rx_lat);
-  tb_packet p = tb_packet::make(chan, 1'b1, 64);
-  env.source[inst].push_urgent(p);
-  for (int t = 0; t < 5000 && p.deliver_cycle < 0; t++) cycles(1);
-  if (p.deliver_cycle < 0) tb_fail("latency packet not delivered");
-  tx_lat = p.eop_cycle - p.present_cycle;
-  rx_lat = p.deliver_cycle - (p.sop_cycle + env.lane[inst].delay);
-  $display("latency probe inst %0d chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d",
-           inst, chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle);
+  int tx_markers, rx_markers;
+  latency_sample(inst, chan, tx_lat, rx_lat, tx_markers, rx_markers);
 endtask
 
 task automatic test_latency_idle();
@@ -514,29 +543,62 @@ task automatic test_latency_idle();
   finish_test();
 endtask
 
+// Latency-class probes each way on an idle link, then behind bulk in both
+// directions, over the transmit and the receive figure
 task automatic test_latency_bulk();
-  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0, bulk_start;
-  longint unsigned bulk_bytes;
+  longint          tx_lat, rx_lat, bulk_start;
+  int              tx_markers, rx_markers;
+  longint          idle_tx[2] = '{0, 0};
+  longint          idle_rx[2] = '{0, 0};
+  longint          bulk_tx[2] = '{0, 0};
+  longint          bulk_rx[2] = '{0, 0};
+  longint unsigned bulk_bytes[2];
+  string           way[2] = '{"a_to_b", "b_to_a"};
   bring_up();
-  for (int k = 0; k < 3; k++) begin
-    latency_probe(0, 8'd200, tx_lat, rx_lat);
-    if (tx_lat > idle_max) idle_max = tx_lat;
+
+  // Idle reference
+  for (int k = 0; k < 6; k++) begin
+    int unsigned d = k % 2;
+    latency_sample(d, 8'd200, tx_lat, rx_lat, tx_markers, rx_markers);
+    if (tx_lat - tx_markers > idle_tx[d]) idle_tx[d] = tx_lat - tx_markers;
+    if (rx_lat - rx_markers > idle_rx[d]) idle_rx[d] = rx_lat - rx_markers;
     cycles(300);
   end
-  for (int k = 0; k < 3000; k++) env.source[0].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
+
+  // Saturating bulk both ways
+  for (int d = 0; d < 2; d++)
+    for (int k = 0; k < 3000; k++)
+      env.source[d].push(tb_packet::make(8'(100 + k % 16), 1'b0, 256));
   cycles(2000);
-  bulk_bytes = env.monitor[0].user_bytes;
+  foreach (bulk_bytes[d]) bulk_bytes[d] = env.monitor[d].user_bytes;
   bulk_start = tb_cycle;
-  for (int k = 0; k < 10; k++) begin
-    latency_probe(0, 8'd200, tx_lat, rx_lat);
-    if (tx_lat > bulk_max) bulk_max = tx_lat;
-    if (env.source[0].pending_count < 100) tb_fail("bulk traffic ran out during the probes");
+
+  // Probes behind bulk
+  for (int k = 0; k < 20; k++) begin
+    int unsigned d = k % 2;
+    latency_sample(d, 8'd200, tx_lat, rx_lat, tx_markers, rx_markers);
+    if (tx_lat - tx_markers > bulk_tx[d]) bulk_tx[d] = tx_lat - tx_markers;
+    if (rx_lat - rx_markers > bulk_rx[d]) bulk_rx[d] = rx_lat - rx_markers;
+    for (int s = 0; s < 2; s++)
+      if (env.source[s].pending_count < 100)
+        tb_fail($sformatf("inst %0d: bulk traffic ran out during the probes", s));
     cycles(150 + $urandom % 50);
   end
-  $display("latency packet: idle %0d cycles, behind bulk %0d cycles", idle_max, bulk_max);
-  $display("bulk load during the probes: %0.1f %% of payload", 100.0 *
-           real'(env.monitor[0].user_bytes - bulk_bytes) / (real'(PayBytes) * real'(tb_cycle - bulk_start)));
-  measure("latency_extra_behind_bulk", real'(bulk_max - idle_max), "cycles", 2.0, 1);
+
+  // Figures
+  for (int d = 0; d < 2; d++) begin
+    $display("latency packet %s: transmit idle %0d, behind bulk %0d, receive idle %0d, behind bulk %0d cycles",
+             way[d], idle_tx[d], bulk_tx[d], idle_rx[d], bulk_rx[d]);
+    $display("bulk load %s during the probes: %0.1f %% of payload", way[d],
+             100.0 * real'(env.monitor[d].user_bytes - bulk_bytes[d]) /
+             (real'(PayBytes) * real'(tb_cycle - bulk_start)));
+  end
+  for (int d = 0; d < 2; d++) begin
+    measure({"latency_extra_behind_bulk_tx_", way[d]}, real'(bulk_tx[d] - idle_tx[d]), "cycles",
+            2.0, 1);
+    measure({"latency_extra_behind_bulk_rx_", way[d]}, real'(bulk_rx[d] - idle_rx[d]), "cycles",
+            2.0, 1);
+  end
   finish_test();
 endtask
 

@@ -12,17 +12,56 @@ localparam int unsigned CreditBound   = 181;
 // Latency behind bulk
 // =============================================================================
 
-// The same latency-class probe on an idle link and behind 32 bulk channels
+// The probe of latency_idle, with the marker columns that fell inside each
+// figure counted apart, because each one adds a cycle that the targets allow
+task automatic latency_sample(bit [7:0] chan, output longint tx_lat, output longint rx_lat,
+                              output int tx_markers, output int rx_markers);
+  tb_packet p = tb_packet::make(chan, 1'b1, 64);
+  longint unsigned markers_seen = env.monitor[0].markers;
+  longint marker_cycles[$];
+  longint arrival;
+  env.source[0].push_urgent(p);
+  for (int t = 0; t < 5000 && p.deliver_cycle < 0; t++) begin
+    cycles(1);
+    if (env.monitor[0].markers != markers_seen) begin
+      marker_cycles.push_back(tb_cycle);
+      markers_seen = env.monitor[0].markers;
+    end
+  end
+  if (p.deliver_cycle < 0) tb_fail("latency packet not delivered");
+
+  arrival    = p.sop_cycle + env.lane[0].delay;
+  tx_lat     = p.eop_cycle - p.present_cycle;
+  rx_lat     = p.deliver_cycle - arrival;
+  tx_markers = 0;
+  rx_markers = 0;
+  foreach (marker_cycles[k]) begin
+    if (marker_cycles[k] > p.present_cycle && marker_cycles[k] < p.eop_cycle) tx_markers++;
+    if (marker_cycles[k] + env.lane[0].delay > arrival &&
+        marker_cycles[k] + env.lane[0].delay < p.deliver_cycle)
+      rx_markers++;
+  end
+  $display(
+      "latency probe chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d, markers %0d/%0d",
+      chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle, tx_markers,
+      rx_markers);
+endtask
+
+// The same probe on an idle link and behind 32 bulk channels, over the
+// transmit and the receive figure
 task automatic test_latency_bulk();
-  longint tx_lat, rx_lat, idle_max = 0, bulk_max = 0, bulk_start;
+  longint          tx_lat, rx_lat, bulk_start;
+  int              tx_markers, rx_markers;
+  longint          idle_tx = 0, idle_rx = 0, bulk_tx = 0, bulk_rx = 0;
   longint unsigned bulk_bytes;
   bring_up();
 
   // The first limits of the high channels come with the calendar sweep
   cycles(3000);
   for (int k = 0; k < 3; k++) begin
-    latency_probe(8'd200, tx_lat, rx_lat);
-    if (tx_lat > idle_max) idle_max = tx_lat;
+    latency_sample(8'd200, tx_lat, rx_lat, tx_markers, rx_markers);
+    if (tx_lat - tx_markers > idle_tx) idle_tx = tx_lat - tx_markers;
+    if (rx_lat - rx_markers > idle_rx) idle_rx = rx_lat - rx_markers;
     cycles(300);
   end
 
@@ -31,18 +70,22 @@ task automatic test_latency_bulk();
   bulk_bytes = env.monitor[0].user_bytes;
   bulk_start = tb_cycle;
   for (int k = 0; k < 10; k++) begin
-    latency_probe(8'd200, tx_lat, rx_lat);
-    if (tx_lat > bulk_max) bulk_max = tx_lat;
+    latency_sample(8'd200, tx_lat, rx_lat, tx_markers, rx_markers);
+    if (tx_lat - tx_markers > bulk_tx) bulk_tx = tx_lat - tx_markers;
+    if (rx_lat - rx_markers > bulk_rx) bulk_rx = rx_lat - rx_markers;
     if (env.source[0].pending_count < 100) tb_fail("bulk traffic ran out during the probes");
     cycles(150 + $urandom % 50);
   end
 
-  $display("latency packet: idle %0d cycles, behind bulk %0d cycles", idle_max, bulk_max);
+  $display("latency packet: transmit idle %0d, behind bulk %0d, receive idle %0d, behind bulk %0d cycles",
+           idle_tx, bulk_tx, idle_rx, bulk_rx);
   $display("bulk load during the probes: %0.1f %% of payload",
            100.0 * real'(env.monitor[0].user_bytes - bulk_bytes) /
            (real'(PayBytes) * real'(tb_cycle - bulk_start)));
-  if (idle_max > 8) tb_fail($sformatf("idle latency %0d cycles is no baseline", idle_max));
-  measure("b_latency_extra_behind_bulk", real'(bulk_max - idle_max), "cycles", 2.0, 1);
+  if (idle_tx > 8) tb_fail($sformatf("idle transmit latency %0d cycles is no baseline", idle_tx));
+  if (idle_rx > 12) tb_fail($sformatf("idle receive latency %0d cycles is no baseline", idle_rx));
+  measure("b_latency_extra_behind_bulk_tx", real'(bulk_tx - idle_tx), "cycles", 2.0, 1);
+  measure("b_latency_extra_behind_bulk_rx", real'(bulk_rx - idle_rx), "cycles", 2.0, 1);
   finish_test();
 endtask
 
