@@ -234,7 +234,11 @@ crc_wrap               The first data flit after a sequence wrap is corrupted
 idle_errors            Twelve corrupted idle flits each way on an idle link.
                        ``crc_err`` must count exactly twelve, with no retrain
 latency_idle           Targets of section 4, rows 1 and 2
-latency_bulk           Target of section 4, row 3
+latency_bulk           Target of section 4, row 3. Three 64-byte latency-class
+                       probes on channel 200 each way on an idle link, then ten each
+                       way while 3,000 packets of 256 bytes on 16 bulk channels
+                       saturate both directions. The transmit and the receive figure
+                       are each compared with the idle figure of the same direction
 credit_return          Target of section 4, row 4
 throughput             Target of section 4, row 5
 crc_stall              One data flit corrupted under steady traffic. The stall is
@@ -402,7 +406,10 @@ Figure                   Test                   Target      Measured Result
 ======================== ====================== =========== ======== ========
 Transmit latency         latency_idle           8 cycles    8        met
 Receive latency          latency_idle           12 cycles   12       met
-Latency behind bulk      latency_bulk           2 cycles    2        met
+Extra transmit, A to B   latency_bulk           2 cycles    2        met
+Extra receive, A to B    latency_bulk           2 cycles    0        met
+Extra transmit, B to A   latency_bulk           2 cycles    2        met
+Extra receive, B to A    latency_bulk           2 cycles    0        met
 Credit return            credit_return          12 cycles   6        met
 Credit return after NAK  credit_return          12 cycles   6        met
 Corrupted-flit stall     crc_stall              224 cycles  213      met
@@ -418,7 +425,10 @@ Update and repeat lost   nak_last_credit_repeat 730 cycles  81       met
 The transmit latency uses a 64-byte latency-class packet on an idle credited
 link, from the cycle TVALID and TREADY are both high to the cycle the last lane
 word of its second flit leaves. The receive latency runs from the first lane
-word of that packet at the peer to TLAST on its output. In crc_stall the stall
+word of that packet at the peer to TLAST on its output. The extra wait behind
+bulk is the worst sample of a figure behind bulk less the worst idle sample of
+the same figure and direction. Each marker column that falls between the
+measured words is taken off its sample as one cycle. In crc_stall the stall
 was made of a NAK path of 9 cycles, the 96-cycle wire in each direction, and 12
 cycles from the NAK's arrival to the first replayed flit.
 
@@ -906,8 +916,8 @@ latency_idle             Six 64-byte latency-class packets on an idle link, targ
                          and 12 cycles as in build A
 latency_bulk             Three 64-byte latency-class probes on an idle link, then ten
                          behind 3,000 packets of 256 bytes on the 32 bulk channels. The
-                         transmit latency behind bulk may exceed the idle one by at most
-                         2 cycles
+                         transmit and the receive latency behind bulk may each exceed
+                         the idle figure by at most 2 cycles
 credit_after_nak         Four rounds of 8 channels with one stalled packet each. In each
                          round an idle flit is corrupted and the consumers resume when
                          the bad lane word enters ``mc_top_rx``, so that the freed cells
