@@ -1061,6 +1061,8 @@ Figure                     Test                       Target      Measured Resul
 ========================== ========================== =========== ======== ========
 Transmit latency           latency_idle, seed 1       8 cycles    8        met
 Receive latency            latency_idle, seed 1       12 cycles   12       met
+Extra transmit behind bulk latency_bulk, seed 1       2 cycles    2        met
+Extra receive behind bulk  latency_bulk, seed 1       2 cycles    0        met
 Corrupted-flit stall       crc_stall, seeds 1 and 2   189 cycles  158      met
 Payload share, 32 channels throughput, seed 1         92 %        94.1     met
 ========================== ========================== =========== ======== ========
