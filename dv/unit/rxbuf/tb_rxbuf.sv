@@ -310,6 +310,7 @@ module tb_rxbuf;
   int   carry_sent;
   bit   carry_valid;
   int   pad_pct;
+  bit   release_pairs;  // two releases may end in a flit, beyond the format
 
   // Channels in the order their head records must be sent, when not empty
   mc_chan_t order_chan[$];
@@ -337,10 +338,12 @@ module tb_rxbuf;
     int pos;
     int ends;
     bit any;
-    pay  = '0;
-    pos  = 0;
-    ends = 0;
-    any  = 1'b0;
+    bit released;
+    pay      = '0;
+    pos      = 0;
+    ends     = 0;
+    any      = 1'b0;
+    released = 1'b0;
 
     if (carry_valid) begin
       int len;
@@ -364,6 +367,8 @@ module tb_rxbuf;
       r   = txq[c][0];
       len = rec_is_release(r.hdr) ? 0 : int'(r.hdr.len_m1) + 1;
       if (pos + 2 + len <= int'(PayBytes) && ends == 2) break;
+      if (rec_is_release(r.hdr) && released && !release_pairs) break;
+      released |= rec_is_release(r.hdr);
       void'(txq[c].pop_front());
       if (order_chan.size() != 0) void'(order_chan.pop_front());
       if (window[c] != 0) credit[c] -= record_need(r);
@@ -638,7 +643,7 @@ module tb_rxbuf;
       cov_tail_mark += int'(dut.u_abort.mark_tail);
       cov_abort_half += int'(dut.close_done && !dut.close_empty);
       cov_lost_close += int'(dut.head_abort);
-      cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
+      cov_discard += int'(dut.disc_pops);
       cov_release += int'(evt.rel_valid);
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
@@ -1060,16 +1065,27 @@ module tb_rxbuf;
     if (stream_disc_both == 0) fail("orphan stream: no discard met two read frees");
   endtask
 
-  // Two one-credit releases end in every flit
+  // One-credit releases at the format's limit of one per flit, each beside an
+  // orphan tail and then beside a one-cell packet. The flits alternate as
+  // [other, release] and [release, other], so two releases meet in the
+  // record stream at every second flit boundary.
   task automatic release_stream();
-    fill_for_reads();
-    for (int k = 0; k < StreamRecords; k++) begin
-      mc_chan_t c;
-      c = mc_chan_t'(ReleaseBase + k % ReleaseChans);
-      txq[c].push_back(release_rec(c, 1));
-      order_chan.push_back(c);
+    for (int round = 0; round < 2; round++) begin
+      fill_for_reads();
+      for (int k = 0; k < StreamRecords / 2; k++) begin
+        mc_chan_t other;
+        mc_chan_t rel;
+        other = mc_chan_t'(OrphanBase + k % OrphanChans);
+        rel   = mc_chan_t'(ReleaseBase + k % ReleaseChans);
+        if (round == 0) txq[other].push_back(orphan_rec(other));
+        else queue_packet(other, 20, 1'b0);
+        txq[rel].push_back(release_rec(rel, 1));
+        if (k % 2 == 0) order_chan.push_back(other);
+        order_chan.push_back(rel);
+        if (k % 2 != 0) order_chan.push_back(other);
+      end
+      run_stream(round == 0 ? "release stream, orphans" : "release stream, cells");
     end
-    run_stream("release stream");
   endtask
 
   // ===========================================================================
@@ -1095,6 +1111,7 @@ module tb_rxbuf;
     ready_force    = 1'b0;
     ready_mask     = '1;
     pad_pct        = 0;
+    release_pairs  = 1'b0;
     carry_valid    = 1'b0;
     cycle          = 0;
     drops_expected = 0;
@@ -1654,8 +1671,9 @@ module tb_rxbuf;
     ready_force  = 1'b0;
     tready_pct   = 80;
     pad_pct      = 3;
-    defer_model  = 1'b1;
-    lost_records = 0;
+    defer_model   = 1'b1;
+    release_pairs = 1'b1;
+    lost_records  = 0;
     for (int d = 0; d < InitOffsets; d++) begin
       for (int p = 0; p < 30; p++) begin
         mc_chan_t c;
@@ -1665,7 +1683,8 @@ module tb_rxbuf;
       end
 
       // Releases of other channels, two in most flits, which fill the record
-      // FIFO because one release is placed per cycle
+      // FIFO because one release is placed per cycle. The limit of one
+      // release per payload is lifted here only to fill the FIFO.
       for (int c = 64; c < 192; c++) queue_release(8'(c), 1);
       init_delay = d;
       init_arm   = 1'b1;
@@ -1674,7 +1693,8 @@ module tb_rxbuf;
       while (!init_done) @(posedge clk);
       drain($sformatf("init offset %0d", d));
     end
-    defer_model = 1'b0;
+    defer_model   = 1'b0;
+    release_pairs = 1'b0;
     $display("init offsets: %0d records discarded in flight, %0d pulses with the FIFO busy, %0d with the parse stage busy",
              lost_records, init_fifo_busy, init_parse_busy);
     if (lost_records == 0 || init_fifo_busy == 0 || init_parse_busy == 0)
