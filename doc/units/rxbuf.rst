@@ -840,8 +840,7 @@ one before at +418.6 ps, is no longer the worst. The worst path overall is
 The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
 does, with interleaving at record boundaries, at most two record ends per
 flit, headers that never straddle, random padding and release records, at
-most one of them per payload. A
-reference model written from these rules predicts every beat per channel, the
+most one of them per payload. A reference model written from these rules predicts every beat per channel, the
 release events and the drops. The model expects no release event after the
 pulse cycle for a release checked before ``link.init``. A model of
 ``mc_credgen`` applies the receive,
@@ -925,8 +924,9 @@ Initialization offsets ``link.init`` in each of the first 16 cycles of a busy
                        records in the parse register, in the check and in the
                        record FIFO. Two releases end in most flits of this
                        phase, beyond the limit of the format, so that they
-                       wait in the record FIFO. The model discards the records of the
-                       flits whose acc_valid or check cycle is the pulse cycle
+                       wait in the record FIFO. The model discards the
+                       records of the flits whose acc_valid or check cycle is
+                       the pulse cycle
 Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
@@ -1034,8 +1034,8 @@ class on which the arbiter picked it.
 The named tests ``orphan_stream`` and ``release_stream`` run on seeds 1 and 2
 and check the rule of section 4.7. Channels 0 to 127 first hold 512 two-cell
 beats behind low ready bits. All ready bits are then raised, so the reader
-can take both free slots in every cycle, and 1,200 records that take no cell are
-sent at the full flit rate with two record ends in every flit. In
+can take both free slots in every cycle, and 1,200 records that take no
+cell are sent at the full flit rate with two record ends in every flit. In
 ``orphan_stream`` they are 20-byte tails without SOP on channels 128 to 191,
 which have no open packet, so every one is discarded. In ``release_stream``
 every flit holds one release of one credit, on channels 192 to 255, and one
