@@ -186,6 +186,7 @@ module mc_train_receive
   logic           peer_flit;
   logic           new_round;
   logic           round_live;
+  logic           peer_train;
 
   assign msg_word = train_slot_word;
   assign msg = msg_word.msg;
@@ -197,10 +198,20 @@ module mc_train_receive
   assign peer_flit = slot_valid && (slot_type == FT_IDLE || slot_type == FT_DATA ||
                                     slot_type == FT_IDLE_NAK || slot_type == FT_DATA_NAK);
 
-  assign take = msg_valid && msg.kind == MSG_EXCHANGE &&
+  // Discovery can complete on the peer's trailing exchange words after a
+  // retrain that keeps lock. Exchange words count only once a peer training
+  // word of this round has arrived, because they can belong to the round before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) peer_train <= 1'b0;
+    else if ((state != T_DISC && state != T_EXCH) || round_restart) peer_train <= 1'b0;
+    else if (msg_valid && msg.kind == MSG_TRAIN) peer_train <= 1'b1;
+  end
+
+  assign take = msg_valid && msg.kind == MSG_EXCHANGE && peer_train &&
       (state == T_EXCH || (state == T_DISC && disc_done));
   assign new_round = state == T_EXCH && msg_valid && msg.kind == MSG_TRAIN && !msg.seen;
-  assign exch_enter = disc_done && msg_valid && (msg.kind == MSG_EXCHANGE || msg.seen);
+  assign exch_enter = disc_done && msg_valid &&
+      ((msg.kind == MSG_EXCHANGE && peer_train) || msg.seen);
 
   // ===========================================================================
   // Round control
@@ -263,5 +274,8 @@ module mc_train_receive
 
   a_quiet_ignored :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !take && !new_round);
+
+  a_exchange_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n) state == T_EXCH |-> peer_train);
 
 endmodule

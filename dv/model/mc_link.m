@@ -403,6 +403,8 @@ begin
     end;
 
   case K_EXCH:
+    cover "exchange word of an earlier round after a retrain"
+      !side[s].disc & !side[s].silent;
     if side[s].disc then
       side[s].phase := PH_EXCH;
       if m.grant & side[s].req then

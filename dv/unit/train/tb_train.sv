@@ -50,6 +50,7 @@ module tb_train;
   logic                           drop_ab;
   logic                           drop_ba;
   logic                           bad_marker_ab;
+  int unsigned                    extra_delay;
   int unsigned                    exch_ab;
   int unsigned                    exch_ba;
   int unsigned                    dropped_ab;
@@ -133,6 +134,7 @@ module tb_train;
       .rx_data     (ab_rx_data),
       .rx_valid    (ab_rx_valid),
       .rx_lock     (ab_rx_lock),
+      .extra_delay (extra_delay),
       .dead        (dead_ab),
       .drop_exch   (drop_ab),
       .bad_marker  (bad_marker_ab),
@@ -153,6 +155,7 @@ module tb_train;
       .rx_data     (ba_rx_data),
       .rx_valid    (ba_rx_valid),
       .rx_lock     (ba_rx_lock),
+      .extra_delay (extra_delay),
       .dead        (dead_ba),
       .drop_exch   (drop_ba),
       .bad_marker  (1'b0),
@@ -187,6 +190,8 @@ module tb_train;
   // ===========================================================================
 
   int unsigned base_inits_a, base_inits_b, base_res_a, base_res_b, base_merr_b;
+  int unsigned base_retrains_a, base_retrains_b;
+  bit          was_up_a, was_up_b, request_b;
 
   function automatic mc_ctrl_t ctrl_default();
     mc_ctrl_t c;
@@ -299,6 +304,7 @@ module tb_train;
     drop_ab  = 1'b0;
     drop_ba  = 1'b0;
     bad_marker_ab = 1'b0;
+    extra_delay = 0;
     repeat (4) @(posedge clk);
     rst_a <= 1'b1;
     repeat ($urandom % 50) @(posedge clk);
@@ -437,9 +443,48 @@ module tb_train;
     if (link_a.active || link_b.active || status_a.state != LS_DOWN)
       $fatal(1, "disable: A %s, B %s", status_a.state.name(), status_b.state.name());
     if (timeouts_b == 0) $fatal(1, "disable: B reported no training timeout");
+
+    // Lanes of 96 cycles or more each way from here on
+    extra_delay = 76;
+    repeat (200) @(posedge clk);
     ctrl_a.link_enable <= 1'b1;
     wait_up("enable");
     expect_counts("enable", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
+
+    // Retrain written while the peer's last exchange words are on the lanes.
+    // The end that went active first is the one that still receives them.
+    ctrl_a.retrain_req <= 1'b1;
+    @(posedge clk);
+    ctrl_a.retrain_req <= 1'b0;
+    wait_down("trailing words, first round");
+    was_up_a = 0;
+    was_up_b = 0;
+    while (!(link_a.active && link_b.active)) begin
+      was_up_a = link_a.active;
+      was_up_b = link_b.active;
+      @(posedge clk);
+    end
+    request_b = was_up_b && !was_up_a;
+    snapshot();
+    base_retrains_a = retrains_a;
+    base_retrains_b = retrains_b;
+    repeat (13 + $urandom % 38) @(posedge clk);
+    if (!link_a.active || !link_b.active) $fatal(1, "trailing words: link dropped before the request");
+    if (request_b) ctrl_b.retrain_req <= 1'b1;
+    else ctrl_a.retrain_req <= 1'b1;
+    @(posedge clk);
+    ctrl_a.retrain_req <= 1'b0;
+    ctrl_b.retrain_req <= 1'b0;
+    $display("trailing words: retrain written on %s", request_b ? "B" : "A");
+    wait_down("trailing words");
+    wait_up("trailing words");
+    repeat (3000) @(posedge clk);
+    if (!link_a.active || !link_b.active) $fatal(1, "trailing words: link not held up");
+    expect_counts("trailing words", 0, 0, 1, 1);
+    if (retrains_a - base_retrains_a != 1 || retrains_b - base_retrains_b != 1)
+      $fatal(1, "trailing words: %0d/%0d retrains, want 1/1", retrains_a - base_retrains_a,
+             retrains_b - base_retrains_b);
 
     if (!fsm_done) $fatal(1, "state machine test did not finish");
     if (merr_a != 0 || merr_b != int'(DefMarkerErrLim))

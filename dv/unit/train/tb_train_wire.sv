@@ -20,6 +20,7 @@ module tb_train_wire
     output logic [      Lanes-1:0] rx_valid,
     output logic [      Lanes-1:0] rx_lock,
 
+    input  int unsigned             extra_delay,  // cycles added to every lane
     input  logic        [Lanes-1:0] dead,         // transmit lanes without lock
     input  logic                    drop_exch,    // discard exchange words
     input  logic                    bad_marker,   // damage markers on transmit lane 0
@@ -91,7 +92,7 @@ module tb_train_wire
         word = words[p];
         if (exch && drop_exch) word[60] = ~word[60];
         if (bad_marker && p == 0 && word == tb_lane_fmt::tb_marker(0)) word[40] = ~word[40];
-        lane_q[perm[p]].push_back('{word: word, due: cycle + longint'(delay[p])});
+        lane_q[perm[p]].push_back('{word: word, due: cycle + longint'(delay[p] + extra_delay)});
       end
     end
 

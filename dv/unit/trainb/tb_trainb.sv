@@ -48,6 +48,7 @@ module tb_trainb;
   logic         [      Lanes-1:0] dead;
   logic                           drop_exch;
   logic                           bad_marker;
+  int unsigned                    extra_delay;
   int unsigned                    exch_seen;
   int unsigned                    exch_dropped;
   logic                           sb_en;
@@ -126,6 +127,7 @@ module tb_trainb;
       .rx_data     (rx_data),
       .rx_valid    (rx_valid),
       .rx_lock     (rx_lock),
+      .extra_delay (extra_delay),
       .dead        (dead),
       .drop_exch   (drop_exch),
       .bad_marker  (bad_marker),
@@ -161,6 +163,8 @@ module tb_trainb;
   // ===========================================================================
 
   int unsigned base_inits_t, base_inits_r, base_res_t, base_res_r;
+  int unsigned base_retrains_t, base_retrains_r;
+  longint      start;
 
   function automatic mc_ctrl_t ctrl_default();
     mc_ctrl_t c;
@@ -260,6 +264,7 @@ module tb_trainb;
     dead       = '0;
     drop_exch  = 1'b0;
     bad_marker = 1'b0;
+    extra_delay = 0;
     sb_drop    = 1'b0;
     repeat (4) @(posedge clk);
     if ($urandom % 2 == 0) rst_t <= 1'b1;
@@ -423,9 +428,59 @@ module tb_trainb;
     if (link_t.active || link_r.active || status_r.state != LS_DOWN)
       $fatal(1, "disable rx: T %s, R %s", status_t.state.name(), status_r.state.name());
     if (timeouts_t == 0) $fatal(1, "disable rx: transmitter reported no training timeout");
+
+    // Lanes of 96 cycles or more from here on
+    extra_delay = 76;
+    repeat (200) @(posedge clk);
     ctrl_r.link_enable <= 1'b1;
     wait_up("enable rx");
     expect_counts("enable rx", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
+
+    // Both ends reset, a retrain request in the quiet time, the receiver
+    // reset at cycle 921 and lane 5 without lock from cycle 2,248
+    rst_t <= 1'b0;
+    rst_r <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_t <= 1'b1;
+    rst_r <= 1'b1;
+    start = cycle;
+    while (cycle < start + 400) @(posedge clk);
+    pulse_retrain(0);
+    while (cycle < start + 921) @(posedge clk);
+    rst_r <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_r <= 1'b1;
+    while (cycle < start + 2248) @(posedge clk);
+    dead[5] <= 1'b1;
+    repeat (300) @(posedge clk);
+    dead[5] <= 1'b0;
+    wait_up("reset replay");
+    base_retrains_t = retrains_t;
+    base_retrains_r = retrains_r;
+    repeat (5000) @(posedge clk);
+    if (!link_t.active || !link_r.active || retrains_t != base_retrains_t ||
+        retrains_r != base_retrains_r)
+      $fatal(1, "reset replay: %0d/%0d retrains while up, T %s, R %s", retrains_t - base_retrains_t,
+             retrains_r - base_retrains_r, status_t.state.name(), status_r.state.name());
+
+    // Retrain written at the receiver as soon as the link is back after a
+    // loss of lock: one round, then the link stays up
+    dead[2] <= 1'b1;
+    wait_down("lock lost, then retrain");
+    while (!(link_t.active && link_r.active)) @(posedge clk);
+    snapshot();
+    base_retrains_t = retrains_t;
+    base_retrains_r = retrains_r;
+    pulse_retrain(1);
+    wait_down("retrain after lock lost");
+    wait_up("retrain after lock lost");
+    repeat (3000) @(posedge clk);
+    if (!link_t.active || !link_r.active) $fatal(1, "retrain after lock lost: link not held up");
+    expect_counts("retrain after lock lost", 0, 0, 1, 1);
+    if (retrains_t - base_retrains_t != 1 || retrains_r - base_retrains_r != 1)
+      $fatal(1, "retrain after lock lost: %0d/%0d retrains, want 1/1",
+             retrains_t - base_retrains_t, retrains_r - base_retrains_r);
 
     $display("events T: %0d up %0d retrain %0d timeout; R: %0d up %0d retrain %0d timeout",
              ups_t, retrains_t, timeouts_t, ups_r, retrains_r, timeouts_r);
