@@ -104,19 +104,21 @@ The results of the runs of the final model are given below.
 Run                                          Result
 ============================================ ============================================
 ``make model``, committed sizes              No error found, 2,095,713 states,
-                                             12,799,170 rules fired, 102 s
+                                             12,799,170 rules fired, 81 s
 Same sizes, idle flit carrying R             No error found, 2,479,475 states
 Full size of section 6                       No error in 13.3 million states, stopped at
                                              the 300 s limit, not complete
 ============================================ ============================================
 
-The run time of the committed model varied from 85 s to 203 s with the load
+The run time of the committed model varied from 81 s to 203 s with the load
 of the machine.
 
 Cover points confirmed that the committed model reaches a sequence wrap with
 both sides active, a retrain that keeps nonzero counters, a reset while the
 peer is active, a surviving side that holds cells at initialization, a sent
-NAK, a replay at the limit, and a stale word in flight after a reset.
+NAK, a replay at the limit, and a stale word in flight after a reset. A cover
+point kept in the model is hit by an exchange word of an earlier round that
+reaches a side after a retrain, 71,721 times in the committed run.
 
 Each check was shown to fail on a seeded fault. The table below lists the
 faults that were run and their outcome.
@@ -124,8 +126,13 @@ faults that were run and their outcome.
 =============================================== ==============================================
 Fault                                           Outcome
 =============================================== ==============================================
-Exchange words accepted before discovery        Fails, training word answering an unstarted
-                                                round reaches an active side
+Exchange words taken without a peer training    Fails in 6,000 states. A side retrains on its
+word of the round (seen set by the same word)   replay limit, goes active on the peer's last
+                                                exchange word of the round before, and then
+                                                meets the training word with seen set that
+                                                its own training word drew from the peer
+Seen bit set by any peer word, exchange words   Fails in 1,937 states, training word with
+still taken only after a training word          seen set reaches an active side
 Duplicate treated as a gap                      Fails, data flit beyond the window
 Surviving side sets F to zero at initialization Fails, credit accounting
 No go-back-N at resume                          Passes, the replay timer recovers the flits
@@ -225,6 +232,14 @@ two cells, three resets), which found no error but did not complete.
 * Retrains from lane faults in any state. Retrains come from the replay limit
   and from the peer's training words.
 * More than one reset.
+
+mc_train sets ``seen`` once it has aligned on the peer, and alignment can
+complete on exchange words. The model sets it only on a peer training word,
+because without the time that alignment takes a side would send ``seen`` set
+in its first training word after a retrain, and that word would reach an
+active peer (the second fault of section 3). In mc_train the training words of
+every round carry ``seen`` clear until discovery is done, so an active peer
+meets one of them first.
 
 The model does not cover the lanes, markers, widths and the timing of the
 timers. The quiet time is modelled as discarding every word that the peer sent

@@ -204,7 +204,9 @@ side clears its round state and sends training words with seen equal to
 whether a peer training word has arrived in this round. It moves to exchange
 words when a training word with seen set, or an exchange word, arrives after a
 peer training word. Exchange words that arrive before any peer training word of
-the round are discarded, because they can belong to an earlier round.
+the round are discarded, because they can belong to an earlier round. This
+holds at every round start, including a retrain that begins while the last
+exchange words of the peer's previous round are still on the lanes.
 
 6.3 Handshake
 -------------

@@ -24,8 +24,8 @@ Module             Contents
 mc_train_fsm       States of section 4, handshake flags of section 6.2, timers of
                    section 8, ``link`` and the events, the message sent
 mc_train_receive   ``mc_lane_rx``, ``mc_train_disc``, messages read from training
-                   slots, the peer flit run, round restarts and the lane retrain
-                   causes
+                   slots, the peer training word of the round, the peer flit run,
+                   round restarts and the lane retrain causes
 mc_train_send      ``mc_lane_tx``, recorded peer ``exp`` and ``rx_lanes``, transmit
                    lane map and training words
 ================== ==================================================================
@@ -111,8 +111,8 @@ Down         6        Training words with ``seen`` clear. Entered when
                       ``ctrl.link_enable`` is low and after a timeout
 ============ ======== ====================================================================
 
-A round starts on entering Discover. Its state (``seen``, grant, the peer
-exchange word and the peer's readiness) is cleared, while the own request and
+A round starts on entering Discover. Its state (``seen``, the peer training
+word, grant, the peer exchange word and the peer's readiness) is cleared, while the own request and
 an owed initialization are kept until they are answered. A round restarts in
 Discover when a training word with ``seen`` clear arrives in Exchange, and when
 a lane in use loses lock or its deskew FIFO overflows.
@@ -208,9 +208,20 @@ only after ``seen`` is set and never in the quiet time. Because the active
 side checks training slots in the same column stream, it sees the last words
 of a round in the order in which it decided to go active, whatever the skew.
 
-In Discover with ``seen`` set, a training word with ``seen`` set, or any
-exchange word, moves the side to Exchange, and an exchange word is also
-applied at once.
+``seen`` means that the side has aligned on the peer in this round. Alignment
+accepts exchange words as well as training words, so after a retrain that
+keeps block lock it can complete on the last exchange words of the peer's
+previous round. Exchange words are therefore used only after a peer training
+word of the round has been read (``peer_train``), and earlier ones are
+discarded, as the chapter Link Protocol requires (section 6.2). The flag is
+set by any training word read in Discover or Exchange and is cleared in every
+other state and at every round restart.
+
+In Discover with ``seen`` set, a training word with ``seen`` set moves the
+side to Exchange. An exchange word does the same once ``peer_train`` is set,
+and is also applied at once. The first training words of every round carry
+``seen`` clear until discovery is done, which takes at least the 32 columns of
+alignment, so an active peer meets one of them first and retrains.
 
 6.2 Handshake
 -------------
@@ -339,7 +350,9 @@ rx_lane_map    Logical lane of physical receive lane i at bits 3i+2:3i, for
 The testbench ``tb_train`` (``make unit U=train``) joins two ``mc_link_phy``
 instances through lane models with a fixed delay of 20 cycles plus up to 16
 words of skew (reversed lanes one way and shuffled lanes the other), 3% valid
-gaps per lane and the PHY not ready in 5% of cycles. Each end has a framer
+gaps per lane and the PHY not ready in 5% of cycles. From the last enable
+step on, 76 cycles are added to every lane, which gives at least 96 cycles
+each way as at the top level. Each end has a framer
 stub that sends numbered flits and goes back to ``link.peer_exp`` on resume,
 and a checker that accepts data flits strictly in sequence and checks their
 contents. The test runs the steps below in one simulation and checks the
@@ -369,6 +382,10 @@ lock                                       lanes 0 and 2, B to A at x8
 Lanes restored, retrain from A             One resume on each end, x8 both ways
 ``ctrl.link_enable`` low on A for 9,000    A in Down, B times out at least once, one
 cycles, then high                          resume on each end
+``ctrl.retrain_req`` on the end that went  One resume and one retrain on each end, link
+active first, 13 to 50 cycles after the    still up 3,000 cycles later
+other end, with that end's last exchange
+words still on the lanes
 ========================================== ============================================
 
 No other marker error is allowed in the run.
@@ -599,6 +616,21 @@ Lanes 1, 3, 4, 6 and 7 lose lock, then       One resume at each end each time, x
 restored and retrained                       lanes 0 and 2, then x8
 ``ctrl.link_enable`` low at either end for   The other end times out, then one resume
 9,000 cycles                                 at each end
+============================================ ============================================
+
+The last steps add 76 cycles to the lanes, as in ``tb_train``, and are listed
+below.
+
+============================================ ============================================
+Step                                         Expected
+============================================ ============================================
+Both ends reset, ``ctrl.retrain_req`` at the Link up, then no retrain for 5,000 cycles
+transmitter 400 cycles later, the receiver
+reset at cycle 921 and lane 5 without lock
+from cycle 2,248 for 300 cycles
+Lane 2 loses lock, and ``ctrl.retrain_req``  One resume and one retrain at each end,
+at the receiver as soon as both ends are     link still up 3,000 cycles later
+active again
 ============================================ ============================================
 
 The test ran on seeds 1 to 8 and passed on each. The sideband model does not
