@@ -599,39 +599,45 @@ a figure is missing or cannot be read, when any of the four worst slacks is
 negative, and when a router DRC violation or an unrouted net remains.
 
 The results are listed in the table below. Cells include the tap and tie
-cells and every buffer added by the flow, but no filler cells. Slack is in
-ps, WNS being the worst slack and TNS the total negative slack.
+cells and every buffer added by the flow, but no filler cells. Slack is the
+worst slack in ps at each corner, and the total negative slack was zero in
+every run. Rows whose revision reads "earlier" were laid out for an earlier
+release, and rows marked n.r. were laid out before the report held setup and
+hold at both corners, so only setup at the slow corner and hold at the fast
+corner were checked for them. Every routed run had no router DRC violation
+and no unrouted net.
 
-====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
-Make target                                            Cells  Area    Util Setup   Setup  Hold Hold DRC Unrouted
-                                                              um2     %    WNS     TNS    WNS  TNS
-====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
-``make pnr SYN_TOP=mc_sbfc_rx SYN_UNIT=sbfc``          2,806  381.8   44.6 1,467.1 0.0    18.0 0.0  0   0
-``make pnr SYN_TOP=mc_sbfc_tx SYN_UNIT=sbfc``          2,395  327.3   47.3 380.2   0.0    18.5 0.0  0   0
-``make pnr SYN_TOP=mc_crc32 SYN_UNIT=pack``            5,230  750.0   43.1 1,322.8 0.0    37.0 0.0  0   0
-``make pnr SYN_TOP=mc_pack_framer SYN_UNIT=pack``      9,132  1,357.7 43.4 228.3   0.0    34.5 0.0  0   0
-``make pnr SYN_TOP=mc_rxchk SYN_UNIT=rxchk``           8,989  1,488.9 47.6 1,327.3 0.0    17.9 0.0  0   0
-``make pnr SYN_TOP=mc_replay SYN_UNIT=replay``         9,228  6,443.9 42.6 20.0    0.0    35.5 0.0  0   0
-``make pnr SYN_TOP=mc_train_fsm SYN_UNIT=train``       750    81.1    49.3 191.5   0.0    28.6 0.0  0   0
-``make pnr SYN_TOP=mc_train_disc SYN_UNIT=train``      2,422  264.6   44.6 231.1   0.0    27.2 0.0  0   0
-``make pnr SYN_TOP=mc_txcred_reduced SYN_UNIT=txcred`` 7,672  853.6   42.3 191.0   0.0    27.6 0.0  0   0
-``make pnr SYN_TOP=mc_sched_reduced SYN_UNIT=sched``   15,351 1,821.1 42.6 10.5    0.0    27.2 0.0  0   0
-``make pnr SYN_TOP=mc_lane_tx SYN_UNIT=lane``          17,617 1,970.0 33.6 246.6   0.0    36.7 0.0  0   0
-``make pnr SYN_TOP=mc_lane_rx SYN_UNIT=lane``          37,263 5,916.1 35.0 13.6    0.0    22.2 0.0  0   0
-``make pnr SYN_TOP=mc_train_send SYN_UNIT=train``     15,178 1,733.9 32.8 68.9    0.0    33.0 0.0  0   0
-``make pnr SYN_TOP=mc_link_phy_tx SYN_UNIT=trainb``   14,993 1,771.4 32.2 250.0   0.0    27.2 0.0  0   0
-====================================================== ====== ======= ==== ======= ====== ==== ==== === ========
+===================================== ======== ========= ======== ======== ======= ====== ======= ======
+Make target (make pnr SYN_TOP=...)    Revision Cells     Area     Util     Setup   Hold   Setup   Hold
+                                                         um2      %        WC      WC     BC      BC
+===================================== ======== ========= ======== ======== ======= ====== ======= ======
+``mc_sbfc_rx SYN_UNIT=sbfc``          d448c38  2,798     382.2    44.6     1,468.9 57.3   1,443.2 20.6
+``mc_sbfc_tx SYN_UNIT=sbfc``          d448c38  2,403     327.1    47.3     347.9   49.7   459.3   16.4
+``mc_crc32 SYN_UNIT=pack``            CRC_REV  CRC_CELLS CRC_AREA CRC_UTIL CRC_SW  CRC_HW CRC_SB  CRC_HB
+``mc_pack_framer SYN_UNIT=pack``      earlier  9,132     1,357.7  43.4     228.3   n.r.   n.r.    34.5
+``mc_rxchk SYN_UNIT=rxchk``           RXC_REV  RXC_CELLS RXC_AREA RXC_UTIL RXC_SW  RXC_HW RXC_SB  RXC_HB
+``mc_replay SYN_UNIT=replay``         earlier  9,228     6,443.9  42.6     20.0    n.r.   n.r.    35.5
+``mc_train_fsm SYN_UNIT=train``       160f534  874       95.5     47.9     281.4   57.6   431.1   28.3
+``mc_train_disc SYN_UNIT=train``      160f534  2,422     264.6    44.6     231.1   50.5   404.7   27.2
+``mc_txcred_reduced SYN_UNIT=txcred`` 160f534  7,705     864.1    41.9     192.1   44.8   386.5   27.2
+``mc_sched_reduced SYN_UNIT=sched``   earlier  15,351    1,821.1  42.6     10.5    n.r.   n.r.    27.2
+``mc_lane_tx SYN_UNIT=lane``          earlier  17,617    1,970.0  33.6     246.6   n.r.   n.r.    36.7
+``mc_lane_rx SYN_UNIT=lane``          ec4f6cd  37,263    5,916.1  35.0     13.6    n.r.   n.r.    22.2
+``mc_train_send SYN_UNIT=train``      88b6463  15,178    1,733.9  32.8     68.9    n.r.   n.r.    33.0
+``mc_link_phy_tx SYN_UNIT=trainb``    5f1156f  14,993    1,771.4  32.2     250.0   n.r.   n.r.    27.2
+===================================== ======== ========= ======== ======== ======= ====== ======= ======
 
-The run of ``mc_sbfc_rx`` used ``SYN_CORES=2``. It routes with no DRC violation and meets
-setup at the slow corner and hold at the fast corner. It took 41 minutes at
-a peak of 1.7 GB, 33 minutes of it in detailed routing on a loaded machine.
-Its worst setup slack over both corners is 1,443.1 ps, at the fast corner on
-an input port path, because the capture clock arrives earlier there while
-the input budget stays the same.
+The runs of ``mc_sbfc_rx`` and ``mc_sbfc_tx`` at d448c38 hold the core-side
+reset synchronizers of the sideband crossings. Each used ``SYN_CORES=2`` and
+took 21 minutes at a peak of 1.7 GB on a loaded machine. The worst setup
+slack of ``mc_sbfc_rx`` at the fast corner is on an input port path, because
+the capture clock arrives earlier there while the input budget stays the
+same. ``mc_train_fsm``, ``mc_train_disc`` and ``mc_txcred_reduced`` (with the
+release switch) were laid out at 160f534 with ``SYN_CORES=1``, 1 and 2, in
+13, 29 and 43 minutes at peaks of 1.0, 3.1 and 3.0 GB.
 
 The run of ``mc_pack_framer`` used ``SYN_CORES=1`` and took 1 h 08 at a peak
-of 5.5 GB. The run of ``mc_sbfc_tx`` used ``SYN_CORES=1`` and took 29 minutes at a peak
-of 1.2 GB. Two settings were needed for it. The forwarded clock output
+of 5.5 GB. Two settings were needed for ``mc_sbfc_tx``. The forwarded clock output
 ``sb_tx_clk`` hangs on the ``sb_clk`` net, and the flow's buffer on that port
 was taken by clock tree synthesis for an existing clock buffer, so the whole
 ``sb_clk`` tree was skipped and hold repair on the unbalanced flip-flops
@@ -677,9 +683,9 @@ report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
 slack and no DRC violation. An earlier run of it without the hold margin
 routed with 31 hold violations of at most 2.5 ps at the fast corner.
 
-The runs of this release used ``SYN_CORES=2``, except ``mc_lane_tx`` with
-``SYN_CORES=4``, and the RTL of this release.
-Each unit was laid out on its own. The three units marked ``_reduced`` were
+The runs marked "earlier" used ``SYN_CORES=2``, except ``mc_lane_tx`` with
+``SYN_CORES=4``, and the RTL of an earlier release. ``mc_sched_reduced``
+contains ``mc_txcred``, whose release switch came after its run. Each unit was laid out on its own. The three units marked ``_reduced`` were
 laid out at ``CFG_REDUCED`` through their wrappers in ``syn/reduced``, which
 only set the configuration and narrow the per-channel ports, and every other
 row is at full size. The full size of every unit is covered by ``make synth``
