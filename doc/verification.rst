@@ -1036,6 +1036,36 @@ reinit_open_hold         As in build A (section 9.1), with a core reset of
 stalled_2, stalled_8,    As in build A (section 9.2), in the forward direction, with
 stalled_64               the 288 ns sideband wire of throughput and the build B credit
                          loop
+chan_wedge               Before link-up ``mc_top_rx`` gives channel 128 a reservation of
+                         64 cells and every other channel a reservation and cap of
+                         zero, with ``SHARE_SHIFT`` at 15. Each of the 255 channels
+                         without credit is offered three packets of 64 to 256 bytes
+                         by a source that picks a channel for every beat and presents
+                         a beat of channel c only when ``tx_chan_ready[c]`` was high
+                         in the cycle before. After 4,000 cycles, channel 128 must
+                         read ready and its ten packets of 200 bytes must all be
+                         delivered within 1,000 cycles. Their 40 beats fit the window,
+                         and input, 20 flits, the latency targets, the lane delay and
+                         output add up to 216 cycles
+handshake_loop           Sideband at 125.000 MHz. ``CTRL.RETRAIN`` of ``mc_top_rx`` is
+                         written at cycle 600 in the quiet time of ``mc_top_tx``, the
+                         core of ``mc_top_rx`` is reset at cycle 921, and block lock
+                         of lane 3 is lost for 300 cycles from cycle 2,248. The link
+                         must then carry 400 packets, each top may count at most one
+                         retrain per event, and no retrain may follow in 20,000 idle
+                         cycles. Plusargs move each event for a timing search
+handshake_loop_lock      Lane 3 loses lock for 300 cycles under traffic, and
+                         ``CTRL.RETRAIN`` of ``mc_top_rx`` is written in the cycle the
+                         wire monitor sees the link active again. The checks are those
+                         of handshake_loop for two events
+orphan_tails             Six packets of 3,000 bytes on channels 10 to 15 are open on the
+                         lanes when the core of ``mc_top_rx`` is reset for 40 cycles,
+                         and 20 new packets on those channels follow. ``mc_top_tx``
+                         sends the remaining records without SOP. No NAK frame may
+                         reach ``mc_top_tx``, its COUNT[6] and COUNT[7] must read zero,
+                         COUNT[4] and COUNT[5] of ``mc_top_rx`` must read zero with no
+                         SEQ_ERR in INT_STATUS or ERR_LOG, and every new packet is
+                         delivered
 ======================== ================================================================
 
 6.3 Results

@@ -196,6 +196,7 @@ endtask
 `include "tb_b_tests_targets.svh"
 `include "tb_b_tests_lanes.svh"
 `include "tb_b_tests_hold.svh"
+`include "tb_b_tests_wedge.svh"
 
 // =============================================================================
 // Selection
@@ -249,6 +250,10 @@ initial begin
     "stalled_2":                 run_stalled_bulk_b(2);
     "stalled_8":                 run_stalled_bulk_b(8);
     "stalled_64":                run_stalled_bulk_b(64);
+    "chan_wedge":                test_chan_wedge();
+    "handshake_loop":            test_handshake_loop();
+    "handshake_loop_lock":       test_handshake_loop_lock();
+    "orphan_tails":              test_orphan_tails();
     default:                     tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end

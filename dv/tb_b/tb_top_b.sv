@@ -397,6 +397,7 @@ module tb_top_b;
     if (tb_cycle > CycleLimit) tb_fail($sformatf("cycle limit of %0d reached", CycleLimit));
     trace_ports();
     env.step(tb_cycle, out_tx, out_rx, out_reset);
+    interleave_step(out_tx.tx_chan_ready);
     sb_seen.core_step(tb_cycle);
     sb_check.wire_cycles = (sb_wire_ps + SbClockDelayPs) / 3000;
     sb_check.core_step(tb_cycle, out_tx.phy_tx_data, out_rx.m_tdest, out_rx.m_tkeep);
