@@ -1038,8 +1038,11 @@ stalled_64               the 288 ns sideband wire of throughput and the build B 
                          loop
 chan_wedge               Before link-up ``mc_top_rx`` gives channel 128 a reservation of
                          64 cells and every other channel a reservation and cap of
-                         zero, with ``SHARE_SHIFT`` at 15. Each of the 255 channels
-                         without credit is offered three packets of 64 to 256 bytes
+                         zero, with ``SHARE_SHIFT`` at 15. A lowered reservation
+                         leaves the window of 4 cells until cells are freed, so
+                         each other channel still receives 4 cells of credit at
+                         link-up and none after. Each of these 255 channels is
+                         offered three packets of 64 to 256 bytes
                          by a source that picks a channel for every beat and presents
                          a beat of channel c only when ``tx_chan_ready[c]`` was high
                          in the cycle before. After 4,000 cycles, channel 128 must
@@ -1050,11 +1053,11 @@ chan_wedge               Before link-up ``mc_top_rx`` gives channel 128 a reserv
 handshake_loop           Sideband at 125.000 MHz. ``CTRL.RETRAIN`` of ``mc_top_rx`` is
                          written at cycle 600 in the quiet time of ``mc_top_tx``, the
                          core of ``mc_top_rx`` is reset at cycle 921, and block lock
-                         of lane 3 is lost for 300 cycles from cycle 2,248. The link
+                         of lane 7 is lost for 300 cycles from cycle 2,248. The link
                          must then carry 400 packets, each top may count at most one
                          retrain per event, and no retrain may follow in 20,000 idle
                          cycles. Plusargs move each event for a timing search
-handshake_loop_lock      Lane 3 loses lock for 300 cycles under traffic, and
+handshake_loop_lock      Lane 7 loses lock for 300 cycles under traffic, and
                          ``CTRL.RETRAIN`` of ``mc_top_rx`` is written in the cycle the
                          wire monitor sees the link active again. The checks are those
                          of handshake_loop for two events

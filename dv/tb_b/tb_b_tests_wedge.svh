@@ -13,8 +13,11 @@ localparam bit [11:0] RegReleaseIdle = 12'h034;
 // picks a channel for every beat instead, as Interface Specification section
 // 1.2 allows. It presents a beat of channel c only when tx_chan_ready[c] was
 // high in the cycle before, and env.source[0] (held) still does the handshake
-// and the model calls.
+// and the model calls. With interleave_stay set it keeps to the channel of
+// the last beat while that channel is ready, so that beats of one channel
+// follow back to back.
 bit          interleave_on;
+bit          interleave_stay;
 tb_packet    interleave_queue   [256][$];
 tb_packet    interleave_packet  [256];
 int unsigned interleave_beat    [256];
@@ -52,7 +55,7 @@ function automatic void interleave_step(bit [255:0] ready);
 
   // Next beat, round robin over the ready channels with data
   for (int i = 0; i < 256; i++) begin
-    int unsigned c = (interleave_next + i) % 256;
+    int unsigned c = ((interleave_stay ? interleave_chan : interleave_next) + i) % 256;
     if (!ready[c]) continue;
     if (interleave_packet[c] == null) begin
       if (interleave_queue[c].size() == 0) continue;
@@ -145,14 +148,18 @@ task automatic test_chan_wedge();
            credited, WedgeChan, env.monitor[0].limit_abs[WedgeChan]);
 
   // Fill from every channel without credit
-  interleave_on = 1;
+  interleave_on   = 1;
+  interleave_stay = 1;
   for (int k = 0; k < 3; k++)
     for (int c = 0; c < N; c++)
       if (c != WedgeChan) interleave_push(tb_packet::make(8'(c), 1'b0, 64 + $urandom % 193));
-  for (int t = 0; t < WedgeFillTime; t += 500) begin
-    cycles(500);
-    $display("[%0d] beats accepted %0d, s_tready %b, ready channels %0d", tb_cycle,
-             env.source[0].beats_accepted, s_tready, $countones(tx_chan_ready));
+  for (int t = 0; t < WedgeFillTime; t++) begin
+    cycles(1);
+    if (s_tready) stuck_since = -1;
+    else if (stuck_since < 0) stuck_since = tb_cycle;
+    if (t % 500 == 499)
+      $display("[%0d] beats accepted %0d, s_tready %b, ready channels %0d", tb_cycle,
+               env.source[0].beats_accepted, s_tready, $countones(tx_chan_ready));
   end
 
   // Credited, empty channel
@@ -201,13 +208,15 @@ localparam int unsigned LoopQuietCycles      = 20000;
 
 // The event times are absolute cycles and can be moved with plusargs
 // (+loop_retrain_at, +loop_reset_at, +loop_lock_at, +loop_lock_len,
-// +loop_retrain_inst, +loop_lane) to search for the failing timing
+// +loop_retrain_inst, +loop_lane, +loop_retrain_delay) to search for the
+// failing timing
 int unsigned loop_retrain_at   = 600;
 int unsigned loop_reset_at     = 921;
 int unsigned loop_lock_at      = 2248;
 int unsigned loop_lock_len     = 300;
 int unsigned loop_retrain_inst = InstRx;
-int unsigned loop_lane         = 3;
+int unsigned loop_lane         = 7;
+int unsigned loop_retrain_delay = 0;
 
 task automatic loop_plusargs();
   void'($value$plusargs("loop_retrain_at=%d", loop_retrain_at));
@@ -216,6 +225,7 @@ task automatic loop_plusargs();
   void'($value$plusargs("loop_lock_len=%d", loop_lock_len));
   void'($value$plusargs("loop_retrain_inst=%d", loop_retrain_inst));
   void'($value$plusargs("loop_lane=%d", loop_lane));
+  void'($value$plusargs("loop_retrain_delay=%d", loop_retrain_delay));
   void'($value$plusargs("sb_phase_ps=%d", sb_phase_ps));
   sb_half_ps = 4000;
   report_sideband_clock();
@@ -272,18 +282,26 @@ task automatic test_handshake_loop();
   sb_rst_n    = 1'b1;
   sb_rx_rst_n = 1'b1;
 
-  wait_until(loop_retrain_at);
-  $display("[%0d] CTRL.RETRAIN written", tb_cycle);
-  request = env.apb[loop_retrain_inst].post(1, RegCtrl, 32'h3);
-  wait_until(loop_reset_at);
-  reset_core(InstRx, 30, first_apb, first_packet);
-  wait_until(loop_lock_at);
-  $display("[%0d] block lock lost on lane %0d", tb_cycle, loop_lane);
-  env.lane[0].kill(loop_lane);
-  cycles(loop_lock_len);
-  env.lane[0].restore(loop_lane);
-  $display("[%0d] block lock back on lane %0d", tb_cycle, loop_lane);
-  apb_wait(request);
+  fork
+    begin
+      wait_until(loop_retrain_at);
+      $display("[%0d] CTRL.RETRAIN written", tb_cycle);
+      request = env.apb[loop_retrain_inst].post(1, RegCtrl, 32'h3);
+      apb_wait(request);
+    end
+    begin
+      wait_until(loop_reset_at);
+      reset_core(InstRx, 30, first_apb, first_packet);
+    end
+    begin
+      wait_until(loop_lock_at);
+      $display("[%0d] block lock lost on lane %0d", tb_cycle, loop_lane);
+      env.lane[0].kill(loop_lane);
+      cycles(loop_lock_len);
+      env.lane[0].restore(loop_lane);
+      $display("[%0d] block lock back on lane %0d", tb_cycle, loop_lane);
+    end
+  join
 
   // Three events, and mc_top_rx counts from its reset
   loop_check(3);
@@ -309,6 +327,7 @@ task automatic test_handshake_loop_lock();
     if (tb_cycle - lost > 100000) tb_fail("link not back after the loss of lock");
     cycles(1);
   end
+  cycles(loop_retrain_delay);
   $display("[%0d] link back, CTRL.RETRAIN written", tb_cycle);
   apb_write(loop_retrain_inst, RegCtrl, 32'h3);
   loop_check(2);
@@ -338,9 +357,11 @@ task automatic test_orphan_tails();
   longint start;
   bit [31:0] value;
 
+  // Beats rotate over the six channels, so that all six are open at once
   bring_up();
+  interleave_on = 1;
   for (int c = OrphanFirst; c < OrphanFirst + OrphanChans; c++)
-    env.source[0].push(tb_packet::make(8'(c), 1'b0, OrphanBytes));
+    interleave_push(tb_packet::make(8'(c), 1'b0, OrphanBytes));
 
   // All six open on the wire
   start = tb_cycle;
@@ -360,9 +381,14 @@ task automatic test_orphan_tails();
   for (int k = 0; k < OrphanNew; k++) begin
     tb_packet p = tb_packet::make(8'(OrphanFirst + k % OrphanChans), 1'b0, 64 + $urandom % 1437);
     fresh.push_back(p);
-    env.source[0].push(p);
+    interleave_push(p);
   end
   wait_link_up(100000);
+  start = tb_cycle;
+  while (!interleave_idle()) begin
+    if (tb_cycle - start > 100000) tb_fail("the new packets were not taken");
+    cycles(16);
+  end
   drain(200000);
   cycles(500);
 
