@@ -1050,17 +1050,18 @@ chan_wedge               Before link-up ``mc_top_rx`` gives channel 128 a reserv
                          delivered within 1,000 cycles. Their 40 beats fit the window,
                          and input, 20 flits, the latency targets, the lane delay and
                          output add up to 216 cycles
-handshake_loop           Sideband at 125.000 MHz. ``CTRL.RETRAIN`` of ``mc_top_rx`` is
-                         written at cycle 600 in the quiet time of ``mc_top_tx``, the
-                         core of ``mc_top_rx`` is reset at cycle 921, and block lock
-                         of lane 7 is lost for 300 cycles from cycle 2,248. The link
-                         must then carry 400 packets, each top may count at most one
-                         retrain per event, and no retrain may follow in 20,000 idle
-                         cycles. Plusargs move each event for a timing search
+handshake_loop           Sideband at 125.000 MHz. The link first carries flits at cycle
+                         1,564, and ``CTRL.RETRAIN`` of ``mc_top_rx`` is written at
+                         cycle 1,590, while the last exchange words of ``mc_top_tx``
+                         are still on the lanes. The core of ``mc_top_rx`` is reset at
+                         cycle 6,000, and block lock of lane 7 is lost for 300 cycles
+                         from cycle 8,000. The link must then carry 400 packets, each
+                         top may count at most one retrain per event, and no retrain
+                         may follow in 20,000 idle cycles. Plusargs move each event
 handshake_loop_lock      Lane 7 loses lock for 300 cycles under traffic, and
-                         ``CTRL.RETRAIN`` of ``mc_top_rx`` is written in the cycle the
-                         wire monitor sees the link active again. The checks are those
-                         of handshake_loop for two events
+                         ``CTRL.RETRAIN`` of ``mc_top_rx`` is written 26 cycles after
+                         the wire monitor sees the link active again. The checks are
+                         those of handshake_loop for two events
 orphan_tails             Six packets of 3,000 bytes on channels 10 to 15 are open on the
                          lanes when the core of ``mc_top_rx`` is reset for 40 cycles,
                          and 20 new packets on those channels follow. ``mc_top_tx``

@@ -208,15 +208,16 @@ localparam int unsigned LoopQuietCycles      = 20000;
 
 // The event times are absolute cycles and can be moved with plusargs
 // (+loop_retrain_at, +loop_reset_at, +loop_lock_at, +loop_lock_len,
-// +loop_retrain_inst, +loop_lane, +loop_retrain_delay) to search for the
-// failing timing
-int unsigned loop_retrain_at   = 600;
-int unsigned loop_reset_at     = 921;
-int unsigned loop_lock_at      = 2248;
-int unsigned loop_lock_len     = 300;
-int unsigned loop_retrain_inst = InstRx;
-int unsigned loop_lane         = 7;
-int unsigned loop_retrain_delay = 0;
+// +loop_retrain_inst, +loop_lane, +loop_retrain_delay). The link first
+// carries flits at cycle 1,564, and the retrain request lands 26 cycles
+// later, while the last exchange words of mc_top_tx are still on the lanes.
+int unsigned loop_retrain_at    = 1590;
+int unsigned loop_reset_at      = 6000;
+int unsigned loop_lock_at       = 8000;
+int unsigned loop_lock_len      = 300;
+int unsigned loop_retrain_inst  = InstRx;
+int unsigned loop_lane          = 7;
+int unsigned loop_retrain_delay = 26;
 
 task automatic loop_plusargs();
   void'($value$plusargs("loop_retrain_at=%d", loop_retrain_at));
