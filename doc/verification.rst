@@ -1046,6 +1046,40 @@ reinit_open_hold         As in build A (section 9.1), with a core reset of
 stalled_2, stalled_8,    As in build A (section 9.2), in the forward direction, with
 stalled_64               the 288 ns sideband wire of throughput and the build B credit
                          loop
+chan_wedge               Before link-up ``mc_top_rx`` gives channel 128 a reservation of
+                         64 cells and every other channel a reservation and cap of
+                         zero, with ``SHARE_SHIFT`` at 15. A lowered reservation
+                         leaves the window of 4 cells until cells are freed, so
+                         each other channel still receives 4 cells of credit at
+                         link-up and none after. Each of these 255 channels is
+                         offered three packets of 64 to 256 bytes
+                         by a source that picks a channel for every beat and presents
+                         a beat of channel c only when ``tx_chan_ready[c]`` was high
+                         in the cycle before. After 4,000 cycles, channel 128 must
+                         read ready and its ten packets of 200 bytes must all be
+                         delivered within 1,000 cycles. Their 40 beats fit the window,
+                         and input, 20 flits, the latency targets, the lane delay and
+                         output add up to 216 cycles
+handshake_loop           Sideband at 125.000 MHz. The link first carries flits at cycle
+                         1,564, and ``CTRL.RETRAIN`` of ``mc_top_rx`` is written at
+                         cycle 1,590, while the last exchange words of ``mc_top_tx``
+                         are still on the lanes. The core of ``mc_top_rx`` is reset at
+                         cycle 6,000, and block lock of lane 7 is lost for 300 cycles
+                         from cycle 8,000. The link must then carry 400 packets, each
+                         top may count at most one retrain per event, and no retrain
+                         may follow in 20,000 idle cycles. Plusargs move each event
+handshake_loop_lock      Lane 7 loses lock for 300 cycles under traffic, and
+                         ``CTRL.RETRAIN`` of ``mc_top_rx`` is written 26 cycles after
+                         the wire monitor sees the link active again. The checks are
+                         those of handshake_loop for two events
+orphan_tails             Six packets of 3,000 bytes on channels 10 to 15 are open on the
+                         lanes when the core of ``mc_top_rx`` is reset for 40 cycles,
+                         and 20 new packets on those channels follow. ``mc_top_tx``
+                         sends the remaining records without SOP. No NAK frame may
+                         reach ``mc_top_tx``, its COUNT[6] and COUNT[7] must read zero,
+                         COUNT[4] and COUNT[5] of ``mc_top_rx`` must read zero with no
+                         SEQ_ERR in INT_STATUS or ERR_LOG, and every new packet is
+                         delivered
 ======================== ================================================================
 
 6.3 Results
