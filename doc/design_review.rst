@@ -119,4 +119,29 @@ T1   Channels without credit fill the       High     Admission under a dynamic s
      theirs sent on the bit of the cycle             compared after two beats, and placement    the bit of the cycle before),
      before waits at the port, so channels           that checks only the quota with one beat   top.throughput_stalled,
      with credit carry nothing                       of slack                                   top_b.throughput_stalled
+T2   A beat sent on the tx_chan_ready bit   High     None yet. Known issue: a guard of shared   top.chan_wedge, top.chan_wedge_192,
+     of the cycle before takes the last              cells for empty channels kept the credited top_b.chan_wedge (failing, listed)
+     free cells, which are the reservations          channel test but cost the stalled
+     of empty channels, and with 255                 throughput tests
+     channels without credit s_tready stays
+     low, so a credited empty channel never
+     enters
+L4   After a retrain that keeps lock,       High     Exchange words are taken, and Exchange     unit.train (retrain while the peer's last
+     discovery completes on the peer's               entered on one, only after a peer training exchange words are on the lanes),
+     trailing exchange words of the round            word of the round                          unit.trainb (input replay, retrain after
+     before, so one request costs two                                                           lock loss), top.retrain_twice,
+     retrains and in build B the two ends                                                       top_b.handshake_loop, model mc_link (cover
+     can retrain each other for ever                                                            of a stale exchange word)
+L5   Orphan tails after an initialization,  Medium   Orphan tails go to a discard queue whose   unit.rxbuf (orphan_stream,
+     or two release records in a payload,            frees take the slots the reader leaves,    release_stream), unit.pack (one release
+     leave the record FIFO slower than they          with picks skipped while it holds entries. per payload), top.orphan_tails,
+     arrive, so good flits are refused and           A payload holds one release record at most top_b.orphan_tails
+     replayed on a clean link
+T3   RELEASE_IDLE written to zero leaves    Low      The scan and the offer require release on, unit.txcred (release off at full size)
+     channels already idle releasing credit          a copy of the epoch's nonzero length
+S8   A sideband reset alone clears the core High     The core half takes the sideband reset     unit.sbfc (18 sideband resets between core
+     half of each crossing in mid-cycle,             through a synchronizer on the core clock   clock edges)
+     which can mix two frames after their            and enters reset at a clock edge
+     CRC check or drop a NAK or credit take
+     under core registers
 ==== ====================================== ======== ========================================== ==========================================
