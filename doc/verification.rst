@@ -20,8 +20,10 @@ Class                Role
 ``tb_packet``        User packet: channel, class, length and data bytes
 ``tb_axis_source``   AXI4-Stream driver with per-channel queues, urgent queue,
                      random gaps and optional respect of ``tx_chan_ready``.
-                     A packet for a channel the DUT does not have fails the
-                     test when it is queued
+                     In interleave mode it chooses every beat anew among the
+                     channels, so a channel whose bit is low never holds the
+                     others. A packet for a channel the DUT does not have
+                     fails the test when it is queued
 ``tb_axis_sink``     AXI4-Stream monitor with random ``m_axis_tready`` and
                      per-channel ready modes (ready, random, stalled)
 ``tb_apb_driver``    APB4 master with queued requests
@@ -369,6 +371,35 @@ long_packets           Two bulk and two latency packets each way, one of each cl
                        last beat of the first bulk packet and must leave its
                        sender before that packet's last record. The channel
                        statistics of both ends must count every packet and byte
+chan_wedge             Before the link comes up, B gives every channel but 200 a
+                       ``CHAN_RESV`` and a ``CHAN_CAP`` of zero, and with
+                       ``SHARE_SHIFT`` at 15 one 128-byte packet per channel spends
+                       the 4 cells that the cut leaves in its window. A's source
+                       interleaves channels and presents a beat only in the cycle
+                       after its ``tx_chan_ready`` bit was high. It offers three
+                       packets of 64 to 256 bytes on each of the 255 starved
+                       channels, and 4,000 cycles later ten 200-byte packets on
+                       channel 200. These must all be delivered within 4,148
+                       cycles of the offer, which is 18 credit loops of 224 cycles
+                       for 70 records at the 4 cells of the reservation, plus 116
+                       cycles for the last record to reach the output. No starved
+                       channel's limit may move. A reset of B then restores the
+                       tables and every packet must drain
+chan_wedge_192         The same with 192 starved channels (0 to 191)
+orphan_tails           Six 3,000-byte packets of A on channels 10 to 15 are open at B
+                       when B is reset. After the initialization A sends their
+                       remaining records without SOP and 20 packets of 64 to 2,048
+                       bytes on the same channels. B must send no NAK. A's
+                       ``nak_rx`` and ``replay`` counters and the replayed flits on
+                       the wire must not rise, B's ``seq_err`` and ``nak_tx`` must
+                       read zero, and neither ``INT_STATUS`` nor ``ERR_LOG`` of B
+                       may hold SEQ_ERR. At least one record must reach B without
+                       SOP
+retrain_twice          Five rounds under traffic both ways. A writes CTRL.RETRAIN,
+                       and once both directions carry flits again, writes it a
+                       second time 13, 20, 30, 40 or 50 cycles after B's first
+                       flit. Each side's ``retrain`` counter must rise by exactly
+                       2 in the round, and every packet must be delivered
 reinit_open_hold       B stalls the consumers of channels 0 to 254, and A gives each
                        of them one packet of 40 to 256 bytes at a time, within the
                        shared staging space, until at least 64 packets are open on

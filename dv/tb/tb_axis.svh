@@ -21,11 +21,17 @@ class tb_axis_source;
   int unsigned      gap_pct;
   bit               hold;
   int unsigned      channels = 256;
+  bit               interleave;
 
   // Beat in progress
   tb_packet         current;
   int unsigned      beat_index;
   bit               first_presented;
+
+  // Packets left between beats in interleave mode
+  tb_packet         parked[256];
+  int unsigned      parked_beat[256];
+  int unsigned      parked_count;
 
   // Drive values
   bit               tvalid;
@@ -66,7 +72,7 @@ class tb_axis_source;
   endfunction
 
   function bit idle();
-    return pending_count == 0 && current == null && !tvalid;
+    return pending_count == 0 && parked_count == 0 && current == null && !tvalid;
   endfunction
 
   // Drops the packet in progress, whose remaining beats can never be accepted
@@ -75,6 +81,11 @@ class tb_axis_source;
       if (beat_index > 0) model.source_truncated(current);
       current = null;
     end
+    foreach (parked[c]) begin
+      if (parked[c] != null) model.source_truncated(parked[c]);
+      parked[c] = null;
+    end
+    parked_count = 0;
     tvalid = 0;
   endfunction
 
@@ -110,6 +121,29 @@ class tb_axis_source;
     return null;
   endfunction
 
+  // Next beat of any channel, a parked packet first on its own channel
+  function void pick_beat(bit [255:0] chan_ready);
+    for (int i = 0; i < 256; i++) begin
+      int unsigned c = (rr_next + i) % 256;
+      if (honor_ready && !chan_ready[c]) continue;
+      if (parked[c] != null) begin
+        current      = parked[c];
+        beat_index   = parked_beat[c];
+        parked[c]    = null;
+        parked_count--;
+      end else if (pending[c].size() > 0) begin
+        current         = pending[c].pop_front();
+        beat_index      = 0;
+        first_presented = 0;
+        pending_count--;
+      end else begin
+        continue;
+      end
+      rr_next = (c + 1) % 256;
+      return;
+    end
+  endfunction
+
   // Sampled values are those of the cycle that ends at this edge
   function void step(longint cycle, bit tready, bit [255:0] chan_ready);
 
@@ -131,6 +165,12 @@ class tb_axis_source;
         current = null;
       end else begin
         beat_index++;
+        if (interleave) begin
+          parked[current.chan]      = current;
+          parked_beat[current.chan] = beat_index;
+          parked_count++;
+          current = null;
+        end
       end
       tvalid = 0;
     end
@@ -138,7 +178,10 @@ class tb_axis_source;
     // Next beat
     if (tvalid || hold) return;
     if (gap_pct != 0 && ($urandom % 100) < gap_pct) return;
-    if (current == null) begin
+    if (current == null && interleave) begin
+      pick_beat(chan_ready);
+      if (current == null) return;
+    end else if (current == null) begin
       if (pending_count == 0) return;
       current = pick(chan_ready);
       if (current == null) return;

@@ -876,6 +876,7 @@ endtask
 `include "tb_tests_reinit.svh"
 `include "tb_tests_gaps.svh"
 `include "tb_tests_hold.svh"
+`include "tb_tests_wedge.svh"
 
 // =============================================================================
 // Selection
@@ -938,6 +939,10 @@ task automatic run_selected();
     "stalled_2":              run_stalled_bulk(2);
     "stalled_8":              run_stalled_bulk(8);
     "stalled_64":             run_stalled_bulk(64);
+    "chan_wedge":             run_chan_wedge(255);
+    "chan_wedge_192":         run_chan_wedge(192);
+    "orphan_tails":           test_orphan_tails();
+    "retrain_twice":          test_retrain_twice();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
