@@ -396,10 +396,10 @@ orphan_tails           Six 3,000-byte packets of A on channels 10 to 15 are open
                        may hold SEQ_ERR. At least one record must reach B without
                        SOP
 retrain_twice          Five rounds under traffic both ways. A writes CTRL.RETRAIN,
-                       and once both directions carry flits again, writes it a
-                       second time 13, 20, 30, 40 or 50 cycles after B's first
-                       flit. Each side's ``retrain`` counter must rise by exactly
-                       2 in the round, and every packet must be delivered
+                       and writes it a second time 13, 20, 30, 40 or 50 cycles
+                       after B's first flit that follows the first request. Each
+                       side's ``retrain`` counter must rise by exactly 2 in the
+                       round, and every packet must be delivered
 reinit_open_hold       B stalls the consumers of channels 0 to 254, and A gives each
                        of them one packet of 40 to 256 bytes at a time, within the
                        shared staging space, until at least 64 packets are open on

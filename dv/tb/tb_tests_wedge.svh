@@ -241,22 +241,11 @@ endtask
 
 localparam int unsigned RetrainOffsets[5] = '{13, 20, 30, 40, 50};
 
-// Waits until flits of both directions follow the given activation counts
-task automatic wait_both_active(longint prior[2], output longint b_active);
-  longint start = tb_cycle;
-  b_active = -1;
-  while (env.monitor[0].activations == prior[0] || env.monitor[1].activations == prior[1]) begin
-    if (tb_cycle - start > 200000) tb_fail("link not active again after CTRL.RETRAIN");
-    cycles(1);
-    if (b_active < 0 && env.monitor[1].activations != prior[1]) b_active = tb_cycle;
-  end
-endtask
-
 // A writes CTRL.RETRAIN, and again a few cycles after B is active once more.
 // Each request must cost exactly one retrain on each side.
 task automatic test_retrain_twice();
   bit [31:0] count_before[2], count_after[2];
-  longint    prior[2], b_active, second;
+  longint    prior, start;
   bring_up();
   foreach (RetrainOffsets[round]) begin
     send_random(0, 60, 0, 32, 1, 1024, 10);
@@ -264,19 +253,22 @@ task automatic test_retrain_twice();
     cycles(300);
     for (int i = 0; i < 2; i++) read_count(i, EvRetrain, count_before[i]);
 
-    // First request
-    for (int d = 0; d < 2; d++) prior[d] = env.monitor[d].activations;
+    // First request, then B's first flit after it
+    prior = env.monitor[1].activations;
     apb_write(0, RegCtrl, 32'h3);
-    wait_both_active(prior, b_active);
+    start = tb_cycle;
+    while (env.monitor[1].activations == prior) begin
+      if (tb_cycle - start > 200000) tb_fail("B not active again after CTRL.RETRAIN");
+      cycles(1);
+    end
 
-    // Second request, timed from B's first flit
-    if (tb_cycle - b_active < RetrainOffsets[round]) cycles(RetrainOffsets[round] - (tb_cycle - b_active));
-    second = tb_cycle;
-    for (int d = 0; d < 2; d++) prior[d] = env.monitor[d].activations;
+    // Second request
+    cycles(RetrainOffsets[round] - 1);
+    $display("[%0d] round %0d: second CTRL.RETRAIN %0d cycles after B went active, A %s", tb_cycle,
+             round, RetrainOffsets[round], env.monitor[0].active ? "active" : "not active");
     apb_write(0, RegCtrl, 32'h3);
-    $display("[%0d] round %0d: second CTRL.RETRAIN posted %0d cycles after B went active", tb_cycle,
-             round, second - b_active);
-    wait_both_active(prior, b_active);
+    cycles(400);
+    wait_link_up(200000);
     cycles(2000);
 
     for (int i = 0; i < 2; i++) begin
