@@ -121,7 +121,9 @@ class tb_axis_source;
     return null;
   endfunction
 
-  // Next beat of any channel, a parked packet first on its own channel
+  // Next beat in interleave mode. The source stays on a channel while its bit
+  // allows, then moves on to the next channel in order. A parked packet goes
+  // ahead of a new one on its own channel.
   function void pick_beat(bit [255:0] chan_ready);
     for (int i = 0; i < 256; i++) begin
       int unsigned c = (rr_next + i) % 256;
@@ -139,7 +141,7 @@ class tb_axis_source;
       end else begin
         continue;
       end
-      rr_next = (c + 1) % 256;
+      rr_next = c;
       return;
     end
   endfunction

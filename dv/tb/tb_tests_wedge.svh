@@ -170,7 +170,7 @@ task automatic test_orphan_tails();
   tb_apb_req   first_apb;
   tb_packet    first_packet;
   bit [31:0]   naks_at_a, replays_at_a, value, err_log, status;
-  longint      naks_wire, replayed_wire, discards, start;
+  longint      naks_wire, replayed_wire, discards, data_flits, start;
   int unsigned open;
   bring_up();
 
@@ -197,6 +197,7 @@ task automatic test_orphan_tails();
   naks_wire     = env.monitor[1].nak_flits;
   replayed_wire = env.monitor[0].replayed_flits;
   discards      = env.monitor[0].tail_discards;
+  data_flits    = env.monitor[0].data_flits;
   reset_instance(1, 20, first_apb, first_packet);
   for (int k = 0; k < OrphanNew; k++)
     env.source[0].push(tb_packet::make(8'(OrphanFirstChan + k % OrphanChans), 1'b0,
@@ -208,8 +209,9 @@ task automatic test_orphan_tails();
   while (env.busy()) begin
     if (tb_cycle - start > 100000) tb_fail("traffic not drained after the reset of B");
     if (env.monitor[1].nak_flits != naks_wire)
-      tb_fail($sformatf("B sent a NAK on a clean link, %0d records discarded without SOP so far, A next sequence %0d",
-                        env.monitor[0].tail_discards - discards, env.monitor[0].next_seq));
+      tb_fail($sformatf("B sent a NAK with ack %0d on a clean link, %0d data flits of A and %0d records without SOP since the reset",
+                        env.monitor[1].last_ack, env.monitor[0].data_flits - data_flits,
+                        env.monitor[0].tail_discards - discards));
     cycles(1);
   end
   cycles(600);
