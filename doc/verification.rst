@@ -377,10 +377,10 @@ chan_wedge             Before the link comes up, B gives every channel but 200 a
                        ``SHARE_SHIFT`` at 15 one 128-byte packet per channel spends
                        the 4 cells that the cut leaves in its window. A's source
                        runs in interleave mode and presents a beat only in the
-                       cycle after its ``tx_chan_ready`` bit was high. It offers three
-                       packets of 64 to 256 bytes on each of the 255 starved
-                       channels, and 4,000 cycles later ten 200-byte packets on
-                       channel 200. These must all be delivered within 4,148
+                       cycle after its ``tx_chan_ready`` bit was high. It offers
+                       three packets of 64 to 256 bytes on each of the 255
+                       starved channels, and 4,000 cycles later ten 200-byte
+                       packets on channel 200. These must all be delivered within 4,148
                        cycles of the offer, which is 18 credit loops of 224 cycles
                        for 70 records at the 4 cells of the reservation, plus 116
                        cycles for the last record to reach the output. No starved
