@@ -20,10 +20,10 @@ Class                Role
 ``tb_packet``        User packet: channel, class, length and data bytes
 ``tb_axis_source``   AXI4-Stream driver with per-channel queues, urgent queue,
                      random gaps and optional respect of ``tx_chan_ready``.
-                     In interleave mode it chooses every beat anew. It stays
-                     on a channel while that channel's bit allows and then
-                     takes the next channel in order, so a channel whose bit is
-                     low never holds the others. A packet for a channel the DUT does not have
+                     In interleave mode it chooses every beat anew, from the
+                     next channel in order or, when set to stay, from the same
+                     channel while that channel's bit allows. A channel whose
+                     bit is low therefore never holds the others. A packet for a channel the DUT does not have
                      fails the test when it is queued
 ``tb_axis_sink``     AXI4-Stream monitor with random ``m_axis_tready`` and
                      per-channel ready modes (ready, random, stalled)
@@ -376,8 +376,9 @@ chan_wedge             Before the link comes up, B gives every channel but 200 a
                        ``CHAN_RESV`` and a ``CHAN_CAP`` of zero, and with
                        ``SHARE_SHIFT`` at 15 one 128-byte packet per channel spends
                        the 4 cells that the cut leaves in its window. A's source
-                       runs in interleave mode and presents a beat only in the
-                       cycle after its ``tx_chan_ready`` bit was high. It offers
+                       interleaves channels, stays on a channel while it may,
+                       and presents a beat only in the cycle after its
+                       ``tx_chan_ready`` bit was high. It offers
                        three packets of 64 to 256 bytes on each of the 255
                        starved channels, and 4,000 cycles later ten 200-byte
                        packets on channel 200. These must all be delivered within 4,148
@@ -387,7 +388,8 @@ chan_wedge             Before the link comes up, B gives every channel but 200 a
                        channel's limit may move. A reset of B then restores the
                        tables and every packet must drain
 chan_wedge_192         The same with 192 starved channels (0 to 191)
-orphan_tails           Six 3,000-byte packets of A on channels 10 to 15 are open at B
+orphan_tails           Six 3,000-byte packets of A on channels 10 to 15, offered by
+                       a source that interleaves them beat by beat, are open at B
                        when B is reset. After the initialization A sends their
                        remaining records without SOP and 20 packets of 64 to 2,048
                        bytes on the same channels. B must send no NAK. A's

@@ -22,6 +22,7 @@ class tb_axis_source;
   bit               hold;
   int unsigned      channels = 256;
   bit               interleave;
+  bit               stay_on_channel;
 
   // Beat in progress
   tb_packet         current;
@@ -121,9 +122,9 @@ class tb_axis_source;
     return null;
   endfunction
 
-  // Next beat in interleave mode. The source stays on a channel while its bit
-  // allows, then moves on to the next channel in order. A parked packet goes
-  // ahead of a new one on its own channel.
+  // Next beat in interleave mode, from the next channel in order or, with
+  // stay_on_channel set, from the same channel while its bit allows. A parked
+  // packet goes ahead of a new one on its own channel.
   function void pick_beat(bit [255:0] chan_ready);
     for (int i = 0; i < 256; i++) begin
       int unsigned c = (rr_next + i) % 256;
@@ -141,7 +142,7 @@ class tb_axis_source;
       end else begin
         continue;
       end
-      rr_next = c;
+      rr_next = stay_on_channel ? c : (c + 1) % 256;
       return;
     end
   endfunction

@@ -92,7 +92,8 @@ task automatic run_chan_wedge(int unsigned starved);
   wedge_prime(starved, limit);
 
   // Starved load
-  env.source[0].interleave = 1;
+  env.source[0].interleave      = 1;
+  env.source[0].stay_on_channel = 1;
   for (int c = 0; c < 256; c++)
     if (wedge_starved(c, starved))
       for (int k = 0; k < WedgeFill; k++)
