@@ -221,7 +221,9 @@ revision each run used.
   in 188 s and 218 s on a loaded machine, and the link model in 215 s, inside
   the 300 s limit of each model but with little margin.
 - The build B sideband checks miss a NAK sent one flit behind the expected
-  flit (a deliberate test bug on a copy).
+  flit (a deliberate test bug on a copy). After a core reset of mc_top_rx
+  alone, mc_top_rx NAKs flits that arrived without a bit error
+  (`reset_rx_core`), for a reason not found.
 - bash .ci/run passed in 17.5 minutes and 7,050 s of CPU on 8 cores on a
   quiet machine (revision 0c98211, 230 runs and 50 mutants). The 2-core aim
   of 75 minutes is unmeasured for this revision: the last quiet 2-core run,
