@@ -133,10 +133,8 @@ every payload.
 3. A record header is never split. With one byte left, the payload is padded.
 4. At most two records end in one payload. A third record is started only when
    it runs past the end of the payload.
-5. A payload holds at most one release record. A second release record is
-   packed first in the next payload (Link Formats chapter, section 3.1).
-6. When no further record is ready, or rule 3, 4 or 5 stops the next one, the
-   rest of the payload is padding. Padding is all zero, and its first byte is zero.
+5. When no further record is ready, or rule 3 or 4 stops the next one, the rest
+   of the payload is padding. Padding is all zero, and its first byte is zero.
 
 A record is ready in the cycle it appears on ``rec_in``. The packer never
 waits for more records, so a lone packet leaves in the next cycle. A record is
@@ -230,11 +228,11 @@ after each grant, and checks the following:
 
 The run must also place a record header in the last two bytes of a payload
 and pad the last byte alone while a record is ready, at least once each. Seeds
-1 to 3 gave 613 to 631 of the first and 92 to 111 of the second.
+1 to 3 gave 623 to 641 of the first and 109 to 126 of the second.
 
 The phases are a latency probe, a full stream of 34-byte bulk records on 32
 channels, random mixed records on 16 channels, small and release records on 8
-channels (the two-end and one-release rules), all 256 channels with ``link.init`` pulses and
+channels (the two-end rule), all 256 channels with ``link.init`` pulses and
 ``link.active`` drops, and 34-byte records on 4 channels with ``init`` pulses.
 The results are given below.
 
