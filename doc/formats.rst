@@ -102,11 +102,6 @@ clear and a length field below 31, and it has no data bytes. It returns the
 length field plus one credits (1 to 31) of its channel. It is sequenced,
 ordered and replayed like data, and it ends in the flit that holds its header.
 
-A payload holds at most one release record, because the receiver returns the
-credit of one release record per cycle. When the next record to pack is a
-second release record, the transmitter ends the payload and packs it first
-in the next one.
-
 4. Byte Order of the User Data
 ==============================
 

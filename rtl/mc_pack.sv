@@ -213,22 +213,16 @@ module mc_pack
   pos_t third_pos;
   logic [ThirdShiftW-1:0] third_offset;
   logic second_ends;
-  logic release_pair;
-  logic second_valid;
   logic place_third;
   logic pack_go;
 
-  // A release record is the only record of two bytes. A second release waits
-  // for the next flit, because the receiver takes one release per cycle.
   always_comb begin
     first_shift = part_valid ? pos_t'(part_sent) : '0;
     second_pos = slot_size[0] - first_shift;
     third_pos = second_pos + slot_size[1];
     third_offset = ThirdShiftW'(second_pos + (slot_size[1] - ThirdFirst));
     second_ends = third_pos <= PayEnd;
-    release_pair = slot_size[0] == pos_t'(RecHdrBytes) && slot_size[1] == pos_t'(RecHdrBytes);
-    second_valid = slot_valid[1] && !release_pair;
-    place_third = second_valid && slot_valid[2] && second_ends && (third_pos <= HdrRoom) &&
+    place_third = slot_valid[2] && second_ends && (third_pos <= HdrRoom) &&
         (third_pos + slot_size[2] > PayEnd);
     pack_go = slot_valid[0] && !link.init && (!pay_valid || pay_ready);
   end
@@ -245,8 +239,8 @@ module mc_pack
   always_comb begin
     first_lat_end   = pack_go && slot_lat[0];
     first_bulk_end  = pack_go && !slot_lat[0];
-    second_lat_end  = pack_go && second_valid && second_ends && slot_lat[1];
-    second_bulk_end = pack_go && second_valid && second_ends && !slot_lat[1];
+    second_lat_end  = pack_go && slot_valid[1] && second_ends && slot_lat[1];
+    second_bulk_end = pack_go && slot_valid[1] && second_ends && !slot_lat[1];
     lat_pop_d       = 2'(first_lat_end) + 2'(second_lat_end);
     bulk_pop_d      = 2'(first_bulk_end) + 2'(second_bulk_end);
   end
@@ -279,7 +273,7 @@ module mc_pack
         part_valid <= 1'b1;
         part_lat   <= slot_lat[2];
         part_sent  <= size_t'(PayEnd - third_pos);
-      end else if (second_valid && !second_ends) begin
+      end else if (slot_valid[1] && !second_ends) begin
         part_valid <= 1'b1;
         part_lat   <= slot_lat[1];
         part_sent  <= size_t'(PayEnd - second_pos);
@@ -305,7 +299,7 @@ module mc_pack
 
   always_comb begin
     first_word = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
-    second_word = second_valid ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
+    second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
     third_word = place_third ?
         {third_seen, (int'(ThirdFirst) * 8)'(0)} << {third_offset, 3'b000} : '0;
   end

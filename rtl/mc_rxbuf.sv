@@ -263,8 +263,8 @@ module mc_rxbuf
       if (i == 0) first_open = open_val[0];
     end
 
-    // Kept records and aborts move to the front, discards to their own queue
-    enter   = (keep_rec & ~{kind[1] == K_DISC, kind[0] == K_DISC}) | abort_rec;
+    // Kept records and aborts move to the front
+    enter   = keep_rec | abort_rec;
     dec_n   = 2'(enter[0]) + 2'(enter[1]);
     dec_ent = '0;
     if (enter[0]) begin
@@ -333,6 +333,7 @@ module mc_rxbuf
   kind_e       [      1:0]      rec1_kind;
   logic        [Plans-1:0][1:0] plan_valid;
   logic        [Plans-1:0][1:0] plan_release;
+  logic        [Plans-1:0][1:0] plan_discard;
   logic        [Plans-1:0][1:0] plan_void;
   src_t        [Plans-1:0][1:0] plan_src;
   logic        [Plans-1:0]      plan_sel;
@@ -366,23 +367,20 @@ module mc_rxbuf
     for (int j = 0; j < int'(Srcs); j++) src_hdr[j] = src_rec[j].hdr;
   end
 
-  // Plan p assumes keep_rec == p. A kept discard takes no slot, and records
-  // that followed an initialization wait until the aborts are placed.
+  // Plan p assumes keep_rec == p. Records that followed an initialization
+  // wait until the aborts are placed.
   always_comb begin
     for (int p = 0; p < int'(Plans); p++) begin
       logic  [1:0] keep;
-      logic  [1:0] place;
       logic  [1:0] n;
       kind_e [1:0] dec_kind;
       src_t        dec_src;
       src_t  [1:0] slot_src;
       kind_e [1:0] slot_kind;
       keep        = 2'(p);
-      place[0]    = keep[0] && rec0_kind != K_DISC;
-      place[1]    = keep[1] && rec1_kind[keep[0]] != K_DISC;
-      n           = 2'(place[0]) + 2'(place[1]);
-      dec_src     = place[0] ? src_t'(SrcRec0) : src_t'(SrcRec1);
-      dec_kind[0] = place[0] ? rec0_kind : rec1_kind[keep[0]];
+      n           = 2'(keep[0]) + 2'(keep[1]);
+      dec_src     = keep[0] ? src_t'(SrcRec0) : src_t'(SrcRec1);
+      dec_kind[0] = keep[0] ? rec0_kind : rec1_kind[0];
       dec_kind[1] = rec1_kind[keep[0]];
 
       if (fifo_cnt_q != '0) begin
@@ -416,6 +414,7 @@ module mc_rxbuf
       if (fifo_cnt_q >= FifoCntW'(2) && fifo_q[1].kind == K_ABORT) plan_valid[p][1] = 1'b0;
       for (int s = 0; s < 2; s++) begin
         plan_release[p][s] = slot_kind[s] == K_REL;
+        plan_discard[p][s] = slot_kind[s] == K_DISC;
         plan_void[p][s]    = slot_kind[s] == K_VOID;
       end
     end
@@ -457,6 +456,9 @@ module mc_rxbuf
   logic       [Plans-1:0]      plan_rel_take;
   mc_chan_t   [Plans-1:0]      plan_rel_chan;
   logic       [Plans-1:0][4:0] plan_rel_len_m1;
+  logic       [Plans-1:0][1:0] plan_disc_free;
+  mc_chan_t   [Plans-1:0][1:0] plan_disc_chan;
+  logic                        disc_wait;
   logic                        sweep_now;
   logic                        close_now;
   mc_chan_t                    close_chan;
@@ -489,6 +491,7 @@ module mc_rxbuf
       .src_hdr        (src_hdr),
       .plan_valid     (plan_valid),
       .plan_release   (plan_release),
+      .plan_discard   (plan_discard),
       .plan_void      (plan_void),
       .plan_src       (plan_src),
       .plan_sel       (plan_sel),
@@ -497,6 +500,7 @@ module mc_rxbuf
       .sweep_chan     (close_chan),
       .read_banks     (read_banks),
       .rd_free        (rd_free),
+      .rd_credit      (rd_credit),
       .rd_free_ptr    (rd_free_ptr),
       .take           (take),
       .cell_taken     (cell_taken),
@@ -510,6 +514,9 @@ module mc_rxbuf
       .plan_rel_take  (plan_rel_take),
       .plan_rel_chan  (plan_rel_chan),
       .plan_rel_len_m1(plan_rel_len_m1),
+      .plan_disc_free (plan_disc_free),
+      .plan_disc_chan (plan_disc_chan),
+      .disc_wait      (disc_wait),
       .sweep_done     (close_done),
       .sweep_empty    (close_empty),
       .sweep_cls      (close_cls)
@@ -695,7 +702,7 @@ module mc_rxbuf
   // Output path
   // ===========================================================================
 
-  logic             disc_hold_q;
+  logic disc_wait_q;
 
   // ===========================================================================
   // Abort flags and aborted tail beats
@@ -743,7 +750,7 @@ module mc_rxbuf
       .close_now    (close_now),
       .close_beat   (close_beat),
       .head_direct  (head_direct),
-      .disc_wait    (disc_hold_q),
+      .disc_wait    (disc_wait_q),
       .flag         (flag),
       .flag_cls     (flag_cls),
       .tail_abort   (tail_abort),
@@ -769,94 +776,44 @@ module mc_rxbuf
       .m_tuser      (m_tuser)
   );
 
-  // ===========================================================================
-  // Discard queue
-  // ===========================================================================
-
-  // Discards leave the check into this queue, two per cycle, and their free
-  // events take the slots that the reader leaves unused. While the queue is
-  // not empty the arbiter skips its picks, so the queue never holds more than
-  // five channels.
-  localparam int unsigned DiscDepth = 8;
-  localparam int unsigned DiscCntW = $clog2(DiscDepth + 1);
-
-  logic     [          1:0] disc;
-  mc_chan_t [DiscDepth-1:0] disc_q;
-  logic     [ DiscCntW-1:0] disc_cnt_q;
-  logic     [          1:0] disc_pops;
-  logic     [          1:0] disc_push;
-  mc_chan_t [          1:0] disc_ent;
-  logic     [ DiscCntW-1:0] disc_cnt_next;
-
-  always_comb begin
-    logic [1:0] open_slots;
-    for (int i = 0; i < 2; i++) disc[i] = recv[i] && kind[i] == K_DISC;
-    open_slots    = 2'd2 - 2'(rd_credit[0]) - 2'(rd_credit[1]);
-    disc_pops     = (32'(disc_cnt_q) < 32'(open_slots)) ? 2'(disc_cnt_q) : open_slots;
-    disc_push     = 2'(disc[0]) + 2'(disc[1]);
-    disc_ent[0]   = disc[0] ? prs_rec[0].hdr.chan : prs_rec[1].hdr.chan;
-    disc_ent[1]   = prs_rec[1].hdr.chan;
-    disc_cnt_next = disc_cnt_q - DiscCntW'(disc_pops) + DiscCntW'(disc_push);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      disc_cnt_q  <= '0;
-      disc_hold_q <= 1'b0;
-    end else begin
-      disc_cnt_q  <= disc_cnt_next;
-      disc_hold_q <= disc_cnt_next != '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < int'(DiscDepth); e++) begin
-      int from;
-      from = e + int'(disc_pops);
-      if (from < int'(disc_cnt_q)) begin
-        disc_q[e] <= disc_q[from];
-      end else if (from < int'(disc_cnt_q) + int'(disc_push)) begin
-        disc_q[e] <= disc_ent[1'(from-int'(disc_cnt_q))];
-      end
-    end
+    if (!rst_n) disc_wait_q <= 1'b0;
+    else disc_wait_q <= disc_wait;
   end
 
   // ===========================================================================
   // Credit events and room
   // ===========================================================================
 
-  // Read frees come first and queued discards fill the slots left. Only the
-  // release differs between plans, so the check selects just that.
-  evt_t             free_evt;
+  // Free and release events are formed for every plan ahead of the check,
+  // which then selects one set.
   evt_t [Plans-1:0] plan_evt;
-
-  always_comb begin
-    logic slot;
-    free_evt = '0;
-    slot     = '0;
-    for (int i = 0; i < 2; i++) begin
-      if (rd_credit[i]) begin
-        free_evt.free_valid[slot] = 1'b1;
-        free_evt.free_chan[slot]  = rd_free_chan;
-        slot                      = slot + 1'b1;
-      end
-    end
-    for (int e = 0; e < 2; e++) begin
-      if (2'(e) < disc_pops) begin
-        free_evt.free_valid[slot] = 1'b1;
-        free_evt.free_chan[slot]  = disc_q[e];
-        slot                      = slot + 1'b1;
-      end
-    end
-  end
+  logic [      1:0] disc_free;
 
   always_comb begin
     for (int p = 0; p < int'(Plans); p++) begin
-      plan_evt[p] = free_evt;
+      logic slot;
+      plan_evt[p] = '0;
+
+      slot        = '0;
+      for (int i = 0; i < 2; i++) begin
+        if (rd_credit[i]) begin
+          plan_evt[p].free_valid[slot] = 1'b1;
+          plan_evt[p].free_chan[slot]  = rd_free_chan;
+          slot                         = slot + 1'b1;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (plan_disc_free[p][s]) begin
+          plan_evt[p].free_valid[slot] = 1'b1;
+          plan_evt[p].free_chan[slot]  = plan_disc_chan[p][s];
+          slot                         = slot + 1'b1;
+        end
+      end
 
       // A release placed in the pulse cycle was checked before it
       plan_evt[p].rel_valid = plan_rel_take[p] && !link.init;
-      plan_evt[p].rel_chan = plan_rel_chan[p];
+      plan_evt[p].rel_chan  = plan_rel_chan[p];
       plan_evt[p].rel_count = 6'(plan_rel_len_m1[p]) + 6'd1;
     end
   end
@@ -873,6 +830,8 @@ module mc_rxbuf
     evt.recv_valid = recv;
     evt.recv_chan  = {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
   end
+
+  assign disc_free = plan_disc_free[plan_idx];
 
   // Two more records must fit behind everything already accepted
   always_comb begin
@@ -921,10 +880,7 @@ module mc_rxbuf
 
   a_free_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(rd_credit[0]) + 32'(rd_credit[1]) + 32'(disc_pops) <= 2);
-
-  a_disc_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(disc_cnt_next) <= 5);
+    32'(rd_credit[0]) + 32'(rd_credit[1]) + 32'(disc_free[0]) + 32'(disc_free[1]) <= 2);
 
   // No release of the epoch before an initialization reaches mc_credgen after
   // the pulse. Everything placed in the pulse cycle and every entry ahead of

@@ -211,7 +211,7 @@ module mc_rxbuf_out
   assign out_full   = (resv_q - OutCntW'(pop)) >= OutCntW'(OutDepth);
   assign cur_shared = grant_valid && cur.two && (bank_of(cur.cell_a) == bank_of(cur.cell_b));
 
-  // A shared-bank pair reads its second cell in the next cycle, and a queued
+  // A shared-bank pair reads its second cell in the next cycle, and a waiting
   // discard needs a cycle without read frees.
   assign arb_hold   = out_full || cur_shared || disc_wait;
 

@@ -19,9 +19,8 @@ The unit is built from the modules below.
 - ``mc_rxbuf`` holds the check stage, which applies the credit and packet
   rules of section 4.2 and raises the receive events, and a record FIFO of
   ``CFG.rx_rec_fifo_depth`` (8) entries for records that cannot be placed at
-  once. It also contains the discard queue of section 4.6, the eight
-  single-port cell banks of 256 x 256 bits, the credit events and the drop
-  report.
+  once. It also contains the eight single-port cell banks of 256 x 256 bits,
+  the credit events and the drop report.
 - ``mc_rxbuf_place`` chooses the cells for up to two records per cycle from
   the free bitmaps, pairs cells into beats and keeps each channel's waiting
   first cell. It prepares one placement for each outcome of the check, and
@@ -298,30 +297,13 @@ which the arbiter picked it.
 4.6 Credit events
 -----------------
 
-Receive events are driven in the check cycle. A free event is raised for
-every cell read from the RAM, in the cycle after the read. A flag beat raises
-no event, because it holds no cell.
-
-A discarded record takes no placement slot and never enters the record FIFO.
-The check writes its channel into the discard queue, which takes two
-channels per cycle. The free events of the queue use the free slots that the
-reader leaves unused, oldest first, and are raised in the cycle after they
-leave the queue. While the queue holds a channel at the end of a cycle, the
-arbiter picks no beat in the next cycle, so the reader frees no cell two
-cycles later and the queue drains at two channels per cycle. The queue
-therefore never holds more than five channels of its eight entries, which
-the assertion ``a_disc_bound`` checks, and a discard raises its free event
-within a few cycles even while the reader runs at one beat per cycle. The
-discard queue is not cleared by ``link.init``, because a discard checked
-before the pulse keeps its free event (section 5.1).
-
-A release record raises one release event in the cycle after it leaves the
-record FIFO, with ``rel_count`` equal to its length field plus one. A release
-checked before an initialization may raise none (section 5). One release
-record leaves the record FIFO per cycle. A payload holds at most one release
-record (chapter Link Formats, section 3.1), so release records never arrive
-faster than they leave. When two release records meet at the head of the
-FIFO, the second waits one cycle.
+Receive events are driven in the check cycle. A free event is raised for every cell read from
+the RAM, in the cycle after the read. A discarded record takes a free slot
+that the reader leaves unused, and its free event also follows one cycle
+later. A flag beat raises no event, because it holds no cell. When it waits for a slot, the arbiter skips a pick so that one becomes
+free. A release record raises one release event in the cycle after it leaves
+the record FIFO, with ``rel_count`` equal to its length field plus one. A
+release checked before an initialization may raise none (section 5).
 
 The free and release events are formed in the read and placement cycle and
 registered before ``evt``, because ``mc_credgen`` looks up its channel state
@@ -335,14 +317,6 @@ stage and the placement are thus kept off that path.
 register, two for a flit in the parse stage and two more still fit into the
 record FIFO. It is computed from registers and ``acc_valid``. A flit may
 follow only a cycle in which ``room`` was high.
-
-Records that take no cell must never lower ``room`` while free cells remain,
-whatever the reader does, as long as the peer keeps the packing and credit
-rules. Discarded records meet this rule because they bypass the record FIFO,
-and release records because they leave it at the rate at which the format
-lets them arrive (section 4.6), so neither kind accumulates in the record
-FIFO. Records still wait there behind a data record that finds no allowed
-bank, behind the close of section 5.3 and during the sweep of section 5.1.
 
 5. Initialization and Aborted Packets
 =====================================
@@ -480,8 +454,6 @@ Class ahead        2,048 x 1          flip-flops   class of the beat two behind 
 Previous links     256 x 11           flip-flops   link address of each channel's
                                                    last beat
 Record FIFO        8 x 275            flip-flops
-Discard queue      8 x 8              flip-flops   channel of each discard whose
-                                                   free event waits
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -575,10 +547,9 @@ order, with the address of each. A second cell that continues the first
 slot's packet uses the same pair taken over every free bank not being read.
 A plan's first slot takes the first bank of its source. Its second slot takes
 the first bank of its own pair, or the next one when the first slot took that
-bank, so no bank search follows the first slot. The release event is formed
-for each plan in the same way, and the check result selects one of them. The
-free events come from the read stage and the discard queue registers, so
-they do not depend on the check.
+bank, so no bank search follows the first slot. The free and release events
+are formed for each plan in the same way, and the check result selects one
+set of them.
 
 The record FIFO is a shift register with its oldest record in entry 0. The
 two FIFO sources are therefore read from registers, and no head pointer
@@ -839,8 +810,8 @@ one before at +418.6 ps, is no longer the worst. The worst path overall is
 
 The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
 does, with interleaving at record boundaries, at most two record ends per
-flit, headers that never straddle, random padding and release records, at
-most one of them per payload. A reference model written from these rules predicts every beat per channel, the
+flit, headers that never straddle, random padding and release records. A
+reference model written from these rules predicts every beat per channel, the
 release events and the drops. The model expects no release event after the
 pulse cycle for a release checked before ``link.init``. A model of
 ``mc_credgen`` applies the receive,
@@ -922,11 +893,8 @@ Stale release          Open packets on 200 channels at ``link.init``. During
 Initialization offsets ``link.init`` in each of the first 16 cycles of a busy
                        stream of packets and releases, so that it meets
                        records in the parse register, in the check and in the
-                       record FIFO. Two releases end in most flits of this
-                       phase, beyond the limit of the format, so that they
-                       wait in the record FIFO. The model discards the
-                       records of the flits whose acc_valid or check cycle is
-                       the pulse cycle
+                       record FIFO. The model discards the records of the
+                       flits whose acc_valid or check cycle is the pulse cycle
 Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
@@ -1030,33 +998,6 @@ flag beats took the grant slot ahead of every pick, lowest channel first,
 both flag beats left first on seed 1 and the test failed. In every phase the
 assertion ``a_flag_class`` requires the class of each flag beat to equal the
 class on which the arbiter picked it.
-
-The named tests ``orphan_stream`` and ``release_stream`` run on seeds 1 and 2
-and check the rule of section 4.7. Channels 0 to 127 first hold 512 two-cell
-beats behind low ready bits. All ready bits are then raised, so the reader
-can take both free slots in every cycle, and 1,200 records that take no
-cell are sent at the full flit rate with two record ends in every flit. In
-``orphan_stream`` they are 20-byte tails without SOP on channels 128 to 191,
-which have no open packet, so every one is discarded. In ``release_stream``
-every flit holds one release of one credit, on channels 192 to 255, and one
-other record, an orphan tail in the first round and a one-cell packet in the
-second. The flits alternate between a release last and a release first, so
-two releases meet at every second flit boundary. Every record is sent within
-credit. No flit may be refused, the reader must have taken both free slots
-in at least one cycle of the stream, and at the end every discard and release
-must have returned its credit. The results are listed below.
-
-=============================== ===== ====== ======= ========= ==========
-Stream                          Seeds Flits  Cycles  Refused   Beats out
-=============================== ===== ====== ======= ========= ==========
-``orphan_stream``               1, 2  600    600     0         2
-``release_stream``, orphans     1, 2  600    600     0         2
-``release_stream``, cells       1, 2  600    600     0         596
-=============================== ===== ====== ======= ========= ==========
-
-While orphan tails arrive at the full rate, the discard queue takes every
-free slot and the arbiter picks almost no beat (section 4.6). The beats held
-on channels 0 to 127 leave after the stream.
 
 The lost record phase fails on the design before the close of section 5.3,
 run with this testbench (a copy of the design outside the repository, with the

@@ -154,7 +154,6 @@ module tb_pack;
   longint       pad_flits;
   longint       hdr_at_last;
   longint       pad_one_left;
-  longint       release_held;
 
   // ===========================================================================
   // Knobs
@@ -256,7 +255,6 @@ module tb_pack;
   task automatic parse_flit(mc_payload_t p);
     int pos = 0;
     int ends = 0;
-    int releases = 0;
     int take;
     int rem;
     flits_parsed++;
@@ -289,10 +287,8 @@ module tb_pack;
           cand = bulk_pending[0];
           have = 1;
         end
-        if (have && pos < Pay - 1 && !(ends >= 2 && pos + cand.size <= Pay) &&
-            !(releases != 0 && cand.size == RecHdrBytes))
+        if (have && pos < Pay - 1 && !(ends >= 2 && pos + cand.size <= Pay))
           $fatal(1, "padding at byte %0d with a record ready, cycle %0d", pos, cycle);
-        if (have && releases != 0 && cand.size == RecHdrBytes) release_held++;
         if (have && pos == Pay - 1) pad_one_left++;
         pad_flits++;
         break;
@@ -314,8 +310,6 @@ module tb_pack;
         start = bulk_pending.pop_front();
       end
       if (start.hdr != hdr) $fatal(1, "header %h, expected %h at cycle %0d", hdr, start.hdr, cycle);
-      if (start.size == RecHdrBytes) releases++;
-      if (releases > 1) $fatal(1, "two release records in one flit at cycle %0d", cycle);
       if (start.sent > cycle - 1) $fatal(1, "record packed before it arrived");
 
       part_rec       = start;
@@ -683,8 +677,6 @@ module tb_pack;
     $display("headers in the last two bytes %0d, one byte padded with a record ready %0d",
              hdr_at_last, pad_one_left);
     if (hdr_at_last == 0 || pad_one_left == 0) $fatal(1, "payload end boundaries not reached");
-    $display("flits ended early before a second release %0d", release_held);
-    if (release_held == 0) $fatal(1, "no release met a release of the same flit");
     $display("records %0d, payloads %0d, flits %0d, NAKs %0d sent %0d lost", records_done,
              flits_parsed, flits_out, nak_out, nak_lost);
     $display("TEST PASSED");
