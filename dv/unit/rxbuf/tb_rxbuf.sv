@@ -311,9 +311,17 @@ module tb_rxbuf;
   bit   carry_valid;
   int   pad_pct;
 
+  // Channels in the order their head records must be sent, when not empty
+  mc_chan_t order_chan[$];
+
   // Picks a channel whose head record may go, respecting the sender credit
   function automatic int next_chan();
     int start;
+    if (order_chan.size() != 0) begin
+      int c;
+      c = int'(order_chan[0]);
+      return (credit[c] >= record_need(txq[c][0])) ? c : -1;
+    end
     start = $urandom_range(0, N - 1);
     for (int i = 0; i < int'(N); i++) begin
       int c;
@@ -357,6 +365,7 @@ module tb_rxbuf;
       len = rec_is_release(r.hdr) ? 0 : int'(r.hdr.len_m1) + 1;
       if (pos + 2 + len <= int'(PayBytes) && ends == 2) break;
       void'(txq[c].pop_front());
+      if (order_chan.size() != 0) void'(order_chan.pop_front());
       if (window[c] != 0) credit[c] -= record_need(r);
       pay[8*pos+:16] = r.hdr;
       any = 1'b1;
@@ -964,6 +973,105 @@ module tb_rxbuf;
       fail($sformatf("latency flag: bulk flag of channel %0d before a latency beat", FlagBulk));
   endtask
 
+  // Streams of records that take no cell, sent at the full flit rate while
+  // the reader empties stalled channels at one beat per cycle. Channels
+  // below ReadChans hold the beats, the orphan channels get tails of packets
+  // that were never opened, and the release channels one-credit releases.
+  // No flit may be refused.
+  localparam int ReadChans = 128;
+  localparam int OrphanBase = 128;
+  localparam int OrphanChans = 64;
+  localparam int ReleaseBase = 192;
+  localparam int ReleaseChans = 64;
+  localparam int StreamRecords = 1200;
+
+  bit stream_on;
+  int stream_read_both;
+  int stream_disc_both;
+
+  always @(posedge clk) begin
+    if (rst_n && stream_on) begin
+      stream_read_both += int'(dut.rd_credit == 2'b11);
+      stream_disc_both += int'(dut.rd_credit == 2'b11 && dut.recv != '0 &&
+                               (int'(dut.kind[0]) == 2 || int'(dut.kind[1]) == 2));
+    end
+  end
+
+  function automatic rec_t orphan_rec(mc_chan_t c);
+    rec_t r;
+    r.hdr.chan   = c;
+    r.hdr.len_m1 = 5'd19;
+    r.hdr.cls    = 1'b0;
+    r.hdr.sop    = 1'b0;
+    r.hdr.eop    = 1'b1;
+    for (int k = 0; k < 32; k++) r.data[8*k+:8] = (k < 20) ? 8'($urandom) : 8'h00;
+    return r;
+  endfunction
+
+  // Two-cell beats on the read channels, held behind low ready bits
+  task automatic fill_for_reads();
+    ready_force = 1'b1;
+    ready_mask  = '0;
+    tready_pct  = 100;
+    pad_pct     = 0;
+    set_windows(StallWindow);
+    for (int c = 0; c < ReadChans; c++) begin
+      for (int p = 0; p < StallWindow / 2; p++) queue_packet(8'(c), 64, 1'b0);
+    end
+    send_en = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    repeat (30) @(posedge clk);
+  endtask
+
+  // Sends the records queued in order_chan with every consumer ready
+  task automatic run_stream(string phase);
+    int start_cycle;
+    int start_flits;
+    int start_refused;
+    int start_beats;
+    stream_read_both = 0;
+    stream_disc_both = 0;
+    start_cycle      = cycle;
+    start_flits      = sent_flits;
+    start_refused    = refused;
+    start_beats      = beats_seen;
+    ready_mask       = '1;
+    stream_on        = 1'b1;
+    while (pending_records() != 0) @(posedge clk);
+    stream_on = 1'b0;
+    $display("%s: %0d flits in %0d cycles, %0d refused, %0d beats out, %0d cycles with two read frees, %0d of them with a discard checked",
+             phase, sent_flits - start_flits, cycle - start_cycle, refused - start_refused,
+             beats_seen - start_beats, stream_read_both, stream_disc_both);
+    if (refused != start_refused)
+      fail($sformatf("%s: %0d flits refused", phase, refused - start_refused));
+    if (stream_read_both == 0) fail($sformatf("%s: the reader never took both free slots", phase));
+    drain(phase);
+  endtask
+
+  task automatic orphan_stream();
+    fill_for_reads();
+    for (int k = 0; k < StreamRecords; k++) begin
+      mc_chan_t c;
+      c = mc_chan_t'(OrphanBase + k % OrphanChans);
+      txq[c].push_back(orphan_rec(c));
+      order_chan.push_back(c);
+    end
+    run_stream("orphan stream");
+    if (stream_disc_both == 0) fail("orphan stream: no discard met two read frees");
+  endtask
+
+  // Two one-credit releases end in every flit
+  task automatic release_stream();
+    fill_for_reads();
+    for (int k = 0; k < StreamRecords; k++) begin
+      mc_chan_t c;
+      c = mc_chan_t'(ReleaseBase + k % ReleaseChans);
+      txq[c].push_back(release_rec(c, 1));
+      order_chan.push_back(c);
+    end
+    run_stream("release stream");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1010,6 +1118,8 @@ module tb_rxbuf;
       if (test_name == "marker_hold") marker_hold();
       else if (test_name == "latency_head") latency_head();
       else if (test_name == "latency_flag") latency_flag();
+      else if (test_name == "orphan_stream") orphan_stream();
+      else if (test_name == "release_stream") release_stream();
       else fail($sformatf("unknown test %s", test_name));
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED seed %0d test %s", seed, test_name);
