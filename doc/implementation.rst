@@ -235,6 +235,8 @@ mc_rxbuf (3)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             3
 mc_rxbuf (4)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             342,832  31,092 136.0    296.1
 mc_rxbuf (5)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             341,470  31,091 121.2    418.6
 mc_rxbuf (6)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             404,485  36,769 218.6    470.4
+mc_rxbuf (7)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             422,451  39,348 153.7    264.6
+mc_rxbuf (8)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             420,198  39,416 14.2     14.2
 mc_stats            ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``             131,794  18,215 649.7    971.4
 mc_csr              ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                 139,794  19,249 937.8    937.8
 mc_txbuf_reduced    ``make synth SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf``     41,772   4,800  218.4    901.8
@@ -451,6 +453,20 @@ clocks, fails by 11.7 ps in each top from a register straight into the write
 data of a register file macro, whose library hold time is 50 ps, which is
 left to hold repair in layout.
 
+Row (5) of ``mc_top_duplex`` is a run of revision b244f42, which holds the
+receive buffer with the cell-less close of aborted packets, the class of the
+next beat and the late-gated head enables (``SYN_CORES=4``, the same flags,
+2 h 29 on a loaded machine). It fails 3,000 ps by 33.7 ps at 735 endpoints,
+all in ``mc_rxbuf``. The worst path, 60 cells, runs from the record register
+of ``mc_rxbuf_parse`` through the credit check and the record FIFO count
+into the FIFO entry registers (``fifo_ahead``). The unit run of the same
+revision, row (7) of ``mc_rxbuf``, met with 264.6 ps on its worst
+register-to-register path, from the FIFO count into the same entries, so
+the unit run alone does not show the failure. Row (8) is a discard queue for
+orphan records that was tried and not kept. It left 14.2 ps on the path from
+the record register into the FIFO entries, and the build A test
+reinit_sweep hung on seed 1 with it.
+
 The later timer changes (``mc_replay``, ``mc_train_fsm`` and ``mc_txcred``
 take their limit register when the timer starts) are not in these runs. They
 add 56 flip-flops to ``mc_top_duplex`` and ``mc_top_tx`` and 24 to
@@ -516,6 +532,7 @@ mc_top_duplex     1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
 mc_top_duplex (2) 1,624,345 176,281 59     -181.3   -181.3      3 h 42    9.3
 mc_top_duplex (3) 1,588,432 170,995 61     110.1    110.1       2 h 39    9.1
 mc_top_duplex (4) 1,344,537 131,472 101    42.8     42.8        1 h 36    7.9
+mc_top_duplex (5) 1,438,965 139,792 101    -33.7    -33.7       2 h 29    8.4
 ================= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
@@ -613,9 +630,9 @@ Make target (make pnr SYN_TOP=...)    Revision Cells     Area     Util     Setup
 ===================================== ======== ========= ======== ======== ======= ====== ======= ======
 ``mc_sbfc_rx SYN_UNIT=sbfc``          d448c38  2,798     382.2    44.6     1,468.9 57.3   1,443.2 20.6
 ``mc_sbfc_tx SYN_UNIT=sbfc``          d448c38  2,403     327.1    47.3     347.9   49.7   459.3   16.4
-``mc_crc32 SYN_UNIT=pack``            CRC_REV  CRC_CELLS CRC_AREA CRC_UTIL CRC_SW  CRC_HW CRC_SB  CRC_HB
+``mc_crc32 SYN_UNIT=pack``            160f534  5,230     750.0    43.1     1,322.8 93.0   1,534.7 37.0
 ``mc_pack_framer SYN_UNIT=pack``      earlier  9,132     1,357.7  43.4     228.3   n.r.   n.r.    34.5
-``mc_rxchk SYN_UNIT=rxchk``           RXC_REV  RXC_CELLS RXC_AREA RXC_UTIL RXC_SW  RXC_HW RXC_SB  RXC_HB
+``mc_rxchk SYN_UNIT=rxchk``           160f534  8,979     1,488.7  47.6     1,327.8 42.2   1,544.2 17.1
 ``mc_replay SYN_UNIT=replay``         earlier  9,228     6,443.9  42.6     20.0    n.r.   n.r.    35.5
 ``mc_train_fsm SYN_UNIT=train``       160f534  874       95.5     47.9     281.4   57.6   431.1   28.3
 ``mc_train_disc SYN_UNIT=train``      160f534  2,422     264.6    44.6     231.1   50.5   404.7   27.2
@@ -677,8 +694,9 @@ them were flip-flop to flip-flop paths with no logic. With the hold
 uncertainty, repair after clock tree synthesis added 64 hold buffers in
 ``mc_sbfc_rx`` and 853 in ``mc_lane_tx``.
 
-``mc_crc32`` was laid out with ``SYN_CORES=1`` in 35 minutes at a peak of
-3.3 GB. It was routed once before with the earlier constraints, before the
+``mc_crc32`` and ``mc_rxchk`` were laid out at 160f534 with ``SYN_CORES=1``
+in 33 and 51 minutes at peaks of 3.3 and 3.2 GB. ``mc_crc32`` was routed once
+before with the earlier constraints, before the
 report script, with 1,313.9 ps of setup slack, 16.5 ps of hold
 slack and no DRC violation. An earlier run of it without the hold margin
 routed with 31 hold violations of at most 2.5 ps at the fast corner.
