@@ -136,15 +136,13 @@ Coverage of the whole suite (`make coverage`, 228 passing runs, revision
 branches (1,188 of 1,200), with every one of the 22 cover points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
-SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
-333 MHz on all three full-size tops, synthesized whole on one revision
-(ae501ae) with no failing endpoint: mc_top_duplex 1,344,537 cells at
-+42.8 ps, mc_top_tx 615,222 cells at +369.4 ps and mc_top_rx 887,754 cells
-at +161.0 ps. The later timer changes of mc_replay, mc_train_fsm and
-mc_txcred (56 flip-flops) and the changes of mc_txbuf, mc_rxbuf and
-mc_credgen listed under the known issues are not in these runs. The unit run
-of the staging share (`make synth SYN_TOP=mc_txbuf SYN_UNIT=txbuf`) keeps
-+468.2 ps register to register (+466.9 ps before it).
+SYN_TOP=<module>`, per-module ABC for the large units and the tops) does not
+meet 333 MHz on the full-size mc_top_duplex of revision b244f42: 1,438,965
+cells, failing by 33.7 ps at 735 endpoints, all in mc_rxbuf (known issues).
+mc_top_tx (615,222 cells, +369.4 ps) and mc_top_rx (887,754 cells,
++161.0 ps) met on revision ae501ae and have not been synthesized since. The
+unit run of mc_rxbuf on b244f42 (`make synth SYN_TOP=mc_rxbuf
+SYN_UNIT=rxbuf`) meets with +264.6 ps register to register.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
@@ -152,7 +150,10 @@ mc_lane_tx, mc_lane_rx, mc_train_send and mc_link_phy_tx at full size, and mc_tx
 (`SYN_TOP=mc_txcred_reduced` and `mc_sched_reduced`, wrappers in
 `syn/reduced`), each unit on its own, with no DRC violation or unrouted net,
 positive setup slack at the slow corner and positive hold slack at the fast
-corner. `CFG_REDUCED` cuts only the channel count (16), so the buffers keep
+corner. mc_sbfc_rx, mc_sbfc_tx, mc_crc32, mc_rxchk, mc_train_fsm,
+mc_train_disc and mc_txcred_reduced were laid out again on this release and
+also have positive hold slack at the slow corner and positive setup slack at
+the fast corner; the other units were not checked at those two. `CFG_REDUCED` cuts only the channel count (16), so the buffers keep
 their macros. The netlist of the reduced mc_top_duplex, synthesized on an
 earlier release, passes six top-level tests of two instances in Verilator
 (`make gatesim`), the reduced build B netlists of ae501ae pass latency_idle
@@ -163,16 +164,27 @@ revision each run used.
 
 ## Known issues
 
-- In the whole-top syntheses of ae501ae the worst path of mc_top_duplex,
-  from the record register of mc_rxbuf_parse through the credit check and
-  placement into the head registers of mc_rxbuf_out, met with only +42.8 ps
-  over 56 cells (+161.0 ps in mc_top_rx), under the 300 ps aimed for. The head
-  and count enables are now decoded per source and only gated by the late
-  check outcome, with no added cycle, and `make synth SYN_TOP=mc_rxbuf
-  SYN_UNIT=rxbuf` of that change keeps +470.4 ps on every register-to-register
-  path. No whole top has been synthesized since, and the merged receive
-  buffer (with the cell-less close) and the build B occupancy hold of
-  mc_credgen have not been synthesized at all. No top has been laid out.
+- mc_top_duplex fails 333 MHz before placement by 33.7 ps (`make synth
+  SYN_TOP=mc_top_duplex`, revision b244f42). The worst path, 60 cells, runs
+  from the record register of mc_rxbuf_parse through the credit check and the
+  record FIFO count into the record FIFO entries. The unit run of the same
+  RTL met with +264.6 ps, under the 300 ps aimed for. The RTL has not been
+  restructured yet. No top has been laid out.
+- With 255 (or 192) channels without credit and a source that presents a
+  beat on the tx_chan_ready bit of the cycle before, the beat takes the last
+  free staging cells, s_axis_tready stays low and a credited, empty channel
+  never enters (`top.chan_wedge`, `top.chan_wedge_192`, `top_b.chan_wedge`).
+  This is a hang, so the release criterion is not met. A guard of shared
+  cells for empty channels mended the unit case but cost `top.stalled_8`
+  its figure and was not kept.
+- Records that take no cell (orphan tails after an initialization, and two
+  release records in one payload) leave the receive buffer's record FIFO
+  slower than the format lets them arrive, so mc_rxbuf refuses good flits on
+  a clean link and each refusal costs a go-back (`unit.rxbuf.orphan_stream`,
+  `unit.rxbuf.release_stream`, `top.orphan_tails`, `top_b.orphan_tails`, and
+  the NAKs after a core reset of mc_top_rx in `top_b.reset_rx_core`). A
+  discard queue that mended it lengthened the receive buffer's worst path and
+  made `top.reinit_sweep` seed 1 hang, so it was not kept.
 - Layout has not closed on every unit. mc_csr and mc_credgen at
   `CFG_REDUCED` and mc_pack at full size (49,289 cells) were stopped in
   detailed routing in both their attempts. mc_txbuf at `CFG_REDUCED` (41,772
@@ -221,7 +233,17 @@ revision each run used.
   in 188 s and 218 s on a loaded machine, and the link model in 215 s, inside
   the 300 s limit of each model but with little margin.
 - The build B sideband checks miss a NAK sent one flit behind the expected
-  flit (a deliberate test bug on a copy). After a core reset of mc_top_rx
+  flit (a deliberate test bug on a copy).
+- The seen bit of mc_train_receive's training words can rise on alignment
+  that finished on the peer's exchange words, while Link Protocol 6.1 and
+  the link model set it only on a peer training word. A fault needs every
+  first training word of a round lost.
+- A core reset alone still clears the sideband half of each build B
+  crossing asynchronously. A sideband reset alone now reaches the core half
+  at a core clock edge.
+- The receive latency samples take one cycle off for a marker column seen
+  after the packet's last lane word, which is looser than the Overview's
+  rule. No worst figure changed. After a core reset of mc_top_rx
   alone, mc_top_rx NAKs flits that arrived without a bit error
   (`reset_rx_core`), for a reason not found.
 - bash .ci/run passed in 17.5 minutes and 7,050 s of CPU on 8 cores on a
