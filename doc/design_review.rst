@@ -132,10 +132,10 @@ L4   After a retrain that keeps lock,       High     Exchange words are taken, a
      before, so one request costs two                                                           lock loss), top.retrain_twice,
      retrains and in build B the two ends                                                       top_b.handshake_loop, model mc_link (cover
      can retrain each other for ever                                                            of a stale exchange word)
-L5   Orphan tails after an initialization,  Medium   Orphan tails go to a discard queue whose   unit.rxbuf (orphan_stream,
-     or two release records in a payload,            frees take the slots the reader leaves,    release_stream), unit.pack (one release
-     leave the record FIFO slower than they          with picks skipped while it holds entries. per payload), top.orphan_tails,
-     arrive, so good flits are refused and           A payload holds one release record at most top_b.orphan_tails
+L5   Orphan tails after an initialization,  Medium   None yet. Known issue: a discard queue     unit.rxbuf (orphan_stream,
+     or two release records in a payload,            mended it but lengthened the worst path of release_stream), top.orphan_tails,
+     leave the record FIFO slower than they          mc_rxbuf and made top.reinit_sweep hang    top_b.orphan_tails (failing, listed)
+     arrive, so good flits are refused and
      replayed on a clean link
 T3   RELEASE_IDLE written to zero leaves    Low      The scan and the offer require release on, unit.txcred (release off at full size)
      channels already idle releasing credit          a copy of the epoch's nonzero length
