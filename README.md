@@ -222,8 +222,10 @@ revision each run used.
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
 - With 64 stalled consumers each way, the 32 bulk channels of build A reach
   34.2% of payload capacity against the 35.4% that 90% of their share-rule
-  credit window allows (`top.stalled_64`). With 2 and 8 stalled consumers,
-  and in build B, the figure is met. The cause was not determined.
+  credit window allows (`top.stalled_64`), the best of two attempts. With 2
+  and 8 stalled consumers, and in build B, the figure is met. In the second
+  attempt, which was not kept, the staging buffer held the bulk channels
+  back while they still had credit.
 - In round 3 of `top.reinit_sweep` seed 2 (a second reset of A inside B's
   sweep, B's consumers stalled until B's second epoch), no packet is accepted
   or delivered for 100,000 cycles after the link comes up. Whether this is a
