@@ -228,9 +228,11 @@ revision each run used.
   back while they still had credit.
 - In round 3 of `top.reinit_sweep` seed 2 (a second reset of A inside B's
   sweep, B's consumers stalled until B's second epoch), no packet is accepted
-  or delivered for 100,000 cycles after the link comes up. Whether this is a
-  hang of the design or of the test's stall release was not determined, so
-  the release criterion of no known hang is not met.
+  or delivered for 100,000 cycles after the link comes up. A wire trace shows
+  both directions sending only idle flits with every flit acknowledged and no
+  NAK, so it is neither a refusal nor a replay stall. Whether the design or
+  the test's stall release holds the traffic was not determined, so the
+  release criterion of no known hang is not met.
 - `make model` passes the credit check model (`mc_credit`, 744,644 states)
   in 188 s and 218 s on a loaded machine, and the link model in 215 s, inside
   the 300 s limit of each model but with little margin.
