@@ -131,9 +131,11 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 228 passing runs, revision
-0c98211) is 99.6% of the RTL's lines (2,514 of 2,523) and 99.0% of its
-branches (1,188 of 1,200), with every one of the 22 cover points hit. The Top-Level Testbench chapter, section 4.2, lists the missed lines.
+Coverage of the whole suite (`make coverage`, 234 passing runs, revision
+72b4e54) is 99.6% of the RTL's lines (2,520 of 2,529) and 99.0% of its
+branches (1,192 of 1,204), with every one of the 22 cover points hit. The
+Top-Level Testbench chapter, section 4.2, lists the missed lines of an
+earlier revision.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
 SYN_TOP=<module>`, per-module ABC for the large units and the tops) does not
@@ -250,13 +252,11 @@ revision each run used.
   rule. No worst figure changed. After a core reset of mc_top_rx
   alone, mc_top_rx NAKs flits that arrived without a bit error
   (`reset_rx_core`), for a reason not found.
-- bash .ci/run passed in 17.5 minutes and 7,050 s of CPU on 8 cores on a
-  quiet machine (revision 0c98211, 230 runs and 50 mutants). The 2-core aim
-  of 75 minutes is unmeasured for this revision: the last quiet 2-core run,
-  of 6aa505b, was stopped after 60 minutes with 121 of its 217 coverage runs
-  done. Every step now records its CPU seconds (`make cputime`), and the
-  first cuts saved about 680 s of CPU (Top-Level Testbench chapter, section
-  4.3).
+- bash .ci/run passed in 36.5 minutes and 14,328 s of CPU (`make cputime`)
+  on 8 cores (revision 72b4e54, 250 runs and 50 mutants), on a machine with
+  no other long run. The 2-core aim of 75 minutes is unmeasured for this
+  revision: the last quiet 2-core run, of 6aa505b, was stopped after 60
+  minutes with 121 of its 217 coverage runs done.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
