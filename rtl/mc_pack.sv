@@ -212,11 +212,20 @@ module mc_pack
   pos_t second_pos;
   pos_t third_pos;
   logic [ThirdShiftW-1:0] third_offset;
+  logic release_pair;
+  logic second_take;
   logic second_ends;
   logic place_third;
   logic pack_go;
 
+  // Only a release record is two bytes long, so the sizes find it without a
+  // header decode. A release in slot 1 waits for the next payload when slot 0
+  // holds one. Slot 2 would then start at byte 4 and cannot run past the end,
+  // so it stays out as well.
   always_comb begin
+    release_pair = slot_valid[1] && slot_size[0] == pos_t'(RecHdrBytes) &&
+        slot_size[1] == pos_t'(RecHdrBytes);
+    second_take = slot_valid[1] && !release_pair;
     first_shift = part_valid ? pos_t'(part_sent) : '0;
     second_pos = slot_size[0] - first_shift;
     third_pos = second_pos + slot_size[1];
@@ -239,8 +248,8 @@ module mc_pack
   always_comb begin
     first_lat_end   = pack_go && slot_lat[0];
     first_bulk_end  = pack_go && !slot_lat[0];
-    second_lat_end  = pack_go && slot_valid[1] && second_ends && slot_lat[1];
-    second_bulk_end = pack_go && slot_valid[1] && second_ends && !slot_lat[1];
+    second_lat_end  = pack_go && second_take && second_ends && slot_lat[1];
+    second_bulk_end = pack_go && second_take && second_ends && !slot_lat[1];
     lat_pop_d       = 2'(first_lat_end) + 2'(second_lat_end);
     bulk_pop_d      = 2'(first_bulk_end) + 2'(second_bulk_end);
   end
@@ -273,7 +282,7 @@ module mc_pack
         part_valid <= 1'b1;
         part_lat   <= slot_lat[2];
         part_sent  <= size_t'(PayEnd - third_pos);
-      end else if (slot_valid[1] && !second_ends) begin
+      end else if (second_take && !second_ends) begin
         part_valid <= 1'b1;
         part_lat   <= slot_lat[1];
         part_sent  <= size_t'(PayEnd - second_pos);
@@ -299,7 +308,7 @@ module mc_pack
 
   always_comb begin
     first_word = payload_t'(slot_bytes[0]) >> {shift_t'(first_shift), 3'b000};
-    second_word = slot_valid[1] ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
+    second_word = second_take ? payload_t'(slot_bytes[1]) << {shift_t'(second_pos), 3'b000} : '0;
     third_word = place_third ?
         {third_seen, (int'(ThirdFirst) * 8)'(0)} << {third_offset, 3'b000} : '0;
   end
