@@ -154,6 +154,8 @@ module tb_pack;
   longint       pad_flits;
   longint       hdr_at_last;
   longint       pad_one_left;
+  longint       release_done;
+  longint       release_held;
 
   // ===========================================================================
   // Knobs
@@ -166,6 +168,7 @@ module tb_pack;
   int           ready_pct;
   int           hold_pct;
   int           nak_pct;
+  int           release_pct;
   bit           probe_now;
   longint       probe_cycle;
   longint       probe_pay_cycle;
@@ -180,6 +183,23 @@ module tb_pack;
     mc_rec_hdr_t h = hdr;
     if (h.sop && !h.eop && h.len_m1 != 5'd31) return RecHdrBytes;
     return int'(h.len_m1) + 1 + RecHdrBytes;
+  endfunction
+
+  function automatic bit is_release(logic [15:0] hdr);
+    mc_rec_hdr_t h = hdr;
+    return h.sop && !h.eop && h.len_m1 != 5'd31;
+  endfunction
+
+  // A release grant as the scheduler issues it, one bulk record
+  function automatic mc_record_t make_release(int chan);
+    mc_record_t r;
+    r.hdr.chan   = mc_chan_t'(chan);
+    r.hdr.cls    = 1'b0;
+    r.hdr.sop    = 1'b1;
+    r.hdr.eop    = 1'b0;
+    r.hdr.len_m1 = 5'($urandom_range(0, 30));
+    for (int w = 0; w < CellBytes / 4; w++) r.data[32*w+:32] = $urandom;
+    return r;
   endfunction
 
   function automatic mc_record_t make_record(int chan, bit lat);
@@ -255,6 +275,7 @@ module tb_pack;
   task automatic parse_flit(mc_payload_t p);
     int pos = 0;
     int ends = 0;
+    int releases = 0;
     int take;
     int rem;
     flits_parsed++;
@@ -265,6 +286,7 @@ module tb_pack;
       for (int i = 0; i < rem; i++) part_rec.bytes[8*(part_got+i)+:8] = p[8*i+:8];
       pos = rem;
       ends++;
+      if (is_release(part_rec.hdr)) releases++;
       finish_record();
     end
 
@@ -278,6 +300,8 @@ module tb_pack;
       if (first == 8'h00) begin
         rec_s cand;
         bit   have = 0;
+        bit   end_stop;
+        bit   release_stop;
         for (int i = pos; i < Pay; i++)
         if (p[8*i+:8] != 8'h00) $fatal(1, "nonzero byte %0d in padding at cycle %0d", i, cycle);
         if (ready_front(lat_pending, cycle - 1)) begin
@@ -287,7 +311,10 @@ module tb_pack;
           cand = bulk_pending[0];
           have = 1;
         end
-        if (have && pos < Pay - 1 && !(ends >= 2 && pos + cand.size <= Pay))
+        end_stop     = have && ends >= 2 && pos + cand.size <= Pay;
+        release_stop = have && releases != 0 && is_release(cand.hdr);
+        if (release_stop && pos < Pay - 1) release_held++;
+        if (have && pos < Pay - 1 && !end_stop && !release_stop)
           $fatal(1, "padding at byte %0d with a record ready, cycle %0d", pos, cycle);
         if (have && pos == Pay - 1) pad_one_left++;
         pad_flits++;
@@ -321,11 +348,15 @@ module tb_pack;
       pos += take;
       if (take == start.size) begin
         ends++;
+        if (is_release(start.hdr)) releases++;
         finish_record();
       end
     end
 
     if (ends > 2) $fatal(1, "%0d records end in one flit at cycle %0d", ends, cycle);
+    if (releases > 1)
+      $fatal(1, "%0d release records end in one payload at cycle %0d", releases, cycle);
+    release_done += releases;
   endtask
 
   // ===========================================================================
@@ -338,7 +369,17 @@ module tb_pack;
     bit           lat;
     int           count;
     if ($urandom_range(0, 99) >= grant_pct) return pair;
-    chan  = $urandom_range(0, chan_span - 1);
+    chan = $urandom_range(0, chan_span - 1);
+
+    if ($urandom_range(0, 99) < release_pct) begin
+      if (bulk_credit == 0) return pair;
+      pair.valid[0] = 1'b1;
+      pair.rec[0]   = make_release(chan);
+      bulk_credit--;
+      bulk_granted[chan]++;
+      return pair;
+    end
+
     lat   = $urandom_range(0, 99) < lat_pct;
     count = (grant_pct == 100) ? 2 : $urandom_range(1, 2);
     if (lat && bulk_granted[chan] != bulk_ended[chan]) lat = 0;
@@ -552,13 +593,14 @@ module tb_pack;
   // ===========================================================================
 
   task automatic knobs(int grant, int lat, int mode, int span, int ready, int hold, int nak);
-    grant_pct = grant;
-    lat_pct   = lat;
-    size_mode = mode;
-    chan_span = span;
-    ready_pct = ready;
-    hold_pct  = hold;
-    nak_pct   = nak;
+    grant_pct   = grant;
+    lat_pct     = lat;
+    size_mode   = mode;
+    chan_span   = span;
+    ready_pct   = ready;
+    hold_pct    = hold;
+    nak_pct     = nak;
+    release_pct = 0;
   endtask
 
   task automatic drain();
@@ -614,6 +656,24 @@ module tb_pack;
     drain();
   endtask
 
+  // Release grants back to back while the payload register stalls, so that
+  // releases queue up behind each other, then releases among data records
+  task automatic release_phase();
+    longint start_done = release_done;
+    longint start_held = release_held;
+    knobs(100, 0, 0, 8, 60, 10, 0);
+    release_pct = 100;
+    repeat (400) step();
+    drain();
+    $display("release stream: %0d release records, %0d held for the next payload",
+             release_done - start_done, release_held - start_held);
+    if (release_held == start_held) $fatal(1, "no release record waited behind another");
+
+    knobs(90, 30, 0, 16, 70, 10, 20);
+    release_pct = 30;
+    random_phase(4000, 0, 0);
+  endtask
+
   task automatic latency_phase();
     knobs(0, 0, 0, 1, 100, 0, 0);
     repeat (10) step();
@@ -660,6 +720,7 @@ module tb_pack;
 
     latency_phase();
     full_stream_phase();
+    release_phase();
 
     knobs(70, 30, 0, 16, 70, 10, 20);
     random_phase(10000, 0, 0);
@@ -677,6 +738,7 @@ module tb_pack;
     $display("headers in the last two bytes %0d, one byte padded with a record ready %0d",
              hdr_at_last, pad_one_left);
     if (hdr_at_last == 0 || pad_one_left == 0) $fatal(1, "payload end boundaries not reached");
+    $display("release records %0d, %0d held for the next payload", release_done, release_held);
     $display("records %0d, payloads %0d, flits %0d, NAKs %0d sent %0d lost", records_done,
              flits_parsed, flits_out, nak_out, nak_lost);
     $display("TEST PASSED");
