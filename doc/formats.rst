@@ -102,6 +102,9 @@ clear and a length field below 31, and it has no data bytes. It returns the
 length field plus one credits (1 to 31) of its channel. It is sequenced,
 ordered and replayed like data, and it ends in the flit that holds its header.
 
+A payload carries at most one release record. A receiver drops a second
+release record of a payload and counts it.
+
 4. Byte Order of the User Data
 ==============================
 

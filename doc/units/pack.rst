@@ -133,13 +133,21 @@ every payload.
 3. A record header is never split. With one byte left, the payload is padded.
 4. At most two records end in one payload. A third record is started only when
    it runs past the end of the payload.
-5. When no further record is ready, or rule 3 or 4 stops the next one, the rest
-   of the payload is padding. Padding is all zero, and its first byte is zero.
+5. At most one release record is placed in a payload. A release record that
+   would follow another one waits for the next payload.
+6. When no further record is ready, or rule 3, 4 or 5 stops the next one, the
+   rest of the payload is padding. Padding is all zero, and its first byte is
+   zero.
 
 A record is ready in the cycle it appears on ``rec_in``. The packer never
 waits for more records, so a lone packet leaves in the next cycle. A record is
 2 bytes of header plus its data bytes, or 2 bytes for a release record. Data
 bytes beyond the record length in ``mc_record_t.data`` are ignored.
+
+A release record is the only record of 2 bytes and never runs past the end of
+a payload, so only slots 0 and 1 can both hold one, and rule 5 compares their
+sizes. When both are release records, slot 1 is left for the next payload, and
+so is slot 2, which would start at byte 4 and could not run past the end.
 
 A full stream of 34-byte records fills every payload without padding, because
 record starts fall on even byte positions. The user data rate is then 32/34 of
@@ -216,9 +224,10 @@ after each grant, and checks the following:
 
 - every record arrives once and in order per channel, parsed back from the
   payload bytes, with bytes beyond its length ignored;
-- the packing rules of section 4, including that padding only appears when no
-  record could have been placed, and that a payload appears whenever a record
-  was ready and the payload register was free;
+- the packing rules of section 4, including that no payload ends more than one
+  release record, that padding only appears when no record could have been
+  placed, and that a payload appears whenever a record was ready and the
+  payload register was free;
 - ``lat_pop``, ``bulk_pop`` and ``bulk_busy`` against the model's queue
   contents;
 - every flit's CRC against zlib ``crc32`` over DPI-C, every header field
@@ -228,13 +237,18 @@ after each grant, and checks the following:
 
 The run must also place a record header in the last two bytes of a payload
 and pad the last byte alone while a record is ready, at least once each. Seeds
-1 to 3 gave 623 to 641 of the first and 109 to 126 of the second.
+1 to 3 gave 630 to 645 of the first and 112 to 121 of the second. The release
+stream must hold a release record back for the next payload at least once.
 
 The phases are a latency probe, a full stream of 34-byte bulk records on 32
-channels, random mixed records on 16 channels, small and release records on 8
-channels (the two-end rule), all 256 channels with ``link.init`` pulses and
-``link.active`` drops, and 34-byte records on 4 channels with ``init`` pulses.
-The results are given below.
+channels, a release stream, random mixed records on 16 channels, small and
+release records on 8 channels (the two-end rule), all 256 channels with
+``link.init`` pulses and ``link.active`` drops, and 34-byte records on 4
+channels with ``init`` pulses. The release stream grants one release record
+in every cycle, as back-to-back release grants of the scheduler do, while the
+lanes take a flit in 60% of cycles and the replay stand-in holds in 10%, so
+release records queue behind each other. It is followed by 4,000 cycles of release grants among mixed records
+on 16 channels. The results are given below.
 
 =================================== ======================================
 Check                               Result
@@ -243,6 +257,8 @@ Seeds 1, 2 and 3                    Pass
 ``rec_in`` to ``pay_valid``         1 cycle
 Accepted flit to ``flit_valid``     2 cycles
 Full stream, 2,000 cycles           2,000 payloads, no padding, 94.12%
+Release stream, 400 cycles          216 to 229 release records, 214 to
+                                    222 of them held for the next payload
 =================================== ======================================
 
 Five single-line faults were also applied to copies of the packer and framer
