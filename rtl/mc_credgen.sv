@@ -168,7 +168,8 @@ module mc_credgen
   end
 
   // R is counted from the receive and release fields of the events, in the
-  // cycle the update stage applies them, so that L - R is checked apart from U
+  // cycle the update stage applies them, so that L - R is checked apart from U.
+  // A discard counts as received, and L rises with it, so L - R stays.
   /* verilator lint_off UNUSEDSIGNAL */
   evt_t          evt_seen;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -27,6 +27,7 @@ module mc_credgen_rule
     // Events of the channel
     input  logic             rx0,
     input  logic             rx1,
+    input  logic [      1:0] disc,
     input  logic             fr0,
     input  logic             fr1,
     input  logic             rel,
@@ -136,6 +137,7 @@ module mc_credgen_rule
   logic                  adj_up;
   delta_t                received;
   delta_t                freed;
+  delta_t                credited;
   logic   [  SmallW-1:0] left_of    [Outcomes];
   logic   [    RelW-1:0] fall_of    [Outcomes];
   delta_t                move_of    [Outcomes];
@@ -149,6 +151,7 @@ module mc_credgen_rule
     borrow_big = borrow[CW-1:RelW] != '0;
     received   = delta_t'(rx0) + delta_t'(rx1);
     freed      = delta_t'(fr0) + delta_t'(fr1);
+    credited   = freed + delta_t'(disc);
     adj_up     = adj && (resv < adj_target) && adj_pool_ok;
     down       = adj && (resv > adj_target);
 
@@ -164,7 +167,7 @@ module mc_credgen_rule
       move_of[i]     = net - delta_t'(fall_of[i]);
       add_of[i]      = adj_up && (window < CW'(WindowMax - ((i < 3) ? i : 0)));
       move_add_of[i] = move_of[i] + delta_t'(add_of[i]);
-      raise_of[i]    = freed + delta_t'(count) + move_of[i];
+      raise_of[i]    = credited + delta_t'(count) + move_of[i];
       changed_of[i]  = raise_of[i] != '0;
     end
   end
@@ -208,10 +211,12 @@ module mc_credgen_rule
   // New values
   // ===========================================================================
 
-  // L rises by the frees and the release, U falls by the receives, D by the
-  // receives less the frees, and each takes the move of the outcome
+  // L rises by the frees, the discards and the release, U falls by the
+  // receives, D by the receives less the frees, and each takes the move of
+  // the outcome. A discard is a receive and a free of one record, so it
+  // leaves U and D alone.
   always_comb begin
-    limit_next  = limit + widen(freed) + CW'(count) + widen(move);
+    limit_next  = limit + widen(credited) + CW'(count) + widen(move);
     unused_next = unused + widen(freed) - widen(received) + widen(move);
     room_next   = room + widen(freed) - widen(received) + widen(move_add);
     window_next = window + widen(move_add);

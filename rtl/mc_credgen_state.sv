@@ -128,11 +128,14 @@ module mc_credgen_state
   // ===========================================================================
 
   // Each slot stands for one event. The first slot naming a channel owns it
-  // and applies every event of that channel.
-  logic     [Slots-1:0]            ev_valid;
-  mc_chan_t                        ev_chan  [Slots];
-  logic     [Slots-1:0]            owner;
-  logic     [Slots-1:0][Slots-1:0] hit;
+  // and applies every event of that channel. A discard holds a receive slot
+  // and is split from the true receives of the owner.
+  logic     [Slots-1:0]               ev_valid;
+  mc_chan_t                           ev_chan  [Slots];
+  logic     [Slots-1:0]               owner;
+  logic     [Slots-1:0][   Slots-1:0] hit;
+  logic     [Slots-1:0][Receives-1:0] hit_recv;
+  logic     [Slots-1:0][         1:0] hit_disc;
 
   always_comb begin
     ev_valid = {
@@ -155,6 +158,9 @@ module mc_credgen_state
       for (int j = 0; j < s; j++) if (ev_valid[j] && ev_chan[j] == ev_chan[s]) owner[s] = 1'b0;
       for (int j = 0; j < Slots; j++)
       hit[s][j] = owner[s] && ev_valid[j] && ev_chan[j] == ev_chan[s];
+      for (int k = 0; k < Receives; k++) hit_recv[s][k] = hit[s][k] && !evt_q.recv_disc[k];
+      hit_disc[s] = 2'(hit[s][SlotRx0] && evt_q.recv_disc[0]) +
+                    2'(hit[s][SlotRx1] && evt_q.recv_disc[1]);
     end
   end
 
@@ -259,13 +265,16 @@ module mc_credgen_state
   logic             pool_ok0;
   logic             pool_ok1;
   logic             adj_pool_ok;
+  logic [      1:0] recv_kept;
   logic [      1:0] recv_count;
 
+  // Only true receives can grow, so a discard takes no share of the pool
   always_comb begin
+    recv_kept   = evt_q.recv_valid & ~evt_q.recv_disc;
     share       = pool_q >> shift_q;
-    recv_count  = 2'(evt_q.recv_valid[0]) + 2'(evt_q.recv_valid[1]);
+    recv_count  = 2'(recv_kept[0]) + 2'(recv_kept[1]);
     pool_ok0    = pool_q >= PoolW'(1);
-    pool_ok1    = pool_q >= (evt_q.recv_valid[0] ? PoolW'(2) : PoolW'(1));
+    pool_ok1    = pool_q >= (recv_kept[0] ? PoolW'(2) : PoolW'(1));
     adj_pool_ok = pool_q >= PoolW'(recv_count) + PoolW'(1);
   end
 
@@ -307,8 +316,9 @@ module mc_credgen_state
         .pool_ok1   (pool_ok1),
         .adj_pool_ok(adj_pool_ok),
         .adj_target (adj_target_q),
-        .rx0        (hit[s][SlotRx0]),
-        .rx1        (hit[s][SlotRx1]),
+        .rx0        (hit_recv[s][SlotRx0]),
+        .rx1        (hit_recv[s][SlotRx1]),
+        .disc       (hit_disc[s]),
         .fr0        (hit[s][SlotFr0]),
         .fr1        (hit[s][SlotFr1]),
         .rel        (hit[s][SlotRel]),
