@@ -72,8 +72,10 @@ The receiver keeps the per-channel values in the table below. L, R and F are
 Value   Meaning
 ======= ================================================================
 L       Advertised cumulative limit
-R       Credits received (records written plus credits released)
-F       Credits freed (cells read out plus credits released)
+R       Credits received (records kept or discarded plus credits
+        released)
+F       Credits freed (cells read out, records discarded and credits
+        released)
 T       Window, the number of cells the channel may hold or have
         advertised but unused
 B       Borrowed cells, T less the channel's reservation
@@ -98,18 +100,23 @@ reservation, so every channel makes progress.
 3.3 Events
 ----------
 
-Every cycle the receive buffer reports up to two cells received, up to two
-cells freed and one release record. The events of a cycle are applied in the
-order of the table below. Each rule reads B as left by the events before it in
-the same cycle. The share and pool_free are taken from the start of the cycle.
+Every cycle the receive buffer reports up to two data records received, each
+either kept as a cell or discarded, up to two cells freed and one release
+record. A data record is discarded when its channel has no open packet and
+the record carries no SOP (Link Protocol, section 6.5). The events of a cycle
+are applied in the order of the table below. Each rule reads B as left by the
+events before it in the same cycle. The share and pool_free are taken from the
+start of the cycle.
 
 ============== =============================================================
 Event          Action
 ============== =============================================================
-Cell received  R rises by 1. For the n-th valid receive of the cycle (n = 1
+Cell received  R rises by 1. For the n-th cell received in the cycle (n = 1
                or 2), if B is below the share, B is below the cap, T is below
                2,047, pool_free is at least n and, in build B, the occupancy
                hold (section 3.5) allows it, then B, T and L rise by 1.
+Record         R, F and L rise by 1. T, B and pool_free are unchanged, and
+discarded      the record does not count as a cell received for n.
 Cell freed     F rises by 1. If B is above the share, B and T fall by 1 and
                the cell returns to the pool. Otherwise L rises by 1.
 Release of N   R and F rise by N. B and T fall by d, the smaller of N and B,

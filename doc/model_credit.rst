@@ -7,7 +7,8 @@ Credit Pipeline Model
 
 The credit loop of one link direction is checked by two rumur models. The
 receive check model (``dv/model/mc_credit.m``) holds the exact credit check,
-the release records and the initialization at any cycle. The delivery model
+the release and discarded records and the initialization at any cycle. The
+delivery model
 (``dv/model/mc_credit_queue.m``) holds the changed queue, the repeat queue and
 the calendar that carry the limits to the peer, and the liveness of the loop.
 Each model abstracts what the other holds, so that both finish within the time
@@ -23,24 +24,27 @@ credit check and record FIFO of ``mc_rxbuf`` and the event register and update
 stage of ``mc_credgen``, with the exact check of the receive buffer chapter
 (section 4.2). Between the two sides run the data stream, which carries data
 and release records, and the header wire, which carries credit updates and may
-lose or reorder them. Initialization can pulse in any receive cycle.
+lose or reorder them. Initialization can pulse in any receive cycle. Every
+credit event of a record is raised in the cycle of its check.
 
 A receive cycle does the following, with every result written at the clock
 edge:
 
 - a header may take the L register of one channel, before this cycle's write;
-- the head of the record FIFO may be placed. A data record takes its cell, and
-  a release record raises its release event in the next cycle;
+- the head of the record FIFO may be placed, and it takes its cell;
 - up to two records arrive and are checked in order. The credit left on a
   channel is the registered U less the receives and releases that U does not
-  show yet, less the releases waiting in the FIFO and less the first record of
-  the same flit when it is kept. A record that takes more is dropped, and any
-  other is kept and joins the FIFO. A kept data record raises a receive event;
+  show yet, and less the first record of the same flit when it is kept. A
+  discard counts only within its own flit, because U does not move for it. A
+  record that takes more is dropped. A kept data record joins the FIFO and
+  raises a receive event, a kept discarded record raises a discard event, and a
+  kept release record raises its release event;
 - a cell may be read, which raises a free event;
 - the update stage applies the events of the previous cycle in the order of the
-  credit rules (receives in slot order, frees, release), with the share and
-  pool_free taken from the start of the cycle. An initialization registered in
-  the previous cycle is then applied, which sets L and U to D;
+  credit rules (receives in slot order, discards, frees, release), with the
+  share and pool_free taken from the start of the cycle. A discard raises L by
+  one and leaves U, D and T unchanged. An initialization registered in the
+  previous cycle is then applied, which sets L and U to D;
 - a ``link.init`` pulse in this cycle zeroes the transmitter, empties the link
   and the wire and flushes the records not yet checked.
 
@@ -51,6 +55,13 @@ cycles has no pulse parameters. rumur evaluates the guard of every parameter
 tuple of a ruleset in every state, and the split leaves 504 tuples a state
 where one rule over both kinds of cycle had 8,100. The two forms have the
 same transitions and give the same counts of states and rules fired.
+
+A data record arrives either as a record kept as a cell or as a discarded
+record, the kind that a channel with no open packet receives without SOP
+after an initialization. The kind is chosen freely at the arrival, which only
+adds behaviours. A discarded record needs one credit at its check and takes no
+FIFO entry and no cell. A flit carries at most one release record (Link
+Formats chapter, section 3.1), so two releases never arrive in one cycle.
 
 The transmit side grants a data record or a release record of any count within
 A, and accepts updates from the wire with the modular step of the credit rules.
@@ -127,9 +138,9 @@ and removes no behaviour.
 ================
 
 The receive check model runs at the sizes below, the smallest at which two
-receives meet on the pool in one cycle, a release waits in the FIFO behind
-another record, and a release is still in the FIFO or on its way to ``evt``
-when ``link.init`` pulses.
+receives meet on the pool in one cycle, two records wait in the FIFO, and a
+release and a discard are still on their way to the update stage when
+``link.init`` pulses.
 
 ================== ======= ================================================
 Constant           Value   Meaning
@@ -280,37 +291,18 @@ is never hit as an error.
 4. Initialization and Release Records
 =====================================
 
-A release record is checked, and its credit taken, when it arrives, but its
-release event is raised only in the cycle after it leaves the record FIFO. The
-initialization applies the events up to its pulse cycle, and every later event
-counts in the new epoch. With queued releases left alone, the model found the
-two failures below. Both start from the reset state with one credit on
-channel 0 and no borrowed cells.
+Every record raises its credit events in the cycle of its check, so the record
+FIFO holds only records kept as cells. The initialization applies the events
+up to its pulse cycle, and a record checked before the pulse raises no event
+after the initialization is applied, so no release or discard of the old epoch
+reaches the new one. The pulse cycle itself takes no record.
 
-======================================= =========================================
-Case                                    Result
-======================================= =========================================
-The peer releases its one credit, the   "held and advertised cells within the
-release is placed in the pulse cycle,   window" fails after 5,393 states. The
-and its event reaches the update stage  release raises L by 1 in the new epoch,
-after the initialization                so the limit sent to the peer is 2 in a
-                                        window of 1, while U stays at 1
-The same release waits in the FIFO      "legal record dropped" fails after
-behind a record of channel 1 through    17,954 states (with the two cell
-the pulse. The peer accepts the new     properties removed). The check takes the
-limit of 1 and sends one record         stale release off the new U and finds no
-                                        credit left
-======================================= =========================================
-
-The rule added to ``mc_rxbuf`` is that a ``link.init`` pulse voids every
-release waiting in the record FIFO, and a release placed in the pulse cycle is
-voided too. A voided entry still passes through the FIFO in order but takes no
-credit in the check and raises no event. Its borrowed cells stay in T and are
-advertised in the new epoch, because the initialization sets L from T. A
-release whose event is on ``evt`` in the pulse cycle is applied before the
-initialization and is kept. Voiding only the queued releases, or only the one
-placed in the pulse cycle, still fails the window property (after 10,695 and
-14,657 states). With both, the search above finds no error.
+A discarded record is applied as a receive and a free of the same record at
+once, so L rises by one while U, D and T stay. The check counts it only
+against the records of its own flit, because U never shows it. Applied as a
+receive alone, so that U falls and L stays, the same check lets a faulty peer
+place a record beyond its credit in the cycles before U falls, and "received
+within the advertised limit" fails (section 7).
 
 With ``MARKER_CELL`` set to 1, the earlier close of aborted packets, "held
 and advertised cells within the buffer" fails within a few seconds, after
@@ -329,19 +321,16 @@ follows the record in the FIFO and takes a marker cell as a fourth. With
 The following choices were made in writing the model, where the chapters leave
 them open. They also bind the RTL.
 
-- A release record in the FIFO at a ``link.init`` pulse belongs to the old
-  epoch, because its peer credit was given up before the transmitter was
-  zeroed. It is voided rather than applied, as section 4 gives.
 - The records checked in the pulse cycle are flushed with the parse stage. No
   header is taken in the pulse cycle, because ``link.active`` is still low
   then (chapter Link Training, section 6.3), nor in the cycle after it, when
   the limits are being initialized.
-- A release can wait in the FIFO through the whole training, because records
+- A record can wait in the FIFO through the whole training, because records
   ahead of it wait for a free cell while a consumer is stalled. The model
   therefore lets the FIFO head wait for any number of cycles.
 - The FIFO head is placed before the records of the same cycle join the FIFO,
   so a record is placed at the earliest in the cycle after its check. This
-  only lengthens the time a release waits.
+  only lengthens the time a cell is held.
 - The record FIFO never overflows. A flit follows only when ``room`` is high,
   so arrivals are allowed only where the FIFO has space for them.
 - The check's copy of U is held as U less the takes that the next U will show.
@@ -375,10 +364,10 @@ The receive check model leaves out the following, each for the reason given.
 - One free per cycle. The share and the cap are kept, with a share shift of
   zero. The reservation step and TBL_CAP writes are not modelled. U never
   reaches its saturation at these sizes.
-- Packet rules (SOP, EOP, open packets) are left out, so every data record
-  fills one cell and no record is discarded. Which packets are open at a
-  pulse is chosen freely within the cells each channel holds, which only adds
-  behaviours. Beats are not
+- Packet rules (SOP, EOP, open packets) are left out. Whether a data record
+  fills one cell or is discarded is chosen freely at its arrival, in any
+  epoch, and which packets are open at a pulse is chosen freely within the
+  cells each channel holds. Both only add behaviours. Beats are not
   held, so a cell may be read as soon as it is placed. The abort flag, the
   aborted last beat, the abort entry of a lost record and the order of flag
   beats behind the beats of their channel hold no cell and no credit, and are
@@ -438,17 +427,21 @@ The delivery model leaves out the following, each for the reason given.
 ==================
 
 Each fault below was put into a copy of the committed receive check model and
-run. The table gives the property that failed.
+run on one thread, so that its state count repeats. The table gives the
+property that failed.
 
 ======================================== ============================ =====================================
 Fault                                    Result                       Covered by
 ======================================== ============================ =====================================
-Queued releases and a release placed in  "held and advertised cells   None yet. A release must wait in the
-the pulse cycle survive initialization   within the window" fails     record FIFO at a ``link.init`` pulse
-                                         after 5,393 states           in the ``unit.rxbuf`` test
-Check ignores the release that left the  "received within the         ``unit.rxbuf`` overrun phase
-FIFO in the previous cycle               advertised limit" fails
-                                         after 4,867 states
+A discard is applied as a receive alone  "received within the         ``unit.credgen.discard`` and the
+(U falls, L stays)                       advertised limit" fails      unused credit and limit checks of
+                                         after 6,612 states           ``unit.credgen``
+A discard needs no credit at its check   "held and advertised cells   Not known
+                                         within the window" fails
+                                         after 90 states
+Check ignores the release checked in     "received within the         ``unit.rxbuf`` overrun phase
+the previous cycle                       advertised limit" fails
+                                         after 50,448 states
 ======================================== ============================ =====================================
 
 Each fault below was put into a copy of the committed delivery model and run.

@@ -66,7 +66,8 @@ clk             in    logic                Core clock
 rst_n           in    logic                Active-low asynchronous reset
 link            in    mc_link_ctl_t        ``active``, ``init`` and ``resume`` used
 ctrl            in    mc_ctrl_t            ``share_shift`` used
-evt             in    mc_rx_evt_t          Receives, frees and release of the cycle
+evt             in    mc_rx_evt_t          Receives, discards, frees and release of
+                                           the cycle
 unused          out   logic [255:0][10:0]  U of each channel, from its register
 peer_nak        in    logic                A good header with the NAK bit arrived
 hdr_cred        out   mc_cred_upd_t [1:0]  Updates offered for the next header
@@ -95,6 +96,14 @@ the reservation step. The first slot that names a channel owns it, applies
 every event of that channel through its ``mc_credgen_rule`` in the order of
 the credit rules, and the channel takes the results at the clock edge.
 
+A receive slot carries either a record kept as a cell or, with its
+``recv_disc`` bit set, a discarded record. The owner of a channel passes its
+kept receives and the count of its discards (0 to 2) to the rule separately.
+A discard raises L and the rise reported to the changed queue by one and
+leaves U, D, T, B and pool_free unchanged, so it never grows or returns a
+cell. Its count is added to the frees in the rule before the outcome
+selection, so the path from the share compare to the registers is unchanged.
+
 The registers of a slot's channel are read in the event cycle, by the channel
 numbers on ``evt`` and by the channel of the reservation change of the next
 cycle, and held in a read-ahead register. The two receive slots also read
@@ -107,9 +116,11 @@ TBL_RESV from a register that follows the entry of the channel being changed.
 
 The growth of the two receives is granted in slot order against
 the registered pool_free, and pool_free is updated once by the sum of all
-grants and returns. The second receive of a cycle grows only when pool_free is
-at least 2, whether or not the first one grew, because the rule slots do not
-see each other's results.
+grants and returns. The second receive slot grows only when pool_free is at
+least 2 if the first slot holds a kept receive, whether or not that one grew,
+because the rule slots do not see each other's results. A discard in the
+first slot leaves the second the whole of pool_free, and the pool term of the
+reservation step counts kept receives only.
 
 ``unused`` is driven straight from the U registers, with no logic between
 them and the port. The receive buffer takes off the receives and releases
@@ -327,8 +338,9 @@ a_limit_within_window                       U is at most D (L - F is at most T),
 a_room_within_window                        D is at most T (occupied cells are not negative)
 a_borrow_within_window                      B is at most T, per channel
 a_window_below_half                         T is at most 2,047, per channel
-a_unused_not_negative                       L - R, with R counted from the receive and
-                                            release events, is never below zero
+a_unused_not_negative                       L - R, with R counted from the receive,
+                                            discard and release events, is never
+                                            below zero
 a_one_owner_per_channel                     No two update slots own the same channel
 a_adj_one_owner                             One slot at most applies the reservation step
 a_ahead_matches                             The read-ahead register of an owning slot
@@ -528,6 +540,11 @@ synthesized since. It adds about 1,300 flops and a 2-bit read of 256 entries
 to build B only, and its head read runs from the read pointer through the
 entry read and the flag read to the offered pair register.
 
+The discard input of the rule was also added after this run and has not been
+synthesized. Its count is added to the frees of the rule from the event
+register, ahead of the outcome selection, and feeds only the L adder and the
+rise, so it adds no level after the share compare.
+
 The banks take 156,000 cells and the six read-ahead reads 83,000, because
 each channel has six write sources of 56 bits and each update slot reads 56
 bits of any of the 256 channels.
@@ -547,6 +564,6 @@ checks that its rules are safe and bounded, not that they leave the slots to
 the changed queue, which only ``top_b.throughput`` shows. Nor does it check
 which entries the head order moves, only that some are moved and that every
 change still leaves within its bound. The credit model
-chapter follows the exact receive check, the registered event stage and
-initialization at two channels and three cells, and the changed queue, the
+chapter follows the exact receive check, the registered event stage, the
+discarded records and initialization at two channels and three cells, and the changed queue, the
 repeats and the calendar of build A at two channels without their timing.

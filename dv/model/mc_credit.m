@@ -18,7 +18,6 @@ const
   DEPTH     : 2;   -- record FIFO entries
   SLOTS     : 2;   -- updates on the wire
   NONE      : CHANNELS;
-  VOID      : REL_MAX + 1;   -- entry kind of a voided release
   -- 1 gives the earlier rule, where a close without a waiting first cell
   -- takes a marker cell that no credit covers
   MARKER_CELL : 0;
@@ -36,7 +35,7 @@ type
   slot_t   : 0..SLOTS-1;
   depth_t  : 0..DEPTH;
   lag_t    : 0..HALF-1;         -- advertised limit less the value
-  kind_t   : 0..VOID;           -- 0 data, 1..REL_MAX release, VOID
+  arrival_t: 0..3*CHANNELS;     -- none, data, release, discarded data
   abort_t  : 0..2;              -- no abort, with a waiting first cell, without
   wide_t   : -8..8;
 
@@ -67,14 +66,10 @@ type
     marker     : 0..2;       -- earlier rule: marker cells not yet read
   end;
 
-  entry_t: record
-    chan : chan_t;
-    kind : kind_t;
-  end;
-
   -- one cycle of events on evt
   event_t: record
-    recv      : array [0..1] of opt_t;   -- receive slots in order
+    recv      : array [0..1] of opt_t;   -- receives kept as cells, in order
+    disc      : array [chan_t] of 0..2;  -- receives discarded
     free      : array [chan_t] of 0..1;
     rel_chan  : opt_t;
     rel_count : count_t;
@@ -84,9 +79,7 @@ var
   tx       : array [chan_t] of tx_t;
   rx       : array [chan_t] of rx_t;
   events   : event_t;                 -- credgen event register
-  rel_chan : opt_t;                   -- release record left the FIFO, event next
-  rel_count: count_t;
-  fifo     : array [0..DEPTH-1] of entry_t;
+  fifo     : array [0..DEPTH-1] of chan_t;
   fcount   : depth_t;
   wire     : array [slot_t] of update_t;
   applying : boolean;                 -- initialization registered in credgen
@@ -107,39 +100,22 @@ begin
   return BUF_CELLS - sum;
 end;
 
-function fifo_release(c: chan_t): 0..DEPTH * REL_MAX;
-var n: 0..DEPTH * REL_MAX;
-begin
-  n := 0;
-  for k: 0..DEPTH-1 do
-    if k < fcount then
-      if fifo[k].kind >= 1 & fifo[k].kind <= REL_MAX then
-        if fifo[k].chan = c then
-          n := n + fifo[k].kind;
-        end;
-      end;
-    end;
-  end;
-  return n;
-end;
-
 function fifo_cells(c: chan_t): 0..DEPTH;
 var n: 0..DEPTH;
 begin
   n := 0;
   for k: 0..DEPTH-1 do
     if k < fcount then
-      if fifo[k].kind = 0 then
-        if fifo[k].chan = c then
-          n := n + 1;
-        end;
+      if fifo[k] = c then
+        n := n + 1;
       end;
     end;
   end;
   return n;
 end;
 
--- Takes of one event cycle on channel c: receives and the release count
+-- Takes of one event cycle on channel c: receives kept as cells and the
+-- release count. A discard leaves U alone and takes nothing.
 function takes(e: event_t; c: chan_t): 0..2 + REL_MAX;
 var n: 0..2 + REL_MAX;
 begin
@@ -155,14 +131,39 @@ begin
   return n;
 end;
 
-function arrivals(a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; c: chan_t): 0..2;
+function is_data(a: arrival_t; c: chan_t): boolean;
+begin
+  return a = c + 1 | a = c + 1 + 2 * CHANNELS;
+end;
+
+function is_release(a: arrival_t): boolean;
+begin
+  return a > CHANNELS & a <= 2 * CHANNELS;
+end;
+
+-- data records of channel c among the arrivals, kept or discarded
+function arrivals(a0: arrival_t; a1: arrival_t; c: chan_t): 0..2;
 var n: 0..2;
 begin
   n := 0;
-  if a0 = c + 1 then
+  if is_data(a0, c) then
     n := n + 1;
   end;
-  if a1 = c + 1 then
+  if is_data(a1, c) then
+    n := n + 1;
+  end;
+  return n;
+end;
+
+-- arrivals that join the record FIFO
+function cells(a0: arrival_t; a1: arrival_t): 0..2;
+var n: 0..2;
+begin
+  n := 0;
+  if a0 >= 1 & a0 <= CHANNELS then
+    n := n + 1;
+  end;
+  if a1 >= 1 & a1 <= CHANNELS then
     n := n + 1;
   end;
   return n;
@@ -180,16 +181,16 @@ begin
   events.recv[0] := NONE;
   events.recv[1] := NONE;
   for c: chan_t do
+    events.disc[c] := 0;
     events.free[c] := 0;
   end;
   events.rel_chan := NONE;
   events.rel_count := 0;
 end;
 
-procedure push(c: chan_t; k: kind_t);
+procedure push(c: chan_t);
 begin
-  fifo[fcount].chan := c;
-  fifo[fcount].kind := k;
+  fifo[fcount] := c;
   fcount := fcount + 1;
 end;
 
@@ -287,6 +288,11 @@ begin
         lift[c] := lift[c] + 1;
       end;
     end;
+  end;
+
+  -- a discard is a receive and a free of one record, so only L moves
+  for i: chan_t do
+    lift[i] := lift[i] + events.disc[i];
   end;
 
   -- frees return borrowed cells above the share, else credit
@@ -404,17 +410,16 @@ end;
 -- Receive cycle: header take, check, placement, read, update stage
 -- =============================================================================
 
--- arrival 0 none, 1..C data record of channel a-1, C+1..2C release record.
--- opens codes the packets open at a link.init pulse (opens_fit).
-procedure receive_cycle(a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; place: boolean;
+-- arrival 0 none, 1..C data record of channel a-1 kept as a cell, C+1..2C
+-- release record, 2C+1..3C data record of a channel with no open packet and
+-- no SOP, which is discarded. opens codes the packets open at a link.init
+-- pulse (opens_fit).
+procedure receive_cycle(a0: arrival_t; a1: arrival_t; place: boolean;
                         free: 0..CHANNELS; take: 0..CHANNELS; init: boolean;
                         opens: 0..8);
 var left    : array [chan_t] of wide_t;
 var cur     : event_t;
-var next_rc : opt_t;
-var next_rn : count_t;
-var kind    : kind_t;
-var arr     : 0..2*CHANNELS;
+var arr     : arrival_t;
 var c       : chan_t;
 var n       : count_t;
 var slot    : 0..2;
@@ -436,56 +441,46 @@ begin
 
   -- credit left: registered U less every take it does not show yet
   for i: chan_t do
-    left[i] := rx[i].seen - takes(events, i) - fifo_release(i);
-    if rel_chan = i then
-      left[i] := left[i] - rel_count;
-    end;
+    left[i] := rx[i].seen - takes(events, i);
   end;
 
   -- placement of the FIFO head, ahead of this cycle's records
-  next_rc := NONE;
-  next_rn := 0;
   if place then
     if barrier > 0 then
       barrier := barrier - 1;
     end;
-    kind := fifo[0].kind;
-    if kind != VOID then
-      c := fifo[0].chan;
-    end;
+    c := fifo[0];
     for k: 0..DEPTH-2 do
-      fifo[k] := fifo[k+1];
+      if k + 1 < fcount then
+        fifo[k] := fifo[k+1];
+      end;
     end;
     fcount := fcount - 1;
     undefine fifo[fcount];
-    if kind = 0 then
-      rx[c].placed := rx[c].placed + 1;
-    elsif kind <= REL_MAX & !init then
-      -- a release placed in the pulse cycle would raise its event in the
-      -- new epoch, so it is voided as well
-      next_rc := c;
-      next_rn := kind;
-    end;
+    rx[c].placed := rx[c].placed + 1;
   end;
 
-  -- check of this cycle's records in order
+  -- check of this cycle's records in order, every event raised at once
   cur.recv[0] := NONE;
   cur.recv[1] := NONE;
   for i: chan_t do
+    cur.disc[i] := 0;
     cur.free[i] := 0;
   end;
+  cur.rel_chan := NONE;
+  cur.rel_count := 0;
   slot := 0;
   for k: 0..1 do
     arr := (k = 0) ? a0 : a1;
     if arr != 0 then
-      if arr <= CHANNELS then
-        c := arr - 1;
-        n := 1;
-        tx[c].records := tx[c].records - 1;
-      else
+      if is_release(arr) then
         c := arr - 1 - CHANNELS;
         n := tx[c].release;
         tx[c].release := 0;
+      else
+        c := (arr - 1) % CHANNELS;
+        n := 1;
+        tx[c].records := tx[c].records - 1;
       end;
       if n > left[c] then
         if !tx[c].overrun then
@@ -494,12 +489,15 @@ begin
       else
         left[c] := left[c] - n;
         rx[c].advertised := rx[c].advertised - n;
-        if arr <= CHANNELS then
+        if is_release(arr) then
+          cur.rel_chan := c;
+          cur.rel_count := n;
+        elsif arr <= CHANNELS then
           cur.recv[slot] := c;
           slot := slot + 1;
-          push(c, 0);
+          push(c);
         else
-          push(c, n);
+          cur.disc[c] := cur.disc[c] + 1;
         end;
       end;
     end;
@@ -524,8 +522,6 @@ begin
     rx[free].placed := rx[free].placed - 1;
     cur.free[free] := 1;
   end;
-  cur.rel_chan := rel_chan;
-  cur.rel_count := rel_count;
 
   -- registered copy of U, less the takes that the next U will show
   for i: chan_t do
@@ -555,14 +551,6 @@ begin
     for s: slot_t do
       lose(s);
     end;
-    for k: 0..DEPTH-1 do
-      if k < fcount then
-        if fifo[k].kind >= 1 & fifo[k].kind <= REL_MAX then
-          fifo[k].kind := VOID;
-          undefine fifo[k].chan;
-        end;
-      end;
-    end;
     code := opens;
     for i: chan_t do
       rx[i].abort := code % 3;
@@ -573,26 +561,25 @@ begin
   end;
 
   events := cur;
-  rel_chan := next_rc;
-  rel_count := next_rn;
 end;
 
 -- A pulse cycle takes no arrival and no header. Pulse cycles get a ruleset
 -- of their own because the checker evaluates the guard of every parameter
 -- tuple in every state, and one ruleset over both kinds has 16 times the
 -- tuples.
-ruleset a0: 0..2*CHANNELS; a1: 0..2*CHANNELS; place: boolean;
+-- A payload carries at most one release record.
+ruleset a0: arrival_t; a1: arrival_t; place: boolean;
         free: 0..CHANNELS; take: 0..CHANNELS do
 rule "receive cycle"
   (a1 = 0 | a0 != 0) &
+  !(is_release(a0) & is_release(a1)) &
   (take = NONE | !applying) &
   (!place | fcount > 0) &
-  fcount - (place ? 1 : 0) + (a0 != 0 ? 1 : 0) + (a1 != 0 ? 1 : 0) <= DEPTH &
+  fcount - (place ? 1 : 0) + cells(a0, a1) <= DEPTH &
   (free = NONE | rx[free].placed > 0) &
   (forall c: chan_t do
      arrivals(a0, a1, c) <= tx[c].records &
-     (tx[c].release > 0 | (a0 != c + 1 + CHANNELS & a1 != c + 1 + CHANNELS)) &
-     (a0 != c + 1 + CHANNELS | a1 != c + 1 + CHANNELS)
+     (tx[c].release > 0 | (a0 != c + 1 + CHANNELS & a1 != c + 1 + CHANNELS))
    end)
 ==>
 begin
@@ -640,8 +627,6 @@ begin
   end;
   fcount := 0;
   clear_events();
-  rel_chan := NONE;
-  rel_count := 0;
   for s: slot_t do
     lose(s);
   end;

@@ -255,7 +255,12 @@ module tb_credgen;
     end
     for (int k = 0; k < 2; k++) begin
       chan = int'(all.recv_chan[k]);
-      if (all.recv_valid[k]) begin
+      if (all.recv_valid[k] && all.recv_disc[k]) begin
+        if (unused_b(chan) - rx_taken[chan] < 1) begin
+          kept.recv_valid[k] = 1'b0;
+          kept.recv_disc[k]  = 1'b0;
+        end
+      end else if (all.recv_valid[k]) begin
         if (unused_b(chan) - rx_taken[chan] >= 1) rx_taken[chan]++;
         else kept.recv_valid[k] = 1'b0;
       end
@@ -310,6 +315,21 @@ module tb_credgen;
         nx_evt.recv_valid[k] = 1'b1;
         nx_evt.recv_chan[k]  = mc_chan_t'(chan);
         rx_use[chan]++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A discard needs one credit at its check but leaves U alone, so it uses
+  // none of the credit of the cycle
+  function automatic bit add_disc(int chan);
+    for (int k = 0; k < 2; k++) begin
+      if (!nx_evt.recv_valid[k]) begin
+        if (unused(chan) - rx_use[chan] < 1) return 0;
+        nx_evt.recv_valid[k] = 1'b1;
+        nx_evt.recv_disc[k]  = 1'b1;
+        nx_evt.recv_chan[k]  = mc_chan_t'(chan);
         return 1;
       end
     end
@@ -599,9 +619,14 @@ module tb_credgen;
 
     adj_window = mT[adj_chan];
 
-    // Receives
+    // Receives, where a discard is a receive and a free of one record
     for (int k = 0; k < 2; k++) begin
-      if (nx_evt.recv_valid[k]) begin
+      if (nx_evt.recv_valid[k] && nx_evt.recv_disc[k]) begin
+        chan = int'(nx_evt.recv_chan[k]);
+        mR[chan] = wrap(mR[chan] + 1);
+        mF[chan] = wrap(mF[chan] + 1);
+        mL[chan] = wrap(mL[chan] + 1);
+      end else if (nx_evt.recv_valid[k]) begin
         nth++;
         chan = int'(nx_evt.recv_chan[k]);
         mR[chan] = wrap(mR[chan] + 1);
@@ -712,9 +737,14 @@ module tb_credgen;
     holds_now_b  = 0;
     b_adj_window = bT[adj_chan];
 
-    // Receives
+    // Receives and discards
     for (int k = 0; k < 2; k++) begin
-      if (ev.recv_valid[k]) begin
+      if (ev.recv_valid[k] && ev.recv_disc[k]) begin
+        chan = int'(ev.recv_chan[k]);
+        bR[chan] = wrap(bR[chan] + 1);
+        bF[chan] = wrap(bF[chan] + 1);
+        bL[chan] = wrap(bL[chan] + 1);
+      end else if (ev.recv_valid[k]) begin
         nth++;
         chan = int'(ev.recv_chan[k]);
         busy = occupied_b(chan);
@@ -806,6 +836,10 @@ module tb_credgen;
       if (mU1[c] >= Half) $fatal(1, "model: channel %0d unused credit below zero", c);
       if (unused_now[c] !== 11'(mU1[c]))
         $fatal(1, "unused credit of channel %0d is %0d, expected %0d", c, unused_now[c], mU1[c]);
+      if (u_dut.limit[c] !== 12'(mL1[c]))
+        $fatal(1, "limit of channel %0d is %0d, expected %0d", c, u_dut.limit[c], mL1[c]);
+      if (u_dut_b.limit[c] !== 12'(bL1[c]))
+        $fatal(1, "build B limit of channel %0d is %0d, expected %0d", c, u_dut_b.limit[c], bL1[c]);
     end
     if (active) begin
       for (int k = 0; k < 2; k++) begin
@@ -950,6 +984,7 @@ module tb_credgen;
   int base_chan;
   int span;
   int recv_pct;
+  int disc_pct;
   int free_pct;
   int rel_pct;
   int take_pct;
@@ -959,7 +994,12 @@ module tb_credgen;
   function automatic void random_events();
     int chan;
     for (int k = 0; k < 2; k++) begin
-      if ($urandom_range(99) < recv_pct) begin
+      if ($urandom_range(99) < disc_pct) begin
+        for (int tries = 0; tries < 8; tries++) begin
+          chan = base_chan + int'($urandom_range(span - 1));
+          if (add_disc(chan)) break;
+        end
+      end else if ($urandom_range(99) < recv_pct) begin
         for (int tries = 0; tries < 8; tries++) begin
           chan = base_chan + int'($urandom_range(span - 1));
           if (add_recv(chan)) break;
@@ -1002,10 +1042,12 @@ module tb_credgen;
     end
   endtask
 
-  task automatic set_traffic(int base, int width, int recv, int free, int rel, int take);
+  task automatic set_traffic(int base, int width, int recv, int free, int rel, int take,
+                             int disc = 10);
     base_chan    = base;
     span         = width;
     recv_pct     = recv;
+    disc_pct     = disc;
     free_pct     = free;
     rel_pct      = rel;
     take_pct     = take;
@@ -1484,13 +1526,77 @@ module tb_credgen;
     idle(300);
   endtask
 
+  // Two discards, two frees and a release in every cycle, first all on one
+  // channel and then each on a channel of its own. The release keeps one
+  // credit back for the discards of the next cycle.
+  task automatic discard_burst(int disc0, int disc1, int free0, int free1, int rel_chan,
+                               int cycles);
+    int count;
+    repeat (cycles) begin
+      next_cycle();
+      if (!add_disc(disc0) || !add_disc(disc1))
+        $fatal(1, "discard test ran out of credit on %0d or %0d", disc0, disc1);
+      if (!add_free(free0) || !add_free(free1))
+        $fatal(1, "discard test ran out of cells on %0d or %0d", free0, free1);
+      count = unused(rel_chan) - rx_use[rel_chan] - 1;
+      if (count > RelMax) count = RelMax;
+      if (count < 1 || !add_release(rel_chan, count))
+        $fatal(1, "discard test ran out of credit to release on %0d", rel_chan);
+      nx_take = 1'b1;
+      commit();
+    end
+  endtask
+
+  task automatic test_discard();
+    int first;
+    int other;
+    int pool_before;
+
+    fill(176, 1, 48);
+    fill(179, 2, 24);
+    idle(300);
+    bound_mode = 1'b1;
+    discard_burst(176, 176, 176, 176, 176, 20);
+    idle(40);
+    discard_burst(177, 178, 179, 180, 181, 20);
+    idle(40);
+    if (waiting != 0) $fatal(1, "%0d channels still waiting after the discard test", waiting);
+    bound_mode = 1'b0;
+
+    // A discard in the first slot takes no pool cell from a growing receive
+    // in the second
+    shrink_pool(1);
+    first = fresh_channel(150);
+    other = fresh_channel(first + 1);
+    pool_before = mPool;
+    next_cycle();
+    void'(add_disc(other));
+    void'(add_recv(first));
+    nx_take = 1'b1;
+    commit();
+    if (pool_before - mPool != 1)
+      $fatal(
+          1,
+          "pool_free %0d: model grew %0d behind a discard, expected 1",
+          pool_before,
+          pool_before - mPool
+      );
+    idle(4);
+
+    drain_cells(64, 128);
+    idle(300);
+    $display("discard test done at cycle %0d", now);
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
 
   initial begin
     int unsigned seed;
+    string       test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     void'($urandom(seed));
 
     model_reset();
@@ -1562,6 +1668,14 @@ module tb_credgen;
     idle(800);
     $display("bring-up done at cycle %0d", now);
 
+    if (test_name == "discard") begin
+      test_discard();
+      $display("TEST PASSED");
+      $finish;
+    end else if (test_name != "") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
+
     // Bounds from a quiet link
     fill(20, 14, 3);
     test_bound(0);
@@ -1587,6 +1701,7 @@ module tb_credgen;
     drain_cells(100, 2);
     idle(300);
     $display("back-to-back events done at cycle %0d", now);
+    test_discard();
 
     test_stalled_alone(250);
     test_pool();
