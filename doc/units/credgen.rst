@@ -365,9 +365,12 @@ a_calendar_gap                              A header after 7 without a calendar 
 
 The unit testbench ``tb_credgen`` holds its own model of the credit rules, written
 from the credit rules chapter, and drives the unit through a model framer. Every
-cycle it checks ``unused`` of all channels and the limit of
+cycle it checks ``unused`` and the L register of all channels and the limit of
 both offered updates against the model, with the timing of section 3, and the
-model checks the global and per-channel invariants. For every committed header it checks that each channel's
+model checks the global and per-channel invariants. Each receive slot of the
+random stream carries a discard with a probability of 10% and otherwise a
+receive at the rate of the phase. A discard is given only on a channel with
+unused credit, as the check of the receive buffer requires. For every committed header it checks that each channel's
 limits never move back, that a changed limit reaches a header within 12 cycles
 where the bound applies, that every new limit is sent again within 200 active
 cycles, that no channel goes more than 2,048 headers without being sent, and
@@ -387,7 +390,9 @@ takes without being sent. At the end every final limit must have been sent,
 the head order of section 5 must have moved at least one entry, and the hold
 must have refused at least one receive.
 
-The test runs the phases below, on seeds 1, 2 and 3.
+The test runs the phases below, on seeds 1, 2 and 3. The discard phase also
+runs alone after the bring-up as ``unit.credgen.discard`` (``+TEST=discard``,
+seed 1).
 
 ============================= ==============================================================
 Phase                         Content
@@ -402,6 +407,11 @@ Re-queue                      A free on a channel whose offered entry is taken, 
                               take, so that its update lands on the pop cycle
 Back-to-back                  Two receives, two frees and a release per cycle on one channel,
                               then on two channels, for 1,500 cycles each
+Discards                      Two discards, two frees and a release in every cycle for 20
+                              cycles, all on one channel and then each on a channel of its
+                              own, with the 12-cycle bound checked. Then a discard in the
+                              first slot and a growing receive in the second at pool_free 1,
+                              where the receive must grow
 Low load                      Random events on 8 channels with the 12-cycle bound checked
 Stalled channel               Channel 250 receives two cells a cycle without frees until its
                               credit runs out. B must end where the share rule or the cap

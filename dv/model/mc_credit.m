@@ -141,6 +141,11 @@ begin
   return a > CHANNELS & a <= 2 * CHANNELS;
 end;
 
+function is_discard(a: arrival_t): boolean;
+begin
+  return a > 2 * CHANNELS;
+end;
+
 -- data records of channel c among the arrivals, kept or discarded
 function arrivals(a0: arrival_t; a1: arrival_t; c: chan_t): 0..2;
 var n: 0..2;
@@ -567,12 +572,15 @@ end;
 -- of their own because the checker evaluates the guard of every parameter
 -- tuple in every state, and one ruleset over both kinds has 16 times the
 -- tuples.
--- A payload carries at most one release record.
+-- A payload carries at most one release record. A discard comes after any
+-- other record of its flit, and two discards come in channel order, because
+-- for a correct peer the two orders of a flit leave the same state.
 ruleset a0: arrival_t; a1: arrival_t; place: boolean;
         free: 0..CHANNELS; take: 0..CHANNELS do
 rule "receive cycle"
   (a1 = 0 | a0 != 0) &
   !(is_release(a0) & is_release(a1)) &
+  (!is_discard(a0) | a1 = 0 | (is_discard(a1) & a0 <= a1)) &
   (take = NONE | !applying) &
   (!place | fcount > 0) &
   fcount - (place ? 1 : 0) + cells(a0, a1) <= DEPTH &

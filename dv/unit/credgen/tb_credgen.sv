@@ -1287,9 +1287,9 @@ module tb_credgen;
   endtask
 
   // Bring pool_free down to a target with single growing receives
-  task automatic shrink_pool(int target);
+  task automatic shrink_pool(int target, int from = 64);
     int chan;
-    chan = 64;
+    chan = from;
     while (mPool > target) begin
       next_cycle();
       while (!(mB[chan] < (mPool >> share_shift) && mB[chan] < mCap[chan] && unused(
@@ -1565,8 +1565,8 @@ module tb_credgen;
 
     // A discard in the first slot takes no pool cell from a growing receive
     // in the second
-    shrink_pool(1);
-    first = fresh_channel(150);
+    shrink_pool(1, 192);
+    first = fresh_channel(160);
     other = fresh_channel(first + 1);
     pool_before = mPool;
     next_cycle();
@@ -1583,7 +1583,7 @@ module tb_credgen;
       );
     idle(4);
 
-    drain_cells(64, 128);
+    drain_cells(160, 48);
     idle(300);
     $display("discard test done at cycle %0d", now);
   endtask
