@@ -172,26 +172,28 @@ GAP_NORMAL         3       headers without a calendar slot before it is due
 GAP_BOOST          1       the same during a boosted sweep
 ================== ======= ================================================
 
-The results of the credit models in ``make model`` are given below. The
-machine has eight cores and was shared with simulations and syntheses, at a
-load average of 14 to 18 during the run. Each checker runs eight threads, the
-number of hardware threads where rumur generated it, and the run time is the
-one the checker reports.
+The results of the credit models are given below. The machine has eight
+cores and was shared with simulations and syntheses. Each checker runs eight
+threads, the number of hardware threads where rumur generated it, and the run
+time is the one the checker reports. The receive check model ran at a load
+average of 9 to 23, and the delivery model at 14 to 18.
 
 =============== ========== ============= ========== ================
 Model           States     Rules fired   Run time   Result
 =============== ========== ============= ========== ================
-mc_credit       744,644    18,023,144    188 s      No error found
+mc_credit       893,662    28,048,179    537 s      No error found
 mc_credit_queue 849,373    5,554,720     46 s       No error found
 =============== ========== ============= ========== ================
 
-The receive check model is run whole. Its run time grows with the load of
-the machine, because the checker gets only the cores that are free. A second
-run of the same checker at a load average of 15 to 26 took 218 s, and a run
-at a higher load can pass the 300 s that ``make model`` allows.
-The model is not cut in size, because the smallest cut tried, a counter range
-of 6 (``HALF`` of 3), removed only 16% of the states. The same checker built
-with ``-O3`` instead of ``-O2`` took 159 s at a load average of 19.
+The receive check model is run whole, and it does not finish within the
+300 s that ``make model`` allows. Its run time grows with the load of the
+machine, because the checker gets only the cores that are free. The checker
+of the model before discarded records were added (744,644 states and
+18,023,144 rules fired) took 257 s when run next to it. A model with a discard only alone in its flit reached
+838,942 states and 23,605,354 rules fired, and one with at most one discard
+per flit 881,572 states and 26,875,866 rules fired, so neither cut is used.
+The smallest cut of the sizes tried, a counter range of 6 (``HALF`` of 3),
+removed only 16% of the states.
 
 The cover points of the delivery model, which show that the cases of interest
 are reached, are hit as below.

@@ -392,7 +392,7 @@ must have refused at least one receive.
 
 The test runs the phases below, on seeds 1, 2 and 3. The discard phase also
 runs alone after the bring-up as ``unit.credgen.discard`` (``+TEST=discard``,
-seed 1).
+seed 1), and passes in 3,141 cycles.
 
 ============================= ==============================================================
 Phase                         Content
@@ -411,7 +411,8 @@ Discards                      Two discards, two frees and a release in every cyc
                               cycles, all on one channel and then each on a channel of its
                               own, with the 12-cycle bound checked. Then a discard in the
                               first slot and a growing receive in the second at pool_free 1,
-                              where the receive must grow
+                              where the receive must grow. Release records then return every
+                              borrowed cell of the phase
 Low load                      Random events on 8 channels with the 12-cycle bound checked
 Stalled channel               Channel 250 receives two cells a cycle without frees until its
                               credit runs out. B must end where the share rule or the cap
@@ -440,9 +441,9 @@ after an initialization until every channel has been sent once, because the
 calendar may carry a channel long before its entry in the refilled queue leaves,
 and the rules repeat only the queue entry.
 
-In the stalled-channel phase the pool free at the start was 527, 606 and 535
+In the stalled-channel phase the pool free at the start was 762, 704 and 735
 cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed, and
-channel 250 ended with 264, 304 and 268 borrowed cells. In build B it ended
+channel 250 ended with 382, 352 and 368 borrowed cells. In build B it ended
 with 16 borrowed cells on every seed.
 
 The results of ``make unit U=credgen`` are listed below. The worst figures are
@@ -452,9 +453,9 @@ without a channel, over the whole test.
 ===== ======= ======= ======= ============ ============ ============ ======
 Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
-1     72,916  64,328  1,548   6 cycles     97 cycles    2,047        Pass
-2     73,124  64,414  1,600   6 cycles     97 cycles    2,047        Pass
-3     73,034  64,380  1,633   6 cycles     91 cycles    2,047        Pass
+1     75,039  66,393  1,897   6 cycles     97 cycles    2,047        Pass
+2     74,823  66,051  1,941   6 cycles     97 cycles    2,047        Pass
+3     74,950  66,200  1,855   6 cycles     97 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
 
 The build B instance of the same runs gave the figures below, in takes. The
@@ -465,13 +466,15 @@ the occupancy hold refused.
 ===== ======= ========= ============ ============ ====== ====== ======
 Seed  Takes   Credits   Worst wait   Calendar gap Moved  Held   Result
 ===== ======= ========= ============ ============ ====== ====== ======
-1     3,230   3,577     227          827          1,003  1,807  Pass
-2     3,241   3,599     212          811          968    2,063  Pass
-3     3,237   3,597     222          888          972    1,747  Pass
+1     3,331   3,644     251          679          848    69     Pass
+2     3,322   3,637     229          708          768    62     Pass
+3     3,329   3,641     236          704          728    90     Pass
 ===== ======= ========= ============ ============ ====== ====== ======
 
 To confirm that the checks can fail, five one-line faults were put into copies
-of the RTL and run on seed 1. Each one stopped the test, as listed below.
+of the RTL and run on seed 1, and the RTL that ignores ``recv_disc`` was run
+on seed 1 and on the discard test. Each one stopped the test, as listed
+below.
 
 =================================================== ==============================
 Fault                                               Stopped by
@@ -486,11 +489,14 @@ No occupancy hold in build B                        Testbench, build B unused
                                                     phase, and with that check
                                                     off, the build B limit of
                                                     the stalled channel
+A discard applied as a receive alone                Testbench, build B limit in
+                                                    the discard phase, and in
+                                                    the random traffic before
+                                                    it on seed 1
 =================================================== ==============================
 
-The figures above are unchanged on all three seeds with the read-ahead stage
-and the slot arithmetic of sections 1 and 3. That design was also run in
-lockstep against the previous one, in which each channel added its own steps
+The read-ahead stage and the slot arithmetic of sections 1 and 3 were also run
+in lockstep against the previous design, in which each channel added its own steps
 and the update stage read its registers in the same cycle. Both received the
 same random events, table accesses, takes, NAKs and link controls, in build A
 and build B, and every output and the channel registers were compared every

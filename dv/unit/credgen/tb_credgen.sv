@@ -1551,6 +1551,7 @@ module tb_credgen;
     int first;
     int other;
     int pool_before;
+    int count;
 
     fill(176, 1, 48);
     fill(179, 2, 24);
@@ -1583,7 +1584,18 @@ module tb_credgen;
       );
     idle(4);
 
+    // Release records hand every borrowed cell back, so later phases start
+    // from the pool they had before
     drain_cells(160, 48);
+    for (int c = 160; c < 208; c++) begin
+      while (mB[c] > 0) begin
+        next_cycle();
+        count = (unused(c) < RelMax) ? unused(c) : RelMax;
+        if (!add_release(c, count)) $fatal(1, "no credit left to release on %0d", c);
+        nx_take = 1'b1;
+        commit();
+      end
+    end
     idle(300);
     $display("discard test done at cycle %0d", now);
   endtask
