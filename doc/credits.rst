@@ -115,8 +115,8 @@ Cell received  R rises by 1. For the n-th cell received in the cycle (n = 1
                or 2), if B is below the share, B is below the cap, T is below
                2,047, pool_free is at least n and, in build B, the occupancy
                hold (section 3.5) allows it, then B, T and L rise by 1.
-Record         R, F and L rise by 1. T, B and pool_free are unchanged, and
-discarded      the record does not count as a cell received for n.
+Discard        R, F and L rise by 1. T, B and pool_free are unchanged, and
+               the record does not count as a cell received for n.
 Cell freed     F rises by 1. If B is above the share, B and T fall by 1 and
                the cell returns to the pool. Otherwise L rises by 1.
 Release of N   R and F rise by N. B and T fall by d, the smaller of N and B,
