@@ -290,8 +290,8 @@ the check, even while rules remain enabled. The cover points of section 2
 only show that their cases are reached, and rumur reports a cover point that
 is never hit as an error.
 
-4. Initialization and Release Records
-=====================================
+4. Initialization, Releases and Discards
+========================================
 
 Every record raises its credit events in the cycle of its check, so the record
 FIFO holds only records kept as cells. The initialization applies the events
@@ -308,7 +308,7 @@ within the advertised limit" fails (section 7).
 
 With ``MARKER_CELL`` set to 1, the earlier close of aborted packets, "held
 and advertised cells within the buffer" fails within a few seconds, after
-8,692 and 12,780 states in two runs (the count depends on the thread
+8,086 and 12,991 states in two runs (the count depends on the thread
 schedule). In the trace channel 0 borrows a second cell and holds two cells
 of a packet that is open at a ``link.init`` pulse, one placed and one still
 in the record FIFO. The initialization leaves channel 0 no credit and channel 1 its one
