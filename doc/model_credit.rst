@@ -309,13 +309,12 @@ within the advertised limit" fails (section 7).
 With ``MARKER_CELL`` set to 1, the earlier close of aborted packets, "held
 and advertised cells within the buffer" fails within a few seconds, after
 8,086 and 12,991 states in two runs (the count depends on the thread
-schedule). In the trace channel 0 borrows a second cell and holds two cells
-of a packet that is open at a ``link.init`` pulse, one placed and one still
-in the record FIFO. The initialization leaves channel 0 no credit and channel 1 its one
-credit of reservation, so all three cells are held or advertised. The sweep
-follows the record in the FIFO and takes a marker cell as a fourth. With
-``MARKER_CELL`` at 0, the rule of the design, the search finds no error
-(section 2).
+schedule). In the first trace channel 1 borrows a second cell and holds two
+cells of a packet that is open at a ``link.init`` pulse, one placed and one
+still in the record FIFO. The sweep follows the record in the FIFO and takes a
+marker cell that no credit covers, so the cells held and advertised exceed the
+three cells of the buffer. With ``MARKER_CELL`` at 0, the rule of the design,
+the search finds no error (section 2).
 
 5. Decisions
 ============
