@@ -175,21 +175,22 @@ GAP_BOOST          1       the same during a boosted sweep
 The results of the credit models are given below. The machine has eight
 cores and was shared with simulations and syntheses. Each checker runs eight
 threads, the number of hardware threads where rumur generated it, and the run
-time is the one the checker reports. The receive check model ran at a load
-average of 9 to 23, and the delivery model at 14 to 18.
+time is the one the checker reports. The receive check model ran in ``make
+model`` at a load average of 7 to 15, and the delivery model at 14 to 18.
 
 =============== ========== ============= ========== ================
 Model           States     Rules fired   Run time   Result
 =============== ========== ============= ========== ================
-mc_credit       893,662    28,048,179    537 s      No error found
+mc_credit       893,662    28,048,179    284 s      No error found
 mc_credit_queue 849,373    5,554,720     46 s       No error found
 =============== ========== ============= ========== ================
 
-The receive check model is run whole, and it does not finish within the
-300 s that ``make model`` allows. Its run time grows with the load of the
-machine, because the checker gets only the cores that are free. The checker
-of the model before discarded records were added (744,644 states and
-18,023,144 rules fired) took 257 s when run next to it. A model with a discard only alone in its flit reached
+The receive check model is run whole, and it passes inside the 300 s that
+``make model`` allows with little margin. Its run time grows with the load of
+the machine, because the checker gets only the cores that are free. At a load
+average of 9 to 23 the same checker took 537 s, and the checker of the model
+before discarded records were added (744,644 states and 18,023,144 rules
+fired) took 257 s when run next to it. A model with a discard only alone in its flit reached
 838,942 states and 23,605,354 rules fired, and one with at most one discard
 per flit 881,572 states and 26,875,866 rules fired, so neither cut is used.
 The smallest cut of the sizes tried, a counter range of 6 (``HALF`` of 3),
