@@ -66,7 +66,8 @@ clk             in    logic                Core clock
 rst_n           in    logic                Active-low asynchronous reset
 link            in    mc_link_ctl_t        ``active``, ``init`` and ``resume`` used
 ctrl            in    mc_ctrl_t            ``share_shift`` used
-evt             in    mc_rx_evt_t          Receives, frees and release of the cycle
+evt             in    mc_rx_evt_t          Receives, discards, frees and release of
+                                           the cycle
 unused          out   logic [255:0][10:0]  U of each channel, from its register
 peer_nak        in    logic                A good header with the NAK bit arrived
 hdr_cred        out   mc_cred_upd_t [1:0]  Updates offered for the next header
@@ -95,6 +96,14 @@ the reservation step. The first slot that names a channel owns it, applies
 every event of that channel through its ``mc_credgen_rule`` in the order of
 the credit rules, and the channel takes the results at the clock edge.
 
+A receive slot carries either a record kept as a cell or, with its
+``recv_disc`` bit set, a discarded record. The owner of a channel passes its
+kept receives and the count of its discards (0 to 2) to the rule separately.
+A discard raises L and the rise reported to the changed queue by one and
+leaves U, D, T, B and pool_free unchanged, so it never grows or returns a
+cell. Its count is added to the frees in the rule before the outcome
+selection, so the path from the share compare to the registers is unchanged.
+
 The registers of a slot's channel are read in the event cycle, by the channel
 numbers on ``evt`` and by the channel of the reservation change of the next
 cycle, and held in a read-ahead register. The two receive slots also read
@@ -107,9 +116,11 @@ TBL_RESV from a register that follows the entry of the channel being changed.
 
 The growth of the two receives is granted in slot order against
 the registered pool_free, and pool_free is updated once by the sum of all
-grants and returns. The second receive of a cycle grows only when pool_free is
-at least 2, whether or not the first one grew, because the rule slots do not
-see each other's results.
+grants and returns. The second receive slot grows only when pool_free is at
+least 2 if the first slot holds a kept receive, whether or not that one grew,
+because the rule slots do not see each other's results. A discard in the
+first slot leaves the second the whole of pool_free, and the pool term of the
+reservation step counts kept receives only.
 
 ``unused`` is driven straight from the U registers, with no logic between
 them and the port. The receive buffer takes off the receives and releases
@@ -327,8 +338,9 @@ a_limit_within_window                       U is at most D (L - F is at most T),
 a_room_within_window                        D is at most T (occupied cells are not negative)
 a_borrow_within_window                      B is at most T, per channel
 a_window_below_half                         T is at most 2,047, per channel
-a_unused_not_negative                       L - R, with R counted from the receive and
-                                            release events, is never below zero
+a_unused_not_negative                       L - R, with R counted from the receive,
+                                            discard and release events, is never
+                                            below zero
 a_one_owner_per_channel                     No two update slots own the same channel
 a_adj_one_owner                             One slot at most applies the reservation step
 a_ahead_matches                             The read-ahead register of an owning slot
@@ -353,9 +365,12 @@ a_calendar_gap                              A header after 7 without a calendar 
 
 The unit testbench ``tb_credgen`` holds its own model of the credit rules, written
 from the credit rules chapter, and drives the unit through a model framer. Every
-cycle it checks ``unused`` of all channels and the limit of
+cycle it checks ``unused`` and the L register of all channels and the limit of
 both offered updates against the model, with the timing of section 3, and the
-model checks the global and per-channel invariants. For every committed header it checks that each channel's
+model checks the global and per-channel invariants. Each receive slot of the
+random stream carries a discard with a probability of 10% and otherwise a
+receive at the rate of the phase. A discard is given only on a channel with
+unused credit, as the check of the receive buffer requires. For every committed header it checks that each channel's
 limits never move back, that a changed limit reaches a header within 12 cycles
 where the bound applies, that every new limit is sent again within 200 active
 cycles, that no channel goes more than 2,048 headers without being sent, and
@@ -375,7 +390,9 @@ takes without being sent. At the end every final limit must have been sent,
 the head order of section 5 must have moved at least one entry, and the hold
 must have refused at least one receive.
 
-The test runs the phases below, on seeds 1, 2 and 3.
+The test runs the phases below, on seeds 1, 2 and 3. The discard phase also
+runs alone after the bring-up as ``unit.credgen.discard`` (``+TEST=discard``,
+seed 1), and passes in 3,141 cycles.
 
 ============================= ==============================================================
 Phase                         Content
@@ -390,6 +407,12 @@ Re-queue                      A free on a channel whose offered entry is taken, 
                               take, so that its update lands on the pop cycle
 Back-to-back                  Two receives, two frees and a release per cycle on one channel,
                               then on two channels, for 1,500 cycles each
+Discards                      Two discards, two frees and a release in every cycle for 20
+                              cycles, all on one channel and then each on a channel of its
+                              own, with the 12-cycle bound checked. Then a discard in the
+                              first slot and a growing receive in the second at pool_free 1,
+                              where the receive must grow. Release records then return every
+                              borrowed cell of the phase
 Low load                      Random events on 8 channels with the 12-cycle bound checked
 Stalled channel               Channel 250 receives two cells a cycle without frees until its
                               credit runs out. B must end where the share rule or the cap
@@ -418,9 +441,9 @@ after an initialization until every channel has been sent once, because the
 calendar may carry a channel long before its entry in the refilled queue leaves,
 and the rules repeat only the queue entry.
 
-In the stalled-channel phase the pool free at the start was 527, 606 and 535
+In the stalled-channel phase the pool free at the start was 762, 704 and 735
 cells on seeds 1, 2 and 3, because earlier phases leave cells borrowed, and
-channel 250 ended with 264, 304 and 268 borrowed cells. In build B it ended
+channel 250 ended with 382, 352 and 368 borrowed cells. In build B it ended
 with 16 borrowed cells on every seed.
 
 The results of ``make unit U=credgen`` are listed below. The worst figures are
@@ -430,9 +453,9 @@ without a channel, over the whole test.
 ===== ======= ======= ======= ============ ============ ============ ======
 Seed  Cycles  Headers Bounded Worst credit Worst repeat Calendar gap Result
 ===== ======= ======= ======= ============ ============ ============ ======
-1     72,916  64,328  1,548   6 cycles     97 cycles    2,047        Pass
-2     73,124  64,414  1,600   6 cycles     97 cycles    2,047        Pass
-3     73,034  64,380  1,633   6 cycles     91 cycles    2,047        Pass
+1     75,039  66,393  1,897   6 cycles     97 cycles    2,047        Pass
+2     74,823  66,051  1,941   6 cycles     97 cycles    2,047        Pass
+3     74,950  66,200  1,855   6 cycles     97 cycles    2,047        Pass
 ===== ======= ======= ======= ============ ============ ============ ======
 
 The build B instance of the same runs gave the figures below, in takes. The
@@ -443,13 +466,15 @@ the occupancy hold refused.
 ===== ======= ========= ============ ============ ====== ====== ======
 Seed  Takes   Credits   Worst wait   Calendar gap Moved  Held   Result
 ===== ======= ========= ============ ============ ====== ====== ======
-1     3,230   3,577     227          827          1,003  1,807  Pass
-2     3,241   3,599     212          811          968    2,063  Pass
-3     3,237   3,597     222          888          972    1,747  Pass
+1     3,331   3,644     251          679          848    69     Pass
+2     3,322   3,637     229          708          768    62     Pass
+3     3,329   3,641     236          704          728    90     Pass
 ===== ======= ========= ============ ============ ====== ====== ======
 
 To confirm that the checks can fail, five one-line faults were put into copies
-of the RTL and run on seed 1. Each one stopped the test, as listed below.
+of the RTL and run on seed 1, and the RTL that ignores ``recv_disc`` was run
+on seed 1 and on the discard test. Each one stopped the test, as listed
+below.
 
 =================================================== ==============================
 Fault                                               Stopped by
@@ -464,11 +489,14 @@ No occupancy hold in build B                        Testbench, build B unused
                                                     phase, and with that check
                                                     off, the build B limit of
                                                     the stalled channel
+A discard applied as a receive alone                Testbench, build B limit in
+                                                    the discard phase, and in
+                                                    the random traffic before
+                                                    it on seed 1
 =================================================== ==============================
 
-The figures above are unchanged on all three seeds with the read-ahead stage
-and the slot arithmetic of sections 1 and 3. That design was also run in
-lockstep against the previous one, in which each channel added its own steps
+The read-ahead stage and the slot arithmetic of sections 1 and 3 were also run
+in lockstep against the previous design, in which each channel added its own steps
 and the update stage read its registers in the same cycle. Both received the
 same random events, table accesses, takes, NAKs and link controls, in build A
 and build B, and every output and the channel registers were compared every
@@ -528,6 +556,11 @@ synthesized since. It adds about 1,300 flops and a 2-bit read of 256 entries
 to build B only, and its head read runs from the read pointer through the
 entry read and the flag read to the offered pair register.
 
+The discard input of the rule was also added after this run and has not been
+synthesized. Its count is added to the frees of the rule from the event
+register, ahead of the outcome selection, and feeds only the L adder and the
+rise, so it adds no level after the share compare.
+
 The banks take 156,000 cells and the six read-ahead reads 83,000, because
 each channel has six write sources of 56 bits and each update slot reads 56
 bits of any of the 256 channels.
@@ -547,6 +580,6 @@ checks that its rules are safe and bounded, not that they leave the slots to
 the changed queue, which only ``top_b.throughput`` shows. Nor does it check
 which entries the head order moves, only that some are moved and that every
 change still leaves within its bound. The credit model
-chapter follows the exact receive check, the registered event stage and
-initialization at two channels and three cells, and the changed queue, the
+chapter follows the exact receive check, the registered event stage, the
+discarded records and initialization at two channels and three cells, and the changed queue, the
 repeats and the calendar of build A at two channels without their timing.
