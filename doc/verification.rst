@@ -423,6 +423,22 @@ stalled_64             up stall in each direction, and each of their channels ge
                        held cells stop growing, 32 bulk channels run the throughput
                        load and window on channels 64 to 95 and must reach 90 % of the
                        payload share that the share rule leaves them (section 9.2)
+release_burst          Every channel starts with its reservation of 4 cells as
+                       unused credit. While 400 packets of 256 bytes run each way on
+                       channels 240 to 243, both tops set RELEASE_IDLE to 16 and
+                       RELEASE_FLOOR to 1, so every idle channel releases at once,
+                       and again whenever its released credit is advertised back.
+                       10,000 cycles after the bulk is delivered both registers
+                       return to their reset values. No payload may carry more than
+                       one release record, and each direction must show a run of at
+                       least 32 consecutive data flits that each carry one. Neither
+                       top may send a NAK or replay a flit, ``seq_err``, ``nak_tx``,
+                       ``nak_rx`` and ``replay`` read zero, ``INT_STATUS`` and
+                       ``ERR_LOG`` hold no logged error, and data_tx of the sender
+                       equals data_rx of the receiver and the wire. After 4,000
+                       quiet cycles each channel's unused credit at the sender must
+                       equal its reservation read at the receiver, and the sender
+                       must hold the last limit the receiver sent
 ====================== ===============================================================
 
 The three tests above and reinit_stalled_release end by requiring each wire
@@ -462,7 +478,9 @@ word of its second flit leaves. The receive latency runs from the first lane
 word of that packet at the peer to TLAST on its output. The extra wait behind
 bulk is the worst sample of a figure behind bulk less the worst idle sample of
 the same figure and direction. Each marker column that falls between the
-measured words is taken off its sample as one cycle. In crc_stall the stall
+measured words is taken off its sample as one cycle. For the receive figure
+these are the columns between the packet's first and last lane words, because
+a marker after the last lane word does not delay the packet. In crc_stall the stall
 was made of a NAK path of 9 cycles, the 96-cycle wire in each direction, and 12
 cycles from the NAK's arrival to the first replayed flit.
 
@@ -1114,6 +1132,15 @@ orphan_tails             Six packets of 3,000 bytes on channels 10 to 15 are ope
                          COUNT[4] and COUNT[5] of ``mc_top_rx`` must read zero with no
                          SEQ_ERR in INT_STATUS or ERR_LOG, and every new packet is
                          delivered
+release_burst            As in build A (section 3) in the forward direction, once the
+                         calendar sweep has given every channel more than one credit.
+                         ``mc_top_tx`` sets RELEASE_IDLE and RELEASE_FLOOR, and the
+                         bulk channels get 40,000 cycles at the low floor and the
+                         link 8,000 quiet cycles before the credit check. No NAK frame
+                         may reach ``mc_top_tx``, COUNT[6] and COUNT[7] of
+                         ``mc_top_tx`` and COUNT[4] and COUNT[5] of ``mc_top_rx`` read
+                         zero, and the limits sent by ``mc_top_rx``, received and held
+                         at ``mc_top_tx`` must agree with its reservations
 ======================== ================================================================
 
 6.3 Results
@@ -1310,6 +1337,11 @@ Acknowledge bound     Sent     The acknowledge, with or without NAK, never passe
 Acknowledge order     Sent     The acknowledge never moves back within an epoch, retrains
                                included. A NAK frame is held to both acknowledge rules, so
                                it names a flit not yet received in order
+NAK exact             Sent     After a data flit that arrived with a bit error, with no other
+                               bit error on the lanes in the 1,024 cycles before it, E stays
+                               at that flit until its replayed copy arrives. A NAK frame that
+                               leaves while it is the first flit not received in order must
+                               name exactly that flit, so a NAK one flit behind fails
 Credit                Received Records and release counts of each channel, counted on the
                                lanes, never exceed the last limit that a good frame gave
                                (``mc_txcred`` acceptance, 1 to 2,047 ahead)

@@ -488,8 +488,10 @@ endtask
 // Measurements
 // =============================================================================
 
-// Marker columns that fell inside each figure come back separately, because
-// each one adds a cycle that the targets allow
+// Marker columns that fell between the measured words of each figure come
+// back separately, because each one adds a cycle that the targets allow. On
+// the receive side those are the columns between the packet's first and last
+// lane words. A marker after the last lane word does not delay the packet.
 task automatic latency_sample(int unsigned inst, bit [7:0] chan, output longint tx_lat,
                               output longint rx_lat, output int tx_markers,
                               output int rx_markers);
@@ -514,9 +516,7 @@ task automatic latency_sample(int unsigned inst, bit [7:0] chan, output longint 
   rx_markers = 0;
   foreach (marker_cycles[k]) begin
     if (marker_cycles[k] > p.present_cycle && marker_cycles[k] < p.eop_cycle) tx_markers++;
-    if (marker_cycles[k] + env.lane[inst].delay > arrival &&
-        marker_cycles[k] + env.lane[inst].delay < p.deliver_cycle)
-      rx_markers++;
+    if (marker_cycles[k] > p.sop_cycle && marker_cycles[k] < p.eop_cycle) rx_markers++;
   end
   $display("latency probe inst %0d chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d, markers %0d/%0d",
            inst, chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle,
@@ -531,11 +531,12 @@ endtask
 
 task automatic test_latency_idle();
   longint tx_lat, rx_lat, tx_max = 0, rx_max = 0;
+  int     tx_markers, rx_markers;
   bring_up();
   for (int k = 0; k < 6; k++) begin
-    latency_probe(k % 2, 8'(5 + k), tx_lat, rx_lat);
-    if (tx_lat > tx_max) tx_max = tx_lat;
-    if (rx_lat > rx_max) rx_max = rx_lat;
+    latency_sample(k % 2, 8'(5 + k), tx_lat, rx_lat, tx_markers, rx_markers);
+    if (tx_lat - tx_markers > tx_max) tx_max = tx_lat - tx_markers;
+    if (rx_lat - rx_markers > rx_max) rx_max = rx_lat - rx_markers;
     cycles(300);
   end
   measure("tx_latency_tvalid_to_last_lane_word", real'(tx_max), "cycles", 8.0, 1);
@@ -939,6 +940,7 @@ endtask
 `include "tb_tests_gaps.svh"
 `include "tb_tests_hold.svh"
 `include "tb_tests_wedge.svh"
+`include "tb_tests_release.svh"
 
 // =============================================================================
 // Selection
@@ -1005,6 +1007,7 @@ task automatic run_selected();
     "chan_wedge_192":         run_chan_wedge(192);
     "orphan_tails":           test_orphan_tails();
     "retrain_twice":          test_retrain_twice();
+    "release_burst":          test_release_burst();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -12,8 +12,11 @@ localparam int unsigned CreditBound   = 181;
 // Latency behind bulk
 // =============================================================================
 
-// The probe of latency_idle, with the marker columns that fell inside each
-// figure counted apart, because each one adds a cycle that the targets allow
+// Latency probe, with the marker columns that fell between the measured words
+// of each figure counted apart, because each one adds a cycle that the
+// targets allow. On the receive side those are the columns between the
+// packet's first and last lane words. A marker after the last lane word does
+// not delay the packet.
 task automatic latency_sample(bit [7:0] chan, output longint tx_lat, output longint rx_lat,
                               output int tx_markers, output int rx_markers);
   tb_packet p = tb_packet::make(chan, 1'b1, 64);
@@ -37,9 +40,7 @@ task automatic latency_sample(bit [7:0] chan, output longint tx_lat, output long
   rx_markers = 0;
   foreach (marker_cycles[k]) begin
     if (marker_cycles[k] > p.present_cycle && marker_cycles[k] < p.eop_cycle) tx_markers++;
-    if (marker_cycles[k] + env.lane[0].delay > arrival &&
-        marker_cycles[k] + env.lane[0].delay < p.deliver_cycle)
-      rx_markers++;
+    if (marker_cycles[k] > p.sop_cycle && marker_cycles[k] < p.eop_cycle) rx_markers++;
   end
   $display(
       "latency probe chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d, markers %0d/%0d",

@@ -70,6 +70,12 @@ class tb_sb_checker extends tb_wire_tap;
   localparam int unsigned SeqRing    = 1024;
   localparam int unsigned LaneDepth  = 512;
 
+  // Cycles from a flit's last lane word at mc_top_rx to the decision of
+  // mc_rxchk, and the error-free time before a bad flit after which no older
+  // NAK can still be outstanding (NAK timer of 512 cycles and its crossing)
+  localparam longint      RxchkCycles = 6;
+  localparam longint      NakQuiet    = 1024;
+
   tb_wire_monitor  mon;
   tb_lane_model    lane;
   tb_axis_sink     sink;
@@ -116,6 +122,9 @@ class tb_sb_checker extends tb_wire_tap;
 
   longint          good_cycle[SeqRing];
   longint          good_abs[SeqRing];
+  longint          hit_arrival[SeqRing];
+  longint          error_before[SeqRing];
+  longint          last_error_arrival = -NakQuiet;
   longint          in_order;
   bit              column_hit;
   longint unsigned prev_flits;
@@ -139,6 +148,7 @@ class tb_sb_checker extends tb_wire_tap;
   longint          buffer_peak;
   longint unsigned acks_checked;
   longint unsigned naks_checked;
+  longint unsigned naks_exact;
   longint unsigned records_checked;
   longint unsigned window_checks;
   longint unsigned go_backs_checked;
@@ -146,6 +156,7 @@ class tb_sb_checker extends tb_wire_tap;
 
   function new();
     foreach (good_abs[i]) good_abs[i] = -1;
+    foreach (hit_arrival[i]) hit_arrival[i] = -1;
     foreach (hist_epoch[i]) hist_epoch[i] = '1;
   endfunction
 
@@ -245,6 +256,17 @@ class tb_sb_checker extends tb_wire_tap;
     if (adv_seen[chan]) window_sum -= count;
   endfunction
 
+  // A NAK names E of mc_top_rx. After a flit that arrived with a bit error,
+  // with no error for NakQuiet cycles before it, E stays at that flit until
+  // its replayed copy arrives, and the NAK it raises must name exactly that
+  // flit, the first one not received in order.
+  function bit nak_is_exact(longint first_missing, longint left);
+    int unsigned slot = first_missing % SeqRing;
+    if (first_missing >= mon.next_abs || good_abs[slot] != first_missing) return 0;
+    if (hit_arrival[slot] < 0 || hit_arrival[slot] + RxchkCycles > left) return 0;
+    return hit_arrival[slot] - error_before[slot] >= NakQuiet;
+  endfunction
+
   // The acknowledge is E of mc_top_rx, which never passes the flits that
   // reached it in order and never moves back. A NAK carries the same E.
   function void check_ack(bit [SeqW-1:0] ack, bit nak);
@@ -270,6 +292,12 @@ class tb_sb_checker extends tb_wire_tap;
                         nak ? "NAK" : "acknowledge", ack, bound % 1024));
     if (ack_valid && ack_abs < last_ack_abs)
       tb_fail($sformatf("sideband: acknowledge %0d moved back by %0d", ack, last_ack_abs - ack_abs));
+    if (nak && nak_is_exact(bound, left)) begin
+      naks_exact++;
+      if (ack_abs != bound)
+        tb_fail($sformatf("sideband: NAK %0d names flit %0d, but the first flit not received in order is %0d",
+                          ack, ack_abs, bound));
+    end
     if (nak) naks_checked++;
     last_ack_abs = ack_abs;
     ack_valid    = 1;
@@ -397,8 +425,10 @@ class tb_sb_checker extends tb_wire_tap;
         if (abs_seq - good_ack_abs >= Window)
           tb_fail($sformatf("sideband: new flit %0d with %0d outstanding since the last good acknowledge",
                             hdr.seq, abs_seq - good_ack_abs));
-        good_abs[abs_seq%SeqRing]   = abs_seq;
-        good_cycle[abs_seq%SeqRing] = column_hit ? -1 : cycle;
+        good_abs[abs_seq%SeqRing]     = abs_seq;
+        good_cycle[abs_seq%SeqRing]   = column_hit ? -1 : cycle;
+        hit_arrival[abs_seq%SeqRing]  = column_hit ? cycle + longint'(lane.delay) - 1 : -1;
+        error_before[abs_seq%SeqRing] = last_error_arrival;
         last_was_replay = 0;
         last_data_abs   = abs_seq;
       end else if (mon.replayed_flits != prev_replayed) begin
@@ -415,6 +445,7 @@ class tb_sb_checker extends tb_wire_tap;
         last_was_replay = 1;
         last_data_abs   = abs_seq;
       end
+      if (column_hit) last_error_arrival = cycle + longint'(lane.delay) - 1;
       column_hit = 0;
     end
     prev_flits    = mon.flits;
@@ -440,10 +471,10 @@ class tb_sb_checker extends tb_wire_tap;
   // ===========================================================================
 
   function void finish();
-    $display("sideband checks: frames sent %0d seen %0d dropped %0d (%0d while applied) cut %0d/%0d, limits %0d, buffer sums %0d (peak %0d of %0d), acks %0d, NAKs %0d, records %0d (wire monitor %0d), new flits %0d, go-back-N %0d",
+    $display("sideband checks: frames sent %0d seen %0d dropped %0d (%0d while applied) cut %0d/%0d, limits %0d, buffer sums %0d (peak %0d of %0d), acks %0d, NAKs %0d (%0d exact), records %0d (wire monitor %0d), new flits %0d, go-back-N %0d",
              frames_sent, frames_seen, frames_dropped, dropped_while_checking, sent_frames.cut,
              seen_frames.cut, limits_checked, buffer_checks, buffer_peak, RxCells, acks_checked,
-             naks_checked, records_checked, mon.credit_checks, window_checks, go_backs_checked);
+             naks_checked, naks_exact, records_checked, mon.credit_checks, window_checks, go_backs_checked);
     if (limits_checked == 0 || acks_checked == 0 || records_checked == 0 || window_checks == 0)
       tb_fail("sideband checks did not run");
   endfunction

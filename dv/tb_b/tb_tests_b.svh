@@ -197,6 +197,7 @@ endtask
 `include "tb_b_tests_lanes.svh"
 `include "tb_b_tests_hold.svh"
 `include "tb_b_tests_wedge.svh"
+`include "tb_b_tests_release.svh"
 
 // =============================================================================
 // Selection
@@ -254,6 +255,7 @@ initial begin
     "handshake_loop":            test_handshake_loop();
     "handshake_loop_lock":       test_handshake_loop_lock();
     "orphan_tails":              test_orphan_tails();
+    "release_burst":             test_release_burst_b();
     default:                     tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end

@@ -102,25 +102,14 @@ endtask
 // Targets
 // =============================================================================
 
-task automatic latency_probe(bit [7:0] chan, output longint tx_lat, output longint rx_lat);
-  tb_packet p = tb_packet::make(chan, 1'b1, 64);
-  env.source[0].push_urgent(p);
-  for (int t = 0; t < 5000 && p.deliver_cycle < 0; t++) cycles(1);
-  if (p.deliver_cycle < 0) tb_fail("latency packet not delivered");
-  tx_lat = p.eop_cycle - p.present_cycle;
-  rx_lat = p.deliver_cycle - (p.sop_cycle + env.lane[0].delay);
-  $display(
-      "latency probe chan %0d: TVALID %0d, accepted %0d, first flit %0d, last flit %0d, TLAST %0d",
-      chan, p.present_cycle, p.accept_cycle, p.sop_cycle, p.eop_cycle, p.deliver_cycle);
-endtask
-
 task automatic test_latency_idle();
   longint tx_lat, rx_lat, tx_max = 0, rx_max = 0;
+  int     tx_markers, rx_markers;
   bring_up();
   for (int k = 0; k < 6; k++) begin
-    latency_probe(8'(5 + k), tx_lat, rx_lat);
-    if (tx_lat > tx_max) tx_max = tx_lat;
-    if (rx_lat > rx_max) rx_max = rx_lat;
+    latency_sample(8'(5 + k), tx_lat, rx_lat, tx_markers, rx_markers);
+    if (tx_lat - tx_markers > tx_max) tx_max = tx_lat - tx_markers;
+    if (rx_lat - rx_markers > rx_max) rx_max = rx_lat - rx_markers;
     cycles(300);
   end
   measure("b_tx_latency_tvalid_to_last_lane_word", real'(tx_max), "cycles", 8.0, 1);
