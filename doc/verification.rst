@@ -428,7 +428,7 @@ release_burst          Every channel starts with its reservation of 4 cells as
                        channels 240 to 243, both tops set RELEASE_IDLE to 16 and
                        RELEASE_FLOOR to 1, so every idle channel releases at once,
                        and again whenever its released credit is advertised back.
-                       10,000 cycles after the bulk is delivered both registers
+                       5,000 cycles after the bulk is delivered both registers
                        return to their reset values. No payload may carry more than
                        one release record, and each direction must show a run of at
                        least 32 consecutive data flits that each carry one. Neither
@@ -1135,7 +1135,7 @@ orphan_tails             Six packets of 3,000 bytes on channels 10 to 15 are ope
 release_burst            As in build A (section 3) in the forward direction, once the
                          calendar sweep has given every channel more than one credit.
                          ``mc_top_tx`` sets RELEASE_IDLE and RELEASE_FLOOR, and the
-                         bulk channels get 40,000 cycles at the low floor and the
+                         bulk channels get 16,000 cycles at the low floor and the
                          link 8,000 quiet cycles before the credit check. No NAK frame
                          may reach ``mc_top_tx``, COUNT[6] and COUNT[7] of
                          ``mc_top_tx`` and COUNT[4] and COUNT[5] of ``mc_top_rx`` read

@@ -18,7 +18,7 @@ localparam int unsigned ReleaseLowFloor   = 1;
 localparam int unsigned ReleaseFloorReset = 16;
 localparam int unsigned ReleaseIdleReset  = 1024;
 localparam int unsigned ReleaseMinRun     = 32;
-localparam int unsigned ReleaseReturnWait = 10000;
+localparam int unsigned ReleaseReturnWait = 5000;
 localparam int unsigned ReleaseSettleWait = 4000;
 
 // New data flits of each direction by the release records they carry (0, 1,

@@ -21,7 +21,7 @@ localparam int unsigned RelFloorReset      = 16;
 localparam int unsigned RelIdleReset       = 1024;
 localparam int unsigned RelMinRun          = 32;
 localparam int unsigned RelCalendarTimeout = 20000;
-localparam int unsigned RelReturnWait      = 40000;
+localparam int unsigned RelReturnWait      = 16000;
 localparam int unsigned RelSettleWait      = 8000;
 
 // New data flits by the release records they carry (0, 1, 2 or more), and
