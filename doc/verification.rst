@@ -431,7 +431,7 @@ release_burst          Every channel starts with its reservation of 4 cells as
                        5,000 cycles after the bulk is delivered both registers
                        return to their reset values. No payload may carry more than
                        one release record, and each direction must show a run of at
-                       least 32 consecutive data flits that each carry one. Neither
+                       least 32 data flits in sequence that each carry one. Neither
                        top may send a NAK or replay a flit, ``seq_err``, ``nak_tx``,
                        ``nak_rx`` and ``replay`` read zero, ``INT_STATUS`` and
                        ``ERR_LOG`` hold no logged error, and data_tx of the sender

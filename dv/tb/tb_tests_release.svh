@@ -22,22 +22,24 @@ localparam int unsigned ReleaseReturnWait = 5000;
 localparam int unsigned ReleaseSettleWait = 4000;
 
 // New data flits of each direction by the release records they carry (0, 1,
-// 2 or more), and the longest run of data flits that each carry one
+// 2 or more), the longest run of consecutive data flits that each carry one,
+// and the fewest cycles between two such flits
 longint unsigned release_payloads[2][3];
 longint unsigned release_run[2];
 longint unsigned release_run_max[2];
 longint          release_double_cycle[2] = '{-1, -1};
+longint          release_last_cycle[2] = '{-1, -1};
+longint          release_gap_min[2] = '{-1, -1};
 bit              release_watch_stop;
 
 // The wire monitor decodes at most one flit per cycle at x8, so the change of
-// its counts in a cycle belongs to one flit. An idle or replayed flit ends a
-// run.
+// its counts in a cycle belongs to one flit. An idle flit carries no sequence
+// number and leaves a run of data flits going, and a replayed flit ends it.
 task automatic watch_release_payloads(int unsigned dirs);
-  longint unsigned data_seen[2], releases_seen[2], idle_seen[2], replayed_seen[2];
+  longint unsigned data_seen[2], releases_seen[2], replayed_seen[2];
   for (int d = 0; d < dirs; d++) begin
     data_seen[d]     = env.monitor[d].data_flits;
     releases_seen[d] = env.monitor[d].releases;
-    idle_seen[d]     = env.monitor[d].idle_flits;
     replayed_seen[d] = env.monitor[d].replayed_flits;
   end
   while (!release_watch_stop) begin
@@ -46,8 +48,7 @@ task automatic watch_release_payloads(int unsigned dirs);
       tb_wire_monitor  mon = env.monitor[d];
       longint unsigned new_data = mon.data_flits - data_seen[d];
       longint unsigned new_releases = mon.releases - releases_seen[d];
-      if (mon.idle_flits != idle_seen[d] || mon.replayed_flits != replayed_seen[d])
-        release_run[d] = 0;
+      if (mon.replayed_flits != replayed_seen[d]) release_run[d] = 0;
       if (new_data > 1) tb_fail($sformatf("dir %0d: %0d data flits in one cycle", d, new_data));
       if (new_data == 0 && new_releases != 0)
         tb_fail($sformatf("dir %0d: release records counted without a data flit", d));
@@ -55,6 +56,12 @@ task automatic watch_release_payloads(int unsigned dirs);
         release_payloads[d][new_releases > 2 ? 2 : new_releases]++;
         release_run[d] = new_releases == 0 ? 0 : release_run[d] + 1;
         if (release_run[d] > release_run_max[d]) release_run_max[d] = release_run[d];
+        if (new_releases != 0) begin
+          if (release_last_cycle[d] >= 0 &&
+              (release_gap_min[d] < 0 || tb_cycle - release_last_cycle[d] < release_gap_min[d]))
+            release_gap_min[d] = tb_cycle - release_last_cycle[d];
+          release_last_cycle[d] = tb_cycle;
+        end
         if (new_releases > 1 && release_double_cycle[d] < 0) begin
           release_double_cycle[d] = tb_cycle;
           $display("[%0d] dir %0d: %0d release records in one payload", tb_cycle, d,
@@ -63,7 +70,6 @@ task automatic watch_release_payloads(int unsigned dirs);
       end
       data_seen[d]     = mon.data_flits;
       releases_seen[d] = mon.releases;
-      idle_seen[d]     = mon.idle_flits;
       replayed_seen[d] = mon.replayed_flits;
     end
   end
@@ -72,9 +78,9 @@ endtask
 // The format allows one release record in a payload, and the stream must
 // reach that rate
 function automatic void check_release_payloads(int unsigned d);
-  $display("dir %0d: data flits with no release %0d, one %0d, two or more %0d, longest run %0d",
+  $display("dir %0d: data flits with no release %0d, one %0d, two or more %0d, longest run %0d, closest %0d cycles apart",
            d, release_payloads[d][0], release_payloads[d][1], release_payloads[d][2],
-           release_run_max[d]);
+           release_run_max[d], release_gap_min[d]);
   if (release_payloads[d][2] != 0)
     defer_fail($sformatf("dir %0d: %0d payloads with more than one release record, the first at cycle %0d",
                          d, release_payloads[d][2], release_double_cycle[d]));

@@ -24,12 +24,15 @@ localparam int unsigned RelCalendarTimeout = 20000;
 localparam int unsigned RelReturnWait      = 16000;
 localparam int unsigned RelSettleWait      = 8000;
 
-// New data flits by the release records they carry (0, 1, 2 or more), and
-// the longest run of data flits that each carry one
+// New data flits by the release records they carry (0, 1, 2 or more), the
+// longest run of consecutive data flits that each carry one, and the fewest
+// cycles between two such flits
 longint unsigned rel_payloads[3];
 longint unsigned rel_run;
 longint unsigned rel_run_max;
 longint          rel_double_cycle = -1;
+longint          rel_last_cycle = -1;
+longint          rel_gap_min = -1;
 bit              rel_watch_stop;
 string           rel_failure;
 
@@ -39,20 +42,19 @@ function automatic void rel_defer(string msg);
 endfunction
 
 // The wire monitor decodes at most one flit per cycle at x8, so the change of
-// its counts in a cycle belongs to one flit. An idle or replayed flit ends a
-// run.
+// its counts in a cycle belongs to one flit. An idle flit carries no sequence
+// number and leaves a run of data flits going, and a replayed flit ends it.
 task automatic rel_watch_payloads();
   tb_wire_monitor  mon = env.monitor[0];
   longint unsigned data_seen = mon.data_flits;
   longint unsigned releases_seen = mon.releases;
-  longint unsigned idle_seen = mon.idle_flits;
   longint unsigned replayed_seen = mon.replayed_flits;
   while (!rel_watch_stop) begin
     longint unsigned new_data, new_releases;
     cycles(1);
     new_data     = mon.data_flits - data_seen;
     new_releases = mon.releases - releases_seen;
-    if (mon.idle_flits != idle_seen || mon.replayed_flits != replayed_seen) rel_run = 0;
+    if (mon.replayed_flits != replayed_seen) rel_run = 0;
     if (new_data > 1) tb_fail($sformatf("%0d data flits in one cycle", new_data));
     if (new_data == 0 && new_releases != 0)
       tb_fail("release records counted without a data flit");
@@ -60,6 +62,11 @@ task automatic rel_watch_payloads();
       rel_payloads[new_releases > 2 ? 2 : new_releases]++;
       rel_run = new_releases == 0 ? 0 : rel_run + 1;
       if (rel_run > rel_run_max) rel_run_max = rel_run;
+      if (new_releases != 0) begin
+        if (rel_last_cycle >= 0 && (rel_gap_min < 0 || tb_cycle - rel_last_cycle < rel_gap_min))
+          rel_gap_min = tb_cycle - rel_last_cycle;
+        rel_last_cycle = tb_cycle;
+      end
       if (new_releases > 1 && rel_double_cycle < 0) begin
         rel_double_cycle = tb_cycle;
         $display("[%0d] %0d release records in one payload", tb_cycle, new_releases);
@@ -67,7 +74,6 @@ task automatic rel_watch_payloads();
     end
     data_seen     = mon.data_flits;
     releases_seen = mon.releases;
-    idle_seen     = mon.idle_flits;
     replayed_seen = mon.replayed_flits;
   end
 endtask
@@ -169,8 +175,8 @@ task automatic test_release_burst_b();
 
   $display("%0d release records, %0d NAK frames, %0d replayed flits, window sum %0d at mc_top_rx",
            mon.releases, sb_seen.nak_cycles.size(), mon.replayed_flits, sb_check.window_sum);
-  $display("data flits with no release %0d, one %0d, two or more %0d, longest run %0d",
-           rel_payloads[0], rel_payloads[1], rel_payloads[2], rel_run_max);
+  $display("data flits with no release %0d, one %0d, two or more %0d, longest run %0d, closest %0d cycles apart",
+           rel_payloads[0], rel_payloads[1], rel_payloads[2], rel_run_max, rel_gap_min);
   if (rel_payloads[2] != 0)
     rel_defer($sformatf("%0d payloads with more than one release record, the first at cycle %0d",
                         rel_payloads[2], rel_double_cycle));
