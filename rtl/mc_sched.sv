@@ -34,6 +34,7 @@ module mc_sched
     input  logic         [  1:0] bulk_pop,
     input  logic         [N-1:0] bulk_busy,
     input  ret_t                 ret,
+    output logic         [N-1:0] credit_two,
     input  tbl_req_t             tbl_req,
     output logic         [ 15:0] tbl_rdata
 );
@@ -93,6 +94,8 @@ module mc_sched
       .rel_onehot(rel_onehot),
       .rel_m1    (rel_m1)
   );
+
+  assign credit_two = ge2;
 
   // ===========================================================================
   // Registers

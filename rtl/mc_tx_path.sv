@@ -65,6 +65,7 @@ module mc_tx_path
   logic           [  1:0] pack_lat_pop;
   logic           [  1:0] pack_bulk_pop;
   logic           [N-1:0] pack_bulk_busy;
+  logic           [N-1:0] credit_two;
 
   mc_txbuf #(
       .CFG      (CFG),
@@ -82,6 +83,7 @@ module mc_tx_path
       .s_tdest      (s_tdest),
       .s_tuser      (s_tuser),
       .tx_chan_ready(tx_chan_ready),
+      .credit_two   (credit_two),
       .stage_valid  (stage_valid),
       .stage_chan   (stage_chan),
       .stage_two    (stage_two),
@@ -123,6 +125,7 @@ module mc_tx_path
       .bulk_pop    (pack_bulk_pop),
       .bulk_busy   (pack_bulk_busy),
       .ret         (ret),
+      .credit_two  (credit_two),
       .tbl_req     (tbl_req),
       .tbl_rdata   (tbl_rdata_sched)
   );

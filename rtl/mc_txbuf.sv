@@ -31,6 +31,7 @@ module mc_txbuf
     input  logic         [    ChanW-1:0] s_tdest,
     input  logic         [          0:0] s_tuser,
     output logic         [        N-1:0] tx_chan_ready,
+    input  logic         [        N-1:0] credit_two,
     output logic                         stage_valid,
     output mc_chan_t                     stage_chan,
     output logic                         stage_two,
@@ -495,6 +496,7 @@ module mc_txbuf
       .append_add   (append),
       .grant_hot    (grant_hot),
       .append_hot   (append_hot),
+      .credit_two   (credit_two),
       .tx_chan_ready(tx_chan_ready)
   );
 

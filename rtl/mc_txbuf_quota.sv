@@ -48,6 +48,7 @@ module mc_txbuf_quota
     input logic [1:0] append_add,
     input logic [N-1:0] grant_hot,  // grant_ev at grant_chan
     input logic [N-1:0] append_hot,  // append_ev at the placed beat's channel
+    input logic [N-1:0] credit_two,  // transmit credit covers a full beat
     output logic [N-1:0] tx_chan_ready
 );
 
@@ -56,7 +57,8 @@ module mc_txbuf_quota
   localparam int unsigned QuotaW = 16;
   localparam int unsigned WideW = QuotaW + 2;
   localparam int unsigned Spare = 2;  // cells of a beat at the port
-  localparam int unsigned Steps = 2 * Spare + 1;
+  localparam int unsigned Margin = 2;  // cells of one beat not yet counted
+  localparam int unsigned Steps = 2 * Spare + Margin + 1;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [WideW-1:0] wide_t;
@@ -80,8 +82,8 @@ module mc_txbuf_quota
     return plus <= WideW'(quota) + WideW'(Resv);
   endfunction
 
-  // fits() for a full beat against the shared space left after the beat at
-  // the port, given as compares of the space before it
+  // fits() for a full beat and one more unseen beat against the shared space
+  // left after the beat at the port, given as compares of the space before it
   function automatic logic fits_after(count_t used, logic [QuotaW-1:0] quota,
                                       logic [Steps-1:0] free_from, logic [1:0] charge);
     wide_t over_now;
@@ -90,7 +92,7 @@ module mc_txbuf_quota
     over_now = over_resv(WideW'(used));
     over_new = over_resv(WideW'(used) + WideW'(2));
     grow = over_new - over_now;
-    return (over_new <= WideW'(quota)) && (grow == '0 || free_from[32'(grow)+32'(charge)]);
+    return (over_new <= WideW'(quota)) && free_from[32'(grow)+32'(charge)+Margin];
   endfunction
 
   // ===========================================================================
@@ -128,13 +130,27 @@ module mc_txbuf_quota
   // Placement check
   // ===========================================================================
 
-  // A beat may pass the quota by its own cells, and it is not checked against
-  // the shared space, so that a beat presented in the cycle after its ready
-  // bit fell never holds the port. The shared space and the share are
-  // enforced through tx_chan_ready only.
+  // A beat may pass the quota by its own cells, so that a beat presented in
+  // the cycle after its ready bit fell never waits for quota. Its shared
+  // increase must fit the shared space exactly, so that no beat takes a cell
+  // reserved for another channel. The increase is formed from registers and
+  // picks among compares of the registered shared use.
+  logic [    1:0] place_grow;
+  logic [Spare:0] place_room;
+
+  assign place_grow = 2'(over_resv(
+      WideW'(held_count[0]) + WideW'(place_need)
+  ) - over_resv(
+      WideW'(held_count[0])
+  ));
+
+  for (genvar k = 0; k <= Spare; k++) begin : g_place_room
+    assign place_room[k] = WideW'(shared_used) + WideW'(k) <= WideW'(Shared);
+  end
+
   assign place_ok = over_resv(
       WideW'(held_count[0]) + WideW'(place_need)
-  ) <= WideW'(held_quota[0]) + WideW'(Spare);
+  ) <= WideW'(held_quota[0]) + WideW'(Spare) && place_room[place_grow];
   assign port_quota = quota[idx_t'(held_chan[2])];
 
   // ===========================================================================
@@ -334,8 +350,10 @@ module mc_txbuf_quota
   // the port when it names the channel. Its shared use grows by 0, 1 or 2
   // cells with a full beat, as the cells it holds are at most Resv - 2,
   // equal to Resv - 1 or more.
-  logic                free_ge1;
-  logic                free_ge2;
+  logic                free_grow0;
+  logic                free_grow1;
+  logic                free_grow2;
+  logic    [    N-1:0] empty;
   logic    [  Spare:0] grow0      [N];
   logic    [  Spare:0] grow1      [N];
   logic    [  Spare:0] fit_at     [N];
@@ -343,8 +361,9 @@ module mc_txbuf_quota
   logic    [  Spare:0] below      [N];
   logic    [Spare-1:0] port_extra;
 
-  assign free_ge1   = free_from[32'(port_charge)+1];
-  assign free_ge2   = free_from[32'(port_charge)+2];
+  assign free_grow0 = free_from[32'(port_charge)+Margin];
+  assign free_grow1 = free_from[32'(port_charge)+Margin+1];
+  assign free_grow2 = free_from[32'(port_charge)+Margin+2];
   assign port_extra = held_cells[Carried];
 
   for (genvar c = 0; c < N; c++) begin : g_grow
@@ -360,12 +379,17 @@ module mc_txbuf_quota
         assign grow1[c][k] = 1'b0;
       end
       assign below[c][k] = share_room[c] >= margin_t'(k);
-      assign fit_at[c][k] = room[c][k] &&
-          (grow0[c][k] || (below[c][k] && ((grow1[c][k] && free_ge1) || free_ge2)));
+      assign fit_at[c][k] = room[c][k] && ((grow0[c][k] && free_grow0) ||
+          (below[c][k] && ((grow1[c][k] && free_grow1) || free_grow2)));
     end
     assign share_room[c] = share_top - margin_t'(count[c]);
+    assign empty[c] = count[c] == '0;
   end
 
+  // An empty channel with credit for a full beat is ready whatever the shared
+  // space. Its first beat takes its own reserved cells, and a second beat
+  // sent on the bit of the cycle before waits only for the first one's
+  // cells, which its credit lets sched read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_chan_ready <= '0;
@@ -374,7 +398,7 @@ module mc_txbuf_quota
         if (held_hot[0][c]) tx_chan_ready[c] <= held_fit[0];
         else if (held_hot[1][c]) tx_chan_ready[c] <= held_fit[1];
         else if (held_hot[2][c]) tx_chan_ready[c] <= fit_at[c][port_extra];
-        else tx_chan_ready[c] <= fit_at[c][0];
+        else tx_chan_ready[c] <= fit_at[c][0] || (empty[c] && credit_two[c]);
       end
     end
   end
@@ -408,10 +432,15 @@ module mc_txbuf_quota
   assert property (@(posedge clk) disable iff (!rst_n)
     held_valid[Carried] |-> held_cells[Carried] != 2'd0);
 
+  // Placement keeps every reservation physical
+  a_shared_space :
+  assert property (@(posedge clk) disable iff (!rst_n) WideW'(shared_used) <= WideW'(Shared));
+
   if (Resv >= 2) begin : g_reserve
     a_reserve_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (held_valid == '0) && (count[0] == '0) |=> tx_chan_ready[0]);
+      (held_valid == '0) && (count[0] == '0) && (credit_two[0] || charged_free >= WideW'(Margin))
+      |=> tx_chan_ready[0]);
   end
 
 endmodule

@@ -159,7 +159,9 @@ task automatic quota_settle(string phase);
 endtask
 
 // With no credit left, a channel takes two-cell beats while its shared use
-// stays within the quota and, after two beats, within the share. The quota
+// stays within the quota and, after two beats, within the share, and while
+// the shared space holds its beat and one more. An empty channel with two
+// credits is ready whatever the space. The quota
 // alone ends it at its own cells plus the quota, one cell short when credit
 // ran out between the two records of a beat. The share is the free shared
 // space shifted right by TX_SHARE_SHIFT, and once the background has
@@ -185,13 +187,14 @@ task automatic quota_check(string phase, int unsigned quota[QuotaChans]);
     bit quota_ok = held[k] <= quota[k];
     bit share_ok = held[k] == 0 || held[k] + 2 <= share;
     bit space_ok = shared + (held[k] + 2 > OwnStageCells ? held[k] + 2 - OwnStageCells : 0) -
-                   (held[k] > OwnStageCells ? held[k] - OwnStageCells : 0) <= SharedStage;
+                   (held[k] > OwnStageCells ? held[k] - OwnStageCells : 0) + 2 <= SharedStage;
+    bit credit_ok = held[k] == 0 && unused_credit(0, QuotaFirst + k) >= 2;
     $display("[%0d] %s: chan %0d holds %0d cells at A with a quota of %0d and a share of %0d, %0d records sent",
              tb_cycle, phase, QuotaFirst + k, held[k], quota[k], share, sent);
     if (held[k] > by_quota || (held[k] < by_quota && share_ok))
       defer_fail($sformatf("%s: chan %0d holds %0d staging cells, expected %0d by its quota of %0d or fewer stopped by the share of %0d",
                            phase, QuotaFirst + k, held[k], by_quota, quota[k], share));
-    if (tx_chan_ready[0][QuotaFirst+k] != (quota_ok && share_ok && space_ok))
+    if (tx_chan_ready[0][QuotaFirst+k] != ((quota_ok && share_ok && space_ok) || credit_ok))
       defer_fail($sformatf("%s: chan %0d tx_chan_ready %0d with %0d cells held, quota %0d, share %0d",
                            phase, QuotaFirst + k, tx_chan_ready[0][QuotaFirst+k], held[k],
                            quota[k], share));

@@ -35,6 +35,7 @@ module tb_txbuf_env
   logic           [    ChanW-1:0] s_tdest;
   logic           [          0:0] s_tuser;
   logic           [        N-1:0] tx_chan_ready;
+  logic           [        N-1:0] credit_two;
   logic                           stage_valid;
   mc_chan_t                       stage_chan;
   logic                           stage_two;
@@ -74,6 +75,7 @@ module tb_txbuf_env
       .s_tdest      (s_tdest),
       .s_tuser      (s_tuser),
       .tx_chan_ready(tx_chan_ready),
+      .credit_two   (credit_two),
       .stage_valid  (stage_valid),
       .stage_chan   (stage_chan),
       .stage_two    (stage_two),
@@ -167,6 +169,10 @@ module tb_txbuf_env
   bit          directed;
   bit          held_ready          [       $];
   logic        [N-1:0] ready_last;              // tx_chan_ready of the step before
+  logic        [N-1:0] credit_last;             // credit_two of the cycle before
+  logic        [N-1:0] credit_drv;              // credit_two driven now
+  bit          normal_now          [       N];  // ready by the space rule, this cycle
+  bit          normal_last         [       N];  // the same, the cycle before
   int          shift_drv;                       // share shift driven now
   int          shift_hist          [       3];  // shift driven one to three steps ago
 
@@ -188,6 +194,12 @@ module tb_txbuf_env
   bit          sc_gnt_any;                      // grant any staged channel of the set
   int unsigned sc_fill             [       $];  // channels the fill source offers beats
   int unsigned sc_fill_next;
+  int unsigned sc_pkt_chans        [       $];  // channels the packet source offers
+  int unsigned sc_pkt_next;
+  int          sc_pkt_cur;                      // channel of the last beat, -1 none
+  int unsigned sc_pkt_left         [       N];  // packets still to start
+  int unsigned sc_pkt_bytes        [       N];  // bytes left of the open packet
+  int unsigned sc_pkt_size         [       N];  // packet length, 0 for 64 to 256 bytes
   longint      last_quota_wr;
 
   // Statistics
@@ -208,6 +220,8 @@ module tb_txbuf_env
   int unsigned n_sent_ready;
   int unsigned n_sent_late;   // beats sent in the cycle after their bit fell
   int unsigned n_share_low;   // ready bits held low by the share alone
+  int unsigned n_credit_only;  // ready bits high by the credit of an empty channel alone
+  int unsigned n_place_wait;   // cycles a beat waited in the input register for quota or space
   int unsigned n_shift_wr;
 
   // Bank shadow: the model's own view of where its records sit, from the
@@ -251,13 +265,24 @@ module tb_txbuf_env
   endfunction
 
   // A channel takes a beat of need cells when its shared use stays within its
-  // quota and the shared space holds the increase.
+  // quota and the shared space holds the increase and one more full beat,
+  // the beat that a source may send on the bit of the cycle before.
+  localparam int unsigned Margin = 2;
+
   function automatic bit room_for(int used, int quota, int shared_total, int need);
     int increase;
     increase = over_resv(used + need) - over_resv(used);
     return over_resv(
         used + need
-    ) <= quota && (increase == 0 || shared_total + increase <= int'(Shared));
+    ) <= quota && shared_total + increase + int'(Margin) <= int'(Shared);
+  endfunction
+
+  // Cells of all channels with every unused reservation counted, which must
+  // never pass the buffer
+  function automatic int booked_of(int used[N]);
+    int total = 0;
+    for (int c = 0; c < N; c++) total += (used[c] > int'(Resv)) ? used[c] : int'(Resv);
+    return total;
   endfunction
 
   // The share is the free shared space at the start of the cycle shifted
@@ -312,6 +337,11 @@ module tb_txbuf_env
     last_quota_wr       = 0;
     held_ready.delete();
     ready_last          = '0;
+    credit_last         = '0;
+    for (int c = 0; c < N; c++) begin
+      normal_now[c]  = 0;
+      normal_last[c] = 0;
+    end
     shift_drv           = int'(DefTxShareShift);
     for (int i = 0; i < 3; i++) shift_hist[i] = int'(DefTxShareShift);
   endfunction
@@ -584,16 +614,21 @@ module tb_txbuf_env
     if (rdata_expect_valid && int'(tbl_rdata) != rdata_expect) fail("quota table read");
     rdata_expect_valid = 0;
 
-    // channel ready from the previous cycle's charged cells and the share of
-    // the cells staged at the start of that cycle
+    // channel ready from the previous cycle's charged cells, credit and the
+    // share of the cells staged at the start of that cycle. An empty channel
+    // with credit for a full beat is ready whatever the space.
     shared_prev = shared_of(charged_prev);
     share_prev  = share_of(shared_of(used_prev), shift_hist[1]);
+    normal_last = normal_now;
     for (int c = 0; c < N; c++) begin
       bit want;
       bit room;
       room = !first_after_reset && room_for(charged_prev[c], quota_prev[c], shared_prev, 2);
-      want = room && share_ok(charged_prev[c], share_prev);
-      if (room && !want) n_share_low++;
+      normal_now[c] = room && share_ok(charged_prev[c], share_prev);
+      want = normal_now[c] ||
+          (!first_after_reset && charged_prev[c] == 0 && credit_last[c]);
+      if (room && !normal_now[c] && !want) n_share_low++;
+      if (want && !normal_now[c]) n_credit_only++;
       if (tx_chan_ready[c] != want)
         fail($sformatf(
              "tx_chan_ready[%0d] = %0d, charged %0d quota %0d shared %0d share %0d",
@@ -606,6 +641,7 @@ module tb_txbuf_env
              ));
     end
     first_after_reset = 0;
+    credit_last = credit_two;
     shared_prev = shared_of(used_prev);
 
     // stage event: cells written in the previous cycle
@@ -613,8 +649,7 @@ module tb_txbuf_env
     if (stage_valid) begin
       count = stage_two ? 2 : 1;
       chan  = int'(stage_chan);
-      // A beat may pass its quota by its own two cells. The shared space
-      // binds only through tx_chan_ready.
+      // A beat may pass its quota by its own two cells
       if (over_resv(used_prev[chan] + count) > quota_prev[chan] + 2)
         fail("write beyond the channel quota and one beat");
       staged[chan] += count;
@@ -625,6 +660,9 @@ module tb_txbuf_env
     grant_cover();
     used_now[consumed_prev_chan] -= consumed_prev_count;
     for (int c = 0; c < N; c++) if (used_now[c] < 0) fail("cells of a channel below zero");
+    if (booked_of(used_now) > int'(CFG.tx_cells))
+      fail($sformatf("cells with unused reservations %0d, beyond the %0d of the buffer",
+                     booked_of(used_now), CFG.tx_cells));
     used_prev = used_now;
 
     // free lists against the model's cell count
@@ -677,13 +715,16 @@ module tb_txbuf_env
     charged_prev[consumed_prev_chan] -= consumed_prev_count;
     charged_prev[bypass_prev_chan] -= bypass_prev_count;
     // The promise covers a beat accepted while its bit is high and a beat
-    // accepted in the cycle after, as from a source that registers its choice
+    // accepted in the cycle after, as from a source that registers its choice.
+    // A bit high only by the credit of an empty channel promises the first
+    // beat, and a second beat may wait for the first one's cells.
     if (u_dut.in_valid && held_ready.size() > 0 && held_ready[0] && !u_dut.quota_ok)
-      fail("beat sent while or just after its channel was ready waits for quota");
+      fail("beat sent while or just after its channel was ready waits for quota or space");
     if (u_dut.in_take && held_ready.size() > 0) void'(held_ready.pop_front());
     if (s_tvalid && s_tready) begin
       held_ready.push_back((tx_chan_ready[s_tdest] || ready_last[s_tdest]) &&
-                           cycle > last_quota_wr + 2);
+                           (normal_now[s_tdest] || normal_last[s_tdest] ||
+                            charged_prev[s_tdest] == 0) && cycle > last_quota_wr + 2);
       if (tx_chan_ready[s_tdest]) n_sent_ready++;
       else if (ready_last[s_tdest]) n_sent_late++;
     end
@@ -701,6 +742,7 @@ module tb_txbuf_env
     end
     for (int c = 0; c < N; c++) if (charged_prev[c] < used_prev[c]) fail("charged below staged");
     if (s_tvalid && !s_tready) n_stall++;
+    if (u_dut.in_valid && !u_dut.quota_ok) n_place_wait++;
     if (u_dut.in_split) n_split++;
 
     // cells written in this cycle, for the bank shadow
@@ -816,7 +858,41 @@ module tb_txbuf_env
     // source
     if (!(s_tvalid && !s_tready)) begin
       s_tvalid <= 1'b0;
-      if (scripted && sc_fill.size() > 0) begin
+      if (scripted && sc_pkt_chans.size() > 0) begin
+        // Packets of several beats, a beat of a channel only on its bit of
+        // the cycle just ended. The last channel goes on while its bit stays
+        // high, so that a beat often follows the first on the same bit.
+        int pick;
+        pick = -1;
+        if (sc_pkt_cur >= 0 && tx_chan_ready[sc_pkt_cur] &&
+            (sc_pkt_bytes[sc_pkt_cur] > 0 || sc_pkt_left[sc_pkt_cur] > 0))
+          pick = sc_pkt_cur;
+        for (int i = 0; i < sc_pkt_chans.size() && pick < 0; i++) begin
+          int unsigned c;
+          c = sc_pkt_chans[(sc_pkt_next+i)%sc_pkt_chans.size()];
+          if (tx_chan_ready[c] && (sc_pkt_bytes[c] > 0 || sc_pkt_left[c] > 0)) begin
+            pick = int'(c);
+            sc_pkt_next = (sc_pkt_next + i + 1) % sc_pkt_chans.size();
+          end
+        end
+        sc_pkt_cur = pick;
+        if (pick >= 0) begin
+          int unsigned len;
+          if (sc_pkt_bytes[pick] == 0) begin
+            sc_pkt_left[pick]--;
+            sc_pkt_bytes[pick] = (sc_pkt_size[pick] != 0) ? sc_pkt_size[pick] : 64 + rnd_below(193);
+          end
+          len = (sc_pkt_bytes[pick] > BeatBytes) ? BeatBytes : sc_pkt_bytes[pick];
+          sc_pkt_bytes[pick] -= len;
+          for (int w = 0; w < BeatW / 32; w++) next_data[32*w+:32] = rnd();
+          s_tdata  <= next_data;
+          s_tdest  <= ChanW'(pick);
+          s_tlast  <= sc_pkt_bytes[pick] == 0;
+          s_tuser  <= 1'b0;
+          s_tkeep  <= (len == BeatBytes) ? '1 : ((BeatBytes'(1) << len) - 1);
+          s_tvalid <= 1'b1;
+        end
+      end else if (scripted && sc_fill.size() > 0) begin
         // Full single-beat packets in turn, on the bit of the cycle just
         // ended, as a source with a registered choice sends them
         int pick;
@@ -900,6 +976,14 @@ module tb_txbuf_env
     end
     ctrl <= '0;
     ctrl.tx_share_shift <= 4'(shift_drv);
+
+    // credit flags
+    if (!scripted && chance(5)) begin
+      int unsigned c;
+      c = rnd_below(N);
+      credit_drv[c] = !credit_drv[c];
+    end
+    credit_two <= credit_drv;
 
     // quota table
     tbl_req <= '0;
@@ -1107,6 +1191,7 @@ module tb_txbuf_env
     sc_gnt_two  = 1;
     for (int c = 0; c < N; c++) sc_gnt_set[c] = 0;
     for (int i = stalled; i < int'(stalled + served); i++) sc_gnt_set[chans[i]] = 1;
+    for (int c = 0; c < N; c++) credit_drv[c] = sc_gnt_set[c];
     sc_gnt_any = 1;
     shift_drv  = int'(shift);
     tick(8);
@@ -1170,6 +1255,121 @@ module tb_txbuf_env
   endtask
 
   // ===========================================================================
+  // Credited channel behind channels without credit
+  // ===========================================================================
+
+  // Channels without credit and without grants fill the buffer with packets
+  // of 64 to 256 bytes, from a source that sends a beat of a channel only on
+  // its bit of the cycle before. An empty channel with credit then sends ten
+  // packets of 200 bytes. A legal beat waits at the port at most
+  // PortWaitLimit cycles, so the served channel's 40 beats must enter within
+  // PortWaitLimit cycles each.
+  localparam int unsigned WedgeFill = 4000;
+  localparam int unsigned WedgePackets = 10;
+  localparam int unsigned WedgeBytes = 200;
+
+  task automatic run_credit_wedge(int unsigned others);
+    int unsigned served;
+    int unsigned wait_run;
+    int unsigned wait_most;
+    int          wait_chan;
+    int unsigned served_want;
+    int unsigned served_in;
+    int unsigned bound;
+    int unsigned waited;
+    int          free_end;
+
+    served = (seed * 53 + 128) % N;
+    scripted = 1;
+    sc_gnt_chan = -1;
+    sc_gnt_two = 1;
+    sc_gnt_any = 1;
+    for (int c = 0; c < N; c++) begin
+      sc_gnt_set[c]   = 0;
+      credit_drv[c]   = 0;
+      sc_pkt_left[c]  = 0;
+      sc_pkt_bytes[c] = 0;
+      sc_pkt_size[c]  = 0;
+    end
+    sc_gnt_set[served] = 1;
+    credit_drv[served] = 1;
+    tick(8);
+
+    // Fill
+    for (int i = 1; i <= int'(others); i++) begin
+      int unsigned c;
+      c = (served + i) % N;
+      sc_pkt_chans.push_back(c);
+      sc_pkt_left[c] = 3;
+    end
+    sc_pkt_next = 0;
+    sc_pkt_cur  = -1;
+    wait_run    = 0;
+    wait_most   = 0;
+    wait_chan   = -1;
+    repeat (WedgeFill) begin
+      tick();
+      if (s_tvalid && !s_tready) wait_run++;
+      else wait_run = 0;
+      if (wait_run > wait_most) begin
+        wait_most = wait_run;
+        wait_chan = int'(s_tdest);
+      end
+    end
+
+    // Served channel
+    sc_pkt_chans.delete();
+    sc_pkt_chans.push_back(served);
+    sc_pkt_left[served] = WedgePackets;
+    sc_pkt_size[served] = WedgeBytes;
+    sc_pkt_cur = -1;
+    served_want = WedgePackets * ((WedgeBytes + BeatBytes - 1) / BeatBytes);
+    served_in = 0;
+    bound = served_want * PortWaitLimit;
+    waited = 0;
+    while (served_in < served_want && waited < bound) begin
+      tick();
+      waited++;
+      if (s_tvalid && s_tready && int'(s_tdest) == int'(served)) served_in++;
+      if (s_tvalid && !s_tready) wait_run++;
+      else wait_run = 0;
+      if (wait_run > wait_most) begin
+        wait_most = wait_run;
+        wait_chan = int'(s_tdest);
+      end
+    end
+    free_end = int'(CFG.tx_cells) - booked_of(used_prev);
+    $display("[%s] credit wedge: %0d channels without credit, served channel %0d took %0d of %0d beats in %0d cycles (bound %0d), longest port wait %0d cycles on channel %0d, %0d cells free beyond the reservations, %0d beats waited for quota or space",
+             NAME, others, served, served_in, served_want, waited, bound, wait_most, wait_chan,
+             free_end, n_place_wait);
+    if (served_in < served_want)
+      fail($sformatf("credit wedge: served channel %0d took %0d of %0d beats in %0d cycles",
+                     served, served_in, served_want, bound));
+    if (wait_most > PortWaitLimit)
+      fail($sformatf("credit wedge: port held %0d cycles by a beat of channel %0d", wait_most,
+                     wait_chan));
+
+    // Drain everything
+    sc_pkt_chans.delete();
+    for (int c = 0; c < N; c++) sc_gnt_set[c] = 1;
+    waited = 0;
+    while (s_tvalid || u_dut.in_valid || cells_staged()) begin
+      tick();
+      if (++waited > 4 * int'(CFG.tx_cells)) fail("credit wedge: cells left after the drain");
+    end
+    tick(8);
+    sc_gnt_any = 0;
+    for (int c = 0; c < N; c++) sc_gnt_set[c] = 0;
+    tick(4);
+    scripted = 0;
+  endtask
+
+  function automatic bit cells_staged();
+    for (int c = 0; c < N; c++) if (staged[c] > 0) return 1;
+    return 0;
+  endfunction
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1214,38 +1414,13 @@ module tb_txbuf_env
     tbl_req <= t;
   endtask
 
-  initial begin
-    done        = 0;
-    cycle       = 0;
-    rst_n       = 1;
-    link        = '0;
-    s_tvalid    = 0;
-    s_tdata     = '0;
-    s_tkeep     = '0;
-    s_tlast     = 0;
-    s_tdest     = '0;
-    s_tuser     = '0;
-    grant_valid = 0;
-    grant       = '0;
-    grant_onehot = '0;
-    tbl_req     = '0;
-    byp_allow   = 0;
-    ctrl        = '0;
-    ctrl.tx_share_shift = DefTxShareShift;
-    rng_state   = 32'h9e3779b9 ^ (seed * 32'h85ebca6b) ^ NAME.len();
-    if (rng_state == 0) rng_state = 1;
-    model_reset();
-    pick_active();
-    source_on  = 1;
-    traffic_on = 1;
-    directed   = 0;
-    scripted   = 0;
-    sc_gnt_chan = -1;
-    sc_gnt_two = 0;
+  // ===========================================================================
+  // Runs
+  // ===========================================================================
 
-    // an edge on rst_n, so that the asynchronous reset acts before the clock
-    #1ps rst_n = 0;
+  string test_name;
 
+  task automatic run_full();
     // traffic with a reset in the middle
     reset_for(4);
     first_access();
@@ -1289,6 +1464,8 @@ module tb_txbuf_env
       run_stalled_fill(8, 8, 2);
       run_stalled_fill(64, 8, 2);
       run_stalled_fill(2, 8, 0);
+      run_credit_wedge(N - 1);
+      run_credit_wedge(192);
     end
     // idle buffer: single beats must bypass in two cycles
     directed = 1;
@@ -1322,10 +1499,61 @@ module tb_txbuf_env
              NAME, n_lat2, n_sent_ready, n_sent_late);
     $display("[%s] ready bits held low by the share %0d, share shift changes %0d", NAME,
              n_share_low, n_shift_wr);
+    $display("[%s] ready bits high by credit alone %0d, cycles a beat waited for quota or space %0d",
+             NAME, n_credit_only, n_place_wait);
     $display(
         "[%s] back-to-back grants %0d, append with grant %0d, links of last cycle %0d, same-bank cells %0d, two wanted on a shared pair %0d, two after a shared pair %0d, split behind a shared pair %0d",
         NAME, n_b2b, n_same_cycle, n_link_prev, n_same_bank, n_two_shared, n_two_after,
         n_pair_split);
+  endtask
+
+  // The credit wedge cases alone, from reset
+  task automatic run_wedge_only();
+    reset_for(4);
+    tick(8);
+    if (N >= 64) begin
+      run_credit_wedge(N - 1);
+      run_credit_wedge(192);
+    end
+  endtask
+
+  initial begin
+    done        = 0;
+    cycle       = 0;
+    rst_n       = 1;
+    link        = '0;
+    s_tvalid    = 0;
+    s_tdata     = '0;
+    s_tkeep     = '0;
+    s_tlast     = 0;
+    s_tdest     = '0;
+    s_tuser     = '0;
+    grant_valid = 0;
+    grant       = '0;
+    grant_onehot = '0;
+    tbl_req     = '0;
+    byp_allow   = 0;
+    ctrl        = '0;
+    ctrl.tx_share_shift = DefTxShareShift;
+    rng_state   = 32'h9e3779b9 ^ (seed * 32'h85ebca6b) ^ NAME.len();
+    if (rng_state == 0) rng_state = 1;
+    for (int c = 0; c < N; c++) credit_drv[c] = chance(50);
+    credit_two  = '0;
+    sc_pkt_cur  = -1;
+    model_reset();
+    pick_active();
+    source_on  = 1;
+    traffic_on = 1;
+    directed   = 0;
+    scripted   = 0;
+    sc_gnt_chan = -1;
+    sc_gnt_two = 0;
+
+    // an edge on rst_n, so that the asynchronous reset acts before the clock
+    #1ps rst_n = 0;
+
+    if ($value$plusargs("TEST=%s", test_name) && test_name == "credit_wedge") run_wedge_only();
+    else run_full();
     done = 1;
   end
 
