@@ -64,12 +64,19 @@ Each channel has two staging cells (one beat) of its own and may use up to its
 quota (register ``CHAN_QUOTA``) of the shared staging cells, and no more than
 the share, which is the free shared staging space shifted right by
 ``TX_SHARE_SHIFT``. Channels whose packets are not sent therefore leave part
-of the shared space to the others. ``tx_chan_ready`` is registered, and a
-beat presented for channel c while bit c is high, or in the cycle after bit
-c was high, is accepted without waiting for that channel's own cells to
-drain. A beat presented later than that on a channel without room may pass
-the quota by one beat and then waits at ``s_axis_tready``, which blocks every
-other channel behind it.
+of the shared space to the others, and no channel ever takes a cell reserved
+for another. ``tx_chan_ready`` is registered. Bit c is high when a full beat
+of channel c fits its quota and share and the shared space still holds one
+more beat after it, or when channel c holds no staging cell and has credit
+for a full beat. A beat presented for channel c while bit c is high, or in
+the cycle after bit c was high, is accepted and can wait only briefly when
+no staging bank is free. A second beat presented behind the first on the
+bit of an empty, credited channel may wait until that channel's first cells
+are sent. A channel without credit therefore never holds the input. A beat
+presented later than that on a channel without room may pass the quota by
+one beat and then waits at ``s_axis_tready``, which blocks every other
+channel behind it. The rules are given in the Staging Buffer chapter,
+section 5.
 
 1.3 AXI4-Stream output
 ----------------------

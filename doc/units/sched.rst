@@ -54,6 +54,7 @@ lat_pop         in    logic [1:0]        Records removed from the latency queue
 bulk_pop        in    logic [1:0]        Records removed from the bulk queue
 bulk_busy       in    logic [N-1:0]      Channel has records in the bulk queue
 ret             in    mc_ret_t           Credit updates from the peer
+credit_two      out   logic [N-1:0]      Channel has two credits or more (``ge2`` of mc_txcred)
 tbl_req         in    mc_tbl_req_t       TBL_QUANTUM accesses
 tbl_rdata       out   logic [15:0]       Read data of the last ``rd``
 =============== ===== ================== ================================================

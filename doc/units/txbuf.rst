@@ -161,7 +161,10 @@ cells of the same channel, and the resulting increase of 0 to 2 cells picks amon
 compares of the free shared space made ahead of it. The share of section 5
 is formed once per cycle from the registered shared use and the registered
 shift, and every channel compares its own count with it, for 0, 1 and 2
-extra cells, so the share needs no read by channel either.
+extra cells, so the share needs no read by channel either. The placement
+check adds to the quota compare the shared increase of the beat in the
+holding register, formed from its carried count and cells, which picks among
+compares of the registered shared use.
 
 1.4 Modules
 -----------
@@ -206,6 +209,7 @@ s_tlast          in    1                     Last beat of a packet
 s_tdest          in    8                     Channel
 s_tuser          in    1                     Class of the packet, taken from its first beat
 tx_chan_ready    out   256                   Bit c high: a full beat for channel c has room
+credit_two       in    256                   Bit c high: channel c has two credits or more
 stage_valid      out   1                     Cells of ``stage_chan`` became readable
 stage_chan       out   8                     Channel of the stage event
 stage_two        out   1                     Two cells staged, else one
@@ -290,6 +294,7 @@ Beat accepted with a bad TKEEP         ``tkeep_err`` high in t+1
 ``tbl_req.wr`` with TBL_QUOTA          New quota used from t+1
 ``ctrl.tx_share_shift`` changes        New shift used by the share in t+1, seen on
                                        ``tx_chan_ready`` in t+2
+``credit_two`` changes                 Seen on ``tx_chan_ready`` in t+1
 ====================================== ================================================
 
 ``byp_valid`` is raised for the beat in the holding register when its channel
@@ -348,41 +353,70 @@ beat adding its exact increase of its channel's shared use.
 Condition   Rule
 =========== =================================================================
 Quota       max(0, u + 2 - 2) is at most the channel's quota
-Space       S plus the increase of the channel's shared use is at most the
-            shared space
+Space       S + inc + 2 is at most the shared space, where inc =
+            max(0, u + 2 - 2) - max(0, u - 2) is the increase of the
+            channel's shared use by the beat
 Share       u + 2 is at most 2 (the beat fits the reservation), or
             max(0, u + 4 - 2) is at most the share
 =========== =================================================================
 
-The share is compared with the shared use after this beat and one more, so
-that a source that chooses each beat from the bit of the cycle before, and
-may therefore send a second beat behind the first, still stays within it.
-``tx_chan_ready`` is low during reset and in the first cycle after it.
+At most one beat is accepted per cycle, and the bit of cycle t+1 counts
+every beat accepted up to cycle t. A beat sent on the bit of the cycle before
+is therefore unseen by at most one accepted beat, of at most two shared
+cells, which the 2 of the space condition covers. The share is compared with
+the shared use after this beat and one more for the same reason. An empty
+channel needs 2 free shared cells by this rule (inc is 0), except under the
+credit rule of section 5.3. ``tx_chan_ready`` is low during reset and in the
+first cycle after it.
 
 5.2 Placement
 -------------
 
-A beat in the holding register is written once a bank has room and its k
-cells keep max(0, u + k - 2) at most the channel's quota plus 2, with u the
-cells the channel holds. The shared space is not checked at placement. A
-beat presented while its channel's bit is high, or in the cycle after the
-bit was high, therefore never waits for quota or shared space (unless
+A beat in the holding register is written once a bank has room, its k
+cells keep max(0, u + k - 2) at most the channel's quota plus 2, and the
+registered shared use of the cells in the buffer plus the increase
+max(0, u + k - 2) - max(0, u - 2) is at most the shared space, with u the
+cells the channel holds. Otherwise the beat waits. No beat can therefore take
+a cell reserved for another channel, and every channel with fewer than 2
+cells always finds its missing reserved cells free.
+
+A beat presented while its channel's bit is high by the rule of section 5.1,
+or in the cycle after, never waits for quota or shared space (unless
 software lowers a quota in between), and can wait only briefly when no bank
-is free for its cells. Such a late beat may pass the quota, or the shared
-space, by its own two cells, which are taken from the cells of reservations
-not in use. A source that ignores the bit may pass its quota by one beat,
-after which its beat waits at ``s_tready`` until the channel's cells drain
-and blocks every channel behind it.
+is free for its cells. Such a late beat may pass the quota by its own two
+cells. A second beat admitted on the credit rule of section 5.3 may wait for
+shared space until the cells of its channel's first beat are read. An
+initialization removes all transmit credit, so such a beat admitted before
+it waits until credit returns after the link comes up. A source that ignores
+the bit may pass its quota by one beat, after which its beat waits at
+``s_tready`` until the channel's cells drain and blocks every channel behind
+it.
 
 5.3 Space given to a served channel
 -----------------------------------
 
-A channel that holds no cell and has no beat held is always ready, whatever
-the other channels hold. A channel holding u cells is ready whenever its
-quota allows the beat, its shared use after two beats, max(0, u + 4 - 2),
-is at most the share, and the shared space holds the beat. Channels without
-grants therefore hold together at most what the share rule leaves them, and
-the rest of the shared space stays free for the channels that are granted.
+A channel that holds no cell and has no beat held, and whose transmit credit
+covers a full beat (``credit_two``, at least 2 credits in mc_txcred), is
+always ready, whatever the other channels hold. Its first beat takes its own
+reserved cells. A second beat presented on the bit of the cycle before may
+wait in the holding register, but only for the cells of the first, which its
+credit lets sched read. A channel without credit therefore never holds the
+port, and a credited channel holds it only until its own cells are read.
+The flag is one gate per channel ahead of the ``tx_chan_ready`` register.
+
+A channel holding u cells is ready whenever its quota allows the beat, its
+shared use after two beats, max(0, u + 4 - 2), is at most the share, and the
+shared space holds the beat and one more. Channels without grants therefore
+hold together at most what the share rule leaves them, and the rest of the
+shared space stays free for the channels that are granted.
+
+Release of idle credit (mc_txcred) keeps at least ``RELEASE_FLOOR`` credits
+and skips channels marked busy, which mc_sched does from the first stage
+event of a channel's cells until they are read. With ``RELEASE_FLOOR`` below
+2, a release can still take the credit of a channel whose first beat was
+admitted on the credit rule, in the few cycles between acceptance and the
+stage event. Its cells then wait for credit from the peer, and a second beat
+waits behind them at the port for the same time.
 
 When K channels without grants fill an empty buffer together, each stops at
 about Shared / (K + 2^s) shared cells, and the free shared space settles at
@@ -476,7 +510,10 @@ a_out_one_source           A RAM read and a bypass never load ``rec_out`` togeth
 a_data_select              The registered data selects of ``rec_out`` match the
                            registered grant
 a_share_ready              A channel past the share with no held beat is not ready
-a_reserve_ready            An empty channel with no held beat is ready
+a_reserve_ready            An empty channel with no held beat is ready when it has two
+                           credits or 2 free shared cells
+a_shared_space             The shared use of the cells in the buffer is at most the shared
+                           space
 a_room                     The stored quota flags of every channel match its count and quota
 a_port_cells               A beat at the port carries one or two cells
 a_no_underflow             No pop from an empty free set
@@ -526,9 +563,14 @@ cycle, every record on ``rec_out`` (header, data bytes, queue bit and slot) in
 the expected per-channel order, ``tkeep_err``, ``tbl_rdata``, every bit of
 ``tx_chan_ready`` against the three conditions of section 5.1, ``head_lat``
 for channels not granted in the last two cycles, that no write passes the
-quota by more than one beat, that a beat accepted while its bit was high or
-in the cycle after never waits for quota, and that a bypass is requested
-only for a channel with no staged cells. After the traffic
+quota by more than one beat, that the cells of all channels, with every
+unused reservation counted as 2 cells, never pass ``CFG.tx_cells``, that a
+beat accepted while its bit was high by the rule of section 5.1 or in the
+cycle after never waits for quota or shared space (a bit high by the credit
+rule of section 5.3 promises only the first beat of an empty channel), and
+that a bypass is requested only for a channel with no staged cells. The
+``credit_two`` flags are driven at random, and the scripted runs below set
+them for the granted channels only. After the traffic
 the buffer is drained, and the test fails if any record is missing, repeated
 or left behind. Four single beats on an idle buffer must then appear on
 ``rec_out`` exactly two cycles after acceptance. A watchdog fails the test if
@@ -592,6 +634,21 @@ grants           those channels                                     (cycles)
 64        2      480               32           15     3,693        2
 2         0      340               172          168    3,827        0
 ========= ====== ================= ============ ====== ============ ============
+
+Two credit wedge runs follow in ``cfg_a``, with 255 and with 192 channels
+that have no credit and are never granted, and one further channel that has
+its ``credit_two`` flag set and is granted whenever it holds cells. For
+4,000 cycles the source offers three packets of 64 to 256 bytes on each
+channel without credit. It presents a beat of a channel only on the bit of
+the cycle before, and goes on with the same channel while that bit stays
+high, so that a second beat often follows the first on a bit that did not
+count it. The source then offers ten packets of 200 bytes on the credited
+channel, which holds no cell. The test fails if those 40 beats do not enter
+within 320 cycles (8 cycles each, the port wait limit of the stalled fill),
+or if any beat waits at the port for more than 8 cycles. ``+TEST=credit_wedge``
+runs these two cases alone from reset. On seed 1 the credited channel took
+its 40 beats in 156 cycles behind 255 channels and in 174 cycles behind 192,
+with no port wait. The previous RTL fails this case.
 
 The test is built with ``MC_FAKERAM`` defined, so the bank RAMs and register
 files run on the simulation models of the ASAP7 macros in ``dv/macros``, as
