@@ -630,8 +630,8 @@ without                            space                            wait
 grants           those channels                                     (cycles)
 ========= ====== ================= ============ ====== ============ ============
 2         2      168               344          336    3,913        0
-8         2      336               176          160    3,819        2
-64        2      480               32           15     3,693        2
+8         2      336               176          160    3,821        2
+64        2      480               32           15     3,695        0
 2         0      340               172          168    3,827        0
 ========= ====== ================= ============ ====== ============ ============
 
@@ -664,14 +664,15 @@ for the whole run of cfg_formal, random traffic and scenarios together.
 Seed   Result Records (cfg_a)  Back-to-back   Append with  Links of   Same-bank
                                grants         grant        last cycle cells
 ====== ====== ================ ============== ============ ========== ===========
-1      Pass   47,144           1,286          1,261        540        909
-2      Pass   48,034           853            660          274        568
-3      Pass   45,626           787            769          387        546
-4      Pass   44,982           966            961          410        690
-5      Pass   46,024           815            660          328        563
+1      Pass   48,449           1,433          1,774        715        1,010
+2      Pass   46,522           790            734          424        570
+3      Pass   48,403           1,088          1,004        462        746
+4      Pass   48,026           1,083          1,021        503        777
+5      Pass   48,009           836            699          343        599
 ====== ====== ================ ============== ============ ========== ===========
 
-The records of ``cfg_a`` include those of the stalled fill. The rule of
+The records of ``cfg_a`` include those of the stalled fills and the credit
+wedge runs. The rule of
 section 5 changes the traffic, so the counts differ from those of the
 previous rule (12,788 records and 928 back-to-back grants on seed 1). The
 previous ``mc_txbuf_quota``, with only the ``ctrl`` port added, was run
