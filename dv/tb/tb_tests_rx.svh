@@ -451,6 +451,10 @@ task automatic test_reinit_sweep();
 
     wait_link_up(200000);
     run_loaded(2000, 32, 0, 256, 1, 1024);
+
+    // A packet of B that lost its head in the transmit pipeline at B's
+    // initialization is skipped only when a later packet of its channel arrives
+    send_every_channel();
     drain(400000);
 
     // The packet of the first reset may be lost with the second one
