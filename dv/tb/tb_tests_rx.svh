@@ -501,6 +501,10 @@ task automatic test_reinit_lane_loss();
     if (!killed) tb_fail("exchange never reached after the reset of A");
     wait_link_up(400000);
     run_loaded(2000, 32, 0, 256, 1, 1024);
+
+    // As in reinit_sweep, a packet lost at the initialization is skipped only
+    // when a later packet of its channel arrives
+    send_every_channel();
     drain(400000);
     check_first_access(first_apb, first_packet);
     env.lane[dir].restore(lane);
