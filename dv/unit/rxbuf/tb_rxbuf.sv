@@ -102,6 +102,7 @@ module tb_rxbuf;
   typedef struct {
     mc_rec_hdr_t hdr;
     mc_cell_t    data;
+    bit          extra_release;  // second release of its payload
   } rec_t;
 
   typedef struct {
@@ -207,7 +208,7 @@ module tb_rxbuf;
   function automatic void model_record(rec_t r);
     mc_chan_t c;
     c = r.hdr.chan;
-    if (window[c] == 0 || (overdraw[c] && od_left[c] < record_need(r))) begin
+    if (r.extra_release || window[c] == 0 || (overdraw[c] && od_left[c] < record_need(r))) begin
       drops_expected++;
       dropq.push_back(c);
       if (burst_armed && burst_first_expected < 0) burst_first_expected = int'(c);
@@ -310,6 +311,7 @@ module tb_rxbuf;
   int   carry_sent;
   bit   carry_valid;
   int   pad_pct;
+  bit   two_releases;  // lets a payload carry a second release record
 
   // Channels in the order their head records must be sent, when not empty
   mc_chan_t order_chan[$];
@@ -337,10 +339,12 @@ module tb_rxbuf;
     int pos;
     int ends;
     bit any;
-    pay  = '0;
-    pos  = 0;
-    ends = 0;
-    any  = 1'b0;
+    bit released;
+    pay      = '0;
+    pos      = 0;
+    ends     = 0;
+    any      = 1'b0;
+    released = 1'b0;
 
     if (carry_valid) begin
       int len;
@@ -364,9 +368,14 @@ module tb_rxbuf;
       r   = txq[c][0];
       len = rec_is_release(r.hdr) ? 0 : int'(r.hdr.len_m1) + 1;
       if (pos + 2 + len <= int'(PayBytes) && ends == 2) break;
+      if (rec_is_release(r.hdr) && released && !two_releases) break;
       void'(txq[c].pop_front());
       if (order_chan.size() != 0) void'(order_chan.pop_front());
       if (window[c] != 0) credit[c] -= record_need(r);
+      if (rec_is_release(r.hdr)) begin
+        r.extra_release = released;
+        released        = 1'b1;
+      end
       pay[8*pos+:16] = r.hdr;
       any = 1'b1;
       pos += 2;
@@ -1060,16 +1069,58 @@ module tb_rxbuf;
     if (stream_disc_both == 0) fail("orphan stream: no discard met two read frees");
   endtask
 
-  // Two one-credit releases end in every flit
+  // A one-credit release and an orphan tail end in every flit
   task automatic release_stream();
     fill_for_reads();
-    for (int k = 0; k < StreamRecords; k++) begin
+    for (int k = 0; k < StreamRecords / 2; k++) begin
       mc_chan_t c;
       c = mc_chan_t'(ReleaseBase + k % ReleaseChans);
       txq[c].push_back(release_rec(c, 1));
       order_chan.push_back(c);
+      c = mc_chan_t'(OrphanBase + k % OrphanChans);
+      txq[c].push_back(orphan_rec(c));
+      order_chan.push_back(c);
     end
     run_stream("release stream");
+  endtask
+
+  // Payloads with two release records. The second one of each payload is
+  // dropped and reported, and a packet sent behind it on each channel is
+  // delivered whole.
+  localparam int PairBase = 100;
+  localparam int Pairs = 8;
+
+  task automatic release_pair();
+    int start_drops;
+    int start_seen;
+    ready_force  = 1'b1;
+    ready_mask   = '1;
+    tready_pct   = 100;
+    pad_pct      = 0;
+    two_releases = 1'b1;
+    start_drops  = drops_expected;
+    start_seen   = drops_seen;
+    for (int p = 0; p < Pairs; p++) begin
+      mc_chan_t first;
+      mc_chan_t second;
+      first  = mc_chan_t'(PairBase + 2 * p);
+      second = mc_chan_t'(PairBase + 2 * p + 1);
+      txq[first].push_back(release_rec(first, 2));
+      txq[second].push_back(release_rec(second, 3));
+      order_chan.push_back(first);
+      order_chan.push_back(second);
+    end
+    send_en = 1'b1;
+    while (order_chan.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    two_releases = 1'b0;
+    for (int c = PairBase; c < PairBase + 2 * Pairs; c++) queue_packet(8'(c), 64, 1'b0);
+    drain("release pair");
+    $display("release pair: %0d drops expected, %0d reported", drops_expected - start_drops,
+             drops_seen - start_seen);
+    if (drops_expected - start_drops != Pairs || drops_seen - start_seen != Pairs)
+      fail($sformatf("release pair: %0d drops reported, expected %0d", drops_seen - start_seen,
+                     Pairs));
   endtask
 
   // ===========================================================================
@@ -1096,6 +1147,7 @@ module tb_rxbuf;
     ready_mask     = '1;
     pad_pct        = 0;
     carry_valid    = 1'b0;
+    two_releases   = 1'b0;
     cycle          = 0;
     drops_expected = 0;
     drops_seen     = 0;
@@ -1120,6 +1172,7 @@ module tb_rxbuf;
       else if (test_name == "latency_flag") latency_flag();
       else if (test_name == "orphan_stream") orphan_stream();
       else if (test_name == "release_stream") release_stream();
+      else if (test_name == "release_pair") release_pair();
       else fail($sformatf("unknown test %s", test_name));
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED seed %0d test %s", seed, test_name);
