@@ -305,6 +305,7 @@ package mc_pkg;
   typedef struct packed {
     logic [1:0]           recv_valid;  // one cell received each
     mc_chan_t [1:0]       recv_chan;
+    logic [1:0]           recv_disc;   // received and discarded, takes no cell
     logic [1:0]           free_valid;  // one cell freed each
     mc_chan_t [1:0]       free_chan;
     logic                 rel_valid;   // release record

@@ -58,12 +58,9 @@ module mc_rxbuf
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [BeatDescW-1:0] beat_desc_t;
 
-  typedef enum logic [2:0] {
-    K_CELL  = 3'd0,
-    K_REL   = 3'd1,
-    K_DISC  = 3'd2,
-    K_VOID  = 3'd3,
-    K_ABORT = 3'd4
+  typedef enum logic {
+    K_CELL  = 1'b0,
+    K_ABORT = 1'b1
   } kind_e;
 
   typedef struct packed {
@@ -123,7 +120,7 @@ module mc_rxbuf
 
   localparam int unsigned UseW = UnusedW + 1;
   localparam int unsigned Lag = 2;
-  localparam int unsigned Terms = 3 * Lag + FifoDepth + 2;
+  localparam int unsigned Terms = 2 * Lag + 1;
 
   typedef logic [UseW-1:0] use_t;
   typedef logic [5:0] count_t;
@@ -140,22 +137,25 @@ module mc_rxbuf
   logic   [        N-1:0]              open_q;
   logic   [        N-1:0]              abort_req_q;
   logic   [        N-1:0][UnusedW-1:0] unused_q;
-  taken_t [      Lag-1:0][        2:0] lag_q;
-  taken_t [          2:0]              taken_now;
+  taken_t [      Lag-1:0][        1:0] lag_q;
+  taken_t [          1:0]              taken_now;
   count_t [          1:0]              need;
   use_t   [          1:0]              total;
   logic   [          1:0]              fits_alone;
   logic                                fits_behind;
+  logic                                rel_first;
   logic   [          1:0]              open_upd;
   logic   [          1:0]              open_val;
   logic   [          1:0]              recv;
+  logic   [          1:0]              disc;
   logic   [          1:0]              drop;
   logic   [          1:0]              keep_rec;
+  logic   [          1:0]              rel_keep;
+  logic   [          1:0]              use_rec;
   logic   [          1:0]              abort_rec;
   logic   [          1:0]              enter;
   kind_e  [          1:0]              kind;
   logic   [          1:0]              dec_n;
-  entry_t [          1:0]              dec_ent;
 
   // Balanced adder tree, node n adds nodes 2n and 2n+1
   function automatic use_t add_terms(count_t [Terms-1:0] term);
@@ -172,9 +172,8 @@ module mc_rxbuf
     end
   end
 
-  // Credit a record needs, plus the credit used ahead of it that unused_q
-  // does not show yet: receives and releases on evt in this cycle and the two
-  // before, and the releases still waiting in the record FIFO
+  // Credit a record needs, plus the credit used on evt in this cycle and the
+  // two before, which unused_q does not show yet
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       mc_chan_t             chan;
@@ -183,16 +182,9 @@ module mc_rxbuf
       term = '0;
 
       for (int l = 0; l < int'(Lag); l++) begin
-        for (int k = 0; k < 3; k++) begin
-          term[3*l+k] = (lag_q[l][k].valid && lag_q[l][k].chan == chan) ? lag_q[l][k].count : '0;
+        for (int k = 0; k < 2; k++) begin
+          term[2*l+k] = (lag_q[l][k].valid && lag_q[l][k].chan == chan) ? lag_q[l][k].count : '0;
         end
-      end
-      term[3*Lag] = (late_evt_q.rel_valid && late_evt_q.rel_chan == chan) ?
-          late_evt_q.rel_count : '0;
-      for (int e = 0; e < int'(FifoDepth); e++) begin
-        term[3*Lag+1+e] = (FifoCntW'(e) < fifo_cnt_q && fifo_q[e].kind == K_REL &&
-                           fifo_q[e].rec.hdr.chan == chan) ?
-            count_t'(fifo_q[e].rec.hdr.len_m1) + 6'd1 : '0;
       end
       term[Terms-1] = need[i];
       total[i] = add_terms(term);
@@ -211,15 +203,22 @@ module mc_rxbuf
     fits_behind   = left1 >= total[1] + use_t'(need[0]);
   end
 
+  // One release event exists per cycle. It belongs to the first record when
+  // that is a release, known from the header alone, so a second release of
+  // the cycle is dropped.
+  assign rel_first = prs_valid[0] && rec_is_release(prs_rec[0].hdr);
+
   always_comb begin
     logic first_open;
     open_upd   = '0;
     open_val   = '0;
     recv       = '0;
+    disc       = '0;
     drop       = '0;
     keep_rec   = '0;
+    rel_keep   = '0;
+    use_rec    = '0;
     abort_rec  = '0;
-    kind       = {K_CELL, K_CELL};
     first_open = 1'b0;
 
     for (int i = 0; i < 2; i++) begin
@@ -230,24 +229,22 @@ module mc_rxbuf
       hdr     = prs_rec[i].hdr;
       same    = (i == 1) && (hdr.chan == prs_rec[0].hdr.chan);
       is_open = (same && open_upd[0]) ? first_open : open_q[hdr.chan[ChanIdxW-1:0]];
-      credit  = (same && keep_rec[0]) ? fits_behind : fits_alone[i];
+      credit  = (same && use_rec[0]) ? fits_behind : fits_alone[i];
 
       if (prs_valid[i] && !link.init) begin
         if (!credit) begin
           drop[i] = 1'b1;
         end else if (rec_is_release(hdr)) begin
-          keep_rec[i] = 1'b1;
-          kind[i]     = K_REL;
+          if (i == 1 && rel_first) drop[i] = 1'b1;
+          else rel_keep[i] = 1'b1;
         end else if (hdr.sop && is_open) begin
           drop[i] = 1'b1;
         end else if (!hdr.sop && !is_open) begin
-          recv[i]     = 1'b1;
-          keep_rec[i] = 1'b1;
-          kind[i]     = K_DISC;
+          recv[i] = 1'b1;
+          disc[i] = 1'b1;
         end else begin
           recv[i]     = 1'b1;
           keep_rec[i] = 1'b1;
-          kind[i]     = K_CELL;
           open_upd[i] = 1'b1;
           open_val[i] = !hdr.eop;
         end
@@ -256,37 +253,27 @@ module mc_rxbuf
         // aborted, through an entry in the place of the record
         if (drop[i] && !rec_is_release(hdr) && is_open) begin
           abort_rec[i] = 1'b1;
-          kind[i]      = K_ABORT;
           open_upd[i]  = 1'b1;
         end
       end
       if (i == 0) first_open = open_val[0];
+      use_rec[i] = keep_rec[i] || rel_keep[i];
     end
 
-    // Kept records and aborts move to the front
-    enter   = keep_rec | abort_rec;
-    dec_n   = 2'(enter[0]) + 2'(enter[1]);
-    dec_ent = '0;
-    if (enter[0]) begin
-      dec_ent[0] = '{kind: kind[0], rec: prs_rec[0]};
-      dec_ent[1] = '{kind: kind[1], rec: prs_rec[1]};
-    end else begin
-      dec_ent[0] = '{kind: kind[1], rec: prs_rec[1]};
-    end
+    // Cells and aborts enter the record FIFO, the first record ahead
+    enter = keep_rec | abort_rec;
+    dec_n = 2'(enter[0]) + 2'(enter[1]);
+    for (int i = 0; i < 2; i++) kind[i] = abort_rec[i] ? K_ABORT : K_CELL;
   end
 
   // The unused credit is registered to keep its lookup out of the event
   // path. mc_credgen shows an event two cycles after it is on evt, so behind
   // this register the check lacks the events of its own cycle and the two
-  // before.
+  // before. A discard leaves the unused credit as it is.
   always_comb begin
-    taken_now[0] = '{valid: recv[0], chan: prs_rec[0].hdr.chan, count: count_t'(1)};
-    taken_now[1] = '{valid: recv[1], chan: prs_rec[1].hdr.chan, count: count_t'(1)};
-    taken_now[2] = '{
-        valid: late_evt_q.rel_valid,
-        chan: late_evt_q.rel_chan,
-        count: late_evt_q.rel_count
-    };
+    for (int i = 0; i < 2; i++) begin
+      taken_now[i] = '{valid: use_rec[i], chan: prs_rec[i].hdr.chan, count: need[i]};
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,35 +316,12 @@ module mc_rxbuf
   typedef logic [$clog2(Srcs+1)-1:0] beat_src_t;
 
   mc_record_t  [ Srcs-1:0]      src_rec;
-  kind_e                        rec0_kind;
-  kind_e       [      1:0]      rec1_kind;
   logic        [Plans-1:0][1:0] plan_valid;
-  logic        [Plans-1:0][1:0] plan_release;
-  logic        [Plans-1:0][1:0] plan_discard;
-  logic        [Plans-1:0][1:0] plan_void;
   src_t        [Plans-1:0][1:0] plan_src;
   logic        [Plans-1:0]      plan_sel;
   logic        [      1:0]      plan_idx;
   src_t        [      1:0]      cand_src;
   mc_rec_hdr_t [ Srcs-1:0]      src_hdr;
-
-  // Kinds of kept records. The second record sees the first one's open bit
-  // only when the first is kept as a cell.
-  always_comb begin
-    mc_rec_hdr_t hdr0;
-    mc_rec_hdr_t hdr1;
-    logic        same;
-    logic        open1;
-    hdr0      = prs_rec[0].hdr;
-    hdr1      = prs_rec[1].hdr;
-    same      = hdr1.chan == hdr0.chan;
-    rec0_kind = rec_is_release(hdr0) ? K_REL :
-                (hdr0.sop || open_q[hdr0.chan[ChanIdxW-1:0]]) ? K_CELL : K_DISC;
-    for (int k = 0; k < 2; k++) begin
-      open1 = (same && k == 1 && rec0_kind == K_CELL) ? !hdr0.eop : open_q[hdr1.chan[ChanIdxW-1:0]];
-      rec1_kind[k] = rec_is_release(hdr1) ? K_REL : (hdr1.sop || open1) ? K_CELL : K_DISC;
-    end
-  end
 
   always_comb begin
     src_rec[SrcFifo0] = fifo_q[0].rec;
@@ -371,35 +335,19 @@ module mc_rxbuf
   // wait until the aborts are placed.
   always_comb begin
     for (int p = 0; p < int'(Plans); p++) begin
-      logic  [1:0] keep;
-      logic  [1:0] n;
-      kind_e [1:0] dec_kind;
-      src_t        dec_src;
-      src_t  [1:0] slot_src;
-      kind_e [1:0] slot_kind;
-      keep        = 2'(p);
-      n           = 2'(keep[0]) + 2'(keep[1]);
-      dec_src     = keep[0] ? src_t'(SrcRec0) : src_t'(SrcRec1);
-      dec_kind[0] = keep[0] ? rec0_kind : rec1_kind[0];
-      dec_kind[1] = rec1_kind[keep[0]];
+      logic [1:0] keep;
+      logic [1:0] n;
+      src_t       dec_src;
+      src_t [1:0] slot_src;
+      keep    = 2'(p);
+      n       = 2'(keep[0]) + 2'(keep[1]);
+      dec_src = keep[0] ? src_t'(SrcRec0) : src_t'(SrcRec1);
 
-      if (fifo_cnt_q != '0) begin
-        slot_src[0]  = src_t'(SrcFifo0);
-        slot_kind[0] = fifo_q[0].kind;
-      end else begin
-        slot_src[0]  = dec_src;
-        slot_kind[0] = dec_kind[0];
-      end
-      if (fifo_cnt_q >= FifoCntW'(2)) begin
-        slot_src[1]  = src_t'(SrcFifo1);
-        slot_kind[1] = fifo_q[1].kind;
-      end else if (fifo_cnt_q == FifoCntW'(1)) begin
-        slot_src[1]  = dec_src;
-        slot_kind[1] = dec_kind[0];
-      end else begin
-        slot_src[1]  = src_t'(SrcRec1);
-        slot_kind[1] = dec_kind[1];
-      end
+      if (fifo_cnt_q != '0) slot_src[0] = src_t'(SrcFifo0);
+      else slot_src[0] = dec_src;
+      if (fifo_cnt_q >= FifoCntW'(2)) slot_src[1] = src_t'(SrcFifo1);
+      else if (fifo_cnt_q == FifoCntW'(1)) slot_src[1] = dec_src;
+      else slot_src[1] = src_t'(SrcRec1);
 
       plan_src[p]      = slot_src;
       plan_valid[p][0] = (fifo_cnt_q != '0) || (n != '0);
@@ -412,11 +360,6 @@ module mc_rxbuf
       // Nothing is placed beside an abort entry, so the records behind it
       // stay behind the close
       if (fifo_cnt_q >= FifoCntW'(2) && fifo_q[1].kind == K_ABORT) plan_valid[p][1] = 1'b0;
-      for (int s = 0; s < 2; s++) begin
-        plan_release[p][s] = slot_kind[s] == K_REL;
-        plan_discard[p][s] = slot_kind[s] == K_DISC;
-        plan_void[p][s]    = slot_kind[s] == K_VOID;
-      end
     end
   end
 
@@ -444,7 +387,6 @@ module mc_rxbuf
   // Cell placement
   // ===========================================================================
 
-  logic       [      1:0]      take;
   logic       [      1:0]      cell_taken;
   ptr_t       [      1:0]      alloc_ptr;
   logic       [      1:0]      wr_data;
@@ -453,12 +395,7 @@ module mc_rxbuf
   mc_chan_t   [      1:0]      beat_chan;
   beat_src_t  [      1:0]      beat_src;
   logic       [Plans-1:0][1:0] plan_done;
-  logic       [Plans-1:0]      plan_rel_take;
-  mc_chan_t   [Plans-1:0]      plan_rel_chan;
-  logic       [Plans-1:0][4:0] plan_rel_len_m1;
-  logic       [Plans-1:0][1:0] plan_disc_free;
-  mc_chan_t   [Plans-1:0][1:0] plan_disc_chan;
-  logic                        disc_wait;
+  logic       [Plans-1:0][1:0] plan_take;
   logic                        sweep_now;
   logic                        close_now;
   mc_chan_t                    close_chan;
@@ -486,40 +423,30 @@ module mc_rxbuf
   mc_rxbuf_place #(
       .CFG(CFG)
   ) u_place (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .src_hdr        (src_hdr),
-      .plan_valid     (plan_valid),
-      .plan_release   (plan_release),
-      .plan_discard   (plan_discard),
-      .plan_void      (plan_void),
-      .plan_src       (plan_src),
-      .plan_sel       (plan_sel),
-      .cand_src       (cand_src),
-      .sweep_now      (close_now),
-      .sweep_chan     (close_chan),
-      .read_banks     (read_banks),
-      .rd_free        (rd_free),
-      .rd_credit      (rd_credit),
-      .rd_free_ptr    (rd_free_ptr),
-      .take           (take),
-      .cell_taken     (cell_taken),
-      .alloc_ptr      (alloc_ptr),
-      .wr_data        (wr_data),
-      .beat_done      (beat_done),
-      .beat_new       (beat_new),
-      .beat_chan      (beat_chan),
-      .beat_src       (beat_src),
-      .plan_done      (plan_done),
-      .plan_rel_take  (plan_rel_take),
-      .plan_rel_chan  (plan_rel_chan),
-      .plan_rel_len_m1(plan_rel_len_m1),
-      .plan_disc_free (plan_disc_free),
-      .plan_disc_chan (plan_disc_chan),
-      .disc_wait      (disc_wait),
-      .sweep_done     (close_done),
-      .sweep_empty    (close_empty),
-      .sweep_cls      (close_cls)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .src_hdr    (src_hdr),
+      .plan_valid (plan_valid),
+      .plan_src   (plan_src),
+      .plan_sel   (plan_sel),
+      .cand_src   (cand_src),
+      .sweep_now  (close_now),
+      .sweep_chan (close_chan),
+      .read_banks (read_banks),
+      .rd_free    (rd_free),
+      .rd_free_ptr(rd_free_ptr),
+      .cell_taken (cell_taken),
+      .alloc_ptr  (alloc_ptr),
+      .wr_data    (wr_data),
+      .beat_done  (beat_done),
+      .beat_new   (beat_new),
+      .beat_chan  (beat_chan),
+      .beat_src   (beat_src),
+      .plan_done  (plan_done),
+      .plan_take  (plan_take),
+      .sweep_done (close_done),
+      .sweep_empty(close_empty),
+      .sweep_cls  (close_cls)
   );
 
   // ===========================================================================
@@ -555,28 +482,44 @@ module mc_rxbuf
   // Record FIFO registers
   // ===========================================================================
 
-  logic   [          1:0] n_take;
+  // The FIFO entries taken in a cycle do not depend on the check. Slot 0
+  // takes entry 0 and slot 1 entry 1 in every plan, so plan 0, which places
+  // no parsed record, counts them. Only the count waits for the check.
   logic   [          1:0] fifo_pops;
-  logic   [          1:0] dec_used;
+  logic   [ FifoCntW-1:0] fifo_left;
+  logic   [    Plans-1:0] plan_direct0;
+  logic                   first_rec0;
+  logic   [          1:0] n_take;
   logic   [          1:0] n_push;
+  entry_t [          1:0] push_ent;
   entry_t [FifoDepth+1:0] fifo_ahead;
 
   always_comb begin
-    n_take     = 2'(take[0]) + 2'(take[1]) + 2'(head_abort);
-    fifo_pops  = (32'(n_take) > 32'(fifo_cnt_q)) ? 2'(fifo_cnt_q) : n_take;
-    dec_used   = n_take - fifo_pops;
-    n_push     = dec_n - dec_used;
-    fifo_ahead = '0;
+    fifo_pops                 = 2'(plan_take[0][0]) + 2'(plan_take[0][1]) + 2'(head_abort);
+    fifo_left                 = fifo_cnt_q - FifoCntW'(fifo_pops);
+    fifo_ahead                = '0;
     fifo_ahead[FifoDepth-1:0] = fifo_q;
+  end
 
-    // A release still queued at an initialization returns credit of the
-    // epoch that the pulse closes. It is kept in order but raises no event,
-    // and the check no longer counts it.
-    if (link.init) begin
-      for (int e = 0; e < int'(FifoDepth); e++) begin
-        if (fifo_ahead[e].kind == K_REL) fifo_ahead[e].kind = K_VOID;
+  // Parsed record 0 placed without a FIFO entry, for each plan
+  always_comb begin
+    for (int p = 0; p < int'(Plans); p++) begin
+      plan_direct0[p] = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (plan_take[p][s] && plan_src[p][s] == src_t'(SrcRec0)) plan_direct0[p] = 1'b1;
       end
     end
+  end
+
+  // The check outcome picks the first pushed record. The second push is
+  // always record 1.
+  always_comb begin
+    n_take      = 2'(cell_taken[0]) + 2'(cell_taken[1]) + 2'(head_abort);
+    n_push      = dec_n - (n_take - fifo_pops);
+    first_rec0  = enter[0] && !plan_direct0[plan_idx];
+    push_ent[1] = '{kind: kind[1], rec: prs_rec[1]};
+    if (first_rec0) push_ent[0] = '{kind: kind[0], rec: prs_rec[0]};
+    else push_ent[0] = push_ent[1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -584,24 +527,20 @@ module mc_rxbuf
       fifo_cnt_q <= '0;
       barrier_q  <= '0;
     end else begin
-      fifo_cnt_q <= fifo_cnt_q - FifoCntW'(fifo_pops) + FifoCntW'(n_push);
-      if (link.init) barrier_q <= fifo_cnt_q - FifoCntW'(fifo_pops);
+      fifo_cnt_q <= fifo_left + FifoCntW'(n_push);
+      if (link.init) barrier_q <= fifo_left;
       else if (barrier_q >= FifoCntW'(fifo_pops)) barrier_q <= barrier_q - FifoCntW'(fifo_pops);
       else barrier_q <= '0;
     end
   end
 
-  // Entry e takes the record at position e + fifo_pops, either still held or
-  // pushed in this cycle
+  // Entries below fifo_left shift by fifo_pops, the next two take the pushed
+  // records. Entries beyond the new count hold nothing and are written anyway.
   always_ff @(posedge clk) begin
     for (int e = 0; e < int'(FifoDepth); e++) begin
-      int from;
-      from = e + int'(fifo_pops);
-      if (from < int'(fifo_cnt_q)) begin
-        fifo_q[e] <= fifo_ahead[from];
-      end else if (from < int'(fifo_cnt_q) + int'(n_push)) begin
-        fifo_q[e] <= dec_ent[1'(int'(dec_used) + from - int'(fifo_cnt_q))];
-      end
+      if (FifoCntW'(e) < fifo_left) fifo_q[e] <= fifo_ahead[e+int'(fifo_pops)];
+      else if (FifoCntW'(e) == fifo_left) fifo_q[e] <= push_ent[0];
+      else fifo_q[e] <= push_ent[1];
     end
   end
 
@@ -699,12 +638,6 @@ module mc_rxbuf
   end
 
   // ===========================================================================
-  // Output path
-  // ===========================================================================
-
-  logic disc_wait_q;
-
-  // ===========================================================================
   // Abort flags and aborted tail beats
   // ===========================================================================
 
@@ -750,7 +683,6 @@ module mc_rxbuf
       .close_now    (close_now),
       .close_beat   (close_beat),
       .head_direct  (head_direct),
-      .disc_wait    (disc_wait_q),
       .flag         (flag),
       .flag_cls     (flag_cls),
       .tail_abort   (tail_abort),
@@ -776,62 +708,36 @@ module mc_rxbuf
       .m_tuser      (m_tuser)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) disc_wait_q <= 1'b0;
-    else disc_wait_q <= disc_wait;
-  end
-
   // ===========================================================================
   // Credit events and room
   // ===========================================================================
 
-  // Free and release events are formed for every plan ahead of the check,
-  // which then selects one set.
-  evt_t [Plans-1:0] plan_evt;
-  logic [      1:0] disc_free;
-
-  always_comb begin
-    for (int p = 0; p < int'(Plans); p++) begin
-      logic slot;
-      plan_evt[p] = '0;
-
-      slot        = '0;
-      for (int i = 0; i < 2; i++) begin
-        if (rd_credit[i]) begin
-          plan_evt[p].free_valid[slot] = 1'b1;
-          plan_evt[p].free_chan[slot]  = rd_free_chan;
-          slot                         = slot + 1'b1;
-        end
-      end
-      for (int s = 0; s < 2; s++) begin
-        if (plan_disc_free[p][s]) begin
-          plan_evt[p].free_valid[slot] = 1'b1;
-          plan_evt[p].free_chan[slot]  = plan_disc_chan[p][s];
-          slot                         = slot + 1'b1;
-        end
-      end
-
-      // A release placed in the pulse cycle was checked before it
-      plan_evt[p].rel_valid = plan_rel_take[p] && !link.init;
-      plan_evt[p].rel_chan  = plan_rel_chan[p];
-      plan_evt[p].rel_count = 6'(plan_rel_len_m1[p]) + 6'd1;
+  // Reader frees leave one cycle late from a register, to keep the grant
+  // off the event lookups of mc_credgen. A second free comes only with a
+  // first one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_evt_q <= '0;
+    end else begin
+      late_evt_q.free_valid <= rd_credit;
+      late_evt_q.free_chan  <= {rd_free_chan, rd_free_chan};
     end
   end
 
-  // Free and release events leave one cycle late from registers, to keep the
-  // grant and the placement off the event lookups of mc_credgen
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) late_evt_q <= '0;
-    else late_evt_q <= plan_evt[plan_idx];
-  end
-
+  // Receives, discards and the release leave in the cycle of their check.
+  // The release channel and count come from the parsed headers, ahead of the
+  // check outcome.
   always_comb begin
+    logic rel_sel;
+    rel_sel        = !rel_first;
     evt            = late_evt_q;
     evt.recv_valid = recv;
     evt.recv_chan  = {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
+    evt.recv_disc  = disc;
+    evt.rel_valid  = rel_keep != '0;
+    evt.rel_chan   = prs_rec[rel_sel].hdr.chan;
+    evt.rel_count  = need[rel_sel];
   end
-
-  assign disc_free = plan_disc_free[plan_idx];
 
   // Two more records must fit behind everything already accepted
   always_comb begin
@@ -878,32 +784,23 @@ module mc_rxbuf
   a_init_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) link.init |-> !sweep_pend);
 
-  a_free_slots :
+  // The FIFO entries that the chosen plan places are the ones counted out
+  a_pops_of_plan :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(rd_credit[0]) + 32'(rd_credit[1]) + 32'(disc_free[0]) + 32'(disc_free[1]) <= 2);
+    2'(cell_taken[0] && cand_src[0] < src_t'(SrcRec0)) +
+    2'(cell_taken[1] && cand_src[1] < src_t'(SrcRec0)) +
+    2'(head_abort) == fifo_pops);
 
   // No release of the epoch before an initialization reaches mc_credgen after
-  // the pulse. Everything placed in the pulse cycle and every entry ahead of
-  // the barrier was checked before it.
-  function automatic logic release_ahead(entry_t [FifoDepth-1:0] entries,
-                                         logic [FifoCntW-1:0] ahead);
-    release_ahead = 1'b0;
-    for (int e = 0; e < int'(FifoDepth); e++) begin
-      if (FifoCntW'(e) < ahead && entries[e].kind == K_REL) release_ahead = 1'b1;
-    end
-  endfunction
-
+  // the pulse, because the pulse empties the parse register
   a_init_no_release :
   assert property (@(posedge clk) disable iff (!rst_n) link.init |=> !evt.rel_valid);
-
-  a_barrier_no_release :
-  assert property (@(posedge clk) disable iff (!rst_n) !release_ahead(fifo_q, barrier_q));
 
   // Cells held plus credit advertised and unused, over all channels, never
   // exceed the buffer. The credit is the check's own view, U less the takes
   // that U does not show yet. The taken cells are a running count, but U is
   // an input that can move on every channel in one cycle, so it is summed.
-  // Data records in the record FIFO will take a cell each.
+  // Cell entries of the record FIFO will take a cell each.
 `ifndef SYNTHESIS
   int cells_used_q;
   int cells_ahead;
@@ -923,15 +820,12 @@ module mc_rxbuf
     credit_left = 0;
     for (int c = 0; c < int'(N); c++) credit_left += int'(unused_q[c]);
     for (int l = 0; l < int'(Lag); l++) begin
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < 2; k++) begin
         if (lag_q[l][k].valid) credit_left -= int'(lag_q[l][k].count);
       end
     end
-    if (late_evt_q.rel_valid) credit_left -= int'(late_evt_q.rel_count);
     for (int e = 0; e < int'(FifoDepth); e++) begin
       if (FifoCntW'(e) < fifo_cnt_q && fifo_q[e].kind == K_CELL) cells_ahead += 1;
-      if (FifoCntW'(e) < fifo_cnt_q && fifo_q[e].kind == K_REL)
-        credit_left -= int'(fifo_q[e].rec.hdr.len_m1) + 1;
     end
   end
 

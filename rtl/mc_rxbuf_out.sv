@@ -37,7 +37,6 @@ module mc_rxbuf_out
     input  logic                                              close_now,
     input  logic                                              close_beat,
     output logic     [          1:0]                          head_direct,
-    input  logic                                              disc_wait,
     input  logic     [        N-1:0]                          flag,
     input  logic     [        N-1:0]                          flag_cls,
     input  logic     [    Cells-1:0]                          tail_abort,
@@ -211,9 +210,8 @@ module mc_rxbuf_out
   assign out_full   = (resv_q - OutCntW'(pop)) >= OutCntW'(OutDepth);
   assign cur_shared = grant_valid && cur.two && (bank_of(cur.cell_a) == bank_of(cur.cell_b));
 
-  // A shared-bank pair reads its second cell in the next cycle, and a waiting
-  // discard needs a cycle without read frees.
-  assign arb_hold   = out_full || cur_shared || disc_wait;
+  // A shared-bank pair reads its second cell in the next cycle
+  assign arb_hold   = out_full || cur_shared;
 
   // The beats of a channel wait behind its flag beat
   logic flag_grant;

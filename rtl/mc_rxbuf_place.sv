@@ -23,9 +23,6 @@ module mc_rxbuf_place
     /* verilator lint_on SYNCASYNCNET */
     input  mc_rec_hdr_t [ Srcs-1:0]                          src_hdr,
     input  logic        [Plans-1:0][          1:0]           plan_valid,
-    input  logic        [Plans-1:0][          1:0]           plan_release,
-    input  logic        [Plans-1:0][          1:0]           plan_discard,
-    input  logic        [Plans-1:0][          1:0]           plan_void,
     input  logic        [Plans-1:0][          1:0][SrcW-1:0] plan_src,
     input  logic        [Plans-1:0]                          plan_sel,
     output logic        [      1:0][     SrcW-1:0]           cand_src,
@@ -33,9 +30,7 @@ module mc_rxbuf_place
     input  mc_chan_t                                         sweep_chan,
     input  logic        [Banks-1:0]                          read_banks,
     input  logic        [      1:0]                          rd_free,
-    input  logic        [      1:0]                          rd_credit,
     input  logic        [      1:0][     PtrW-1:0]           rd_free_ptr,
-    output logic        [      1:0]                          take,
     output logic        [      1:0]                          cell_taken,
     output logic        [      1:0][     PtrW-1:0]           alloc_ptr,
     output logic        [      1:0]                          wr_data,
@@ -44,12 +39,7 @@ module mc_rxbuf_place
     output mc_chan_t    [      1:0]                          beat_chan,
     output logic        [      1:0][ BeatSrcW-1:0]           beat_src,
     output logic        [Plans-1:0][          1:0]           plan_done,
-    output logic        [Plans-1:0]                          plan_rel_take,
-    output mc_chan_t    [Plans-1:0]                          plan_rel_chan,
-    output logic        [Plans-1:0][          4:0]           plan_rel_len_m1,
-    output logic        [Plans-1:0][          1:0]           plan_disc_free,
-    output mc_chan_t    [Plans-1:0][          1:0]           plan_disc_chan,
-    output logic                                             disc_wait,
+    output logic        [Plans-1:0][          1:0]           plan_take,
     output logic                                             sweep_done,
     output logic                                             sweep_empty,
     output logic                                             sweep_cls
@@ -203,20 +193,14 @@ module mc_rxbuf_place
   // ===========================================================================
 
   typedef struct packed {
-    logic [1:0]  take;
     logic [1:0]  alloc;
     ptr_t [1:0]  alloc_ptr;
     logic [1:0]  set_half;
     logic [1:0]  clr_half;
     logic [1:0]  beat_done;
     beat_t [1:0] beat;
-    logic        rel_take;
-    logic        rel_slot;
-    logic [1:0]  disc_free;
-    logic        disc_wait;
   } plan_t;
 
-  logic        [      1:0] rd_frees;
   plan_t       [Plans-1:0] plan;
   plan_t                   chosen;
   mc_rec_hdr_t [      1:0] cand_hdr;
@@ -224,8 +208,6 @@ module mc_rxbuf_place
   logic        [      1:0] set_half;
   logic        [      1:0] clr_half;
   beat_t       [      1:0] beat;
-
-  assign rd_frees = 2'(rd_credit[0]) + 2'(rd_credit[1]);
 
   // Bank choices of every source, and of a second cell that continues the
   // first slot's packet (index Srcs). Each holds the first and the second
@@ -275,7 +257,6 @@ module mc_rxbuf_place
     for (int p = 0; p < int'(Plans); p++) begin
       logic [SrcW-1:0] from0;
       logic [SrcW-1:0] from1;
-      logic [     1:0] slots;
       logic            half0;
       logic            closes0;
       logic            chained;
@@ -287,39 +268,21 @@ module mc_rxbuf_place
       ptr_t            ptr1;
 
       plan[p] = '0;
-      slots   = 2'd2 - rd_frees;
       from0   = plan_src[p][0];
       from1   = plan_src[p][1];
 
       // First slot
       half0   = src_half[from0];
       closes0 = half0 || src_hdr[from0].eop;
-      if (plan_valid[p][0]) begin
-        if (plan_release[p][0]) begin
-          plan[p].take[0]  = 1'b1;
-          plan[p].rel_take = 1'b1;
-          plan[p].rel_slot = 1'b0;
-        end else if (plan_void[p][0]) begin
-          plan[p].take[0] = 1'b1;
-        end else if (plan_discard[p][0]) begin
-          if (slots != '0) begin
-            plan[p].take[0]      = 1'b1;
-            plan[p].disc_free[0] = 1'b1;
-            slots                = slots - 1'b1;
-          end else begin
-            plan[p].disc_wait = 1'b1;
-          end
-        end else if (choice_any[{1'b0, from0}]) begin
-          plan[p].take[0]      = 1'b1;
-          plan[p].alloc[0]     = 1'b1;
-          plan[p].alloc_ptr[0] = choice_first[{1'b0, from0}];
-          plan[p].set_half[0]  = !closes0;
-          plan[p].clr_half[0]  = half0;
-          if (closes0) begin
-            plan[p].beat_done[0] = 1'b1;
-            plan[p].beat[0] =
-                close_beat(src_hdr[from0], half0, src_pend[from0], choice_first[{1'b0, from0}]);
-          end
+      if (plan_valid[p][0] && choice_any[{1'b0, from0}]) begin
+        plan[p].alloc[0]     = 1'b1;
+        plan[p].alloc_ptr[0] = choice_first[{1'b0, from0}];
+        plan[p].set_half[0]  = !closes0;
+        plan[p].clr_half[0]  = half0;
+        if (closes0) begin
+          plan[p].beat_done[0] = 1'b1;
+          plan[p].beat[0] =
+              close_beat(src_hdr[from0], half0, src_pend[from0], choice_first[{1'b0, from0}]);
         end
       end
 
@@ -337,49 +300,22 @@ module mc_rxbuf_place
         ptr1  = choice_first[choice];
       end
 
-      if (plan[p].take[0] && plan_valid[p][1]) begin
-        if (plan_release[p][1]) begin
-          if (!plan[p].rel_take) begin
-            plan[p].take[1]  = 1'b1;
-            plan[p].rel_take = 1'b1;
-            plan[p].rel_slot = 1'b1;
-          end
-        end else if (plan_void[p][1]) begin
-          plan[p].take[1] = 1'b1;
-        end else if (plan_discard[p][1]) begin
-          if (slots != '0) begin
-            plan[p].take[1]      = 1'b1;
-            plan[p].disc_free[1] = 1'b1;
-          end
-        end else if (fits1) begin
-          plan[p].take[1]      = 1'b1;
-          plan[p].alloc[1]     = 1'b1;
-          plan[p].alloc_ptr[1] = ptr1;
-          plan[p].set_half[1]  = !closes1;
-          plan[p].clr_half[1]  = half1;
-          if (closes1) begin
-            plan[p].beat_done[1] = 1'b1;
-            plan[p].beat[1]      = close_beat(src_hdr[from1], half1, pend1, ptr1);
-          end
+      if (plan[p].alloc[0] && plan_valid[p][1] && fits1) begin
+        plan[p].alloc[1]     = 1'b1;
+        plan[p].alloc_ptr[1] = ptr1;
+        plan[p].set_half[1]  = !closes1;
+        plan[p].clr_half[1]  = half1;
+        if (closes1) begin
+          plan[p].beat_done[1] = 1'b1;
+          plan[p].beat[1]      = close_beat(src_hdr[from1], half1, pend1, ptr1);
         end
       end
     end
   end
 
-  // Credit events of each plan, so that the late check outcome only selects
-  // among them. A sweep cycle places no record and raises no event.
+  // Records each plan takes, none in a close cycle
   always_comb begin
-    for (int p = 0; p < int'(Plans); p++) begin
-      logic [SrcW-1:0] rel_from;
-      rel_from           = plan_src[p][plan[p].rel_slot];
-      plan_rel_take[p]   = plan[p].rel_take && !sweep_now;
-      plan_rel_chan[p]   = plan_rel_take[p] ? src_hdr[rel_from].chan : '0;
-      plan_rel_len_m1[p] = plan_rel_take[p] ? src_hdr[rel_from].len_m1 : '0;
-      for (int s = 0; s < 2; s++) begin
-        plan_disc_free[p][s] = plan[p].disc_free[s] && !sweep_now;
-        plan_disc_chan[p][s] = plan_disc_free[p][s] ? src_hdr[plan_src[p][s]].chan : '0;
-      end
-    end
+    for (int p = 0; p < int'(Plans); p++) plan_take[p] = sweep_now ? 2'b00 : plan[p].alloc;
   end
 
   always_comb begin
@@ -405,7 +341,6 @@ module mc_rxbuf_place
   assign sweep_cls = cls_q[sweep_chan[ChanIdxW-1:0]];
 
   always_comb begin
-    take        = '0;
     alloc       = '0;
     alloc_ptr   = '0;
     wr_data     = '0;
@@ -415,7 +350,6 @@ module mc_rxbuf_place
     beat        = '0;
     beat_chan   = '0;
     beat_src    = '0;
-    disc_wait   = 1'b0;
     sweep_done  = 1'b0;
     sweep_empty = 1'b0;
 
@@ -435,7 +369,6 @@ module mc_rxbuf_place
         sweep_empty = 1'b1;
       end
     end else begin
-      take      = chosen.take;
       alloc     = chosen.alloc;
       alloc_ptr = chosen.alloc_ptr;
       wr_data   = chosen.alloc;
@@ -443,7 +376,6 @@ module mc_rxbuf_place
       clr_half  = chosen.clr_half;
       beat_done = chosen.beat_done;
       beat      = chosen.beat;
-      disc_wait = chosen.disc_wait;
       for (int s = 0; s < 2; s++) begin
         beat_src[s]  = BeatSrcW'(cand_src[s]);
         beat_chan[s] = cand_hdr[s].chan;

@@ -187,7 +187,8 @@ module tb_rxbuf;
 
   // Reference rules for one complete record reaching the check, in arrival
   // order. A release takes its count, any other record one credit, and a
-  // record that finds less credit left is dropped.
+  // record that finds less credit left is dropped, as is the second release
+  // of a payload.
   // Close of an aborted packet. A waiting first cell becomes an aborted
   // one-cell beat. Otherwise the last beat still expected carries the abort,
   // or leaves unchanged and is followed by a flag beat when it was picked
@@ -219,12 +220,15 @@ module tb_rxbuf;
       end
       return;
     end
-    if (overdraw[c]) od_left[c] -= record_need(r);
     if (rec_is_release(r.hdr)) begin
+      if (overdraw[c]) od_left[c] -= record_need(r);
       relq.push_back('{chan: c, count: 6'(r.hdr.len_m1) + 6'd1});
       return;
     end
+
+    // An orphan record is received and freed at once and leaves the credit
     if (!r.hdr.sop && !open_m[c]) return;
+    if (overdraw[c]) od_left[c]--;
     open_m[c] = !r.hdr.eop;
     if (half_m[c]) begin
       expq[c].push_back(make_beat(half_rec[c], r, 1'b1, 1'b0));
@@ -432,15 +436,19 @@ module tb_rxbuf;
 
     // Credit model. Events apply a cycle after evt and unused follows them at
     // the next edge, as in mc_credgen. The sender takes its returns at the
-    // same time, which is the earliest the check can show them. A release
-    // gives its count back at once, except on overdraw channels, where it
-    // returns borrowed cells and lowers the window instead.
+    // same time, which is the earliest the check can show them. A discard is
+    // a receive and a free at once. A release gives its count back at once,
+    // except on overdraw channels, where it returns borrowed cells and lowers
+    // the window instead.
     for (int i = 0; i < 2; i++) begin
       if (evt_seen.recv_valid[i]) begin
-        held[evt_seen.recv_chan[i]]++;
-        if (held[evt_seen.recv_chan[i]] > window[evt_seen.recv_chan[i]])
-          fail($sformatf("channel %0d received beyond its window", evt_seen.recv_chan[i]));
+        mc_chan_t c;
+        c = evt_seen.recv_chan[i];
+        if (held[c] + 1 > window[c]) fail($sformatf("channel %0d received beyond its window", c));
+        if (evt_seen.recv_disc[i]) credit[c]++;
+        else held[c]++;
       end
+      if (evt_seen.recv_disc[i] && !evt_seen.recv_valid[i]) fail("discard without a receive");
     end
     for (int i = 0; i < 2; i++) begin
       if (evt_seen.free_valid[i]) begin
@@ -460,19 +468,6 @@ module tb_rxbuf;
       unused[c] <= (window[c] > held[c]) ? 11'(window[c] - held[c]) : '0;
     end
     evt_seen <= rst_n ? evt : '0;
-    if (rst_n && evt.rel_valid) begin
-      if (relq.size() == 0) fail("unexpected release event");
-      else begin
-        rel_t e;
-        e = relq.pop_front();
-        if (e.chan != evt.rel_chan || e.count != evt.rel_count)
-          fail($sformatf(
-               "release %0d/%0d, expected %0d/%0d", evt.rel_chan, evt.rel_count, e.chan, e.count));
-      end
-    end
-    // Releases checked before an initialization return credit of the closed
-    // epoch, so none of them may follow the events of the pulse cycle
-    if (rst_n && link.init) relq.delete();
     // The channel is that of the earlier record when two are dropped
     if (rst_n && drop_evt) begin
       drops_seen += drop_second ? 2 : 1;
@@ -488,8 +483,8 @@ module tb_rxbuf;
     end
     if (rst_n && drop_second && !drop_evt) fail("drop_second without drop_evt");
     rst_held_q <= !rst_n;
-    if (!rst_n && rst_held_q && (m_tvalid || evt.recv_valid != 0 || evt.free_valid != 0 || evt.rel_valid || drop_evt ||
-                                 sweep_busy))
+    if (!rst_n && rst_held_q && (m_tvalid || evt.recv_valid != 0 || evt.recv_disc != 0 ||
+                                 evt.free_valid != 0 || evt.rel_valid || drop_evt || sweep_busy))
       fail("output active in reset");
 
     // Deferred model. The records of a flit sent at one edge are checked in
@@ -524,6 +519,25 @@ module tb_rxbuf;
         for (int c = 0; c < int'(N); c++) credit[c] = window[c] - held[c];
         init_done = 1'b1;
       end
+    end
+
+    // A release leaves in the cycle of its check, so the deferred model
+    // above must have taken its record first
+    if (rst_n && evt.rel_valid) begin
+      if (relq.size() == 0) fail("unexpected release event");
+      else begin
+        rel_t e;
+        e = relq.pop_front();
+        if (e.chan != evt.rel_chan || e.count != evt.rel_count)
+          fail($sformatf(
+               "release %0d/%0d, expected %0d/%0d", evt.rel_chan, evt.rel_count, e.chan, e.count));
+      end
+    end
+
+    // Every release checked before an initialization has left by the pulse
+    if (rst_n && link.init && relq.size() != 0) begin
+      fail($sformatf("%0d releases not raised before the initialization", relq.size()));
+      relq.delete();
     end
 
     // Flit source; a flit follows a cycle in which room was high
@@ -625,9 +639,8 @@ module tb_rxbuf;
   int               cov_drop_pair;
   int               cov_third_credit;
   int               cov_behind_release;
-  int               cov_release_waiting;
-  int               cov_release_in_pulse;
-  int               cov_release_voided;
+  logic [1:0]       rel_hist_valid;
+  mc_chan_t [1:0]   rel_hist_chan;
 
   logic [1:0]       link_we_q;
   logic [1:0][10:0] link_waddr_q;
@@ -647,39 +660,28 @@ module tb_rxbuf;
       cov_tail_mark += int'(dut.u_abort.mark_tail);
       cov_abort_half += int'(dut.close_done && !dut.close_empty);
       cov_lost_close += int'(dut.head_abort);
-      cov_discard += int'(dut.disc_free[0]) + int'(dut.disc_free[1]);
+      cov_discard += $countones(evt.recv_disc);
       cov_release += int'(evt.rel_valid);
       cov_drop_pair += int'(dut.drop[0] && dut.drop[1] &&
                             dut.prs_rec[0].hdr.chan != dut.prs_rec[1].hdr.chan);
       cov_full_cycles += int'(dut.u_place.bank_free == '0);
-      // Releases placed in the pulse cycle, and voided releases still queued
-      cov_release_in_pulse += int'(link.init && dut.plan_rel_take[dut.plan_idx]);
-      for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++) begin
-        cov_release_voided += int'(e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 3);
-      end
       // Records checked while credit their channel used is not yet in
-      // unused: two receives, a release on evt, a release in the FIFO
+      // unused: two takes, or a release on evt in this cycle or the two
+      // before
       for (int i = 0; i < 2; i++) begin
-        int       receives;
+        int       takes;
         bit       released;
-        bit       waiting;
         mc_chan_t c;
         c        = dut.prs_rec[i].hdr.chan;
-        receives = 0;
-        released = dut.late_evt_q.rel_valid && dut.late_evt_q.rel_chan == c;
-        waiting  = 1'b0;
+        takes    = 0;
+        released = i == 1 && evt.rel_valid && dut.rel_keep[0] && evt.rel_chan == c;
         for (int l = 0; l < 2; l++) begin
-          for (int k = 0; k < 2; k++) receives += int'(dut.lag_q[l][k].valid && dut.lag_q[l][k].chan == c);
-          released |= dut.lag_q[l][2].valid && dut.lag_q[l][2].chan == c;
-        end
-        for (int e = 0; e < int'(CFG.rx_rec_fifo_depth); e++) begin
-          waiting |= e < int'(dut.fifo_cnt_q) && int'(dut.fifo_q[e].kind) == 1 &&
-                     dut.fifo_q[e].rec.hdr.chan == c;
+          for (int k = 0; k < 2; k++) takes += int'(dut.lag_q[l][k].valid && dut.lag_q[l][k].chan == c);
+          released |= rel_hist_valid[l] && rel_hist_chan[l] == c;
         end
         if (dut.prs_valid[i]) begin
-          cov_third_credit += int'(receives >= 2);
+          cov_third_credit += int'(takes >= 2);
           cov_behind_release += int'(released);
-          cov_release_waiting += int'(waiting);
         end
       end
       // A beat closes on the channel whose last beat is being read
@@ -692,8 +694,10 @@ module tb_rxbuf;
         cov_link_follow += int'(dut.link_re && link_we_q[i] && link_waddr_q[i] == dut.link_raddr);
       end
     end
-    link_we_q    <= rst_n ? dut.u_link.link_we : 2'b00;
-    link_waddr_q <= dut.u_link.link_waddr;
+    link_we_q      <= rst_n ? dut.u_link.link_we : 2'b00;
+    link_waddr_q   <= dut.u_link.link_waddr;
+    rel_hist_valid <= rst_n ? {rel_hist_valid[0], evt.rel_valid} : 2'b00;
+    rel_hist_chan  <= {rel_hist_chan[0], evt.rel_chan};
   end
 
   // TKEEP is contiguous from byte 0
@@ -1001,8 +1005,7 @@ module tb_rxbuf;
   always @(posedge clk) begin
     if (rst_n && stream_on) begin
       stream_read_both += int'(dut.rd_credit == 2'b11);
-      stream_disc_both += int'(dut.rd_credit == 2'b11 && dut.recv != '0 &&
-                               (int'(dut.kind[0]) == 2 || int'(dut.kind[1]) == 2));
+      stream_disc_both += int'(dut.rd_credit == 2'b11 && evt.recv_disc != '0);
     end
   end
 
@@ -1598,8 +1601,7 @@ module tb_rxbuf;
       start_sweep();
 
       // A release and four records behind it on a channel with credit for
-      // the release and two records. The release waits in the record FIFO
-      // while the records are checked.
+      // the release and two records, all behind the sweep
       ready_mask[WaitChan] = 1'b0;
       overdraw[WaitChan]   = 1'b1;
       window[WaitChan]     = 5;
@@ -1610,7 +1612,7 @@ module tb_rxbuf;
       send_en = 1'b1;
       while (pending_records() > 0) @(posedge clk);
       if (expq[WaitChan].size() != 2)
-        fail($sformatf("%0d records stored behind a waiting release, expected 2",
+        fail($sformatf("%0d records stored behind a release, expected 2",
                        expq[WaitChan].size()));
 
       // A complete packet of two cells, one of one cell, and an open packet
@@ -1648,9 +1650,10 @@ module tb_rxbuf;
     window[WaitChan]   = Window;
     credit[WaitChan]   = Window;
 
-    // Initialization right after a sweep, with releases still queued behind
-    // four and five records. The new limit of their channel is its window
-    // less the cells it holds, and every record up to it must be stored.
+    // Initialization right after a sweep, with releases behind four and five
+    // records that wait behind the sweep. The new limit of their channel is
+    // its window less the cells it holds, and every record up to it must be
+    // stored.
     ready_force = 1'b1;
     ready_mask  = '1;
     tready_pct  = 100;
@@ -1671,7 +1674,7 @@ module tb_rxbuf;
       send_en = 1'b1;
       while (pending_records() > 0) @(posedge clk);
       send_en = 1'b0;
-      if (!sweep_busy) fail("stale release: sweep ended before the release was queued");
+      if (!sweep_busy) fail("stale release: sweep ended before the release was checked");
       while (sweep_busy) @(posedge clk);
       pulse_init(0);
 
@@ -1717,8 +1720,7 @@ module tb_rxbuf;
         if ($urandom_range(0, 7) == 0) queue_release(c, $urandom_range(1, Window - 1));
       end
 
-      // Releases of other channels, two in most flits, which fill the record
-      // FIFO because one release is placed per cycle
+      // Releases of other channels, one in most flits
       for (int c = 64; c < 192; c++) queue_release(8'(c), 1);
       init_delay = d;
       init_arm   = 1'b1;
@@ -1769,17 +1771,14 @@ module tb_rxbuf;
     $display("cases: discards %0d, releases %0d, cycles with no free cell %0d", cov_discard,
              cov_release, cov_full_cycles);
     $display("cases: cycles dropping records of two channels %0d", cov_drop_pair);
-    $display("cases: records checked behind two receives %0d, a release event %0d, a waiting release %0d",
-             cov_third_credit, cov_behind_release, cov_release_waiting);
+    $display("cases: records checked behind two takes %0d, behind a release event %0d",
+             cov_third_credit, cov_behind_release);
     $display("cases: beats appended to a channel being read %0d, links read after their write %0d",
              cov_append_read, cov_link_follow);
-    $display("cases: releases placed in a pulse cycle %0d, cycles with a voided release %0d",
-             cov_release_in_pulse, cov_release_voided);
     if (cov_shared == 0 || cov_flag == 0 || cov_tail_mark == 0 || cov_abort_half == 0 ||
         cov_lost_close == 0 || cov_discard == 0 ||
         cov_forward == 0 || cov_back_to_back == 0 || cov_append_read == 0 || cov_link_follow == 0 ||
-        cov_drop_pair == 0 || cov_third_credit == 0 || cov_behind_release == 0 ||
-        cov_release_waiting == 0 || cov_release_in_pulse == 0 || cov_release_voided == 0)
+        cov_drop_pair == 0 || cov_third_credit == 0 || cov_behind_release == 0)
       fail("a required case was not reached");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED seed %0d", seed);
