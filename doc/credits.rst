@@ -98,8 +98,11 @@ reservation, so every channel makes progress.
 3.3 Events
 ----------
 
-Every cycle the receive buffer reports up to two cells received, up to two
-cells freed and one release record. The events of a cycle are applied in the
+Every cycle the receive buffer reports up to two records received, each marked
+when it was discarded without a cell, up to two cells freed and one release
+record. A record raises its receive or release event in the cycle of its
+credit check, and a cell its free event in the cycle after it is read out
+(mc_rxbuf chapter, section 4.6). The events of a cycle are applied in the
 order of the table below. Each rule reads B as left by the events before it in
 the same cycle. The share and pool_free are taken from the start of the cycle.
 
@@ -144,7 +147,8 @@ that arrives on a channel with no unused credit proves a protocol fault. A
 release record of N needs N of unused credit, its whole count, because
 the transmitter consumed all N at its grant, and one that finds less is a
 fault as well. The receive buffer drops such a record and logs it, and it
-raises no event.
+raises no event. It drops a second release record of one cycle in the same
+way, because a payload carries at most one.
 
 3.5 Occupancy hold in build B
 -----------------------------
@@ -181,10 +185,10 @@ Hold cells   16      Occupied cells from which the hold of build B applies
 ------------------
 
 On initialization both sides zero the transmitter counters and the receiver
-applies the rule below to every channel, after the events of that cycle. A
-release record that the receive buffer has checked but not applied by then
-belongs to the old epoch and is voided, so it raises no event afterwards
-(mc_rxbuf chapter, section 5).
+applies the rule below to every channel, after the events of that cycle. The
+receive buffer raises the release and discard events of a record in its check
+cycle and checks no record in the pulse cycle, so none of them reaches the
+receiver after the rule (mc_rxbuf chapter, section 5.1).
 
 - T and B are kept.
 - F becomes F - R, which is minus the occupied cells.

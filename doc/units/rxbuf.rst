@@ -17,10 +17,11 @@ The unit is built from the modules below.
 - ``mc_rxbuf_parse`` splits a 52-byte payload into at most two complete
   records and keeps one partial record for the next flit.
 - ``mc_rxbuf`` holds the check stage, which applies the credit and packet
-  rules of section 4.2 and raises the receive events, and a record FIFO of
-  ``CFG.rx_rec_fifo_depth`` (8) entries for records that cannot be placed at
-  once. It also contains the eight single-port cell banks of 256 x 256 bits,
-  the credit events and the drop report.
+  rules of section 4.2 and raises the credit events of every record, and a
+  record FIFO of ``CFG.rx_rec_fifo_depth`` (8) entries for cells that cannot
+  be placed at once and for abort entries. It also contains the eight
+  single-port cell banks of 256 x 256 bits, the credit events and the drop
+  report.
 - ``mc_rxbuf_place`` chooses the cells for up to two records per cycle from
   the free bitmaps, pairs cells into beats and keeps each channel's waiting
   first cell. It prepares one placement for each outcome of the check, and
@@ -92,7 +93,8 @@ A record moves through the stages below. Cycle a is the cycle in which
 Cycle Stage
 ===== ========================================================================
 a     Parse, records and partial registered
-a+1   Check, receive events, placement, cell write, beat counts, head classes
+a+1   Check, receive and release events, placement, cell write, beat counts,
+      head classes
 a+2   Arbiter pick among eligible channels by head class
 a+3   Grant register, cell RAM and link reads
 a+4   RAM data, beat assembled into the output queue, free events on ``evt``
@@ -104,9 +106,10 @@ port is therefore 5 cycles into an idle buffer with the consumer ready. No
 bypass of the RAM is used. A beat whose two cells share a bank takes one more
 cycle.
 
-The check outcome is the late signal of cycle a+1. The placement, the
-events and the per-channel enables of the closing beats are prepared for
-every outcome, and the outcome only selects among them (section 6.3).
+The check outcome is the late signal of cycle a+1. The placement and the
+per-channel enables of the closing beats are prepared for every outcome, and
+the outcome only selects among them (section 6.3). The events of the check
+take only their valid bits from the outcome.
 
 The placement stage writes two cells per cycle and closes up to two beats per
 cycle, and the reader delivers one beat per cycle, also to a single channel.
@@ -139,22 +142,30 @@ the cycle that finds the partial record only selects its header and offset.
 4.2 Credit and packet checks
 ----------------------------
 
-Each complete record is checked in order. A release record takes its count of
-credit, which is its length field plus one, and every other record takes one
+Each complete record is checked in order. A release record needs its count of
+credit, which is its length field plus one, and every other record needs one
 credit. The outcomes are listed below, and the first row that applies is
 taken. The credit left on the channel is defined after the table.
 
 ============================================ ===================================
 Record                                       Outcome
 ============================================ ===================================
-Takes more credit than is left               Dropped, ``drop_evt``, no event,
+Needs more credit than is left               Dropped, ``drop_evt``, no event,
                                              open packet aborted
-Release (SOP, no EOP, length field below 31) No cell, one release event
+Second release record of a cycle             Dropped, ``drop_evt``, no event
+Release (SOP, no EOP, length field below 31) No cell, release event
 SOP while the channel has an open packet     Dropped, ``drop_evt``, no event,
                                              open packet aborted
-No SOP and no open packet                    Discarded, receive and free event
+No SOP and no open packet                    Discarded, receive event with
+                                             ``recv_disc``
 Otherwise                                    Stored, receive event
 ============================================ ===================================
+
+A payload carries at most one release record (chapter Link Formats, section
+3.1), and ``evt`` has one release event per cycle. The release channel and
+count on ``evt`` are taken from the headers before the check outcome is known,
+so the second of two release records in one cycle is dropped, whether or not
+the first one passes.
 
 A packet is open from a stored SOP record to its stored EOP record. A dropped
 release record leaves the channel state unchanged. A dropped data record on a
@@ -175,10 +186,13 @@ to keep the lookup by channel out of the event path, so the check in cycle t
 reads U as of the events up to cycle t-3. The credit left for a record is that
 value less the credit taken by the items below, all on the record's channel:
 
-- the receive events of cycles t-2 and t-1, one credit each;
-- the release events of cycles t-2, t-1 and t, ``rel_count`` each;
-- the release records waiting in the record FIFO, their count each;
-- the first record of the same flit, when it is kept.
+- the records stored or released in cycles t-2 and t-1, one credit for a
+  stored record and ``rel_count`` for a release;
+- the first record of the same cycle, when it is stored or released.
+
+A discarded record takes nothing from U, because ``mc_credgen`` applies it as
+a receive and a free at once, so it is not among the items. It still needs one
+credit at its own check.
 
 A release lowers U only by the cells that it returns to the pool and raises L
 by the rest (chapter Credit Rules, section 3.3). The check takes its whole
@@ -189,8 +203,9 @@ reach the peer in a header. The check therefore keeps every record that the
 peer sends within its credit, and it never keeps a record beyond U, so no
 channel receives more than its limit whatever the peer sends.
 
-The items are summed from registers by a balanced adder tree while U is looked
-up by the registered channel, and only the compare follows the lookup. The
+The four items of cycles t-2 and t-1 and the record's own need are summed
+from registers by a balanced adder tree of five terms while U is looked up by
+the registered channel, and only the compare follows the lookup. The
 second record is compared both with and without the first record's credit,
 and the first record's outcome selects the result.
 
@@ -297,18 +312,32 @@ which the arbiter picked it.
 4.6 Credit events
 -----------------
 
-Receive events are driven in the check cycle. A free event is raised for every cell read from
-the RAM, in the cycle after the read. A discarded record takes a free slot
-that the reader leaves unused, and its free event also follows one cycle
-later. A flag beat raises no event, because it holds no cell. When it waits for a slot, the arbiter skips a pick so that one becomes
-free. A release record raises one release event in the cycle after it leaves
-the record FIFO, with ``rel_count`` equal to its length field plus one. A
-release checked before an initialization may raise none (section 5).
+Every record that passes the check raises its event on ``evt`` in the check
+cycle. The events of each outcome are listed below.
 
-The free and release events are formed in the read and placement cycle and
-registered before ``evt``, because ``mc_credgen`` looks up its channel state
-by the event channels in the cycle it receives them. The grant, the read
-stage and the placement are thus kept off that path.
+========== ================================================================
+Outcome    Event in the check cycle
+========== ================================================================
+Stored     ``recv_valid`` and ``recv_chan``
+Discarded  ``recv_valid``, ``recv_chan`` and ``recv_disc``
+Released   ``rel_valid``, ``rel_chan`` and ``rel_count`` (length field plus
+           one)
+Dropped    None, the drop is reported on ``drop_evt`` in the next cycle
+========== ================================================================
+
+``mc_credgen`` applies a discard as a receive and a free of the same record
+at once (chapter Credit Rules, section 3.3). A discard therefore never enters
+the record FIFO and needs no free slot. Free events come from the reader only,
+one for every cell read from the RAM, in the cycle after the read. A flag
+beat raises no event, because it holds no cell.
+
+``mc_credgen`` looks up its channel state by ``recv_chan``, ``free_chan`` and
+``rel_chan`` in the cycle it receives them, and reads the valid bits and
+``recv_disc`` behind its input register. ``recv_chan``, ``rel_chan`` and
+``rel_count`` are therefore taken from the parsed record registers, and only
+the valid bits and ``recv_disc`` wait for the check outcome. The free events
+are registered before ``evt``, so the grant and the read stage stay off that
+path.
 
 4.7 Room
 --------
@@ -328,8 +357,8 @@ A ``link.init`` pulse flushes the parse stage, so the partial record and
 records not yet checked are discarded without credit events. Every open packet
 is closed and marked for abort. Records checked before the pulse are still
 placed. After them, the placement stage closes one aborted packet per cycle
-as section 5.2 describes. Records that arrive after the pulse wait in the
-record FIFO until every abort is placed. Complete packets held in the buffer
+as section 5.2 describes. Cells and abort entries of records that arrive after
+the pulse wait in the record FIFO until every abort is placed. Complete packets held in the buffer
 are delivered normally. The aborts take one cycle per open channel, at most
 256 cycles after the records ahead of them, and never wait for a free cell.
 
@@ -345,18 +374,14 @@ as any record checked before a pulse. A pulse that arrives while aborts are
 pending is a protocol error, reported by the assertion
 ``a_init_after_sweep``.
 
-A release record checked before a pulse raises no event when it is placed in
-the pulse cycle or later. ``mc_credgen`` applies every event on ``evt`` from
-the cycle after the pulse to the new limits, and there a release of the
-closed epoch would lower U below the limit just sent to the peer, which would
-then lose records it sends within that limit. At the pulse every release in
-the record FIFO is therefore marked void. It keeps its place, is taken
-without an event and is no longer counted by the check of section 4.2. A
-release placed in the pulse cycle itself has its event suppressed. Cells and
-discarded records checked before the pulse keep their free events, because
-the initialization leaves their cells charged to the channel. The assertions
-``a_init_no_release`` and ``a_barrier_no_release`` check that no release of
-the closed epoch reaches ``evt`` after the pulse.
+``mc_credgen`` applies every event on ``evt`` from the cycle after the pulse
+to the new limits. A release of the closed epoch there would lower U below
+the limit just sent to the peer, which would then lose records it sends within
+that limit. Releases and discards raise their events in their check cycle,
+and the pulse empties the parse register, so no event of a record checked
+before the pulse follows it. The assertion ``a_init_no_release`` checks this
+for releases. Cells checked before the pulse keep their free events, because
+the initialization leaves their cells charged to the channel.
 
 After initialization a record without SOP on a channel with no open packet
 is discarded and its credit returned, as in section 4.2.
@@ -404,7 +429,7 @@ record FIFO, in its own place, so the close follows the records of the packet
 ahead of it and precedes the records behind it. ``room`` needs no change
 because the entry takes the slot that the record would have taken. A check
 cycle that makes an abort entry places only records already in the FIFO,
-and its kept records join the FIFO behind the entries ahead of them. An
+and its stored records join the FIFO behind the entries ahead of them. An
 abort entry at the head of the FIFO closes its packet as in section 5.2,
 and no record is placed beside it. The drop itself is reported on
 ``drop_evt`` and counted as any other drop.
@@ -413,9 +438,9 @@ and no record is placed beside it. The drop itself is reported on
 ----------------
 
 The assertion ``a_cells_within_buffer`` checks in every cycle that the cells
-taken in the banks, plus the data records waiting in the record FIFO, plus
-the credit that the check would still grant over all channels, never exceed
-the 2,048 cells. The credit is that of section 4.2, the registered U less the
+taken in the banks, plus the cells waiting in the record FIFO, plus the
+credit that the check would still grant over all channels, never exceed the
+2,048 cells. The credit is that of section 4.2, the registered U less the
 takes it does not show yet. The taken cells are a running count of the
 writes and read frees. U is an input that can move on every channel in one
 cycle, at an initialization, so the assertion sums it over all channels. It
@@ -453,7 +478,7 @@ Class ahead        2,048 x 1          flip-flops   class of the beat two behind 
                                                    beat at each first cell
 Previous links     256 x 11           flip-flops   link address of each channel's
                                                    last beat
-Record FIFO        8 x 275            flip-flops
+Record FIFO        8 x 273            flip-flops
 ================== ================== ============ ====================================
 
 A link file stores one descriptor per macro row. Two descriptors per row
@@ -547,13 +572,23 @@ order, with the address of each. A second cell that continues the first
 slot's packet uses the same pair taken over every free bank not being read.
 A plan's first slot takes the first bank of its source. Its second slot takes
 the first bank of its own pair, or the next one when the first slot took that
-bank, so no bank search follows the first slot. The free and release events
-are formed for each plan in the same way, and the check result selects one
-set of them.
+bank, so no bank search follows the first slot.
 
 The record FIFO is a shift register with its oldest record in entry 0. The
 two FIFO sources are therefore read from registers, and no head pointer
-selects among the entries.
+selects among the entries. The entries that a cycle takes from the FIFO do
+not depend on the check. Slot 0 takes entry 0 in every plan when the FIFO is
+not empty, slot 1 takes entry 1 in every plan when it holds two, and slot 1
+is taken only with slot 0, so the pop count is read from the plan that places
+no parsed record, plus an abort entry closed at the head. With P entries
+popped from C, entry e below C - P takes entry e + P, entry C - P takes the
+first pushed record and the next entry the second one. The first pushed
+record is parsed record 0 when it enters and is not placed directly, and
+every plan states ahead of the check whether it places record 0 directly.
+The check outcome therefore drives one 2:1 multiplexer of one entry width and
+the kind bit, whose output fans out to the entries. Entries beyond the new
+count are written with values that are never read. Only the count register takes the
+push count, which waits for the check.
 
 The forward hit of the reader is decided without the link address. A beat
 that closes on the channel being read is linked behind that channel's last
@@ -810,15 +845,16 @@ one before at +418.6 ps, is no longer the worst. The worst path overall is
 
 The testbench ``tb_rxbuf`` packs records into payloads as the transmitter
 does, with interleaving at record boundaries, at most two record ends per
-flit, headers that never straddle, random padding and release records. A
-reference model written from these rules predicts every beat per channel, the
-release events and the drops. The model expects no release event after the
-pulse cycle for a release checked before ``link.init``. A model of
-``mc_credgen`` applies the receive,
-free and release events one cycle after ``evt`` and drives ``unused`` at the
-next edge, as section 4.2 states. The sender takes back freed and released
-credit in the same cycle, which is the earliest cycle in which the check can
-show it, and sends a release only within its credit. On the channels of the
+flit, at most one release record per payload, headers that never straddle,
+random padding and release records. A reference model written from these
+rules predicts every beat per channel, the release events and the drops. The
+model expects each release event in the check cycle of its record, so none
+may be left when ``link.init`` is pulsed. A model of ``mc_credgen`` applies
+the receive, discard, free and release events one cycle after ``evt`` and
+drives ``unused`` at the next edge, as section 4.2 states. A discard is a
+receive and a free at once. The sender takes back freed, discarded and
+released credit in the same cycle, which is the earliest cycle in which the
+check can show it, and sends a release only within its credit. On the channels of the
 credit and overrun phases a release returns borrowed cells, so it lowers the
 window by its count, and the sender ignores its credit there. The model then
 drops each record that takes more than the credit left in arrival order, and
@@ -849,6 +885,9 @@ Overrun                Eleven shapes of one-cell records and releases on
                        record ends, listed in the table below
 Drop                   Records of two channels without credit end in one flit
                        and are both dropped, eight times
+Release pair           Two releases in one payload on eight pairs of channels,
+                       the second of each dropped and reported, then a packet
+                       on each channel delivered whole
 Burst                  Bursts of 40 and 200 records of 20 bytes on eight
                        channels without credit, two dropped in most cycles.
                        Every drop reported, the first on the burst's first
@@ -875,8 +914,7 @@ Second initialization  Open packets on 200 channels at ``link.init``. During
                        one-cell packet and an open packet on channels 197 to
                        199, which are swept last. Before them, a release of
                        3 and four records on a channel with 5 credits, checked
-                       while the release waits in the record FIFO, of which
-                       two are stored. A second ``link.init`` is
+                       behind the release, of which two are stored. A second ``link.init`` is
                        requested at once and waits for ``sweep_busy`` to
                        fall. Each packet open at either pulse ends with one
                        aborted beat, the complete packets are delivered whole,
@@ -885,16 +923,19 @@ Stale release          Open packets on 200 channels at ``link.init``. During
                        the sweep, four one-cell packets, a release of 1, a
                        one-cell packet and a release of 1 on a stalled
                        channel with 8 credits. The next ``link.init`` follows
-                       in the cycle after ``sweep_busy`` falls, so the first
-                       release is placed in the pulse cycle and the second
-                       waits in the record FIFO. No release event follows the
-                       pulse, and the 3 records of the new limit (8 less 5
-                       held cells) are all stored and delivered
+                       in the cycle after ``sweep_busy`` falls. The releases
+                       raise their events at their checks during the sweep
+                       and lower the window to 6, no release event follows
+                       the pulse, and the record of the new limit (6 less 5
+                       held cells) is stored and delivered
 Initialization offsets ``link.init`` in each of the first 16 cycles of a busy
                        stream of packets and releases, so that it meets
-                       records in the parse register, in the check and in the
-                       record FIFO. The model discards the records of the
-                       flits whose acc_valid or check cycle is the pulse cycle
+                       records in the parse register and in the check, and in
+                       each of the first 8 cycles after a sweep of 32 open
+                       packets, behind which a stream of packets started, so
+                       that it meets cells in the record FIFO. The model
+                       discards the records of the flits whose acc_valid or
+                       check cycle is the pulse cycle
 Reset                  Reset in mid-traffic with no output or event while it
                        is held, then a packet whose flit arrives in the first
                        cycle after it
@@ -917,9 +958,8 @@ Shape Credits Records in order     Stored  Case
 6     6       R R L2 R R           4       Within credit
 7     3       L4 R R R R           3       Release beyond credit, dropped
 8     33      L31 R R R R          2       Largest release
-9     8       L2 L3 R R R R        3       Two releases, the second waits in
-                                           the record FIFO
-10    9       L2 L3 R R R R        4       Within credit
+9     8       L2 R L3 R R R        3       Releases in two consecutive flits
+10    9       L2 R L3 R R R        4       Within credit
 ===== ======= ==================== ======= ======================================
 
 Every phase checks each beat's data, TKEEP, TLAST, TDEST and TUSER in order
@@ -940,9 +980,8 @@ were reached:
 - flag beats, aborted last beats, aborted half beats, closes for a lost
   record and discards;
 - a cycle in which records of two channels are dropped;
-- a record checked behind two receives of its channel that ``unused`` does not
-  show yet, behind a release event of its channel, and behind a release of its
-  channel waiting in the record FIFO.
+- a record checked behind two stored records or releases of its channel that
+  ``unused`` does not show yet, and behind a release event of its channel.
 
 The initialization offsets phase fails when the check ignores ``link.init``
 (a copy of the design with ``!link.init`` removed from the check). The phases
@@ -962,6 +1001,19 @@ aborts took a marker cell that no credit covered, 7 cells were free after the
 sweep, and none of the packets of channel 255 was delivered in 2,000 cycles.
 The expectations of the test changed only in that the sweep may no longer
 take a cell.
+
+The named tests ``orphan_stream`` and ``release_stream`` run on seeds 1 and
+2. Both first fill 128 channels with two-cell beats behind low ready bits,
+then raise every ready bit, so the reader takes both free slots in most
+cycles, and send 600 back-to-back flits. In ``orphan_stream`` every flit ends
+two records without SOP on channels with no open packet, and in
+``release_stream`` one release of 1 credit and one such record. No flit may be
+refused for ``room``, and the stream must meet the reader's two frees in a
+cycle with a discard checked. Both pass with 600 flits in 600 cycles and no
+flit refused. The named test ``release_pair`` sends eight payloads with two
+releases each, on channels with credit for both, and requires exactly eight
+drops, the release events of the first releases only, and a packet delivered
+whole on each of the 16 channels behind them.
 
 The named test ``latency_head`` runs on seeds 1 and 2. Channels 100 to 131
 hold three bulk beats each and channel 140 a bulk beat followed by a latency

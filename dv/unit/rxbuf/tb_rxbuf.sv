@@ -24,6 +24,9 @@ module tb_rxbuf;
   localparam int StaleAhead = 4;
   localparam int unsigned Shapes = 11;
   localparam int InitOffsets = 16;
+  localparam int SweepOffsets = 8;
+  localparam int OffsetSweepBase = 192;
+  localparam int OffsetSweepChans = 32;
   localparam int LostBase = 242;
   localparam int LostChans = 3;
   localparam int LostWindow[LostChans] = '{3, 2, 2};
@@ -1124,6 +1127,9 @@ module tb_rxbuf;
     if (drops_expected - start_drops != Pairs || drops_seen - start_seen != Pairs)
       fail($sformatf("release pair: %0d drops reported, expected %0d", drops_seen - start_seen,
                      Pairs));
+
+    // The sender cannot know that the dropped releases took their credit
+    for (int c = PairBase; c < PairBase + 2 * Pairs; c++) credit[c] = window[c] - held[c];
   endtask
 
   // ===========================================================================
@@ -1286,8 +1292,8 @@ module tb_rxbuf;
       shape_items[6] = '{0, 0, 2, 0, 0};
       shape_items[7] = '{4, 0, 0, 0, 0};
       shape_items[8] = '{31, 0, 0, 0, 0};
-      shape_items[9] = '{2, 3, 0, 0, 0, 0};
-      shape_items[10] = '{2, 3, 0, 0, 0, 0};
+      shape_items[9] = '{2, 0, 3, 0, 0, 0};
+      shape_items[10] = '{2, 0, 3, 0, 0, 0};
       for (int sh = 0; sh < int'(Shapes); sh++) begin
         mc_chan_t c;
         c             = mc_chan_t'(ShapeBase + sh);
@@ -1336,6 +1342,9 @@ module tb_rxbuf;
       window[c] = Window;
       credit[c] = Window;
     end
+
+    // Two releases in one payload
+    release_pair();
 
     // Bursts of drops, two per flit, each drop reported in order
     for (int c = 216; c < 224; c++) begin
@@ -1705,8 +1714,7 @@ module tb_rxbuf;
     credit[StaleChan]   = Window;
 
     // Initialization at each of the first cycles of a busy flit stream, so
-    // that it meets records in the parse register, in the check and in the
-    // record FIFO
+    // that it meets records in the parse register and in the check
     ready_force  = 1'b0;
     tready_pct   = 80;
     pad_pct      = 3;
@@ -1728,6 +1736,31 @@ module tb_rxbuf;
       @(posedge clk);
       while (!init_done) @(posedge clk);
       drain($sformatf("init offset %0d", d));
+    end
+
+    // Initialization at each of the first cycles after a sweep. The stream
+    // starts with the sweep, so its cells wait behind it in the record FIFO
+    // and still fill it when the sweep ends.
+    for (int d = 0; d < SweepOffsets; d++) begin
+      defer_model = 1'b0;
+      for (int c = OffsetSweepBase; c < OffsetSweepBase + OffsetSweepChans; c++) begin
+        queue_packet(8'(c), 96, 1'b0);
+        void'(txq[c].pop_back());
+      end
+      send_en = 1'b1;
+      while (pending_records() != 0) @(posedge clk);
+      pulse_init();
+      defer_model = 1'b1;
+      for (int p = 0; p < 30; p++) queue_packet(8'($urandom_range(0, 63)), random_size(), 1'b0);
+      send_en = 1'b1;
+      repeat (2) @(posedge clk);
+      if (!sweep_busy) fail("sweep offsets: no sweep after the initialization");
+      while (sweep_busy) @(posedge clk);
+      init_delay = d;
+      init_arm   = 1'b1;
+      @(posedge clk);
+      while (!init_done) @(posedge clk);
+      drain($sformatf("sweep offset %0d", d));
     end
     defer_model = 1'b0;
     $display("init offsets: %0d records discarded in flight, %0d pulses with the FIFO busy, %0d with the parse stage busy",
