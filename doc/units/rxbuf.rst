@@ -840,6 +840,36 @@ arbiter. The path from the parsed record into the head registers, the worst
 one before at +418.6 ps, is no longer the worst. The worst path overall is
 +218.6 ps, from the ``link`` input to ``evt``.
 
+The design was then changed so that every record raises its events in its
+check cycle and the record FIFO holds only cells and abort entries (sections
+4.6 and 6.3). The adder tree of the check has five terms instead of sixteen,
+and the FIFO entries no longer wait for the check through the FIFO count.
+The unit was synthesized with the command above and ``SYN_CORES=2``. The
+results are listed below.
+
+=================================== ==========================================
+Result                              Events at the check
+=================================== ==========================================
+Cells                               432,128
+Flops                               39,300
+Macros                              40
+Failing endpoints                   0
+Worst slack, all paths              +163.3 ps, 9 cells, from the ``init`` bit
+                                    of ``link`` to ``rel_valid`` on ``evt``
+Worst slack, register to register   +532.4 ps, 53 cells, from a read data pin
+                                    of a link file macro to a beat count of
+                                    the arbiter
+=================================== ==========================================
+
+The worst path overall runs between two ports and uses the boundary budgets
+of the unit constraints. At the top, ``mc_credgen`` registers the valid bits
+of ``evt`` before it uses them.
+
+An OpenSTA query on the same netlist gives +945.8 ps (43 cells) from the
+record register of ``mc_rxbuf_parse`` into the record FIFO entries, and
++749.8 ps (47 cells) as the worst path into those entries, which starts at
+the grant channel register of the arbiter and runs through the placement.
+
 7. Verification
 ===============
 
