@@ -99,11 +99,22 @@ module mc_rxbuf
   // Parser
   // ===========================================================================
 
-  logic       [1:0] prs_valid;
-  mc_record_t [1:0] prs_rec;
-  logic             prs_overrun;
+  // Copies of the parsed channels, one for each group of table reads. The
+  // record's own channel serves the compares and the open bits.
+  localparam int unsigned CopyCredit = 0;  // unused credit
+  localparam int unsigned CopyEvent = 1;  // mc_credgen tables through evt
+  localparam int unsigned CopyPlace = 2;  // placement state
+  localparam int unsigned CopyRead = 3;  // reader and link tables
+  localparam int unsigned Copies = 4;
 
-  mc_rxbuf_parse u_parse (
+  logic       [       1:0]      prs_valid;
+  mc_record_t [       1:0]      prs_rec;
+  mc_chan_t   [Copies-1:0][1:0] prs_chan;
+  logic                         prs_overrun;
+
+  mc_rxbuf_parse #(
+      .Copies(Copies)
+  ) u_parse (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (link.init),
@@ -111,6 +122,7 @@ module mc_rxbuf
       .acc_payload(acc_payload),
       .rec_valid  (prs_valid),
       .rec        (prs_rec),
+      .rec_chan   (prs_chan),
       .overrun    (prs_overrun)
   );
 
@@ -196,8 +208,8 @@ module mc_rxbuf
   always_comb begin
     use_t left0;
     use_t left1;
-    left0         = use_t'(unused_q[prs_rec[0].hdr.chan]);
-    left1         = use_t'(unused_q[prs_rec[1].hdr.chan]);
+    left0         = use_t'(unused_q[prs_chan[CopyCredit][0]]);
+    left1         = use_t'(unused_q[prs_chan[CopyCredit][1]]);
     fits_alone[0] = left0 >= total[0];
     fits_alone[1] = left1 >= total[1];
     fits_behind   = left1 >= total[1] + use_t'(need[0]);
@@ -329,6 +341,8 @@ module mc_rxbuf
     src_rec[SrcRec0]  = prs_rec[0];
     src_rec[SrcRec1]  = prs_rec[1];
     for (int j = 0; j < int'(Srcs); j++) src_hdr[j] = src_rec[j].hdr;
+    src_hdr[SrcRec0].chan = prs_chan[CopyPlace][0];
+    src_hdr[SrcRec1].chan = prs_chan[CopyPlace][1];
   end
 
   // Plan p assumes keep_rec == p. Records that followed an initialization
@@ -416,8 +430,11 @@ module mc_rxbuf
   mc_chan_t [Srcs:0] src_chan;
 
   always_comb begin
-    for (int j = 0; j < int'(Srcs); j++) src_chan[j] = src_hdr[j].chan;
-    src_chan[Srcs] = close_chan;
+    src_chan[SrcFifo0] = fifo_q[0].rec.hdr.chan;
+    src_chan[SrcFifo1] = fifo_q[1].rec.hdr.chan;
+    src_chan[SrcRec0]  = prs_chan[CopyRead][0];
+    src_chan[SrcRec1]  = prs_chan[CopyRead][1];
+    src_chan[Srcs]     = close_chan;
   end
 
   mc_rxbuf_place #(
@@ -732,10 +749,10 @@ module mc_rxbuf
     rel_sel        = !rel_first;
     evt            = late_evt_q;
     evt.recv_valid = recv;
-    evt.recv_chan  = {prs_rec[1].hdr.chan, prs_rec[0].hdr.chan};
+    evt.recv_chan  = prs_chan[CopyEvent];
     evt.recv_disc  = disc;
     evt.rel_valid  = rel_keep != '0;
-    evt.rel_chan   = prs_rec[rel_sel].hdr.chan;
+    evt.rel_chan   = prs_chan[CopyEvent][rel_sel];
     evt.rel_count  = need[rel_sel];
   end
 
@@ -761,7 +778,7 @@ module mc_rxbuf
     end else begin
       drop_evt    <= drop != '0;
       drop_second <= drop == 2'b11;
-      if (drop != '0) drop_chan <= drop[0] ? prs_rec[0].hdr.chan : prs_rec[1].hdr.chan;
+      if (drop != '0) drop_chan <= drop[0] ? prs_chan[CopyEvent][0] : prs_chan[CopyEvent][1];
     end
   end
 

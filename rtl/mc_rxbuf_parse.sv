@@ -5,19 +5,21 @@
 module mc_rxbuf_parse
   import mc_pkg::*;
 #(
-    parameter type record_t = mc_record_t
+    parameter type record_t = mc_record_t,
+    parameter int unsigned Copies = 1
 ) (
-    input  logic              clk,
+    input  logic                          clk,
     // Assertions use the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic              rst_n,
+    input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic              flush,
-    input  logic              acc_valid,
-    input  mc_payload_t       acc_payload,
-    output logic        [1:0] rec_valid,
-    output record_t     [1:0] rec,
-    output logic              overrun
+    input  logic                          flush,
+    input  logic                          acc_valid,
+    input  mc_payload_t                   acc_payload,
+    output logic        [       1:0]      rec_valid,
+    output record_t     [       1:0]      rec,
+    output mc_chan_t    [Copies-1:0][1:0] rec_chan,
+    output logic                          overrun
 );
 
   // ===========================================================================
@@ -268,9 +270,16 @@ module mc_rxbuf_parse
     end
   end
 
+  // The channel copies split the load of the channel table reads in
+  // mc_rxbuf. The block is kept, or synthesis would merge the copies back
+  // into the record register.
+  (* keep *)
   always_ff @(posedge clk) begin
     if (acc_valid) begin
       rec <= out_rec;
+      for (int k = 0; k < int'(Copies); k++) begin
+        rec_chan[k] <= {out_rec[1].hdr.chan, out_rec[0].hdr.chan};
+      end
       if (new_part) begin
         part_hdr_q  <= slot_hdr[part_slot];
         part_skip_q <= SkipW'(slot_pos[part_slot] + PosW'(RecHdrBytes) - PosW'(TailLo));
