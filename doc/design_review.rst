@@ -103,10 +103,11 @@ L1   A peer record that needs a third or    High     mc_credgen exports the unus
      fourth credit of its channel in two             mc_rxbuf subtracts the receives and        top.overrun_peer
      cycles, or follows a release of its             releases that U does not show yet, so the
      channel, is stored beyond the limit             check is exact
-L2   A release still in the record FIFO of  High     Release entries of the FIFO are voided at  unit.rxbuf (stale release phase),
-     mc_rxbuf at link.init is applied in             link.init, and a release placed in the     top.reinit_stalled_release,
-     the new epoch, and the exact check              pulse cycle raises no event                model mc_credit
-     then drops legal records
+L2   A release still in the record FIFO of  High     A release raises its event in the cycle of unit.rxbuf (stale release phase,
+     mc_rxbuf at link.init is applied in             its check and never waits in the record    initializations after a sweep),
+     the new epoch, and the exact check              FIFO, and the pulse empties the parse      top.reinit_stalled_release, model
+     then drops legal records                        register, so no release of the old epoch   mc_credit
+                                                     reaches mc_credgen after it
 L3   The marker beat that closes an open    High     An aborted packet is closed without a      unit.rxbuf (marker_hold, initialization,
      packet after link.init takes a cell             cell: a waiting first cell becomes an      second initialization and lost record
      that no credit covers, so with full             aborted one-cell beat, the last beat not   phases), assertion a_cells_within_buffer,
@@ -119,12 +120,12 @@ T1   Channels without credit fill the       High     Admission under a dynamic s
      theirs sent on the bit of the cycle             compared after two beats, and placement    the bit of the cycle before),
      before waits at the port, so channels           that checks only the quota with one beat   top.throughput_stalled,
      with credit carry nothing                       of slack                                   top_b.throughput_stalled
-T2   A beat sent on the tx_chan_ready bit   High     None yet. Known issue: a guard of shared   top.chan_wedge, top.chan_wedge_192,
-     of the cycle before takes the last              cells for empty channels kept the credited top_b.chan_wedge (failing, listed)
-     free cells, which are the reservations          channel test but cost the stalled
-     of empty channels, and with 255                 throughput tests
-     channels without credit s_tready stays
-     low, so a credited empty channel never
+T2   A beat sent on the tx_chan_ready bit   High     Placement checks the shared space exactly, unit.txbuf (credit_wedge with 255 and 192
+     of the cycle before takes the last              a channel is ready only with room for its  channels, reservation check in every
+     free cells, which are the reservations          beat and one more unseen beat, and an      cycle), top.chan_wedge,
+     of empty channels, and with 255                 empty channel with credit for a full beat  top.chan_wedge_192, top_b.chan_wedge
+     channels without credit s_tready stays          is ready whatever the shared space, its
+     low, so a credited empty channel never          second beat waiting only for its own cells
      enters
 L4   After a retrain that keeps lock,       High     Exchange words are taken, and Exchange     unit.train (retrain while the peer's last
      discovery completes on the peer's               entered on one, only after a peer training exchange words are on the lanes),
@@ -132,11 +133,12 @@ L4   After a retrain that keeps lock,       High     Exchange words are taken, a
      before, so one request costs two                                                           lock loss), top.retrain_twice,
      retrains and in build B the two ends                                                       top_b.handshake_loop, model mc_link (cover
      can retrain each other for ever                                                            of a stale exchange word)
-L5   Orphan tails after an initialization,  Medium   None yet. Known issue: a discard queue     unit.rxbuf (orphan_stream,
-     or two release records in a payload,            mended it but lengthened the worst path of release_stream), top.orphan_tails,
-     leave the record FIFO slower than they          mc_rxbuf and made top.reinit_sweep hang    top_b.orphan_tails (failing, listed)
-     arrive, so good flits are refused and
-     replayed on a clean link
+L5   Orphan tails after an initialization,  Medium   A discard raises a receive marked          unit.rxbuf (orphan_stream, release_stream,
+     or two release records in a payload,            discarded that mc_credgen applies as a     release_pair), unit.credgen (discard),
+     leave the record FIFO slower than they          receive and a free at once, a release      unit.pack (release stream),
+     arrive, so good flits are refused and           raises its event at its check, a payload   top.orphan_tails, top_b.orphan_tails,
+     replayed on a clean link                        carries at most one release, and the       top.release_burst, top_b.release_burst,
+                                                     record FIFO holds only cells and aborts    model mc_credit
 T3   RELEASE_IDLE written to zero leaves    Low      The scan and the offer require release on, unit.txcred (release off at full size)
      channels already idle releasing credit          a copy of the epoch's nonzero length
 S8   A sideband reset alone clears the core High     The core half takes the sideband reset     unit.sbfc (18 sideband resets between core
