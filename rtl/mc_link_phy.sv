@@ -64,6 +64,7 @@ module mc_link_phy
   mc_train_round_t                      round;
   logic                                 lane_cause;
   logic                                 align_err;
+  logic                                 peer_train;
   mc_width_e                            rx_width;
   logic            [         Lanes-1:0] rx_good;
   logic            [         Lanes-1:0] rx_peer_set;
@@ -88,6 +89,7 @@ module mc_link_phy
       .clear_found  (1'b0),
       .retrain_cause(retrain_req || lane_cause),
       .align_err    (align_err),
+      .peer_train   (peer_train),
       .peer_width_ok(peer_width_ok),
       .peer_exp_now (peer_exp_now),
       .tx_width_next(tx_width_next),
@@ -131,6 +133,7 @@ module mc_link_phy
       .round          (round),
       .lane_cause     (lane_cause),
       .align_err      (align_err),
+      .peer_train     (peer_train),
       .rx_width       (rx_width),
       .rx_good        (rx_good),
       .rx_peer_set    (rx_peer_set),

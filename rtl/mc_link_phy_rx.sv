@@ -66,6 +66,7 @@ module mc_link_phy_rx
   mc_train_round_t                      round;
   logic                                 lane_cause;
   logic                                 align_err;
+  logic                                 peer_train;
   logic            [         Lanes-1:0] rx_good;
   logic            [         Lanes-1:0] rx_peer_set;
   mc_width_e                            rx_width;
@@ -85,6 +86,7 @@ module mc_link_phy_rx
       .clear_found  (1'b0),
       .retrain_cause(lane_cause),
       .align_err    (align_err),
+      .peer_train   (peer_train),
       .peer_width_ok(1'b1),
       .peer_exp_now ('0),
       .tx_width_next(W_NONE),
@@ -128,6 +130,7 @@ module mc_link_phy_rx
       .round          (round),
       .lane_cause     (lane_cause),
       .align_err      (align_err),
+      .peer_train     (peer_train),
       .rx_width       (rx_width),
       .rx_good        (rx_good),
       .rx_peer_set    (rx_peer_set),

@@ -128,7 +128,8 @@ module mc_link_phy_tx
       };
 
   // This end receives no lanes and holds no receive buffer, so rx_lanes,
-  // exp and init_hold are sent as zero
+  // exp and init_hold are sent as zero. Its round is found on a training
+  // frame, which is already the peer training word that seen requires.
   mc_train_fsm u_fsm (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -138,6 +139,7 @@ module mc_link_phy_tx
       .clear_found  (1'b1),
       .retrain_cause(retrain_req || (msg_valid && !msg_benign)),
       .align_err    (1'b0),
+      .peer_train   (1'b1),
       .init_hold    (1'b0),
       .peer_width_ok(peer_width_ok),
       .peer_exp_now (peer_exp_now),

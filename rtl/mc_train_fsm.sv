@@ -23,6 +23,7 @@ module mc_train_fsm
     input logic            clear_found,    // found flag after a round clear
     input logic            retrain_cause,  // besides the register request
     input logic            align_err,      // deskew overflow, one-cycle pulse
+    input logic            peer_train,     // peer training word read this round
     input logic            peer_width_ok,
     input mc_seq_t         peer_exp_now,
 
@@ -283,7 +284,7 @@ module mc_train_fsm
     msg          = '0;
     msg.kind     = (state == T_EXCH || state == T_START) ? MSG_EXCHANGE : MSG_TRAIN;
     msg.rx_lanes = rx_lanes;
-    msg.seen     = discovered && state == T_DISC;
+    msg.seen     = discovered && peer_train && state == T_DISC;
     msg.req      = req;
     msg.grant    = grant;
     msg.ready    = !req && peer_word;

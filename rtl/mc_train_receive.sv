@@ -41,6 +41,7 @@ module mc_train_receive
     output mc_train_round_t                      round,
     output logic                                 lane_cause,
     output logic                                 align_err,
+    output logic                                 peer_train,
     output mc_width_e                            rx_width,
     output logic            [         Lanes-1:0] rx_good,
     output logic            [         Lanes-1:0] rx_peer_set,
@@ -186,7 +187,6 @@ module mc_train_receive
   logic           peer_flit;
   logic           new_round;
   logic           round_live;
-  logic           peer_train;
 
   assign msg_word = train_slot_word;
   assign msg = msg_word.msg;
@@ -199,8 +199,9 @@ module mc_train_receive
                                     slot_type == FT_IDLE_NAK || slot_type == FT_DATA_NAK);
 
   // Discovery can complete on the peer's trailing exchange words after a
-  // retrain that keeps lock. Exchange words count only once a peer training
-  // word of this round has arrived, because they can belong to the round before.
+  // retrain that keeps lock. Exchange words count, and seen is sent, only once
+  // a peer training word of this round has arrived, because the exchange words
+  // can belong to the round before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) peer_train <= 1'b0;
     else if ((state != T_DISC && state != T_EXCH) || round_restart) peer_train <= 1'b0;

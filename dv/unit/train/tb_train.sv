@@ -191,6 +191,7 @@ module tb_train;
 
   int unsigned base_inits_a, base_inits_b, base_res_a, base_res_b, base_merr_b;
   int unsigned base_retrains_a, base_retrains_b;
+  localparam int unsigned SecondOffsets[5] = '{13, 20, 30, 40, 50};
   bit          was_up_a, was_up_b, request_b;
 
   function automatic mc_ctrl_t ctrl_default();
@@ -485,6 +486,35 @@ module tb_train;
     if (retrains_a - base_retrains_a != 1 || retrains_b - base_retrains_b != 1)
       $fatal(1, "trailing words: %0d/%0d retrains, want 1/1", retrains_a - base_retrains_a,
              retrains_b - base_retrains_b);
+
+    // A second request on A soon after B's first flit of a retrain. A's lanes
+    // keep lock and still carry B's last exchange words, on which its
+    // alignment can finish, so seen must wait for a training word of B.
+    foreach (SecondOffsets[k]) begin
+      string step;
+      step = $sformatf("second request %0d cycles after B's first flit", SecondOffsets[k]);
+      snapshot();
+      base_retrains_a = retrains_a;
+      base_retrains_b = retrains_b;
+      ctrl_a.retrain_req <= 1'b1;
+      @(posedge clk);
+      ctrl_a.retrain_req <= 1'b0;
+      wait_down(step);
+      while (!link_b.active) @(posedge clk);
+      repeat (SecondOffsets[k]) @(posedge clk);
+      if (!link_a.active) $fatal(1, "%s: A not active for the second request", step);
+      ctrl_a.retrain_req <= 1'b1;
+      @(posedge clk);
+      ctrl_a.retrain_req <= 1'b0;
+      repeat (5) @(posedge clk);
+      wait_up(step);
+      repeat (2000) @(posedge clk);
+      if (!link_a.active || !link_b.active) $fatal(1, "%s: link not held up", step);
+      expect_counts(step, 0, 0, 2, 2);
+      if (retrains_a - base_retrains_a != 2 || retrains_b - base_retrains_b != 2)
+        $fatal(1, "%s: %0d/%0d retrains, want 2/2", step, retrains_a - base_retrains_a,
+               retrains_b - base_retrains_b);
+    end
 
     if (!fsm_done) $fatal(1, "state machine test did not finish");
     if (merr_a != 0 || merr_b != int'(DefMarkerErrLim))

@@ -46,6 +46,7 @@ module tb_train_fsm (
       .clear_found  (1'b0),
       .retrain_cause(1'b0),
       .align_err    (align_err),
+      .peer_train   (1'b1),
       .peer_width_ok(1'b1),
       .peer_exp_now (PeerExp),
       .tx_width_next(W_X8),

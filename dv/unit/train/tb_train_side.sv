@@ -154,6 +154,41 @@ module tb_train_side
   end
 
   // ===========================================================================
+  // Seen only after a peer training word of the round
+  // ===========================================================================
+
+  // A training word of the peer must have reached the receive lanes since
+  // this end was last active. Flit payloads that look like training words
+  // and round restarts only make the check looser.
+  localparam int unsigned MsgLsb = 28;
+  localparam int unsigned SeenBit = MsgLsb + 10;
+
+  bit peer_heard;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_heard <= 0;
+    end else begin
+      column_t rx_words;
+      column_t tx_words;
+      bit      heard;
+      rx_words = phy_rx_data;
+      tx_words = phy_tx_data;
+      heard    = peer_heard;
+      for (int r = 0; r < Lanes; r++) begin
+        if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
+            rx_words[r][MsgLsb+:2] == 2'd0)
+          heard = 1;
+      end
+      if (!link.active && phy_tx_valid && phy_tx_ready && tb_lane_fmt::tb_is_train(tx_words[0]) &&
+          tx_words[0][MsgLsb+:2] == 2'd0 && tx_words[0][SeenBit] && !peer_heard)
+        $fatal(1, "side %0d: training word with seen set before a peer training word of the round",
+               SIDE);
+      peer_heard <= heard && !link.active;
+    end
+  end
+
+  // ===========================================================================
   // Event counts
   // ===========================================================================
 
