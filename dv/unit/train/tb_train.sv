@@ -62,8 +62,8 @@ module tb_train;
   mc_status_t                     status_b;
   mc_seq_t                        exp_a;
   mc_seq_t                        exp_b;
-  int unsigned inits_a, resumes_a, ups_a, downs_a, retrains_a, timeouts_a, merr_a, data_a;
-  int unsigned inits_b, resumes_b, ups_b, downs_b, retrains_b, timeouts_b, merr_b, data_b;
+  int unsigned inits_a, resumes_a, ups_a, downs_a, retrains_a, timeouts_a, merr_a, cuts_a, data_a;
+  int unsigned inits_b, resumes_b, ups_b, downs_b, retrains_b, timeouts_b, merr_b, cuts_b, data_b;
 
   tb_train_side #(
       .CFG (CFG_T),
@@ -90,6 +90,7 @@ module tb_train;
       .retrains      (retrains_a),
       .timeouts      (timeouts_a),
       .marker_errs   (merr_a),
+      .marker_cuts   (cuts_a),
       .data_rx       (data_a)
   );
 
@@ -118,6 +119,7 @@ module tb_train;
       .retrains      (retrains_b),
       .timeouts      (timeouts_b),
       .marker_errs   (merr_b),
+      .marker_cuts   (cuts_b),
       .data_rx       (data_b)
   );
 
@@ -517,8 +519,8 @@ module tb_train;
     end
 
     if (!fsm_done) $fatal(1, "state machine test did not finish");
-    if (merr_a != 0 || merr_b != int'(DefMarkerErrLim))
-      $fatal(1, "marker errors %0d/%0d", merr_a, merr_b);
+    if (merr_a != cuts_a || merr_b - cuts_b != int'(DefMarkerErrLim))
+      $fatal(1, "marker errors %0d/%0d, %0d/%0d on retrain cuts", merr_a, merr_b, cuts_a, cuts_b);
     $display(
         "events A: %0d up %0d down %0d retrain %0d timeout; B: %0d up %0d down %0d retrain %0d timeout",
         ups_a, downs_a, retrains_a, timeouts_a, ups_b, downs_b, retrains_b, timeouts_b);

@@ -31,6 +31,7 @@ module tb_train_side
     output int unsigned  retrains,
     output int unsigned  timeouts,
     output int unsigned  marker_errs,
+    output int unsigned  marker_cuts,
     output int unsigned  data_rx
 );
 
@@ -185,6 +186,38 @@ module tb_train_side
         $fatal(1, "side %0d: training word with seen set before a peer training word of the round",
                SIDE);
       peer_heard <= heard && !link.active;
+    end
+  end
+
+  // ===========================================================================
+  // Marker errors on the peer's retrain cut
+  // ===========================================================================
+
+  // The peer's first training column can fall in a marker slot. It counts one
+  // marker error, and the training column after it retrains this end (Lanes
+  // chapter, section 5.3). Such errors are counted apart.
+  localparam int unsigned CutWait = 8;
+
+  bit          cut_pending;
+  int unsigned cut_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_cuts <= 0;
+      cut_pending <= 0;
+      cut_age     <= 0;
+    end else if (marker_err_evt) begin
+      cut_pending <= 1;
+      cut_age     <= 0;
+    end else if (cut_pending) begin
+      if (u_link_phy.u_receive.train_col) begin
+        marker_cuts <= marker_cuts + 1;
+        cut_pending <= 0;
+      end else if (rx_flit_valid || cut_age == CutWait) begin
+        cut_pending <= 0;
+      end else begin
+        cut_age <= cut_age + 1;
+      end
     end
   end
 
