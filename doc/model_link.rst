@@ -133,6 +133,11 @@ word of the round (seen set by the same word)   replay limit, goes active on the
                                                 its own training word drew from the peer
 Seen bit set by any peer word, exchange words   Fails in 1,937 states, training word with
 still taken only after a training word          seen set reaches an active side
+Seen bit set by a peer exchange word as well as Fails in 3,247 states. A side retrains on
+a training word (alignment on the exchange      its replay limit, takes the peer's last
+words of the round before)                      exchange word of the round before as
+                                                seen, and its training word with seen set
+                                                reaches the peer, which is still active
 Duplicate treated as a gap                      Fails, data flit beyond the window
 Surviving side sets F to zero at initialization Fails, credit accounting
 No go-back-N at resume                          Passes, the replay timer recovers the flits
@@ -233,13 +238,9 @@ two cells, three resets), which found no error but did not complete.
   and from the peer's training words.
 * More than one reset.
 
-mc_train sets ``seen`` once it has aligned on the peer, and alignment can
-complete on exchange words. The model sets it only on a peer training word,
-because without the time that alignment takes a side would send ``seen`` set
-in its first training word after a retrain, and that word would reach an
-active peer (the second fault of section 3). In mc_train the training words of
-every round carry ``seen`` clear until discovery is done, so an active peer
-meets one of them first.
+mc_train, like the model, sends ``seen`` set only after a peer training word
+of the round. Its alignment can complete on the peer's exchange words of the
+round before, so alignment alone does not set it.
 
 The model does not cover the lanes, markers, widths and the timing of the
 timers. The quiet time is modelled as discarding every word that the peer sent

@@ -79,7 +79,8 @@ Bits   Field    Meaning
 ====== ======== ===================================================================
 1:0    kind     0: training word, 1: exchange word, 2 and 3 reserved
 9:2    rx_lanes Transmit lanes of the peer that this side receives in order
-10     seen     Training word: this side has aligned on the peer in this round
+10     seen     Training word: this side has aligned on the peer and read a peer
+                training word in this round
 11     req      Initialization requested, from reset until a grant arrives
 12     grant    A peer request was received and this side will initialize
 13     ready    No own request, and a peer exchange word without request arrived
@@ -195,7 +196,7 @@ Lanes received   Width   Logical lane k is carried by
 The receiver uses the width from the end of discovery. The transmitter takes
 its width from the ``rx_lanes`` field of the peer's exchange words when it
 goes active. After identification only the lanes of the chosen width remain in
-use, and discovery ends with ``seen`` set in the training words.
+use, and discovery is done.
 
 6. Exchange and Activation
 ==========================
@@ -204,24 +205,27 @@ use, and discovery ends with ``seen`` set in the training words.
 --------------------
 
 Messages are read from deskewed training slots (lanes chapter, section 5.3),
-only after ``seen`` is set and never in the quiet time. Because the active
+only after discovery is done and never in the quiet time. Because the active
 side checks training slots in the same column stream, it sees the last words
 of a round in the order in which it decided to go active, whatever the skew.
 
-``seen`` means that the side has aligned on the peer in this round. Alignment
-accepts exchange words as well as training words, so after a retrain that
-keeps block lock it can complete on the last exchange words of the peer's
-previous round. Exchange words are therefore used only after a peer training
-word of the round has been read (``peer_train``), and earlier ones are
-discarded, as the chapter Link Protocol requires (section 6.2). The flag is
-set by any training word read in Discover or Exchange and is cleared in every
-other state and at every round restart.
+Alignment accepts exchange words as well as training words, so after a
+retrain that keeps block lock it can complete on the last exchange words of
+the peer's previous round. When the healthy lane set has not changed, the
+settle time is already over and this takes about 35 cycles. The flag
+``peer_train`` is set by any training word read in Discover or Exchange and is
+cleared in every other state and at every round restart. Until it is set,
+exchange words are discarded, because they can belong to an earlier round
+(chapter Link Protocol, section 6.2), and the training words carry ``seen``
+clear. ``seen`` is sent set only when discovery is done and ``peer_train`` is
+set, which is the meaning that the chapter Link Protocol gives it (section
+6.1).
 
-In Discover with ``seen`` set, a training word with ``seen`` set moves the
-side to Exchange. An exchange word does the same once ``peer_train`` is set,
-and is also applied at once. The first training words of every round carry
-``seen`` clear until discovery is done, which takes at least the 32 columns of
-alignment, so an active peer meets one of them first and retrains.
+In Discover, once discovery is done, a training word with ``seen`` set moves
+the side to Exchange. An exchange word does the same once ``peer_train`` is
+set, and is also applied at once. An active peer sends no training words, so
+the training words that reach it after this side retrains carry ``seen``
+clear, and the first of them retrains it.
 
 6.2 Handshake
 -------------
@@ -386,9 +390,22 @@ cycles, then high                          resume on each end
 active first, 13 to 50 cycles after the    still up 3,000 cycles later
 other end, with that end's last exchange
 words still on the lanes
+``ctrl.retrain_req`` on A, then again 13,  Two resumes and two retrains on each end in
+20, 30, 40 or 50 cycles after B goes       each of the five rounds, link still up
+active, with B's last exchange words       2,000 cycles later
+still on A's lanes
 ========================================== ============================================
 
-No other marker error is allowed in the run.
+Besides the damaged markers, a marker error is allowed only in a marker slot
+that the next column, a training column, follows. The peer's first training
+column after a retrain falls in a marker slot in this way when its last flit
+ends just before one (lanes chapter, section 5.3), and that error is counted
+apart. No other marker error is allowed in the run.
+
+In every step, each end checks that a training word with ``seen`` set leaves
+its transmit lanes only after a training word of the peer has reached its
+receive lanes since the end was last active. An end that sends ``seen`` on
+alignment alone fails this check in each of the last two steps.
 
 The same simulation drives a third ``mc_train_fsm`` alone (``tb_train_fsm``),
 wired as in ``mc_link_phy``, with the round inputs set directly. It forces a
@@ -517,7 +534,8 @@ Bits   Field    Meaning
 ====== ======== ===================================================================
 5:4    kind     0: training frame, 1: exchange frame, 2 and 3 reserved
 13:6   rx_lanes Transmit lanes of mc_top_tx that mc_top_rx receives in order
-14     seen     Training frame: mc_top_rx has aligned on the lanes in this round
+14     seen     Training frame: mc_top_rx has aligned on the lanes and read a
+                training word of mc_top_tx in this round
 15     req      Initialization requested, from reset until a grant arrives
 16     grant    A request of mc_top_tx was received
 17     ready    No own request, and an exchange word without request arrived
