@@ -652,6 +652,11 @@ at the receiver as soon as both ends are     link still up 3,000 cycles later
 active again
 ============================================ ============================================
 
+In every step the receiving end checks that a training frame with ``seen``
+set is sent only after a training word of the transmitting end has reached
+its receive lanes since it was last active. A receiving end that sends
+``seen`` on alignment alone fails this check in the last step.
+
 The test ran on seeds 1 to 8 and passed on each. The sideband model does not
 corrupt single fields of a frame, because the CRC-8 of ``mc_sbfc_rx`` drops such
 frames, and it does not model the lag of the body crossing. The two tops

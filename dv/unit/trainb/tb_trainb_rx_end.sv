@@ -100,6 +100,36 @@ module tb_trainb_rx_end
   end
 
   // ===========================================================================
+  // Seen only after a training word of the transmitting end
+  // ===========================================================================
+
+  // A training word of the peer must have reached the receive lanes since
+  // this end was last active. Flit payloads that look like training words
+  // only make the check looser.
+  localparam int unsigned MsgLsb = 28;
+
+  bit peer_heard;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_heard <= 0;
+    end else begin
+      column_t rx_words;
+      bit      heard;
+      rx_words = phy_rx_data;
+      heard    = peer_heard;
+      for (int r = 0; r < Lanes; r++) begin
+        if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
+            rx_words[r][MsgLsb+:2] == 2'd0)
+          heard = 1;
+      end
+      if (!link.active && sb_train_en && sb_train.kind == 2'd0 && sb_train.seen && !peer_heard)
+        $fatal(1, "rx end: training frame with seen set before a training word of the round");
+      peer_heard <= heard && !link.active;
+    end
+  end
+
+  // ===========================================================================
   // Event counts
   // ===========================================================================
 
