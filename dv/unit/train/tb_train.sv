@@ -62,8 +62,8 @@ module tb_train;
   mc_status_t                     status_b;
   mc_seq_t                        exp_a;
   mc_seq_t                        exp_b;
-  int unsigned inits_a, resumes_a, ups_a, downs_a, retrains_a, timeouts_a, merr_a, data_a;
-  int unsigned inits_b, resumes_b, ups_b, downs_b, retrains_b, timeouts_b, merr_b, data_b;
+  int unsigned inits_a, resumes_a, ups_a, downs_a, retrains_a, timeouts_a, merr_a, cuts_a, data_a;
+  int unsigned inits_b, resumes_b, ups_b, downs_b, retrains_b, timeouts_b, merr_b, cuts_b, data_b;
 
   tb_train_side #(
       .CFG (CFG_T),
@@ -90,6 +90,7 @@ module tb_train;
       .retrains      (retrains_a),
       .timeouts      (timeouts_a),
       .marker_errs   (merr_a),
+      .marker_cuts   (cuts_a),
       .data_rx       (data_a)
   );
 
@@ -118,6 +119,7 @@ module tb_train;
       .retrains      (retrains_b),
       .timeouts      (timeouts_b),
       .marker_errs   (merr_b),
+      .marker_cuts   (cuts_b),
       .data_rx       (data_b)
   );
 
@@ -191,6 +193,7 @@ module tb_train;
 
   int unsigned base_inits_a, base_inits_b, base_res_a, base_res_b, base_merr_b;
   int unsigned base_retrains_a, base_retrains_b;
+  localparam int unsigned SecondOffsets[5] = '{13, 20, 30, 40, 50};
   bit          was_up_a, was_up_b, request_b;
 
   function automatic mc_ctrl_t ctrl_default();
@@ -486,9 +489,38 @@ module tb_train;
       $fatal(1, "trailing words: %0d/%0d retrains, want 1/1", retrains_a - base_retrains_a,
              retrains_b - base_retrains_b);
 
+    // A second request on A soon after B's first flit of a retrain. A's lanes
+    // keep lock and still carry B's last exchange words, on which its
+    // alignment can finish, so seen must wait for a training word of B.
+    foreach (SecondOffsets[k]) begin
+      string step;
+      step = $sformatf("second request %0d cycles after B's first flit", SecondOffsets[k]);
+      snapshot();
+      base_retrains_a = retrains_a;
+      base_retrains_b = retrains_b;
+      ctrl_a.retrain_req <= 1'b1;
+      @(posedge clk);
+      ctrl_a.retrain_req <= 1'b0;
+      wait_down(step);
+      while (!link_b.active) @(posedge clk);
+      repeat (SecondOffsets[k]) @(posedge clk);
+      if (!link_a.active) $fatal(1, "%s: A not active for the second request", step);
+      ctrl_a.retrain_req <= 1'b1;
+      @(posedge clk);
+      ctrl_a.retrain_req <= 1'b0;
+      repeat (5) @(posedge clk);
+      wait_up(step);
+      repeat (2000) @(posedge clk);
+      if (!link_a.active || !link_b.active) $fatal(1, "%s: link not held up", step);
+      expect_counts(step, 0, 0, 2, 2);
+      if (retrains_a - base_retrains_a != 2 || retrains_b - base_retrains_b != 2)
+        $fatal(1, "%s: %0d/%0d retrains, want 2/2", step, retrains_a - base_retrains_a,
+               retrains_b - base_retrains_b);
+    end
+
     if (!fsm_done) $fatal(1, "state machine test did not finish");
-    if (merr_a != 0 || merr_b != int'(DefMarkerErrLim))
-      $fatal(1, "marker errors %0d/%0d", merr_a, merr_b);
+    if (merr_a != cuts_a || merr_b - cuts_b != int'(DefMarkerErrLim))
+      $fatal(1, "marker errors %0d/%0d, %0d/%0d on retrain cuts", merr_a, merr_b, cuts_a, cuts_b);
     $display(
         "events A: %0d up %0d down %0d retrain %0d timeout; B: %0d up %0d down %0d retrain %0d timeout",
         ups_a, downs_a, retrains_a, timeouts_a, ups_b, downs_b, retrains_b, timeouts_b);

@@ -31,6 +31,7 @@ module tb_train_side
     output int unsigned  retrains,
     output int unsigned  timeouts,
     output int unsigned  marker_errs,
+    output int unsigned  marker_cuts,
     output int unsigned  data_rx
 );
 
@@ -149,6 +150,73 @@ module tb_train_side
         data_rx <= data_rx + 1;
       end else if (words[0][3:0] != FT_IDLE) begin
         $fatal(1, "side %0d: bad flit type %h", SIDE, words[0][3:0]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Seen only after a peer training word of the round
+  // ===========================================================================
+
+  // A training word of the peer must have reached the receive lanes since
+  // this end was last active. Flit payloads that look like training words
+  // and round restarts only make the check looser.
+  localparam int unsigned MsgLsb = 28;
+  localparam int unsigned SeenBit = MsgLsb + 10;
+
+  bit peer_heard;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_heard <= 0;
+    end else begin
+      column_t rx_words;
+      column_t tx_words;
+      bit      heard;
+      rx_words = phy_rx_data;
+      tx_words = phy_tx_data;
+      heard    = peer_heard;
+      for (int r = 0; r < Lanes; r++) begin
+        if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
+            rx_words[r][MsgLsb+:2] == 2'd0)
+          heard = 1;
+      end
+      if (!link.active && phy_tx_valid && phy_tx_ready && tb_lane_fmt::tb_is_train(tx_words[0]) &&
+          tx_words[0][MsgLsb+:2] == 2'd0 && tx_words[0][SeenBit] && !peer_heard)
+        $fatal(1, "side %0d: training word with seen set before a peer training word of the round",
+               SIDE);
+      peer_heard <= heard && !link.active;
+    end
+  end
+
+  // ===========================================================================
+  // Marker errors on the peer's retrain cut
+  // ===========================================================================
+
+  // The peer's first training column can fall in a marker slot. It counts one
+  // marker error, and the training column after it retrains this end (Lanes
+  // chapter, section 5.3). Such errors are counted apart.
+  localparam int unsigned CutWait = 8;
+
+  bit          cut_pending;
+  int unsigned cut_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_cuts <= 0;
+      cut_pending <= 0;
+      cut_age     <= 0;
+    end else if (marker_err_evt) begin
+      cut_pending <= 1;
+      cut_age     <= 0;
+    end else if (cut_pending) begin
+      if (u_link_phy.u_receive.train_col) begin
+        marker_cuts <= marker_cuts + 1;
+        cut_pending <= 0;
+      end else if (rx_flit_valid || cut_age == CutWait) begin
+        cut_pending <= 0;
+      end else begin
+        cut_age <= cut_age + 1;
       end
     end
   end
