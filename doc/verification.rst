@@ -354,7 +354,8 @@ quota_change           B gives channels 40 to 43 a ``CHAN_CAP`` of zero and stal
                        ``TX_SHARE_SHIFT``, and a channel below its quota value must
                        be one that the share refuses (u + 2 above the share). Each
                        ``tx_chan_ready`` bit must equal the three conditions of the
-                       Staging Buffer chapter, section 5.1, on the settled counts.
+                       Staging Buffer chapter, section 5.1, on the settled counts, or
+                       for a channel with no cell its credit rule of section 5.3.
                        Lowered below the cells held, the bits must stay low with no
                        beat taken for 1,500 cycles. After the cells drain under a
                        cap of 64, the refill must stop at the lowered quota or the
@@ -538,9 +539,9 @@ records often enough to pad flits. The one-channel figure rose from 82.1% when
 the receive output arbiter stopped limiting a channel to two beats
 outstanding.
 
-The credit returns are one cycle longer than in the release before, because
-the receive buffer now sends its free and release events to the credit
-generator from a register (Receive Buffer chapter).
+The credit return includes one cycle of the register from which the receive
+buffer sends its free events to the credit generator (Receive Buffer
+chapter, section 4.6).
 
 4.2 Coverage
 ------------
@@ -580,39 +581,43 @@ the same pass rules. On revision 4621371 it summed 214 passing runs, left out
 the three failing runs that the known-issues list names, and met the target:
 2,457 of 2,466 lines (99.6%), 1,134 of 1,146 branches (99.0%) and 22 of 22
 cover points. The files under 100% in either figure in that run are listed
-below.
+below, with the statements that hold the missed lines and arms.
 
-==================== ============= ============= ======================
-File                 Lines         Branches      Missed at line
-==================== ============= ============= ======================
-mc_credgen_read      8/8           1/2           31
-mc_credgen_slot      112/112       43/44         222
-mc_csr_events        73/73         27/28         204
-mc_link_phy_tx       8/8           1/2           108
-mc_rxbuf             201/203       75/76         237, 238, 813
-mc_rxbuf_parse       73/75         36/36         239, 240
-mc_rxchk             49/50         22/22         176
-mc_sched_bank        37/37         21/24         151, 152, 154
-mc_train_disc        40/44         27/28         202 to 205, 212
-mc_train_fsm         47/47         31/32         168
-mc_txbuf_quota       80/80         31/32         368
-mc_txcred            126/126       51/52         419
+==================== ============= ============= ========================================
+File                 Lines         Branches      Missed statements
+==================== ============= ============= ========================================
+mc_credgen_read      8/8           1/2           Entry guard of a read group
+mc_credgen_slot      112/112       43/44         Step of the calendar gap count
+mc_csr_events        73/73         27/28         Saturation of a link counter
+mc_link_phy_tx       8/8           1/2           Count of normal frames in the exchange
+mc_rxbuf             201/203       75/76         Drop of an SOP record on an open packet,
+                                                 release term of the record FIFO
+mc_rxbuf_parse       73/75         36/36         Partial record in the first slot
+mc_rxchk             49/50         22/22         Default arm of the NAK state
+mc_sched_bank        37/37         21/24         Invariant checks of the staged counts
+                                                 and the quanta
+mc_train_disc        40/44         27/28         Alignment retry, identification failure
+mc_train_fsm         47/47         31/32         Link disable
+mc_txbuf_quota       80/80         31/32         Invariant check of the quota flags
+mc_txcred            126/126       51/52         Invariant check of the credit takes
 49 further files     1,603/1,603   768/768
 Total                2,457/2,466   1,134/1,146
-==================== ============= ============= ======================
+==================== ============= ============= ========================================
 
 The missed arms fall into three groups. First, link disable in
 ``mc_train_fsm``, the alignment retry of ``mc_train_disc``, the default arm
 of the NAK state in ``mc_rxchk``, the saturation of the link counters in
 ``mc_csr_events`` and a partial record in the first slot of
-``mc_rxbuf_parse`` are reached by no test. Second, ``mc_sched_bank.sv`` 151,
-152 and 154, ``mc_txcred.sv`` 419 and ``mc_txbuf_quota.sv`` 368 are
-invariant checks for an assertion, reached only by a design fault. They are
-not excluded, because an exclusion that a faulty design hits would fail the
-report with a less useful message. Third, the arms of ``mc_link_phy_tx``,
+``mc_rxbuf_parse`` are reached by no test. Second, the misses of
+``mc_sched_bank``, ``mc_txcred`` and ``mc_txbuf_quota`` are invariant checks
+for an assertion, reached only by a design fault. They are not excluded,
+because an exclusion that a faulty design hits would fail the report with a
+less useful message. Third, the arms of ``mc_link_phy_tx``,
 ``mc_credgen_read`` and ``mc_credgen_slot`` and the three misses of
 ``mc_rxbuf`` (a new packet on a channel with one open, and a release record
-ahead in the record FIFO) have not been judged.
+ahead in the record FIFO) have not been judged. The record FIFO of the
+present design holds no release record (Receive Buffer chapter, section 4.6),
+so the last of these statements no longer exists.
 
 The exclusion list holds no entry in this release, so the report excludes
 no point.
@@ -1405,10 +1410,12 @@ mc_sbfc_rx: cred0 limit    sb_errors_no_credit, 1 Credit: chan 64 used 5 credits
 one cell high at the core                         limit of 4 (2,299)
 ========================== ====================== ==============================================
 
-A NAK one flit behind E passes unnoticed while flits stream, because the frame
-before it carried an older E and the frames after it a later one, and the
-replay it causes only resends a flit that ``mc_top_rx`` discards. The frame,
-window and go-back-N checks were not shown failing by a fault.
+On that monitor a NAK one flit behind E passed unnoticed while flits
+streamed, because the frame before it carried an older E and the frames
+after it a later one, and the replay it causes only resends a flit that
+``mc_top_rx`` discards. The NAK exact check of section 6.4 holds a NAK that
+follows a flit with a bit error to exactly that flit. The frame, window and
+go-back-N checks were not shown failing by a fault.
 
 6.6 Limits
 ----------
@@ -1735,14 +1742,15 @@ reinit_sweep           Four rounds. Consumers of every channel are stalled at bo
                        still be busy then. Each of B's two sweeps must end within 264
                        cycles with its consumers stalled, and B must not be held.
                        After B's second epoch the stalls are released. The link must
-                       come up, 2,000 cycles of traffic on all channels must drain,
-                       and the packet and read presented after the second reset must
-                       complete
+                       come up, and 2,000 cycles of traffic on all channels, then one
+                       packet per channel each way, must drain. The packet and read
+                       presented after the second reset must complete
 reinit_lane_loss       Four rounds with the same load and one reset of A. Lane 2 of A to
                        B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
                        lost 0, 4, 16 and 48 cycles after B first reports the exchange
-                       state (or active). The link must come up and traffic must
-                       drain. The lane is restored before the next round
+                       state (or active). The link must come up, and 2,000 cycles of
+                       traffic, then one packet per channel each way, must drain. The
+                       lane is restored before the next round
 seq_loss_exit          One retrain without a loss, then ten exits of A to B from the
                        active state, each with one data flit lost just before it. Four
                        exits are retrain requests on A, with the lost flit 4, 3, 2 and
@@ -1809,10 +1817,13 @@ once both directions have started the epoch of the last reset, B's limit on
 them may never exceed 4 plus the credit that A has sent in the epoch, and
 after the last drain and 3,000 idle cycles it must equal it. Every other
 window (limit less credit sent) must then be at least 4 cells, and the
-windows of each side must sum to at most 2,048 cells. A packet that lost
-its head in the transmit pipeline at an initialization is skipped by the
-model only when a later packet of its channel arrives, so each round ends
-with one packet per channel each way.
+windows of each side must sum to at most 2,048 cells.
+
+A packet that lost its head in the transmit pipeline at an initialization is
+skipped by the model only when a later packet of its channel arrives
+(section 1.3). reinit_sweep, reinit_lane_loss and reinit_stalled_release
+therefore send one packet per channel each way before the drain of every
+round.
 
 After each exit of seq_loss_exit the test waits until A sends training and
 one wire delay more, and reads COUNT[2], COUNT[4], ERR_LOG and ERR_INFO of B
@@ -1951,12 +1962,10 @@ and opens a packet, and the second is dropped for lack of credit. The test
 requires B to deliver the packet's start ending with TLAST and TUSER[1], and
 channel 30 to show exactly one aborted delivery in the whole run. Every
 delivery with TUSER[1] low must equal a forged packet whole, as the
-scoreboard requires. The Receive Buffer chapter still states that a dropped
-record leaves the channel state unchanged, so the packet stays open. The
-group is written to the rule that replaces it, under which such a packet is
-closed with TLAST and TUSER[1] and the channel's later records are dropped
-until its next SOP. The second half of that rule is not exercised, because
-the channel has no credit for later records.
+scoreboard requires. The Receive Buffer chapter (section 4.2) closes such a
+packet with TLAST and TUSER[1] and handles the later records of the packet,
+which carry no SOP, as records with no open packet. Those later records are
+not exercised, because the channel has no credit for them.
 
 The limits that B advertises for channels 40 to 47, which carry traffic from
 A under a cap of 48, and for channels 60 to 63, which carry none, are
@@ -2043,8 +2052,7 @@ within 512 frames of 64 ns after an initialization (Credit Rules chapter,
 section 5.3), 10,923 cycles. The 70 cycles from a take to ``mc_txcred`` are
 those of the Build B chapter, section 6, and the sideband wire of the test
 adds one cycle. The sweep term is the Receive Buffer chapter's bound of one
-abort per cycle over at most 256 open channels, once a free cell is
-available.
+abort per cycle over at most 256 open channels (section 5.1).
 
 The test also checks in every cycle that the records of each channel on the
 lanes do not pass the limit the receiver has advertised for it, as far as
@@ -2052,10 +2060,9 @@ the wire shows it. In build A the check runs while both directions are in
 one epoch. In build B it runs while the forward lanes are in an epoch, with
 the limits that the sideband model has taken from the frames.
 
-The Receive Buffer chapter, section 5, still lets the marker of an aborted
-packet take a cell that no credit covers, so the test is written to the
-rule that replaces it, under which the marker never takes a cell outside
-the credit.
+The close of an aborted packet takes no cell (Receive Buffer chapter,
+section 5.2), so the initialization leaves free every cell that the credit
+of channel 255 covers.
 
 9.2 Bulk channels beside stalled consumers
 ------------------------------------------
@@ -2096,10 +2103,11 @@ k = 64 15 or 16     15       143      39.3 %       35.4 %       14.1 %       12.
 
 Each stalled channel is offered 3,200 cells, more than the receive and
 staging buffers hold together, so the stalled channels also fill the shared
-staging space. The Staging Buffer chapter does not yet state a rule that
-keeps the staging space a credited channel needs from channels without
-credit, so the tests check the delivery rate only. Packets that the source
-has not taken by the end of the window are withdrawn before the drain.
+staging space. The share, the space condition and the credit rule of the
+Staging Buffer chapter (sections 5.1, 5.3 and 5.4) keep staging room for
+the credited bulk channels beside them. The tests check the delivery rate,
+not the staging space itself. Packets that the source has not taken by the
+end of the window are withdrawn before the drain.
 
 9.3 Results
 -----------

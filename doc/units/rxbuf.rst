@@ -556,6 +556,15 @@ waiting first cell, the tail of the last beat) is looked up once per source,
 by registered channel numbers, and the channel of an abort close
 (section 5.2) is a fifth source for the tail lookup.
 
+The parse register holds, beside its two records, four copies of their
+channel numbers, one for each group of lookups by channel. The copies serve
+the lookup of the unused credit in the check, the channels on ``evt`` and
+``drop_chan``, which ``mc_credgen`` decodes for its tables, the per-channel
+state of the placement plans, and the tail, beat count and grant lookups of
+``mc_rxbuf_link`` and ``mc_rxbuf_out``. The channel field of each record
+serves the channel compares and the open bits. Each copy therefore drives a
+quarter of the loads, and the copies are kept apart in synthesis.
+
 The per-channel enables of a closing beat do not wait for the chosen plan
 either. The channel of every source is decoded from its registered number.
 Each plan states for both slots whether the slot closes a beat and from which
@@ -714,10 +723,11 @@ Free bitmap                    -120.9
 Cell bank pins                 -97.4
 ============================== ==========
 
-The delayed selector writes, the bank choices of the second slot, the events
-per plan and the shifting record FIFO of section 6.3 were then added, and
-after them the lookup of the selector bit in the read cycle. None of them
-changes the cycle behaviour. The unit was synthesized with the first three,
+The delayed selector writes, the bank choices of the second slot, free and
+release events formed for every plan (since replaced by the events of
+section 4.6) and the shifting record FIFO of section 6.3 were then added,
+and after them the lookup of the selector bit in the read cycle. None of
+them changes the cycle behaviour. The unit was synthesized with the first three,
 with all four and with the selector lookup, by the command below.
 
 .. code-block:: text
@@ -773,9 +783,10 @@ With these changes the unit met every register-to-register path with
 428.2 ps, but missed 3,000 ps by 57.7 ps from the grant channel register of
 ``mc_rxbuf_arb`` to the ``evt`` outputs (40 cells, charged the output budget
 of 1,200 ps). At the top, ``evt`` feeds the event lookups of ``mc_credgen``,
-so that path crosses two units. The free and release events are therefore
-registered before ``evt`` (section 4.6), and the last-beat test of the
-forward hit reads the busy flag of the granted channel (section 6.3). The
+so that path crosses two units. The free and release events were therefore
+registered before ``evt``, and the last-beat test of the forward hit reads
+the busy flag of the granted channel (section 6.3). Of these registered
+events only the free events remain (section 4.6). The
 unit was synthesized again with the command above and ``SYN_CORES=1``. The
 results are compared in the table below.
 
@@ -1247,7 +1258,6 @@ seeds 1 and 2 and ``reinit_stalled_release`` on seeds 1 to 3 failed at the
 check described above. Lint, ``make elab`` and
 ``python3 dv/mutants/mutate.py check`` passed. The two tests were then
 reworked to time the second reset of A from the start of B's sweep, as the
-Top-Level Testbench chapter describes, and pass on their seeds except
-``reinit_sweep`` seed 2 (a known issue). The unit was not synthesized
-with this change, which adds the flag requests to the pick and the flag
-match of the picked channel to the grant register.
+Top-Level Testbench chapter describes, and pass on their seeds. The unit
+was not synthesized with this change, which adds the flag requests to the
+pick and the flag match of the picked channel to the grant register.

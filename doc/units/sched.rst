@@ -19,7 +19,8 @@ of five modules:
   class.
 - ``mc_sched_tree`` is the log-depth priority tree inside ``mc_sched_rr``.
 - ``mc_txcred`` holds the credit counters and offers release candidates. It is
-  described in its own chapter.
+  described in its own chapter. Its two-credit flags ``ge2`` leave the unit
+  as ``credit_two`` for the staging buffer.
 
 Every count that gates a pick (staged count, available credit, deficit) is a
 register per channel, updated in parallel from the one-hot pick. No

@@ -441,32 +441,27 @@ After K such stalls the free shared space is about Shared x (2^s / (2^s +
 larger shift keeps more space free against many stalled channels, at the
 cost of the cells one channel may stage alone (Shared / (2^s + 1)).
 
-5.4 Cause of the stop with stalled consumers
---------------------------------------------
+5.4 Stalled consumers
+---------------------
 
-Under the previous rule every channel could take shared cells up to its
-quota, and the default quota is the whole shared space. When the receive
-buffer held the stalled channels of the stalled throughput test to about
-150 cells, their remaining packets filled the 512 shared cells, and the bulk
-channels carried nothing although each still owned its two cells. The stop
-came from the port. The top-level source chooses each beat from the
-``tx_chan_ready`` bit of the cycle before, which does not count the beat
-accepted in that cycle, so two beats could be admitted for the last shared
-cells. The later one, of a stalled channel, then waited in the holding
-register for shared space, while only channels without credit held shared
-cells and none was ever freed. ``s_tready`` stayed low, and the beats of the
-bulk channels, which had room in their own cells, could not enter.
+Channels whose consumers stall at the peer run out of credit while their
+packets still arrive at the port, and the default quota is the whole shared
+space. Three rules keep such channels from stopping the others. The share
+stops their shared use at what section 5.3 leaves them. The space condition
+of section 5.1 holds room for one beat more than the ready bit counts, so a
+beat sent on the bit of the cycle before always finds its shared cells, and
+no placement waits for shared space that only channels without credit could
+free. An empty channel with credit for a full beat is ready by the credit rule
+of section 5.3 even when channels without credit hold the whole shared space.
+A beat sent on the ready bit therefore waits at ``s_tready`` only for a bank,
+or, behind a first beat admitted on the credit rule, for cells that the
+credit of its own channel lets sched read.
 
-In build A before this change, with the backlog of each stalled channel
-raised to 700 packets (``+stall_packets=700``), ``top.throughput_stalled``
-seed 1 measured 10.2% instead of 94.0%. The bulk channels held 313 cells of
-unused credit on average and their ready bits were high in 94% of the
-samples, so neither credit nor staging room limited them. With the rule of
-this section the same run measures 94.0%, as with the default backlog, so
-no stall of the scheduler or the packer on a channel with credit remains in
-this case. The unit test of
-section 8 drives stalled channels that are never granted with a source that
-uses the bit of the cycle before, and the previous rule fails it.
+In build A, with the backlog of each stalled channel raised to 700 packets
+(``+stall_packets=700``), ``top.throughput_stalled`` seed 1 measured 94.0%,
+as with the default backlog. The unit test of section 8 drives stalled
+channels that are never granted with a source that uses the bit of the cycle
+before.
 
 6. Reset and Initialization
 ===========================
@@ -681,7 +676,7 @@ fails every seed at cycle 7 of ``cfg_formal``, with a ready bit high beyond
 the share. With the share also removed from the model, it fails every seed
 between cycles 27 and 104 of ``cfg_formal`` or ``cfg_small``, because a beat
 sent in the cycle after its bit was high waits in the holding register for
-quota or shared space, which is the stop of section 5.4. With the check of
+quota or shared space, which section 5.4 rules out. With the check of
 such late beats removed as well, it passes the random traffic and fails the
 first stalled fill on every seed, where the two channels without grants
 hold all 512 shared cells against the floor of 336 free cells.
@@ -1170,8 +1165,13 @@ one subtract and shift of the registered shared use, and for each channel a
 subtract of its count from the share with three compares (0, 1 and 2 extra
 cells). The compares gate the existing ready terms of each channel, so the
 path runs from the ``shared_used`` register through the share and one
-channel's compare into its ``tx_chan_ready`` flop. The placement check now
-compares only the carried count and quota, and no longer the shared space.
+channel's compare into its ``tx_chan_ready`` flop. The placement check of
+that revision compared only the carried count and quota. The physical
+reservations of section 5.2 add to it the shared increase of the held beat,
+which picks among compares of the registered shared use (section 1.3), and
+the credit rule of section 5.3 adds one gate per channel ahead of the
+``tx_chan_ready`` register. The figures of this section are for the
+revision before those two additions.
 
 The full-size unit of this revision was synthesized with ``make synth
 SYN_TOP=mc_txbuf SYN_UNIT=txbuf SYNTH_HIERARCHICAL=1
@@ -1213,10 +1213,10 @@ Test                                         Figure                             
                                                                                    seed 1
 ============================================ ===================================== ========
 
-``quota_change`` expects a channel without credit to fill its staging up to
-its quota. On seed 1 the share stops channel 43 at 68 shared cells under its
-raised quota of 74, as section 5 intends, and the test's expected value
-still follows the quota alone.
+On seed 1 the share stopped channel 43 at 68 shared cells under its raised
+quota of 74, as section 5 intends, while the expected value of
+``quota_change`` at that revision followed the quota alone. The test now
+allows for the share (Top-Level Testbench chapter, section 3).
 
 The build B tops of the same revision (``make top_b``, ``build/top_b/Vtb``)
 give the results below on seed 1. ``throughput_stalled`` is limited by the

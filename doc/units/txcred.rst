@@ -103,7 +103,9 @@ release of r, pending step d from cycle t-1    A - r + d
 ============================================== ====================================
 
 ``ge1`` and ``ge2`` are decoded from the A registers. A grant never exceeds
-the credit that was visible to the pick.
+the credit that was visible to the pick. ``ge2`` also leaves ``mc_sched`` as
+``credit_two`` for the credit rule of the staging buffer (Staging Buffer
+chapter, section 5.3).
 
 The consumed count S is not read by the pick. The amount consumed in a cycle
 is registered with its channel number and added to that channel's S one
