@@ -241,10 +241,10 @@ the next initialization.
 
 A release record returns credit that the transmitter holds but will not use. It
 carries a count N of 1 to 31, is consumed at its grant, and is ordered and
-replayed like data. The receiver counts it as N credits received and freed at
-once when the record leaves its record FIFO, which can be some cycles after
-its check, so borrowed cells go back to the pool and the rest is advertised
-again.
+replayed like data. It takes no cell. The receiver counts it as N credits
+received and freed at once, from the event raised in the cycle of its credit
+check (section 3.3), so borrowed cells go back to the pool and the rest is
+advertised again.
 
 A transmit channel that has had no staged cell for ``RELEASE_IDLE`` consecutive
 cycles (default 1,024) and holds A above ``RELEASE_FLOOR`` (default 16)
