@@ -100,7 +100,12 @@ After a resume the first flit is the one left in the replay output register
 when the link went down, and it may be ahead of flits that were lost in the
 framer and lanes. The monitor accepts that one flit up to 8 ahead of the next
 sequence, counts it, and checks its payload against the copy that the replay
-brings later. The checks on every column and flit are listed below.
+brings later.
+
+At x4 and x2 a flit spans several columns, and a reset of the sender can cut
+one after its first column. The monitor therefore starts a new flit slot
+whenever the sending instance is in reset. The checks on every column and
+flit are listed below.
 
 ===================== =========================================================
 Check                 Rule
@@ -467,7 +472,7 @@ Corrupted-flit stall     crc_stall              224 cycles  213      met
 Throughput A to B        throughput             92 %        94.1     met
 Throughput B to A        throughput             92 %        94.1     met
 Throughput after burst   throughput_after_burst 92 %        94.1     met
-Throughput, two stalled  throughput_stalled     92 %        94.1     met
+Throughput, two stalled  throughput_stalled     92 %        94.0     met
 Throughput, one channel  throughput_one         92 %        94.1     met
 Credit after lost update nak_last_credit        224 cycles  18       met
 Update and repeat lost   nak_last_credit_repeat 730 cycles  81       met
@@ -531,7 +536,7 @@ idle with sequence 687.
 
 Every test and seed in ``dv/tests/top_tests.txt`` passes except those listed
 in ``dv/tests/known_issues.txt``. The throughput figures rose from 92.3% to
-94.1%, and throughput_stalled from 90.2% to 94.0% (94.1% in this release), when the scheduler began to
+94.1%, and throughput_stalled from 90.2% to 94.0%, when the scheduler began to
 count the pack queue pops in the cycle they arrive (mc_sched chapter). Before
 that the eight queue places carried exactly 1.5 records a cycle, and with two
 stalled consumers the 14-cell credit windows of the other channels gave single
@@ -1841,76 +1846,25 @@ be delivered exactly once.
 8.3 Results
 -----------
 
-With the cell-less sweep (``make top``), reinit_sweep passes on seed 1 and
-reinit_stalled_release on seeds 1 to 3. Every first sweep of B lasted
-exactly one cycle per packet open on the wire A to B (185 to 216 cycles),
-the second sweeps found no open packet, B was never held, and B's second
-epoch started 1,459 cycles after the second reset in every round. In
-reinit_stalled_release A sent no release record between the resets, because
-the short epoch now ends within the sweep. reinit_sweep fails on seed 2 in
-its last round. Its sweeps ended within the bound, but after the link came
-up no packet was accepted or delivered for 100,000 cycles and the watchdog
-ended the run (cycle 153,325). The cause is not yet known, and the case is
-listed in ``dv/tests/known_issues.txt``. quota_change passes on seeds 1 and
-2. On seed 1 the share of 71 cells stops channel 43 at 70 cells under a
-raised quota of 74, and every other channel ends at its quota value.
+With ``make top``, reinit_sweep and reinit_lane_loss pass on seeds 1 and 2,
+and reinit_stalled_release on seeds 1 to 3. In both sweep tests every first
+sweep of B lasted exactly one cycle per packet open on the wire A to B (190
+to 216 cycles), the second sweeps found no open packet, B was never held,
+and B's second epoch started 1,459 cycles after the second reset in every
+round. In reinit_stalled_release A sent no release record between the
+resets, because the short epoch ends within the sweep. quota_change passes on
+seeds 1 and 2. On seed 1 the share of 71 cells stops channel 43 at 70 cells
+under a raised quota of 74, and every other channel ends at its quota value.
+drop_burst and seq_loss_exit pass on seeds 1 and 2.
 
-drop_burst, seq_loss_exit and reinit_sweep pass on seeds 1 and 2 in ``make
-coverage``. In every round of reinit_sweep the load left 194 to 216 packets
-open on the wire each way, with all 2,048 receive cells of B held, and B held
-its second initialization for the 201 cycles of the test while its sweep ran
-for 1,458 to 1,706 cycles in all.
-
-reinit_lane_loss failed on both seeds in its last round, when the wire
-monitor of A to B reported a training word on a lane outside the x4 layout
-27 cycles after the reset of A. The link had degraded to x4 in the round
-before, so A's flits spanned two columns, and the reset cut a flit after its
-first column. The monitor then read A's first training column as the second
-column of that flit. It now starts a new flit slot whenever the sending
-instance is in reset, and reinit_lane_loss passes on both seeds (``bash
-.ci/run`` on two cores, below).
-
-Before the receive buffer voided the releases queued at an initialization,
-reinit_stalled_release failed on seeds 1 to 4 (``make top``, revision
-dcdc0f5). Round 0 passed on
-every seed, because its second reset came 68 to 233 cycles after B's
-initialization, before A had sent anything in the short epoch. In the first
-later round, A sent 8 release records between the resets, which waited in
-B's record FIFO behind the held sweep, and B held its second initialization
-for 204 cycles in the exchange state. Right after the retrain B advertised a
-limit of 8 on channels 2 to 6 before A had sent any record, twice their
-window of 4 cells. A used that credit, and B then dropped records of those
-channels and lost packets. The failing rounds are listed in the table below.
-reinit_sweep and reinit_lane_loss passed on seeds 1 and 2 with the same build.
-
-==== ===== ============ ============== ======= ==================================
-Seed Round Second reset Limit 8 seen   Drops   First packet lost
-==== ===== ============ ============== ======= ==================================
-1    1     416 cycles   cycle 20,736   12      Channel 6, 58 bytes, cycle 24,526
-2    1     477 cycles   cycle 21,105   13      Channel 4, 86 bytes, cycle 24,351
-3    2     829 cycles   cycle 36,211   7       Channel 3, 94 bytes, cycle 39,591
-4    1     483 cycles   cycle 19,870   18      Channel 5, 30 bytes, cycle 23,179
-==== ===== ============ ============== ======= ==================================
-
-The second reset is counted from B's first flit of the new epoch, and the
-drops are COUNT[10] of B at the first read that showed any.
-
-With the voided releases (revision 335eab0) seeds 1 and 3 pass every round
-with no drop. Seed 2 then stopped in round 2 on a fault of the wire monitor,
-which pairs the two directions by their epoch counts. A reset of A in round 0
-came after B's direction had started its epoch and before A's had, so the
-counts drifted apart, and in round 2 A's new epoch was paired with B's old
-one (B's next sequence 400 against A's acknowledge 0). B itself went active
-with both counters at zero 11 cycles after A, before any of A's new flits
-reached it. The monitor now checks acknowledges and credits only while both
-directions have started an epoch since the last reset. The monitor now pairs
-the two directions by the initialization that each sender owes (section 1.2),
-so the checks continue after the counts drift. On seed 2 the counts differ
-from cycle 7,880 to the end, and after the last reset of A the monitor made
-13,428 acknowledge and 7,365 credit checks on A's flits and 13,429 and 6,695
-on B's. All three seeds pass. A copy of the monitor that wrongly rejects a
-record using the last credit while the counts differ fails seed 2 at cycle
-7,935.
+The limit checks of reinit_stalled_release were shown to fail on a design
+that let the release records of the closed epoch reach the credit generator
+after the initialization. On seeds 1 to 4 B then advertised a limit of 8 on
+channels whose window was 4 cells, before A had sent a record, and dropped
+records of those channels once A used that credit. A copy of the wire
+monitor that wrongly rejected a record using the last credit while the epoch
+counts of the two directions differed failed seed 2 of the same test at
+cycle 7,935.
 
 8.4 Overrun Peer
 ----------------
@@ -2112,48 +2066,41 @@ end of the window are withdrawn before the drain.
 9.3 Results
 -----------
 
-The tests were run on the design of this release (``make top``, seed 1 unless
-stated). Every build A test of this section fails, as the rules it is written
-to are not yet in the design, and each is listed in
-``dv/tests/known_issues.txt``.
+The tests were run with ``make top`` and ``make top_b`` on seed 1 unless
+stated. The results are listed below. Where build A measured both
+directions, they gave the same figure.
 
-In reinit_open_hold, seeds 1 and 2, the load left 209 packets open on the
-wire with 2,044 records held and limits summing to 2,048 cells when A was
-reset. The first packet of channel 255 (67 and 68 bytes, three records
-within its limit of 4) was not delivered within the 596-cycle bound, and
-B's sweep was still busy at the end of it, waiting for cells.
+=========================== ====== ===================================== ========
+Test                        Build  Figure                                Result
+=========================== ====== ===================================== ========
+reinit_open_hold, seed 1    A      Delivery of channel 255, worst        319
+                                   (cycles, bound 596)
+reinit_open_hold, seed 2    A      The same                              243
+stalled_2                   A      Payload share (required 84.7 %)       94.1 %
+stalled_8                   A      Payload share (required 58.8 %)       60.0 %
+stalled_64                  A      Payload share A to B (required        33.5 %,
+                                   35.4 %)                               fail
+reinit_open_hold            B      Delivery of channel 255, worst on     2,798
+                                   seeds 1 and 2 (cycles, bound 11,366)
+stalled_2                   B      Payload share (required 40.6 %)       94.1 %
+stalled_8                   B      Payload share (required 21.1 %)       94.0 %
+stalled_64                  B      Payload share (required 12.7 %)       21.6 %
+=========================== ====== ===================================== ========
 
-The held cells of the stalled channels equal the share rule of section 9.2
-on every run (691, 943 and 1,266 cells for 2, 8 and 64 channels, in both
-directions), but the bulk channels fall far below their bound, as the table
-below shows. In stalled_2 and stalled_8 no bulk record left A in the window,
-so their windows stayed at the 128 cells of the reservations. At the end of
-the window the stalled channels held about 517 staging cells in stalled_2
-(529 in stalled_8, 640 in stalled_64), and the source presented a beat of a
-bulk channel whose ``tx_chan_ready`` bit had been high, with
-``s_axis_tready`` low.
+In reinit_open_hold the load left 209 packets open on the wire of build A on
+both seeds, and 197 and 203 on the lanes of build B, each time with 2,044
+records held and limits summing to 2,048 cells when the transmitter was
+reset. The stalled channels of build A held 691, 943 and 1,266 cells for 2,
+8 and 64 channels, as the share rule of section 9.2 gives. Those of build B
+held 40, 160 and 1,268 cells under the occupancy hold of the Credit Rules
+chapter (section 3.5).
 
-========== ======== ======== ============ ==========
-Test       W model  W seen   Required     Measured
-========== ======== ======== ============ ==========
-stalled_2  459      128.0    84.7 %       0.0 %
-stalled_8  238      128.0    58.8 %       0.0 %
-stalled_64 143      145.2    35.4 %       2.5 %
-========== ======== ======== ============ ==========
+stalled_64 of build A is listed in ``dv/tests/known_issues.txt``. The bulk
+channels had a window of 201 cells on average, above the 143 that the share
+rule gives, but their ``tx_chan_ready`` bits were low in 49.1% of the samples,
+and at the end of the window the stalled channels held about 606 staging
+cells against about 51 of the bulk channels.
 
-In overrun_peer, seeds 1 and 2, every group before the hole group passes as
-before. In the hole group B counts the one drop, but the stored SOP record is
-never delivered, because the receive buffer keeps the packet open.
-
-throughput_stalled and reinit_stalled_release pass on seed 1 with the same
-build. The tests of this section took 4 to 18 s of CPU each.
-
-In build B (``make top_b``) every test of this section fails in the same
-way, and each is listed as a known issue. In reinit_open_hold, seeds 1 and
-2, the load left 197 and 203 packets open on the lanes with 2,044 records
-held and limits summing to 2,048 cells, and the first packet of channel 255
-(one record within its limit of 4) was not delivered within the bound of
-11,366 cycles. In stalled_2, stalled_8 and stalled_64 the stalled channels
-held 692, 944 and 1,272 cells, and no bulk record left ``mc_top_tx`` in the
-window (0.0 % against 40.6 %, 21.1 % and 12.7 %). throughput_stalled measured
-65.6 % on seed 1, its known figure.
+In overrun_peer, seeds 1 and 2, the hole group counts its one drop and
+delivers the stored start of the packet with TLAST and TUSER[1], the only
+aborted delivery of channel 30 in the run.
