@@ -1778,8 +1778,8 @@ reinit_stalled_release Three rounds on seeds 1 to 3. B gives channels 0 to 7 a C
                        B is stalled and A sends on every channel until no record
                        moves, so every channel uses its whole credit. Then 2,000
                        cycles of traffic on all channels and one packet per channel
-                       each way must
-                       drain, with COUNT[10] of B read every 100 cycles and zero
+                       each way must drain, with COUNT[10] of B read every 100
+                       cycles and zero
 ====================== ================================================================
 
 In drop_burst every redirected record meets a channel without credit, and
@@ -1793,24 +1793,19 @@ buffer reports its sweep busy while B's training unit is in the exchange
 state with an initialization owed. A packet that A had started before one of
 its resets loses its tail, and the scoreboard requires B to abort it.
 
-The two tests were written when the sweep waited for free cells, so a sweep
-behind stalled consumers lasted until the stalls were released, and a second
-reset of A made B owe its initialization during the sweep. The sweep now
-takes no cell (Receive Buffer chapter, section 5). It closes one open packet
-per cycle behind at most the 8 records of the record FIFO, so ``sweep_busy``
-is high for at most 256 + 8 = 264 cycles after a ``link.init``. A reset peer
-stays quiet for 1,024 cycles before its discovery starts (Link Training
-chapter, section 8), so B owes the second initialization more than 1,024
-cycles after the second reset. B's first initialization needs exchange words
-that A sent before that reset, so it comes at most a wire delay after it. No
-timing of a reset of A therefore makes B owe an initialization while its
-sweep is busy. The tests
-still place the second reset inside the sweep, now timed from the rise of
-``sweep_busy`` by the packets left open, and check the sweep bound and that
-B is never held instead of the hold. The checks of the credit limits, the
-drops, the drain and the first accesses are unchanged. The hold itself is
-checked by the unit test of the training unit, which drives ``init_hold``
-directly (Link Training chapter, section 10).
+The sweep takes no cell (Receive Buffer chapter, section 5). It closes one
+open packet per cycle behind at most the 8 records of the record FIFO, so
+``sweep_busy`` is high for at most 256 + 8 = 264 cycles after a
+``link.init``. A reset peer stays quiet for 1,024 cycles before its discovery
+starts (Link Training chapter, section 8), so B owes the second
+initialization more than 1,024 cycles after the second reset. B's first
+initialization needs exchange words that A sent before that reset, so it
+comes at most a wire delay after it. No timing of a reset of A therefore
+makes B owe an initialization while its sweep is busy. reinit_sweep and
+reinit_stalled_release place the second reset inside the sweep, timed from
+the rise of ``sweep_busy`` by the packets left open, and check the sweep
+bound and that B is never held. The hold itself is checked by the unit test of the training unit, which drives
+``init_hold`` directly (Link Training chapter, section 10).
 
 In reinit_stalled_release the credit limits are compared with the credit
 rules on the wire. A was reset before every epoch, so the first limit it
@@ -2005,8 +2000,8 @@ queue empty and sends the new limits by the calendar, which sends all 256
 within 512 frames of 64 ns after an initialization (Credit Rules chapter,
 section 5.3), 10,923 cycles. The 70 cycles from a take to ``mc_txcred`` are
 those of the Build B chapter, section 6, and the sideband wire of the test
-adds one cycle. The sweep term is the Receive Buffer chapter's bound of one
-abort per cycle over at most 256 open channels (section 5.1).
+adds one cycle. The sweep term is the bound of the Receive Buffer chapter,
+section 5.1, of one abort per cycle over at most 256 open channels.
 
 The test also checks in every cycle that the records of each channel on the
 lanes do not pass the limit the receiver has advertised for it, as far as
