@@ -247,8 +247,9 @@ release records on 8 channels (the two-end rule), all 256 channels with
 channels with ``init`` pulses. The release stream grants one release record
 in every cycle, as back-to-back release grants of the scheduler do, while the
 lanes take a flit in 60% of cycles and the replay stand-in holds in 10%, so
-release records queue behind each other. It is followed by 4,000 cycles of release grants among mixed records
-on 16 channels. The results are given below.
+release records queue behind each other. It is followed by 4,000 cycles of
+release grants among mixed records on 16 channels. The results are given
+below.
 
 =================================== ======================================
 Check                               Result

@@ -172,8 +172,8 @@ release record leaves the channel state unchanged. A dropped data record on a
 channel with an open packet closes that packet as aborted (section 5.3), so
 the consumer never takes a packet with a hole as good. The later records of
 that packet carry no SOP and find no open packet, so they are discarded, or
-dropped when they exceed the credit, until the next SOP record. The drops of a check cycle are
-reported together in the next cycle. ``drop_evt`` is high when one or two
+dropped when they exceed the credit, until the next SOP record. The drops
+of a check cycle are reported together in the next cycle. ``drop_evt`` is high when one or two
 records were dropped, ``drop_second`` is high as well when both were, and
 ``drop_chan`` holds the channel of the earlier dropped record. No drop waits
 for a later cycle, so a burst of any length is reported in full. The
@@ -357,9 +357,9 @@ A ``link.init`` pulse flushes the parse stage, so the partial record and
 records not yet checked are discarded without credit events. Every open packet
 is closed and marked for abort. Records checked before the pulse are still
 placed. After them, the placement stage closes one aborted packet per cycle
-as section 5.2 describes. Cells and abort entries of records that arrive after
-the pulse wait in the record FIFO until every abort is placed. Complete packets held in the buffer
-are delivered normally. The aborts take one cycle per open channel, at most
+as section 5.2 describes. Cells and abort entries of records that arrive
+after the pulse wait in the record FIFO until every abort is placed. Complete
+packets held in the buffer are delivered normally. The aborts take one cycle per open channel, at most
 256 cycles after the records ahead of them, and never wait for a free cell.
 
 ``sweep_busy`` tells the training state machine that aborts are still to be
