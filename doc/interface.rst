@@ -258,8 +258,8 @@ i   Counter        T  Counts
                       the replay timer or a resume
 8   replay_limit      Replay limits reached, each requesting a retrain
 9   retrain           Retrains entered
-10  rec_drop          Records dropped for lack of credit or for an SOP inside an
-                      open packet
+10  rec_drop          Records dropped for lack of credit, for an SOP inside an
+                      open packet, or as the second release record of a payload
 11  marker_err        Alignment markers missing or corrupt
 12  tkeep_err         Input beats with a malformed TKEEP
 13  train_timeout     Training attempts timed out
