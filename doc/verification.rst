@@ -1391,8 +1391,9 @@ plusarg, so that one build served them all. With no plusarg the copy passed
 the whole list of ``dv/tests/top_tests_b.txt`` except throughput_stalled
 (its known target miss) and reset_rx_core, which failed on the NAK floor
 check that was removed afterwards (section 6.6). The runs are listed in the
-table below. The fault runs used that earlier revision of the monitor, whose
-other checks are unchanged.
+table below. The fault runs used that earlier revision of the monitor, which
+had the NAK floor check and no NAK exact check. Its other checks are those of
+section 6.4.
 
 ========================== ====================== ==============================================
 Fault                      Test and seed          Check that fired (cycle)
@@ -1405,7 +1406,7 @@ mc_sbfc_tx: acknowledge    bringup, 1             Acknowledge bound: acknowledge
 one ahead                                         next sequence sent, 0 (1,590)
 mc_sbfc_tx: NAK one ahead  crc_stall, 1           Acknowledge bound: NAK 516 passes flit 515,
 of E                                              the corrupted one (5,393)
-mc_sbfc_tx: NAK one behind crc_stall, 1           None, the test passes
+mc_sbfc_tx: NAK one behind crc_stall, 1           None, the test passed
 E
 mc_sbfc_rx: bad CRC-8 not  sb_errors_no_credit, 1 Credit: chan 73 used 37 credits against a good
 dropped                                           limit of 36 (6,226)
