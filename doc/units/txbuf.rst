@@ -1216,7 +1216,8 @@ Test                                         Figure                             
 On seed 1 the share stopped channel 43 at 68 shared cells under its raised
 quota of 74, as section 5 intends, while the expected value of
 ``quota_change`` at that revision followed the quota alone. The test now
-allows for the share (Top-Level Testbench chapter, section 3).
+allows for the share and passes on seeds 1 and 2 (Top-Level Testbench
+chapter, sections 3 and 8.3).
 
 The build B tops of the same revision (``make top_b``, ``build/top_b/Vtb``)
 give the results below on seed 1. ``throughput_stalled`` is limited by the
