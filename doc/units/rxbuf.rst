@@ -172,12 +172,12 @@ release record leaves the channel state unchanged. A dropped data record on a
 channel with an open packet closes that packet as aborted (section 5.3), so
 the consumer never takes a packet with a hole as good. The later records of
 that packet carry no SOP and find no open packet, so they are discarded, or
-dropped when they exceed the credit, until the next SOP record. The drops
-of a check cycle are reported together in the next cycle. ``drop_evt`` is high when one or two
-records were dropped, ``drop_second`` is high as well when both were, and
-``drop_chan`` holds the channel of the earlier dropped record. No drop waits
-for a later cycle, so a burst of any length is reported in full. The
-statistics count both records of a cycle and log the channel on
+dropped when they exceed the credit, until the next SOP record. The drops of a
+check cycle are reported together in the next cycle. ``drop_evt`` is high when
+one or two records were dropped, ``drop_second`` is high as well when both
+were, and ``drop_chan`` holds the channel of the earlier dropped record. No
+drop waits for a later cycle, so a burst of any length is reported in full.
+The statistics count both records of a cycle and log the channel on
 ``drop_chan`` (chapter mc_csr Registers, section 5).
 
 ``mc_credgen`` drives ``unused`` from its U registers, and U in cycle t
@@ -356,11 +356,12 @@ follow only a cycle in which ``room`` was high.
 A ``link.init`` pulse flushes the parse stage, so the partial record and
 records not yet checked are discarded without credit events. Every open packet
 is closed and marked for abort. Records checked before the pulse are still
-placed. After them, the placement stage closes one aborted packet per cycle
-as section 5.2 describes. Cells and abort entries of records that arrive
-after the pulse wait in the record FIFO until every abort is placed. Complete
-packets held in the buffer are delivered normally. The aborts take one cycle per open channel, at most
-256 cycles after the records ahead of them, and never wait for a free cell.
+placed. After them, the placement stage closes one aborted packet per cycle as
+section 5.2 describes. Cells and abort entries of records that arrive after
+the pulse wait in the record FIFO until every abort is placed. Complete
+packets held in the buffer are delivered normally. The aborts take one cycle
+per open channel, at most 256 cycles after the records ahead of them, and
+never wait for a free cell.
 
 ``sweep_busy`` tells the training state machine that aborts are still to be
 placed. It is a register that follows the internal abort bits one cycle
@@ -724,11 +725,11 @@ Cell bank pins                 -97.4
 ============================== ==========
 
 The delayed selector writes, the bank choices of the second slot, free and
-release events formed for every plan (since replaced by the events of
-section 4.6) and the shifting record FIFO of section 6.3 were then added,
-and after them the lookup of the selector bit in the read cycle. None of
-them changes the cycle behaviour. The unit was synthesized with the first three,
-with all four and with the selector lookup, by the command below.
+release events formed for every plan (since replaced by the events of section
+4.6) and the shifting record FIFO of section 6.3 were then added, and after
+them the lookup of the selector bit in the read cycle. None of them changes
+the cycle behaviour. The unit was synthesized with the first three, with all
+four and with the selector lookup, by the command below.
 
 .. code-block:: text
 
@@ -779,16 +780,16 @@ either.
 The unit test on seeds 1 to 8 printed the same output as the design before
 these changes, cycle counts included, and ``make unit U=rxbuf`` passed.
 
-With these changes the unit met every register-to-register path with
-428.2 ps, but missed 3,000 ps by 57.7 ps from the grant channel register of
+With these changes the unit met every register-to-register path with 428.2 ps,
+but missed 3,000 ps by 57.7 ps from the grant channel register of
 ``mc_rxbuf_arb`` to the ``evt`` outputs (40 cells, charged the output budget
 of 1,200 ps). At the top, ``evt`` feeds the event lookups of ``mc_credgen``,
 so that path crosses two units. The free and release events were therefore
-registered before ``evt``, and the last-beat test of the forward hit reads
-the busy flag of the granted channel (section 6.3). Of these registered
-events only the free events remain (section 4.6). The
-unit was synthesized again with the command above and ``SYN_CORES=1``. The
-results are compared in the table below.
+registered before ``evt``, and the last-beat test of the forward hit reads the
+busy flag of the granted channel (section 6.3). Of these registered events
+only the free events remain (section 4.6). The unit was synthesized again with
+the command above and ``SYN_CORES=1``. The results are compared in the table
+below.
 
 =================================== ================ ================
 Result                              Before           Registered events
