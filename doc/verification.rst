@@ -1796,17 +1796,17 @@ its resets loses its tail, and the scoreboard requires B to abort it.
 
 The sweep takes no cell (Receive Buffer chapter, section 5). It closes one
 open packet per cycle behind at most the 8 records of the record FIFO, so
-``sweep_busy`` is high for at most 256 + 8 = 264 cycles after a
-``link.init``. A reset peer stays quiet for 1,024 cycles before its discovery
-starts (Link Training chapter, section 8), so B owes the second
-initialization more than 1,024 cycles after the second reset. B's first
-initialization needs exchange words that A sent before that reset, so it
-comes at most a wire delay after it. No timing of a reset of A therefore
-makes B owe an initialization while its sweep is busy. reinit_sweep and
-reinit_stalled_release place the second reset inside the sweep, timed from
-the rise of ``sweep_busy`` by the packets left open, and check the sweep
-bound and that B is never held. The hold itself is checked by the unit test of the training unit, which drives
-``init_hold`` directly (Link Training chapter, section 10).
+``sweep_busy`` is high for at most 256 + 8 = 264 cycles after a ``link.init``.
+A reset peer stays quiet for 1,024 cycles before its discovery starts (Link
+Training chapter, section 8), so B owes the second initialization more than
+1,024 cycles after the second reset. B's first initialization needs exchange
+words that A sent before that reset, so it comes at most a wire delay after
+it. No timing of a reset of A therefore makes B owe an initialization while
+its sweep is busy. reinit_sweep and reinit_stalled_release place the second
+reset inside the sweep, timed from the rise of ``sweep_busy`` by the packets
+left open, and check the sweep bound and that B is never held. The hold itself
+is checked by the unit test of the training unit, which drives ``init_hold``
+directly (Link Training chapter, section 10).
 
 In reinit_stalled_release the credit limits are compared with the credit
 rules on the wire. A was reset before every epoch, so the first limit it
