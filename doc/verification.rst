@@ -519,7 +519,7 @@ in every burst whose stall began no later than 6 cycles after that
 acknowledge reached the pins. In each of them the fourth flit after the stall
 was a resent data flit behind the acknowledge, and B discarded it as a
 duplicate: B counted no CRC error, sequence error or NAK, and its data_rx
-equaled the 25,186 new data flits that A sent. No burst sent more than four
+equaled the 24,948 new data flits that A sent. No burst sent more than four
 released flits after its stall. Run with ``+stall_first=8`` (stalls that start
 after the acknowledge has reached mc_replay), the case is never reached and
 the test fails, as it must. That run first showed B's data_rx 8 below the
@@ -527,9 +527,9 @@ new data flits at A's pins, because release records still left A after the
 drain and were on the wire when B was read. The test now compares once no new
 data flit has left A for 400 cycles, and both counts then matched (13,038).
 
-In replay_limit, seed 1, B logged CRC_ERR for flit 706, the first one hit,
-with MORE at 1,744. A logged nothing, and B's first flit after the resume was
-idle with sequence 687.
+In replay_limit, seed 1, B logged CRC_ERR for flit 705, the first one hit,
+with MORE at 1,745. A logged nothing, and B's first flit after the resume was
+idle with sequence 685.
 
 4.1 Results
 -----------
@@ -1628,21 +1628,21 @@ test`` runs them. The table below gives the figures of each run.
 ===================== ===== ======================================================== ======
 Test                  Seed  Figures                                                  Result
 ===================== ===== ======================================================== ======
-top.stats_compare     1     606 reads during traffic, 3,166 in all. Bit errors 8 and Pass
-                            9, go-backs 7 and 9, NAKs received 7 and 9 (A to B and
-                            B to A)
-top.stats_compare     2     579 reads during traffic, 3,139 in all. Bit errors 29    Pass
-                            and 32, go-backs 24 and 29
-top.stats_compare     3     577 reads during traffic, 3,137 in all. Bit errors 17    Pass
-                            and 18, go-backs 14 and 14
+top.stats_compare     1     567 reads during traffic, 3,127 in all. Bit errors       Pass
+                            10 and 9, go-backs 10 and 9, NAKs received 10 and 9 (A
+                            to B and B to A)
+top.stats_compare     2     597 reads during traffic, 3,157 in all. Bit errors 30    Pass
+                            and 27, go-backs 24 and 23
+top.stats_compare     3     589 reads during traffic, 3,149 in all. Bit errors 18    Pass
+                            and 15, go-backs 17 and 15
 top.err_log_sources   1, 2  Every phase of section 7.3. In the replay limit phase    Pass
-                            of seed 1, B counted 449 CRC and 1,305 sequence errors,
+                            of seed 1, B counted 431 CRC and 1,323 sequence errors,
                             so MORE read 1,753
 top.reg_after_reset   1, 2  First read completed 4 cycles after its setup phase      Pass
-top_b.stats_compare   1     900 reads during traffic, 2,180 in all. Lane bit errors  Pass
-                            10, sideband frames hit 11, go-backs 8
-top_b.stats_compare   2     1,013 reads during traffic, 2,293 in all. Lane bit       Pass
-                            errors 10, sideband frames hit 8, go-backs 10
+top_b.stats_compare   1     942 reads during traffic, 2,222 in all. Lane bit errors  Pass
+                            10, sideband frames hit 7, go-backs 10
+top_b.stats_compare   2     973 reads during traffic, 2,253 in all. Lane bit errors  Pass
+                            10, sideband frames hit 12, go-backs 9
 top_b.stats_compare   3-6   Lane bit errors 10, 11, 10 and 10, sideband frames hit   Pass
                             9, 8, 8 and 12, go-backs 10, 11, 10 and 10. These
                             seeds are not in the test list
