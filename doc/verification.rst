@@ -1207,8 +1207,8 @@ check of the wire monitor (section 1.2) also running in every test. The busiest 
 check (stress, seed 1).
 ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
-left about 4,630 cycles after the reset ended. The build B chapter sets no
-bound on that gap.
+left 3 cycles after the reset ended. The build B chapter sets no bound on
+that gap.
 
 sb_reset_no_retrain passes on seeds 1 to 8, 11 and 12 and on its 124.9 and
 125.1 MHz variants, each with 40 resets, 14 of them aimed, and no retrain at
@@ -1962,9 +1962,11 @@ Release, next flit        1              0              1
 Release and next flit     2              1              1, in the release's flit
 ========================= ============== ============== ========================
 
-Each seed forged 116 records, releases included, and no flit of A to B was replayed. The final
-limits of channels 40 to 47 and 60 to 63 equal the credit rules on both
-seeds, and no limit ran ahead of its events.
+Each seed forged 121 records, releases included. B sent one NAK on each seed,
+with no bit error applied to the lanes, and A then replayed 219 (seed 1) and
+228 (seed 2) flits. The cause of that NAK has not been determined. The final
+limits of channels 40 to 47 and 60 to 63 equal the credit rules on both seeds,
+and no limit ran ahead of its events.
 
 9. Stalled Consumers and Open Packets
 =====================================
