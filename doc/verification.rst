@@ -100,7 +100,12 @@ After a resume the first flit is the one left in the replay output register
 when the link went down, and it may be ahead of flits that were lost in the
 framer and lanes. The monitor accepts that one flit up to 8 ahead of the next
 sequence, counts it, and checks its payload against the copy that the replay
-brings later. The checks on every column and flit are listed below.
+brings later.
+
+At x4 and x2 a flit spans several columns, and a reset of the sender can cut
+one after its first column. The monitor therefore starts a new flit slot
+whenever the sending instance is in reset. The checks on every column and
+flit are listed below.
 
 ===================== =========================================================
 Check                 Rule
@@ -354,7 +359,8 @@ quota_change           B gives channels 40 to 43 a ``CHAN_CAP`` of zero and stal
                        ``TX_SHARE_SHIFT``, and a channel below its quota value must
                        be one that the share refuses (u + 2 above the share). Each
                        ``tx_chan_ready`` bit must equal the three conditions of the
-                       Staging Buffer chapter, section 5.1, on the settled counts.
+                       Staging Buffer chapter, section 5.1, on the settled counts, or
+                       for a channel with no cell its credit rule of section 5.3.
                        Lowered below the cells held, the bits must stay low with no
                        beat taken for 1,500 cycles. After the cells drain under a
                        cap of 64, the refill must stop at the lowered quota or the
@@ -466,7 +472,7 @@ Corrupted-flit stall     crc_stall              224 cycles  213      met
 Throughput A to B        throughput             92 %        94.1     met
 Throughput B to A        throughput             92 %        94.1     met
 Throughput after burst   throughput_after_burst 92 %        94.1     met
-Throughput, two stalled  throughput_stalled     92 %        94.1     met
+Throughput, two stalled  throughput_stalled     92 %        94.0     met
 Throughput, one channel  throughput_one         92 %        94.1     met
 Credit after lost update nak_last_credit        224 cycles  18       met
 Update and repeat lost   nak_last_credit_repeat 730 cycles  81       met
@@ -513,7 +519,7 @@ in every burst whose stall began no later than 6 cycles after that
 acknowledge reached the pins. In each of them the fourth flit after the stall
 was a resent data flit behind the acknowledge, and B discarded it as a
 duplicate: B counted no CRC error, sequence error or NAK, and its data_rx
-equaled the 25,186 new data flits that A sent. No burst sent more than four
+equaled the 24,948 new data flits that A sent. No burst sent more than four
 released flits after its stall. Run with ``+stall_first=8`` (stalls that start
 after the acknowledge has reached mc_replay), the case is never reached and
 the test fails, as it must. That run first showed B's data_rx 8 below the
@@ -521,16 +527,16 @@ new data flits at A's pins, because release records still left A after the
 drain and were on the wire when B was read. The test now compares once no new
 data flit has left A for 400 cycles, and both counts then matched (13,038).
 
-In replay_limit, seed 1, B logged CRC_ERR for flit 706, the first one hit,
-with MORE at 1,744. A logged nothing, and B's first flit after the resume was
-idle with sequence 687.
+In replay_limit, seed 1, B logged CRC_ERR for flit 705, the first one hit,
+with MORE at 1,745. A logged nothing, and B's first flit after the resume was
+idle with sequence 685.
 
 4.1 Results
 -----------
 
 Every test and seed in ``dv/tests/top_tests.txt`` passes except those listed
 in ``dv/tests/known_issues.txt``. The throughput figures rose from 92.3% to
-94.1%, and throughput_stalled from 90.2% to 94.0% (94.1% in this release), when the scheduler began to
+94.1%, and throughput_stalled from 90.2% to 94.0%, when the scheduler began to
 count the pack queue pops in the cycle they arrive (mc_sched chapter). Before
 that the eight queue places carried exactly 1.5 records a cycle, and with two
 stalled consumers the 14-cell credit windows of the other channels gave single
@@ -538,9 +544,9 @@ records often enough to pad flits. The one-channel figure rose from 82.1% when
 the receive output arbiter stopped limiting a channel to two beats
 outstanding.
 
-The credit returns are one cycle longer than in the release before, because
-the receive buffer now sends its free and release events to the credit
-generator from a register (Receive Buffer chapter).
+The credit return includes one cycle of the register from which the receive
+buffer sends its free events to the credit generator (Receive Buffer
+chapter, section 4.6).
 
 4.2 Coverage
 ------------
@@ -580,39 +586,43 @@ the same pass rules. On revision 4621371 it summed 214 passing runs, left out
 the three failing runs that the known-issues list names, and met the target:
 2,457 of 2,466 lines (99.6%), 1,134 of 1,146 branches (99.0%) and 22 of 22
 cover points. The files under 100% in either figure in that run are listed
-below.
+below, with the statements that hold the missed lines and arms.
 
-==================== ============= ============= ======================
-File                 Lines         Branches      Missed at line
-==================== ============= ============= ======================
-mc_credgen_read      8/8           1/2           31
-mc_credgen_slot      112/112       43/44         222
-mc_csr_events        73/73         27/28         204
-mc_link_phy_tx       8/8           1/2           108
-mc_rxbuf             201/203       75/76         237, 238, 813
-mc_rxbuf_parse       73/75         36/36         239, 240
-mc_rxchk             49/50         22/22         176
-mc_sched_bank        37/37         21/24         151, 152, 154
-mc_train_disc        40/44         27/28         202 to 205, 212
-mc_train_fsm         47/47         31/32         168
-mc_txbuf_quota       80/80         31/32         368
-mc_txcred            126/126       51/52         419
+==================== ============= ============= ========================================
+File                 Lines         Branches      Missed statements
+==================== ============= ============= ========================================
+mc_credgen_read      8/8           1/2           Entry guard of a read group
+mc_credgen_slot      112/112       43/44         Step of the calendar gap count
+mc_csr_events        73/73         27/28         Saturation of a link counter
+mc_link_phy_tx       8/8           1/2           Count of normal frames in the exchange
+mc_rxbuf             201/203       75/76         Drop of an SOP record on an open packet,
+                                                 release term of the record FIFO
+mc_rxbuf_parse       73/75         36/36         Partial record in the first slot
+mc_rxchk             49/50         22/22         Default arm of the NAK state
+mc_sched_bank        37/37         21/24         Invariant checks of the staged counts
+                                                 and the quanta
+mc_train_disc        40/44         27/28         Alignment retry, identification failure
+mc_train_fsm         47/47         31/32         Link disable
+mc_txbuf_quota       80/80         31/32         Invariant check of the quota flags
+mc_txcred            126/126       51/52         Invariant check of the credit takes
 49 further files     1,603/1,603   768/768
 Total                2,457/2,466   1,134/1,146
-==================== ============= ============= ======================
+==================== ============= ============= ========================================
 
 The missed arms fall into three groups. First, link disable in
 ``mc_train_fsm``, the alignment retry of ``mc_train_disc``, the default arm
 of the NAK state in ``mc_rxchk``, the saturation of the link counters in
 ``mc_csr_events`` and a partial record in the first slot of
-``mc_rxbuf_parse`` are reached by no test. Second, ``mc_sched_bank.sv`` 151,
-152 and 154, ``mc_txcred.sv`` 419 and ``mc_txbuf_quota.sv`` 368 are
-invariant checks for an assertion, reached only by a design fault. They are
-not excluded, because an exclusion that a faulty design hits would fail the
-report with a less useful message. Third, the arms of ``mc_link_phy_tx``,
+``mc_rxbuf_parse`` are reached by no test. Second, the misses of
+``mc_sched_bank``, ``mc_txcred`` and ``mc_txbuf_quota`` are invariant checks
+for an assertion, reached only by a design fault. They are not excluded,
+because an exclusion that a faulty design hits would fail the report with a
+less useful message. Third, the arms of ``mc_link_phy_tx``,
 ``mc_credgen_read`` and ``mc_credgen_slot`` and the three misses of
 ``mc_rxbuf`` (a new packet on a channel with one open, and a release record
-ahead in the record FIFO) have not been judged.
+ahead in the record FIFO) have not been judged. The record FIFO of the
+present design holds no release record (Receive Buffer chapter, section 4.6),
+so the last of these statements no longer exists.
 
 The exclusion list holds no entry in this release, so the report excludes
 no point.
@@ -1197,8 +1207,8 @@ check of the wire monitor (section 1.2) also running in every test. The busiest 
 check (stress, seed 1).
 ack_crossing passes at all five sideband clocks. In rx_sb_reset_crc, seeds 1
 and 2, the second data flit after a six-frame sideband reset of ``mc_top_rx``
-left about 4,630 cycles after the reset ended. The build B chapter sets no
-bound on that gap.
+left 3 cycles after the reset ended. The build B chapter sets no bound on
+that gap.
 
 sb_reset_no_retrain passes on seeds 1 to 8, 11 and 12 and on its 124.9 and
 125.1 MHz variants, each with 40 resets, 14 of them aimed, and no retrain at
@@ -1381,8 +1391,9 @@ plusarg, so that one build served them all. With no plusarg the copy passed
 the whole list of ``dv/tests/top_tests_b.txt`` except throughput_stalled
 (its known target miss) and reset_rx_core, which failed on the NAK floor
 check that was removed afterwards (section 6.6). The runs are listed in the
-table below. The fault runs used that earlier revision of the monitor, whose
-other checks are unchanged.
+table below. The fault runs used that earlier revision of the monitor, which
+had the NAK floor check and no NAK exact check. Its other checks are those of
+section 6.4.
 
 ========================== ====================== ==============================================
 Fault                      Test and seed          Check that fired (cycle)
@@ -1395,7 +1406,7 @@ mc_sbfc_tx: acknowledge    bringup, 1             Acknowledge bound: acknowledge
 one ahead                                         next sequence sent, 0 (1,590)
 mc_sbfc_tx: NAK one ahead  crc_stall, 1           Acknowledge bound: NAK 516 passes flit 515,
 of E                                              the corrupted one (5,393)
-mc_sbfc_tx: NAK one behind crc_stall, 1           None, the test passes
+mc_sbfc_tx: NAK one behind crc_stall, 1           None, the test passed
 E
 mc_sbfc_rx: bad CRC-8 not  sb_errors_no_credit, 1 Credit: chan 73 used 37 credits against a good
 dropped                                           limit of 36 (6,226)
@@ -1405,10 +1416,12 @@ mc_sbfc_rx: cred0 limit    sb_errors_no_credit, 1 Credit: chan 64 used 5 credits
 one cell high at the core                         limit of 4 (2,299)
 ========================== ====================== ==============================================
 
-A NAK one flit behind E passes unnoticed while flits stream, because the frame
-before it carried an older E and the frames after it a later one, and the
-replay it causes only resends a flit that ``mc_top_rx`` discards. The frame,
-window and go-back-N checks were not shown failing by a fault.
+On that monitor a NAK one flit behind E passed unnoticed while flits
+streamed, because the frame before it carried an older E and the frames
+after it a later one, and the replay it causes only resends a flit that
+``mc_top_rx`` discards. The NAK exact check of section 6.4 holds a NAK that
+follows a flit with a bit error to exactly that flit. The frame, window and
+go-back-N checks were not shown failing by a fault.
 
 6.6 Limits
 ----------
@@ -1615,21 +1628,21 @@ test`` runs them. The table below gives the figures of each run.
 ===================== ===== ======================================================== ======
 Test                  Seed  Figures                                                  Result
 ===================== ===== ======================================================== ======
-top.stats_compare     1     606 reads during traffic, 3,166 in all. Bit errors 8 and Pass
-                            9, go-backs 7 and 9, NAKs received 7 and 9 (A to B and
-                            B to A)
-top.stats_compare     2     579 reads during traffic, 3,139 in all. Bit errors 29    Pass
-                            and 32, go-backs 24 and 29
-top.stats_compare     3     577 reads during traffic, 3,137 in all. Bit errors 17    Pass
-                            and 18, go-backs 14 and 14
+top.stats_compare     1     567 reads during traffic, 3,127 in all. Bit errors       Pass
+                            10 and 9, go-backs 10 and 9, NAKs received 10 and 9 (A
+                            to B and B to A)
+top.stats_compare     2     597 reads during traffic, 3,157 in all. Bit errors 30    Pass
+                            and 27, go-backs 24 and 23
+top.stats_compare     3     589 reads during traffic, 3,149 in all. Bit errors 18    Pass
+                            and 15, go-backs 17 and 15
 top.err_log_sources   1, 2  Every phase of section 7.3. In the replay limit phase    Pass
-                            of seed 1, B counted 449 CRC and 1,305 sequence errors,
+                            of seed 1, B counted 431 CRC and 1,323 sequence errors,
                             so MORE read 1,753
 top.reg_after_reset   1, 2  First read completed 4 cycles after its setup phase      Pass
-top_b.stats_compare   1     900 reads during traffic, 2,180 in all. Lane bit errors  Pass
-                            10, sideband frames hit 11, go-backs 8
-top_b.stats_compare   2     1,013 reads during traffic, 2,293 in all. Lane bit       Pass
-                            errors 10, sideband frames hit 8, go-backs 10
+top_b.stats_compare   1     942 reads during traffic, 2,222 in all. Lane bit errors  Pass
+                            10, sideband frames hit 7, go-backs 10
+top_b.stats_compare   2     973 reads during traffic, 2,253 in all. Lane bit errors  Pass
+                            10, sideband frames hit 12, go-backs 9
 top_b.stats_compare   3-6   Lane bit errors 10, 11, 10 and 10, sideband frames hit   Pass
                             9, 8, 8 and 12, go-backs 10, 11, 10 and 10. These
                             seeds are not in the test list
@@ -1735,14 +1748,15 @@ reinit_sweep           Four rounds. Consumers of every channel are stalled at bo
                        still be busy then. Each of B's two sweeps must end within 264
                        cycles with its consumers stalled, and B must not be held.
                        After B's second epoch the stalls are released. The link must
-                       come up, 2,000 cycles of traffic on all channels must drain,
-                       and the packet and read presented after the second reset must
-                       complete
+                       come up, and 2,000 cycles of traffic on all channels, then one
+                       packet per channel each way, must drain. The packet and read
+                       presented after the second reset must complete
 reinit_lane_loss       Four rounds with the same load and one reset of A. Lane 2 of A to
                        B, lane 3 of B to A, lane 4 of A to B and lane 5 of B to A are
                        lost 0, 4, 16 and 48 cycles after B first reports the exchange
-                       state (or active). The link must come up and traffic must
-                       drain. The lane is restored before the next round
+                       state (or active). The link must come up, and 2,000 cycles of
+                       traffic, then one packet per channel each way, must drain. The
+                       lane is restored before the next round
 seq_loss_exit          One retrain without a loss, then ten exits of A to B from the
                        active state, each with one data flit lost just before it. Four
                        exits are retrain requests on A, with the lost flit 4, 3, 2 and
@@ -1765,8 +1779,8 @@ reinit_stalled_release Three rounds on seeds 1 to 3. B gives channels 0 to 7 a C
                        B is stalled and A sends on every channel until no record
                        moves, so every channel uses its whole credit. Then 2,000
                        cycles of traffic on all channels and one packet per channel
-                       each way must
-                       drain, with COUNT[10] of B read every 100 cycles and zero
+                       each way must drain, with COUNT[10] of B read every 100
+                       cycles and zero
 ====================== ================================================================
 
 In drop_burst every redirected record meets a channel without credit, and
@@ -1780,23 +1794,18 @@ buffer reports its sweep busy while B's training unit is in the exchange
 state with an initialization owed. A packet that A had started before one of
 its resets loses its tail, and the scoreboard requires B to abort it.
 
-The two tests were written when the sweep waited for free cells, so a sweep
-behind stalled consumers lasted until the stalls were released, and a second
-reset of A made B owe its initialization during the sweep. The sweep now
-takes no cell (Receive Buffer chapter, section 5). It closes one open packet
-per cycle behind at most the 8 records of the record FIFO, so ``sweep_busy``
-is high for at most 256 + 8 = 264 cycles after a ``link.init``. A reset peer
-stays quiet for 1,024 cycles before its discovery starts (Link Training
-chapter, section 8), so B owes the second initialization more than 1,024
-cycles after the second reset. B's first initialization needs exchange words
-that A sent before that reset, so it comes at most a wire delay after it. No
-timing of a reset of A therefore makes B owe an initialization while its
-sweep is busy. The tests
-still place the second reset inside the sweep, now timed from the rise of
-``sweep_busy`` by the packets left open, and check the sweep bound and that
-B is never held instead of the hold. The checks of the credit limits, the
-drops, the drain and the first accesses are unchanged. The hold itself is
-checked by the unit test of the training unit, which drives ``init_hold``
+The sweep takes no cell (Receive Buffer chapter, section 5). It closes one
+open packet per cycle behind at most the 8 records of the record FIFO, so
+``sweep_busy`` is high for at most 256 + 8 = 264 cycles after a ``link.init``.
+A reset peer stays quiet for 1,024 cycles before its discovery starts (Link
+Training chapter, section 8), so B owes the second initialization more than
+1,024 cycles after the second reset. B's first initialization needs exchange
+words that A sent before that reset, so it comes at most a wire delay after
+it. No timing of a reset of A therefore makes B owe an initialization while
+its sweep is busy. reinit_sweep and reinit_stalled_release place the second
+reset inside the sweep, timed from the rise of ``sweep_busy`` by the packets
+left open, and check the sweep bound and that B is never held. The hold itself
+is checked by the unit test of the training unit, which drives ``init_hold``
 directly (Link Training chapter, section 10).
 
 In reinit_stalled_release the credit limits are compared with the credit
@@ -1809,10 +1818,13 @@ once both directions have started the epoch of the last reset, B's limit on
 them may never exceed 4 plus the credit that A has sent in the epoch, and
 after the last drain and 3,000 idle cycles it must equal it. Every other
 window (limit less credit sent) must then be at least 4 cells, and the
-windows of each side must sum to at most 2,048 cells. A packet that lost
-its head in the transmit pipeline at an initialization is skipped by the
-model only when a later packet of its channel arrives, so each round ends
-with one packet per channel each way.
+windows of each side must sum to at most 2,048 cells.
+
+A packet that lost its head in the transmit pipeline at an initialization is
+skipped by the model only when a later packet of its channel arrives
+(section 1.3). reinit_sweep, reinit_lane_loss and reinit_stalled_release
+therefore send one packet per channel each way before the drain of every
+round.
 
 After each exit of seq_loss_exit the test waits until A sends training and
 one wire delay more, and reads COUNT[2], COUNT[4], ERR_LOG and ERR_INFO of B
@@ -1830,76 +1842,25 @@ be delivered exactly once.
 8.3 Results
 -----------
 
-With the cell-less sweep (``make top``), reinit_sweep passes on seed 1 and
-reinit_stalled_release on seeds 1 to 3. Every first sweep of B lasted
-exactly one cycle per packet open on the wire A to B (185 to 216 cycles),
-the second sweeps found no open packet, B was never held, and B's second
-epoch started 1,459 cycles after the second reset in every round. In
-reinit_stalled_release A sent no release record between the resets, because
-the short epoch now ends within the sweep. reinit_sweep fails on seed 2 in
-its last round. Its sweeps ended within the bound, but after the link came
-up no packet was accepted or delivered for 100,000 cycles and the watchdog
-ended the run (cycle 153,325). The cause is not yet known, and the case is
-listed in ``dv/tests/known_issues.txt``. quota_change passes on seeds 1 and
-2. On seed 1 the share of 71 cells stops channel 43 at 70 cells under a
-raised quota of 74, and every other channel ends at its quota value.
+With ``make top``, reinit_sweep and reinit_lane_loss pass on seeds 1 and 2,
+and reinit_stalled_release on seeds 1 to 3. In both sweep tests every first
+sweep of B lasted exactly one cycle per packet open on the wire A to B (190
+to 216 cycles), the second sweeps found no open packet, B was never held,
+and B's second epoch started 1,459 cycles after the second reset in every
+round. In reinit_stalled_release A sent no release record between the
+resets, because the short epoch ends within the sweep. quota_change passes on
+seeds 1 and 2. On seed 1 the share of 71 cells stops channel 43 at 70 cells
+under a raised quota of 74, and every other channel ends at its quota value.
+drop_burst and seq_loss_exit pass on seeds 1 and 2.
 
-drop_burst, seq_loss_exit and reinit_sweep pass on seeds 1 and 2 in ``make
-coverage``. In every round of reinit_sweep the load left 194 to 216 packets
-open on the wire each way, with all 2,048 receive cells of B held, and B held
-its second initialization for the 201 cycles of the test while its sweep ran
-for 1,458 to 1,706 cycles in all.
-
-reinit_lane_loss failed on both seeds in its last round, when the wire
-monitor of A to B reported a training word on a lane outside the x4 layout
-27 cycles after the reset of A. The link had degraded to x4 in the round
-before, so A's flits spanned two columns, and the reset cut a flit after its
-first column. The monitor then read A's first training column as the second
-column of that flit. It now starts a new flit slot whenever the sending
-instance is in reset, and reinit_lane_loss passes on both seeds (``bash
-.ci/run`` on two cores, below).
-
-Before the receive buffer voided the releases queued at an initialization,
-reinit_stalled_release failed on seeds 1 to 4 (``make top``, revision
-dcdc0f5). Round 0 passed on
-every seed, because its second reset came 68 to 233 cycles after B's
-initialization, before A had sent anything in the short epoch. In the first
-later round, A sent 8 release records between the resets, which waited in
-B's record FIFO behind the held sweep, and B held its second initialization
-for 204 cycles in the exchange state. Right after the retrain B advertised a
-limit of 8 on channels 2 to 6 before A had sent any record, twice their
-window of 4 cells. A used that credit, and B then dropped records of those
-channels and lost packets. The failing rounds are listed in the table below.
-reinit_sweep and reinit_lane_loss passed on seeds 1 and 2 with the same build.
-
-==== ===== ============ ============== ======= ==================================
-Seed Round Second reset Limit 8 seen   Drops   First packet lost
-==== ===== ============ ============== ======= ==================================
-1    1     416 cycles   cycle 20,736   12      Channel 6, 58 bytes, cycle 24,526
-2    1     477 cycles   cycle 21,105   13      Channel 4, 86 bytes, cycle 24,351
-3    2     829 cycles   cycle 36,211   7       Channel 3, 94 bytes, cycle 39,591
-4    1     483 cycles   cycle 19,870   18      Channel 5, 30 bytes, cycle 23,179
-==== ===== ============ ============== ======= ==================================
-
-The second reset is counted from B's first flit of the new epoch, and the
-drops are COUNT[10] of B at the first read that showed any.
-
-With the voided releases (revision 335eab0) seeds 1 and 3 pass every round
-with no drop. Seed 2 then stopped in round 2 on a fault of the wire monitor,
-which pairs the two directions by their epoch counts. A reset of A in round 0
-came after B's direction had started its epoch and before A's had, so the
-counts drifted apart, and in round 2 A's new epoch was paired with B's old
-one (B's next sequence 400 against A's acknowledge 0). B itself went active
-with both counters at zero 11 cycles after A, before any of A's new flits
-reached it. The monitor now checks acknowledges and credits only while both
-directions have started an epoch since the last reset. The monitor now pairs
-the two directions by the initialization that each sender owes (section 1.2),
-so the checks continue after the counts drift. On seed 2 the counts differ
-from cycle 7,880 to the end, and after the last reset of A the monitor made
-13,428 acknowledge and 7,365 credit checks on A's flits and 13,429 and 6,695
-on B's. All three seeds pass. A copy of the monitor that wrongly rejects a
-record using the last credit while the counts differ fails seed 2 at cycle
-7,935.
+The limit checks of reinit_stalled_release were shown to fail on a design
+that let the release records of the closed epoch reach the credit generator
+after the initialization. On seeds 1 to 4 B then advertised a limit of 8 on
+channels whose window was 4 cells, before A had sent a record, and dropped
+records of those channels once A used that credit. A copy of the wire
+monitor that wrongly rejected a record using the last credit while the epoch
+counts of the two directions differed failed seed 2 of the same test at
+cycle 7,935.
 
 8.4 Overrun Peer
 ----------------
@@ -1951,12 +1912,10 @@ and opens a packet, and the second is dropped for lack of credit. The test
 requires B to deliver the packet's start ending with TLAST and TUSER[1], and
 channel 30 to show exactly one aborted delivery in the whole run. Every
 delivery with TUSER[1] low must equal a forged packet whole, as the
-scoreboard requires. The Receive Buffer chapter still states that a dropped
-record leaves the channel state unchanged, so the packet stays open. The
-group is written to the rule that replaces it, under which such a packet is
-closed with TLAST and TUSER[1] and the channel's later records are dropped
-until its next SOP. The second half of that rule is not exercised, because
-the channel has no credit for later records.
+scoreboard requires. The Receive Buffer chapter (section 4.2) closes such a
+packet with TLAST and TUSER[1] and handles the later records of the packet,
+which carry no SOP, as records with no open packet. Those later records are
+not exercised, because the channel has no credit for them.
 
 The limits that B advertises for channels 40 to 47, which carry traffic from
 A under a cap of 48, and for channels 60 to 63, which carry none, are
@@ -2003,9 +1962,11 @@ Release, next flit        1              0              1
 Release and next flit     2              1              1, in the release's flit
 ========================= ============== ============== ========================
 
-Each seed forged 116 records, releases included, and no flit of A to B was replayed. The final
-limits of channels 40 to 47 and 60 to 63 equal the credit rules on both
-seeds, and no limit ran ahead of its events.
+Each seed forged 121 records, releases included. B sent one NAK on each seed,
+with no bit error applied to the lanes, and A then replayed 219 (seed 1) and
+228 (seed 2) flits. The cause of that NAK has not been determined. The final
+limits of channels 40 to 47 and 60 to 63 equal the credit rules on both seeds,
+and no limit ran ahead of its events.
 
 9. Stalled Consumers and Open Packets
 =====================================
@@ -2042,9 +2003,8 @@ queue empty and sends the new limits by the calendar, which sends all 256
 within 512 frames of 64 ns after an initialization (Credit Rules chapter,
 section 5.3), 10,923 cycles. The 70 cycles from a take to ``mc_txcred`` are
 those of the Build B chapter, section 6, and the sideband wire of the test
-adds one cycle. The sweep term is the Receive Buffer chapter's bound of one
-abort per cycle over at most 256 open channels, once a free cell is
-available.
+adds one cycle. The sweep term is the bound of the Receive Buffer chapter,
+section 5.1, of one abort per cycle over at most 256 open channels.
 
 The test also checks in every cycle that the records of each channel on the
 lanes do not pass the limit the receiver has advertised for it, as far as
@@ -2052,10 +2012,9 @@ the wire shows it. In build A the check runs while both directions are in
 one epoch. In build B it runs while the forward lanes are in an epoch, with
 the limits that the sideband model has taken from the frames.
 
-The Receive Buffer chapter, section 5, still lets the marker of an aborted
-packet take a cell that no credit covers, so the test is written to the
-rule that replaces it, under which the marker never takes a cell outside
-the credit.
+The close of an aborted packet takes no cell (Receive Buffer chapter,
+section 5.2), so the initialization leaves free every cell that the credit
+of channel 255 covers.
 
 9.2 Bulk channels beside stalled consumers
 ------------------------------------------
@@ -2096,56 +2055,50 @@ k = 64 15 or 16     15       143      39.3 %       35.4 %       14.1 %       12.
 
 Each stalled channel is offered 3,200 cells, more than the receive and
 staging buffers hold together, so the stalled channels also fill the shared
-staging space. The Staging Buffer chapter does not yet state a rule that
-keeps the staging space a credited channel needs from channels without
-credit, so the tests check the delivery rate only. Packets that the source
-has not taken by the end of the window are withdrawn before the drain.
+staging space. The share, the space condition and the credit rule of the
+Staging Buffer chapter (sections 5.1, 5.3 and 5.4) keep staging room for
+the credited bulk channels beside them. The tests check the delivery rate,
+not the staging space itself. Packets that the source has not taken by the
+end of the window are withdrawn before the drain.
 
 9.3 Results
 -----------
 
-The tests were run on the design of this release (``make top``, seed 1 unless
-stated). Every build A test of this section fails, as the rules it is written
-to are not yet in the design, and each is listed in
-``dv/tests/known_issues.txt``.
+The tests were run with ``make top`` and ``make top_b`` on seed 1 unless
+stated. The results are listed below. Where build A measured both
+directions, they gave the same figure.
 
-In reinit_open_hold, seeds 1 and 2, the load left 209 packets open on the
-wire with 2,044 records held and limits summing to 2,048 cells when A was
-reset. The first packet of channel 255 (67 and 68 bytes, three records
-within its limit of 4) was not delivered within the 596-cycle bound, and
-B's sweep was still busy at the end of it, waiting for cells.
+=========================== ====== ===================================== ========
+Test                        Build  Figure                                Result
+=========================== ====== ===================================== ========
+reinit_open_hold, seed 1    A      Delivery of channel 255, worst        319
+                                   (cycles, bound 596)
+reinit_open_hold, seed 2    A      The same                              243
+stalled_2                   A      Payload share (required 84.7 %)       94.1 %
+stalled_8                   A      Payload share (required 58.8 %)       60.0 %
+stalled_64                  A      Payload share A to B (required        33.5 %,
+                                   35.4 %)                               fail
+reinit_open_hold            B      Delivery of channel 255, worst on     2,798
+                                   seeds 1 and 2 (cycles, bound 11,366)
+stalled_2                   B      Payload share (required 40.6 %)       94.1 %
+stalled_8                   B      Payload share (required 21.1 %)       94.0 %
+stalled_64                  B      Payload share (required 12.7 %)       21.6 %
+=========================== ====== ===================================== ========
 
-The held cells of the stalled channels equal the share rule of section 9.2
-on every run (691, 943 and 1,266 cells for 2, 8 and 64 channels, in both
-directions), but the bulk channels fall far below their bound, as the table
-below shows. In stalled_2 and stalled_8 no bulk record left A in the window,
-so their windows stayed at the 128 cells of the reservations. At the end of
-the window the stalled channels held about 517 staging cells in stalled_2
-(529 in stalled_8, 640 in stalled_64), and the source presented a beat of a
-bulk channel whose ``tx_chan_ready`` bit had been high, with
-``s_axis_tready`` low.
+In reinit_open_hold the load left 209 packets open on the wire of build A on
+both seeds, and 197 and 203 on the lanes of build B, each time with 2,044
+records held and limits summing to 2,048 cells when the transmitter was
+reset. The stalled channels of build A held 691, 943 and 1,266 cells for 2,
+8 and 64 channels, as the share rule of section 9.2 gives. Those of build B
+held 40, 160 and 1,268 cells under the occupancy hold of the Credit Rules
+chapter (section 3.5).
 
-========== ======== ======== ============ ==========
-Test       W model  W seen   Required     Measured
-========== ======== ======== ============ ==========
-stalled_2  459      128.0    84.7 %       0.0 %
-stalled_8  238      128.0    58.8 %       0.0 %
-stalled_64 143      145.2    35.4 %       2.5 %
-========== ======== ======== ============ ==========
+stalled_64 of build A is listed in ``dv/tests/known_issues.txt``. The bulk
+channels had a window of 201 cells on average, above the 143 that the share
+rule gives, but their ``tx_chan_ready`` bits were low in 49.1% of the samples,
+and at the end of the window the stalled channels held about 606 staging
+cells against about 51 of the bulk channels.
 
-In overrun_peer, seeds 1 and 2, every group before the hole group passes as
-before. In the hole group B counts the one drop, but the stored SOP record is
-never delivered, because the receive buffer keeps the packet open.
-
-throughput_stalled and reinit_stalled_release pass on seed 1 with the same
-build. The tests of this section took 4 to 18 s of CPU each.
-
-In build B (``make top_b``) every test of this section fails in the same
-way, and each is listed as a known issue. In reinit_open_hold, seeds 1 and
-2, the load left 197 and 203 packets open on the lanes with 2,044 records
-held and limits summing to 2,048 cells, and the first packet of channel 255
-(one record within its limit of 4) was not delivered within the bound of
-11,366 cycles. In stalled_2, stalled_8 and stalled_64 the stalled channels
-held 692, 944 and 1,272 cells, and no bulk record left ``mc_top_tx`` in the
-window (0.0 % against 40.6 %, 21.1 % and 12.7 %). throughput_stalled measured
-65.6 % on seed 1, its known figure.
+In overrun_peer, seeds 1 and 2, the hole group counts its one drop and
+delivers the stored start of the packet with TLAST and TUSER[1], the only
+aborted delivery of channel 30 in the run.
