@@ -190,7 +190,9 @@ Offset   Name              Access Reset        Fields
 0x02C    TRAIN_TIMEOUT     RW     65536        23:0, cycles per training attempt
 0x030    SHARE_SHIFT       RW     0            3:0, borrow share is pool_free >> SHARE_SHIFT
 0x034    RELEASE_IDLE      RW     1024         15:0, idle cycles before surplus credit is released
-0x038    RELEASE_FLOOR     RW     16           11:0, credits an idle channel keeps
+0x038    RELEASE_FLOOR     RW     16           11:0, credits an idle channel keeps.
+                                               A value below 2 acts as 2 and reads
+                                               back as written
 0x03C    MARKER_ERR_LIMIT  RW     4            7:0, marker errors that force a retrain
 0x040+4i COUNT[i]          WC     0            Bits 31:0 of link counter i, i = 0 to 15
                                                (section 2.1)

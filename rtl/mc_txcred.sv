@@ -41,6 +41,7 @@ module mc_txcred
   localparam int unsigned RelMax = 31;
   localparam int unsigned AgeIdle = 2;
   localparam int unsigned Updates = 2;
+  localparam int unsigned FloorMin = 2;
 
   localparam logic [CB-1:0] StepMax = CB'((1 << (CB - 1)) - 1);
   localparam logic [CB-1:0] HalfRange = CB'(1 << (CB - 1));
@@ -298,10 +299,13 @@ module mc_txcred
   cred_t         floor_cap;
 
   // The floor is registered so that the offer does not depend on the register
-  // port in its own cycle. A new floor applies from the next cycle.
+  // port in its own cycle. A new floor applies from the next cycle. It is
+  // never below one beat, because an empty channel made ready on ge2 must keep
+  // that credit until its first beat is staged and marks it busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) floor_cap <= '1;
     else if (32'(ctrl.release_floor) >= (32'd1 << CB)) floor_cap <= '1;
+    else if (32'(ctrl.release_floor) < FloorMin) floor_cap <= cred_t'(FloorMin);
     else floor_cap <= cred_t'(ctrl.release_floor);
   end
 
@@ -454,5 +458,9 @@ module mc_txcred
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid |-> avail_q[cand_chan_q] >= cred_t'(cand_m1_q) + cred_t'(1));
+
+  // An offer leaves at least one beat of credit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> wide_t'(avail_q[cand_chan_q]) >= wide_t'(cand_m1_q) + wide_t'(1 + FloorMin));
 
 endmodule

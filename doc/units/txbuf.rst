@@ -410,13 +410,13 @@ shared space holds the beat and one more. Channels without grants therefore
 hold together at most what the share rule leaves them, and the rest of the
 shared space stays free for the channels that are granted.
 
-Release of idle credit (mc_txcred) keeps at least ``RELEASE_FLOOR`` credits
-and skips channels marked busy, which mc_sched does from the first stage
-event of a channel's cells until they are read. With ``RELEASE_FLOOR`` below
-2, a release can still take the credit of a channel whose first beat was
-admitted on the credit rule, in the few cycles between acceptance and the
-stage event. Its cells then wait for credit from the peer, and a second beat
-waits behind them at the port for the same time.
+Release of idle credit (mc_txcred) skips channels marked busy, which mc_sched
+does from the first stage event of a channel's cells until they are read,
+and always leaves an idle channel at least two credits, whatever
+``RELEASE_FLOOR`` holds. The credit that made an empty channel ready
+therefore stays until the channel sends, including the cycles between its
+ready bit and the stage event of its first beat. Only an initialization can
+remove it, as section 5.2 describes.
 
 When K channels without grants fill an empty buffer together, each stops at
 about Shared / (K + 2^s) shared cells, and the free shared space settles at

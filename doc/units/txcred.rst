@@ -114,13 +114,13 @@ removes S.
 5. Release of Surplus Credit
 ============================
 
-A channel that stays idle returns the credit it holds above
-``ctrl.release_floor``. Time is counted in epochs of ``ctrl.release_idle``
-cycles. Every channel has a 2-bit age that is cleared when the channel has
-staged records, a stage event or a grant, and that rises by one at the end of
-every epoch up to 2. A channel with age 2 has therefore been idle for at least
-``release_idle`` and at most twice that many cycles. A ``release_idle`` of zero
-turns release off.
+A channel that stays idle returns the credit it holds above the floor, which
+is ``ctrl.release_floor`` or 2, whichever is larger. Time is counted in epochs
+of ``ctrl.release_idle`` cycles. Every channel has a 2-bit age that is cleared
+when the channel has staged records, a stage event or a grant, and that rises
+by one at the end of every epoch up to 2. A channel with age 2 has therefore
+been idle for at least ``release_idle`` and at most twice that many cycles. A
+``release_idle`` of zero turns release off.
 
 RELEASE_IDLE is treated as a timer register, because it counts cycles to an
 expiry. Each epoch takes its length from ``ctrl.release_idle`` when it starts,
@@ -147,18 +147,23 @@ offered channel are tested, each through one selector, so no comparator is
 repeated per channel.
 
 The floor is taken from ``ctrl.release_floor`` through a register, so a new
-floor applies from the cycle after it is written. While the offer waits, A can
-only grow, but the floor can be raised. The offer is therefore valid only
-while release is on, A of the offered channel, less the current floor, is at
-least ``rel_m1`` + 1, the channel's age is 2 and its ``busy`` bit is clear. It
-is withdrawn when this fails. A take on the offered channel clears its age,
-so the offer falls in the next cycle, and a release is never granted in the
-cycle of a take. The scan pointer has not
+floor applies from the cycle after it is written. A value of 0 or 1 is
+registered as 2, while the register itself reads back what was written. An
+idle channel therefore keeps the credit of a full beat (``ge2``). The staging
+buffer makes an empty channel ready on that credit (Staging Buffer chapter,
+section 5.3), and ``busy`` rises only at the stage event of its first beat, so
+a lower floor could release the credit in between and leave the beat without
+it. While the offer waits, A can only grow, but the floor can be raised. The
+offer is therefore valid only while release is on, A of the offered channel,
+less the current floor, is at least ``rel_m1`` + 1, the channel's age is 2 and
+its ``busy`` bit is clear. It is withdrawn when this fails. A take on the
+offered channel clears its age, so the offer falls in the next cycle, and a
+release is never granted in the cycle of a take. The scan pointer has not
 moved on, so the channel is latched again with the smaller amount two cycles
 later. A of the offered channel is selected by an AND-OR over ``rel_onehot``,
 and the floor plus the amount is summed beside it, so the check adds one
-comparator to the ``rel_valid`` path. A granted release writes that A, plus
-a pending increase of the same channel, less the amount, computed once.
+comparator to the ``rel_valid`` path. A granted release writes that A, plus a
+pending increase of the same channel, less the amount, computed once.
 
 6. Initialization
 =================
@@ -184,14 +189,16 @@ one consumer                       at most one channel set in ``take_one`` and
 release issue                      ``rel_issue`` only with ``rel_valid`` and no
                                    take in the same cycle
 release amount                     the offered amount never exceeds A
+release minimum                    an offer leaves at least 2 credits of A
 epoch kept                         the length of a running epoch does not
                                    change
 release off                        no ``rel_valid`` while the running epoch has
                                    a length of zero
 ================================== ============================================
 
-The release floor is not asserted in the unit. It is checked by the
-``txcred`` and ``txcred_floor`` proofs.
+Only the minimum floor of 2 is asserted in the unit. The floor written to
+``ctrl.release_floor`` is checked by the ``txcred`` and ``txcred_floor``
+proofs.
 
 The within-half assertion holds for an honest peer. A proof with an
 unconstrained ``ret`` must assume the peer rule of section 3.
@@ -226,7 +233,8 @@ counts and the stage event, and ``rel_valid`` gates the release grant, so
 this path is timed only as part of the whole scheduler. The registered floor
 of section 5 removed the earlier worst path from ``ctrl.release_floor``. The
 release-on flag of section 5 was not synthesized. It adds one flop and one
-input to the AND that forms ``rel_valid``. The
+input to the AND that forms ``rel_valid``. The minimum floor of 2 was not
+synthesized either. It is one compare ahead of the floor register. The
 next paths, from ``ret`` to the L registers through 32 cells, keep 381.8 ps,
 and the worst register-to-register path, from the pending increase to the A
 registers through 28 cells, keeps 1,496.5 ps. Hold at the fast corner showed
@@ -244,7 +252,9 @@ seeds 1 to 3) runs the proof harness in simulation with at most one take per
 cycle and passes. It also counts, and requires at least 100 of each,
 back-to-back takes of one channel, accepted updates and pending increases
 that meet a take of their channel, and accepted limits that wrap past 15.
-Seed 1 gave 2,500, 1,045, 1,096 and 1,878 of them.
+Seed 1 gave 2,389, 1,126, 1,108 and 1,895 of them. Every granted release
+of the random run must leave A at or above the floor of section 5, with
+``release_floor`` drawn from 0 to 3 per seed (1 on seed 3).
 
 After the random run, ``tb_txcred`` writes ``ctrl.release_idle`` while an
 epoch runs, in the harness with rewritten settings. Channel 0 is given 7
@@ -276,13 +286,32 @@ released within the same time. The results are listed below.
 ====== ======= =================== ==========================
 Seed   Channel Released while off  Released after the rewrite
 ====== ======= =================== ==========================
-1      72      0                   74
-2      75      0                   74
-3      209     0                   74
+1      219     0                   74
+2      71      0                   74
+3      196     0                   74
 ====== ======= =================== ==========================
 
 A unit whose scan and offer do not test that release is on releases 74
 credits while release is off.
+
+The low floor is tested next on the same instance. ``release_idle`` is 16 and
+``release_floor`` 0 at ``link.init``, and one channel, chosen by the seed, is
+given 40 credits, more than one record carries, and stays idle. Exactly 38
+credits must be released within three epochs and a scan (312 cycles), and
+``ge2`` of the channel must stay set. ``release_floor`` is then written 1 and
+the peer adds 9 credits, all of which must be released in the same time. The
+results are listed below.
+
+====== ======= ======================= =======================
+Seed   Channel Released at floor 0     Released at floor 1
+====== ======= ======================= =======================
+1      116     38 of 40                9 of 9
+2      149     38 of 40                9 of 9
+3      243     38 of 40                9 of 9
+====== ======= ======================= =======================
+
+A unit that applies a floor below 2 releases all 40 credits at floor 0 and
+leaves 1 credit at floor 1.
 
 The SymbiYosys proofs at ``CFG_FORMAL`` are described in the formal proof
 chapter. Their results for this revision are listed below.

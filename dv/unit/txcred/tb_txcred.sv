@@ -23,6 +23,10 @@ module tb_txcred;
   localparam int OffIdle = 400;
   localparam int OffFloor = 16;
   localparam int OffRaise = 90;
+  localparam int FloorMin = 2;
+  localparam int LowIdle = 16;
+  localparam int LowFirst = 40;
+  localparam int LowRaise = 9;
 
   // ===========================================================================
   // Harnesses
@@ -175,6 +179,11 @@ module tb_txcred;
     return update;
   endfunction
 
+  // Credit an idle channel keeps, never below one beat
+  function automatic int floor_kept(input int release_floor);
+    return (release_floor < FloorMin) ? FloorMin : release_floor;
+  endfunction
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -292,6 +301,12 @@ module tb_txcred;
           if (u_honest.accepted[c]) accepted_count++;
         end
         if (honest_rel_issue) begin
+          if (int'(u_honest.model_visible[int'(honest_rel_chan)]) - int'(honest_rel_m1) - 1 <
+              floor_kept(int'(honest_ctrl.release_floor)))
+            $fatal(1, "release of %0d leaves channel %0d below the floor of %0d (A=%0d)",
+                   int'(honest_rel_m1) + 1, honest_rel_chan,
+                   floor_kept(int'(honest_ctrl.release_floor)),
+                   u_honest.model_visible[int'(honest_rel_chan)]);
           consumed[0][int'(honest_rel_chan)] += int'(honest_rel_m1) + 1;
           release_count++;
         end
@@ -417,10 +432,58 @@ module tb_txcred;
 
     full_ctrl.release_idle = 16'(OffIdle);
     full_run(2 * OffIdle + FullN + 8, chan, credits);
-    if (credits != OffRaise - OffFloor)
+    if (credits != OffRaise - floor_kept(OffFloor))
       $fatal(1, "release off: %0d credits released after the rewrite, expected %0d", credits,
-             OffRaise - OffFloor);
+             OffRaise - floor_kept(OffFloor));
     $display("tb_txcred: release on again, %0d credits released", credits);
+  endtask
+
+  // ===========================================================================
+  // Release floor written below one beat
+  // ===========================================================================
+
+  // RELEASE_FLOOR is 0 at link-up and one idle channel gets LowFirst credits,
+  // more than one release record carries. After the release the floor is
+  // written 1 and the peer adds LowRaise. Each time exactly FloorMin credits
+  // must stay, so the released count is the surplus above FloorMin.
+  task automatic release_low_floor();
+    int chan;
+    int credits;
+    chan = $urandom_range(FullN - 1);
+
+    @(negedge clk);
+    full_ctrl.release_idle  = 16'(LowIdle);
+    full_ctrl.release_floor = 12'd0;
+    full_link.active        = 1'b1;
+    full_link.init          = 1'b1;
+    @(negedge clk);
+    full_link.init         = 1'b0;
+    full_ret.valid         = 1'b1;
+    full_ret.cred_valid    = 2'b01;
+    full_ret.cred[0].chan  = mc_chan_t'(chan);
+    full_ret.cred[0].limit = mc_limit_t'(LowFirst);
+    full_run(3 * LowIdle + FullN + 8, chan, credits);
+    if (credits != LowFirst - floor_kept(0))
+      $fatal(1, "floor 0: %0d credits released on channel %0d, expected %0d", credits, chan,
+             LowFirst - floor_kept(0));
+    if (full_ge2[chan] !== 1'b1)
+      $fatal(1, "floor 0: channel %0d left without a beat of credit", chan);
+    $display("tb_txcred: floor 0, %0d of %0d credits released on channel %0d", credits, LowFirst,
+             chan);
+
+    full_ctrl.release_floor = 12'd1;
+    full_ret.valid          = 1'b1;
+    full_ret.cred_valid     = 2'b01;
+    full_ret.cred[0].chan   = mc_chan_t'(chan);
+    full_ret.cred[0].limit  = mc_limit_t'(LowFirst + LowRaise);
+    full_run(3 * LowIdle + FullN + 8, chan, credits);
+    if (credits != LowRaise + floor_kept(0) - floor_kept(1))
+      $fatal(1, "floor 1: %0d credits released on channel %0d, expected %0d", credits, chan,
+             LowRaise + floor_kept(0) - floor_kept(1));
+    if (full_ge2[chan] !== 1'b1)
+      $fatal(1, "floor 1: channel %0d left without a beat of credit", chan);
+    $display("tb_txcred: floor 1, %0d of %0d credits released on channel %0d", credits, LowRaise,
+             chan);
   endtask
 
   // ===========================================================================
@@ -475,6 +538,7 @@ module tb_txcred;
     release_write("release idle lowered", 60, 30, 8);
     release_write("release idle raised", 8, 4, 60);
     release_off();
+    release_low_floor();
     @(negedge clk);
     drive_idle();
     repeat (4) @(posedge clk);
