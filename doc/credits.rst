@@ -247,10 +247,11 @@ check (section 3.3), so borrowed cells go back to the pool and the rest is
 advertised again.
 
 A transmit channel that has had no staged cell for ``RELEASE_IDLE`` consecutive
-cycles (default 1,024) and holds A above ``RELEASE_FLOOR`` (default 16)
-releases the surplus. Each release grant carries the smaller of A less the floor
-and 31. Idle channels therefore hand their borrowed credit back, because an
-advertised limit cannot be withdrawn.
+cycles (default 1,024) and holds A above the floor releases the surplus. The
+floor is ``RELEASE_FLOOR`` (default 16), or 2 when the register holds less, so
+an idle channel always keeps the credit of one full beat. Each release grant
+carries the smaller of A less the floor and 31. Idle channels therefore hand
+their borrowed credit back, because an advertised limit cannot be withdrawn.
 
 5. Update Delivery
 ==================
