@@ -1962,11 +1962,23 @@ Release, next flit        1              0              1
 Release and next flit     2              1              1, in the release's flit
 ========================= ============== ============== ========================
 
-Each seed forged 121 records, releases included. B sent one NAK on each seed,
-with no bit error applied to the lanes, and A then replayed 219 (seed 1) and
-228 (seed 2) flits. The cause of that NAK has not been determined. The final
-limits of channels 40 to 47 and 60 to 63 equal the credit rules on both seeds,
-and no limit ran ahead of its events.
+Each seed forged 121 records, releases included. The final limits of
+channels 40 to 47 and 60 to 63 equal the credit rules on both seeds, and no
+limit ran ahead of its events.
+
+No bit error is applied to the lanes, yet B sends one NAK on each seed, and A
+then replays 228 (seed 1) and 200 (seed 2) flits. B refuses a good flit for
+room after the hole group. The dropped second record of the hole packet
+becomes an abort entry in the record FIFO, the check cycle that makes it
+places none of its records, and the close at the FIFO head places none either
+(Receive Buffer chapter, section 5.3). The flits behind it each end two
+records, so within three cycles of the drop the FIFO holds 3 entries and
+``room`` falls. B refuses the next flit, the fifth after the hole's flit,
+which carries no forged record (flit 696 in cycle 13,631 on seed 1, flit 787
+in cycle 13,703 on seed 2). The Link Protocol chapter (section 4.1) lets a
+receiver refuse a flit for room and handle it as a bad one. The test does not
+count NAKs, so both seeds pass. The plusarg ``+nak_trace`` prints the cause
+of every NAK that either receive check raises.
 
 9. Stalled Consumers and Open Packets
 =====================================

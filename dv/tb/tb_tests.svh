@@ -45,6 +45,21 @@ always @(posedge clk) begin
       b_hold_cycles++;
   end
 end
+
+// Cause of each NAK raised by a receive check, with +nak_trace
+bit nak_trace;
+initial nak_trace = $test$plusargs("nak_trace");
+
+for (genvar i = 0; i < 2; i++) begin : g_nak_trace
+  always @(posedge clk) begin
+    if (nak_trace && g_dut[i].u_dut.u_rx_path.u_rxchk.raise === 1'b1 &&
+        (g_dut[i].u_dut.u_rx_path.u_rxchk.nak_q == 2'd0 || g_dut[i].u_dut.u_rx_path.u_rxchk.expire))
+      $display("[%0d] %s receive check: seq %0d expected %0d, %s", tb_cycle, i == 0 ? "A" : "B",
+               g_dut[i].u_dut.u_rx_path.u_rxchk.hdr.seq, g_dut[i].u_dut.u_rx_path.u_rxchk.exp_q,
+               g_dut[i].u_dut.u_rx_path.u_rxchk.refuse ? "refused for room" :
+               g_dut[i].u_dut.u_rx_path.u_rxchk.gap ? "gap" : "bad flit");
+  end
+end
 `endif
 
 // =============================================================================
