@@ -237,6 +237,8 @@ mc_rxbuf (5)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             3
 mc_rxbuf (6)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             404,485  36,769 218.6    470.4
 mc_rxbuf (7)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             422,451  39,348 153.7    264.6
 mc_rxbuf (8)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             420,198  39,416 14.2     14.2
+mc_rxbuf (9)        ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             432,128  39,300 163.3    532.4
+mc_rxbuf (10)       ``make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf``             428,906  39,364 140.5    532.9
 mc_stats            ``make synth SYN_TOP=mc_stats SYN_UNIT=stats``             131,794  18,215 649.7    971.4
 mc_csr              ``make synth SYN_TOP=mc_csr SYN_UNIT=csr``                 139,794  19,249 937.8    937.8
 mc_txbuf_reduced    ``make synth SYN_TOP=mc_txbuf_reduced SYN_UNIT=txbuf``     41,772   4,800  218.4    901.8
@@ -297,6 +299,24 @@ a beat count of the same module, so the path from the parsed record into the
 head registers (+418.6 ps in (5)) is no longer the worst. The worst path
 overall, +218.6 ps, runs from the ``link`` input to the ``evt`` output, both
 ends ports. The two changes add 5,678 flip-flops and 63,015 cells.
+
+``mc_rxbuf`` (9), of revision 3043d54 (``SYN_CORES=2``), raises every credit
+event of a record at its check and keeps only cells and abort entries in the
+record FIFO, whose shift no longer waits on the check (Receive Buffer
+chapter, section 6.4). No endpoint fails. Register to register the worst
+path, +532.4 ps over 53 cells, runs from the read data of a link register
+file macro into a beat count of ``mc_rxbuf_arb``. The path from the parsed
+record into the FIFO entries, the worst path of (7), keeps +945.8 ps over
+43 cells (an OpenSTA query on the netlist of the run). The worst path
+overall, +163.3 ps, runs from the ``link`` input to the ``evt`` output.
+``mc_rxbuf`` (10), of revision d8276ce (``SYN_CORES=2``, 37 minutes at a peak
+of 1.4 GB), adds the four copies of the parsed channels, so that each group of
+channel table reads drives its own register (Receive Buffer chapter, section
+6.3). The buffer chains on the parsed channel, about 900 ps in the whole-top
+run of b244f42, were the largest part of that top's failing path. Its worst
+paths are those of (9): +532.9 ps register to register and +140.5 ps from
+``link`` to ``evt``. The files of ``mc_rxbuf`` at d8276ce are those of the
+whole-top run of revision 49938fe below.
 
 ``mc_credgen`` (4) exports the unused credit and adds the build B head order
 of the changed queue. Its worst register-to-register path is +1,032.1 ps.
@@ -634,14 +654,14 @@ Make target (make pnr SYN_TOP=...)    Revision Cells     Area     Util     Setup
 ``mc_pack_framer SYN_UNIT=pack``      earlier  9,132     1,357.7  43.4     228.3   n.r.   n.r.    34.5
 ``mc_rxchk SYN_UNIT=rxchk``           160f534  8,979     1,488.7  47.6     1,327.8 42.2   1,544.2 17.1
 ``mc_replay SYN_UNIT=replay``         earlier  9,228     6,443.9  42.6     20.0    n.r.   n.r.    35.5
-``mc_train_fsm SYN_UNIT=train``       160f534  874       95.5     47.9     281.4   57.6   431.1   28.3
+``mc_train_fsm SYN_UNIT=train``       85b2985  878       96.1     47.9     283.5   72.4   427.9   27.1
 ``mc_train_disc SYN_UNIT=train``      160f534  2,422     264.6    44.6     231.1   50.5   404.7   27.2
 ``mc_txcred_reduced SYN_UNIT=txcred`` 160f534  7,705     864.1    41.9     192.1   44.8   386.5   27.2
-``mc_sched_reduced SYN_UNIT=sched``   earlier  15,351    1,821.1  42.6     10.5    n.r.   n.r.    27.2
+``mc_sched_reduced SYN_UNIT=sched``   756b68d  15,913    1,897.1  42.5     18.4    44.9   307.1   26.3
 ``mc_lane_tx SYN_UNIT=lane``          earlier  17,617    1,970.0  33.6     246.6   n.r.   n.r.    36.7
 ``mc_lane_rx SYN_UNIT=lane``          ec4f6cd  37,263    5,916.1  35.0     13.6    n.r.   n.r.    22.2
 ``mc_train_send SYN_UNIT=train``      88b6463  15,178    1,733.9  32.8     68.9    n.r.   n.r.    33.0
-``mc_link_phy_tx SYN_UNIT=trainb``    5f1156f  14,993    1,771.4  32.2     250.0   n.r.   n.r.    27.2
+``mc_link_phy_tx SYN_UNIT=trainb``    85b2985  14,678    1,723.6  32.1     296.7   43.9   417.9   29.6
 ===================================== ======== ========= ======== ======== ======= ====== ======= ======
 
 The runs of ``mc_sbfc_rx`` and ``mc_sbfc_tx`` at d448c38 hold the core-side
