@@ -473,6 +473,25 @@ clocks, fails by 11.7 ps in each top from a register straight into the write
 data of a register file macro, whose library hold time is 50 ps, which is
 left to hold repair in layout.
 
+Row (6) of ``mc_top_duplex`` is a run of revision 49938fe (``SYN_CORES=4``,
+the same flags, 2 h 00, a peak of 4.2 GB as the flow's step logs report it
+without the ABC processes), which holds the receive buffer with every credit
+event at its check, the record FIFO of cells and aborts and the four copies
+of the parsed channels, and the staging buffer with physical reservations
+(Staging Buffer chapter, section 5). It meets 3,000 ps with no failing
+endpoint and a total negative slack of zero. The worst path, +130.2 ps over
+54 cells, runs from the link state register of ``mc_train_fsm`` into the
+ingress state of ``mc_txbuf``, the route of the worst path of row (3). An
+OpenSTA query on the netlist of the run gives +502.2 ps for the worst path
+that starts or ends at a register of ``mc_rxbuf`` (54 cells, from the grant
+channel register of ``mc_rxbuf_arb`` into a beat count of the same module),
++689.5 ps into the record FIFO entries and +708.8 ps from the record register
+of ``mc_rxbuf_parse``. The worst path into ``mc_rxbuf`` from a port of the top
+is +317.4 ps, from ``rx_chan_ready``. The unit run of the same ``mc_rxbuf``
+files is row (10) of section 4. The later training change (``seen`` after a
+peer training word, revision 85b2985) and the floor of two credits of
+``mc_txcred`` (cbbdb9d) are not in this run.
+
 Row (5) of ``mc_top_duplex`` is a run of revision b244f42, which holds the
 receive buffer with the cell-less close of aborted packets, the class of the
 next beat and the late-gated head enables (``SYN_CORES=4``, the same flags,
@@ -493,27 +512,20 @@ add 56 flip-flops to ``mc_top_duplex`` and ``mc_top_tx`` and 24 to
 ``mc_top_rx``, each loaded from a register and compared as the live register
 was before.
 
-Two tops have a register-to-register path under the 300 ps aimed for before
-placement, both on the same route. In ``mc_top_duplex`` the worst path, 56
-cells with +42.8 ps, runs from the record register of ``mc_rxbuf_parse``
-through the credit check of ``mc_rxbuf``, the placement plans of
-``mc_rxbuf_place`` and the head decoder of ``mc_rxbuf_out`` into the head
-registers of ``mc_rxbuf_out``. In ``mc_top_rx`` the same path has +161.0 ps
-over 52 cells. The unit run of ``mc_rxbuf`` on the same RTL (section 4,
-revision 55e3f77) kept +418.6 ps on its worst register-to-register path, so
-the difference comes from the synthesis of the whole top. Another register
-stage on this path would add a cycle to the receive latency, which meets its
-12-cycle target with none to spare. The head registers, the beat counts and
-the forward hit of the reader are now enabled through flags per source that
-the check outcome only gates (Receive Buffer chapter, section 6.3), so the
-path no longer passes the chosen beat channel, its compare and the head
-decoder behind the check, and no cycle is added. The unit run of this
-revision, row (6) of section 4, keeps +470.4 ps register to register. The
-whole tops have not been synthesized with this change. In ``mc_top_tx`` the
-worst path, 50 cells with +369.4 ps, runs from the link state register of
-``mc_train_fsm`` into the deficit registers of ``mc_sched``, and the worst
-path of ``mc_top_rx`` outside ``mc_rxbuf`` is the sideband output at
-+373.9 ps.
+On the earlier revisions the register-to-register paths of ``mc_rxbuf`` in
+the whole tops fell short of the unit runs. Row (4) of ``mc_top_duplex``
+(+42.8 ps, 56 cells) and row (6) of ``mc_top_rx`` (+161.0 ps, 52 cells) ran
+from the record register of ``mc_rxbuf_parse`` through the credit check and
+the placement plans into the head registers of ``mc_rxbuf_out``, and row (5)
+of ``mc_top_duplex`` into the record FIFO. In the path report of row (5) about
+880 ps of the 60-cell path were a chain of 15 buffers on one channel bit of
+the record register, which fed every channel table read of ``mc_rxbuf``. The
+channel copies of row (10) of section 4 and the shorter check remove that
+chain. ``mc_top_tx`` and ``mc_top_rx`` have not been synthesized since ae501ae.
+In ``mc_top_tx`` the worst path there, 50 cells with +369.4 ps, ran from the
+link state register of ``mc_train_fsm`` into the deficit registers of
+``mc_sched``, and the worst path of ``mc_top_rx`` outside ``mc_rxbuf`` was the
+sideband output at +373.9 ps.
 
 The runs on eda3f17 at the previous release, rows (3) and (5), met as well.
 Their worst paths were +110.1 ps in ``mc_top_duplex`` (54 cells, from the link
@@ -553,6 +565,7 @@ mc_top_duplex (2) 1,624,345 176,281 59     -181.3   -181.3      3 h 42    9.3
 mc_top_duplex (3) 1,588,432 170,995 61     110.1    110.1       2 h 39    9.1
 mc_top_duplex (4) 1,344,537 131,472 101    42.8     42.8        1 h 36    7.9
 mc_top_duplex (5) 1,438,965 139,792 101    -33.7    -33.7       2 h 29    8.4
+mc_top_duplex (6) 1,434,907 139,811 101    130.2    130.2       2 h 00    4.2
 ================= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
@@ -656,8 +669,8 @@ Make target (make pnr SYN_TOP=...)    Revision Cells     Area     Util     Setup
 ``mc_replay SYN_UNIT=replay``         earlier  9,228     6,443.9  42.6     20.0    n.r.   n.r.    35.5
 ``mc_train_fsm SYN_UNIT=train``       85b2985  878       96.1     47.9     283.5   72.4   427.9   27.1
 ``mc_train_disc SYN_UNIT=train``      160f534  2,422     264.6    44.6     231.1   50.5   404.7   27.2
-``mc_txcred_reduced SYN_UNIT=txcred`` 160f534  7,705     864.1    41.9     192.1   44.8   386.5   27.2
-``mc_sched_reduced SYN_UNIT=sched``   756b68d  15,913    1,897.1  42.5     18.4    44.9   307.1   26.3
+``mc_txcred_reduced SYN_UNIT=txcred`` cbbdb9d  7,694     856.2    42.0     141.7   47.3   363.1   27.5
+``mc_sched_reduced SYN_UNIT=sched``   cbbdb9d  15,904    1,908.2  42.5     19.3    51.8   300.9   27.4
 ``mc_lane_tx SYN_UNIT=lane``          earlier  17,617    1,970.0  33.6     246.6   n.r.   n.r.    36.7
 ``mc_lane_rx SYN_UNIT=lane``          ec4f6cd  37,263    5,916.1  35.0     13.6    n.r.   n.r.    22.2
 ``mc_train_send SYN_UNIT=train``      88b6463  15,178    1,733.9  32.8     68.9    n.r.   n.r.    33.0
@@ -669,9 +682,17 @@ reset synchronizers of the sideband crossings. Each used ``SYN_CORES=2`` and
 took 21 minutes at a peak of 1.7 GB on a loaded machine. The worst setup
 slack of ``mc_sbfc_rx`` at the fast corner is on an input port path, because
 the capture clock arrives earlier there while the input budget stays the
-same. ``mc_train_fsm``, ``mc_train_disc`` and ``mc_txcred_reduced`` (with the
-release switch) were laid out at 160f534 with ``SYN_CORES=1``, 1 and 2, in
-13, 29 and 43 minutes at peaks of 1.0, 3.1 and 3.0 GB.
+same. ``mc_train_disc`` was laid out at 160f534 with ``SYN_CORES=1`` in 29
+minutes at a peak of 3.1 GB. ``mc_train_fsm`` (``seen`` only after a peer
+training word) was laid out at 85b2985 with ``SYN_CORES=1`` in 13 minutes at
+a peak of 1.0 GB, and ``mc_link_phy_tx``, which holds it, at the same
+revision with ``SYN_CORES=2`` in 1 h 07 at a peak of 5.4 GB.
+``mc_txcred_reduced`` and ``mc_sched_reduced`` (the release floor of at least
+two credits) were laid out at cbbdb9d with ``SYN_CORES=1`` and 2, in 54 and 48
+minutes at peaks of 2.5 and 5.2 GB. ``mc_sched`` at cbbdb9d also has the
+``credit_two`` output, which the reduced wrapper leaves open. A run of
+``mc_sched_reduced`` at 756b68d, before the floor, gave 15,913 cells and
++18.4, +44.9, +307.1 and +26.3 ps (1 h 26 at a peak of 5.4 GB).
 
 The run of ``mc_pack_framer`` used ``SYN_CORES=1`` and took 1 h 08 at a peak
 of 5.5 GB. Two settings were needed for ``mc_sbfc_tx``. The forwarded clock output
@@ -722,22 +743,20 @@ slack and no DRC violation. An earlier run of it without the hold margin
 routed with 31 hold violations of at most 2.5 ps at the fast corner.
 
 The runs marked "earlier" used ``SYN_CORES=2``, except ``mc_lane_tx`` with
-``SYN_CORES=4``, and the RTL of an earlier release. ``mc_sched_reduced``
-contains ``mc_txcred``, whose release switch came after its run. Each unit was laid out on its own. The three units marked ``_reduced`` were
+``SYN_CORES=4``, and the RTL of an earlier release. Each unit was laid out on its own. The three units marked ``_reduced`` were
 laid out at ``CFG_REDUCED`` through their wrappers in ``syn/reduced``, which
 only set the configuration and narrow the per-channel ports, and every other
 row is at full size. The full size of every unit is covered by ``make synth``
 in section 4. ``mc_sched_reduced`` holds the scheduler with its
 ``mc_sched_rr``, ``mc_txcred`` and banks at 16 channels and meets with
-10.5 ps, on the port-to-port path from ``byp_req`` to ``byp_gnt``. The
+19.3 ps, on the port-to-port path from ``byp_req`` to ``byp_gnt``. The
 training modules ``mc_train_fsm`` and ``mc_train_disc`` were laid out on
 their own. ``mc_train_send`` contains ``mc_lane_tx`` and ``mc_train_receive``
 contains ``mc_lane_rx``. ``mc_train_send`` (revision 88b6463,
 ``SYN_CORES=2``) is placed at 30% utilization and a placement density of
 0.45, as ``mc_lane_tx`` is, and routed in 1 h 07 at a peak of 5.3 GB on a
-loaded machine. ``mc_link_phy_tx`` (revision 5f1156f, the RTL of 4621371,
-same settings) holds ``mc_train_fsm`` and ``mc_train_send`` with the build B
-transmit glue, and routed in 42 minutes at a peak of 5.5 GB. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
+loaded machine. ``mc_link_phy_tx`` holds ``mc_train_fsm`` and
+``mc_train_send`` with the build B transmit glue. ``mc_replay`` holds the replay RAM in two ``fakeram7_256x256``
 macros and meets with 20.0 ps. Its detailed routing took 53 minutes at a
 peak of 6.9 GB.
 
