@@ -47,8 +47,10 @@ Build B:
 - Staging buffer of 1,024 cells in 8 banks with per-channel linked lists held
   in per-bank register files, two reserved cells per channel plus a shared
   pool under a per-channel quota and a dynamic share of the free shared cells
-  (`TX_SHARE_SHIFT`), so channels without credit cannot fill it, and a RAM
-  bypass for an empty, credited channel.
+  (`TX_SHARE_SHIFT`). Placement never takes a cell reserved for another
+  channel, and an empty channel with credit for a beat is always ready, so
+  channels without credit cannot block a credited one. A RAM bypass serves an
+  empty, credited channel.
 - One-cycle scheduler over 256 channels built from log-depth pick trees:
   latency class with strict priority and round robin, deficit round robin
   among credited bulk channels.
@@ -138,55 +140,40 @@ Top-Level Testbench chapter, section 4.2, lists the missed lines of an
 earlier revision.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
-SYN_TOP=<module>`, per-module ABC for the large units and the tops) does not
-meet 333 MHz on the full-size mc_top_duplex of revision b244f42: 1,438,965
-cells, failing by 33.7 ps at 735 endpoints, all in mc_rxbuf (known issues).
-mc_top_tx (615,222 cells, +369.4 ps) and mc_top_rx (887,754 cells,
-+161.0 ps) met on revision ae501ae and have not been synthesized since. The
-unit run of mc_rxbuf on b244f42 (`make synth SYN_TOP=mc_rxbuf
-SYN_UNIT=rxbuf`) meets with +264.6 ps register to register.
+SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
+333 MHz on the full-size mc_top_duplex of revision 49938fe: 1,434,907 cells,
++130.2 ps worst slack with no failing endpoint, and +502.2 ps on the worst
+path that starts or ends at a register of mc_rxbuf. The unit run of the same
+mc_rxbuf files (`make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf`, d8276ce) keeps
++532.9 ps register to register. mc_top_tx (615,222 cells, +369.4 ps) and
+mc_top_rx (887,754 cells, +161.0 ps) met on revision ae501ae and have not
+been synthesized since. The later changes to the training state machine and
+to mc_txcred (release floor) are not in the mc_top_duplex run.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
-mc_lane_tx, mc_lane_rx, mc_train_send and mc_link_phy_tx at full size, and mc_txcred and mc_sched at `CFG_REDUCED`
-(`SYN_TOP=mc_txcred_reduced` and `mc_sched_reduced`, wrappers in
-`syn/reduced`), each unit on its own, with no DRC violation or unrouted net,
-positive setup slack at the slow corner and positive hold slack at the fast
-corner. mc_sbfc_rx, mc_sbfc_tx, mc_crc32, mc_rxchk, mc_train_fsm,
-mc_train_disc and mc_txcred_reduced were laid out again on this release and
-also have positive hold slack at the slow corner and positive setup slack at
-the fast corner; the other units were not checked at those two. `CFG_REDUCED` cuts only the channel count (16), so the buffers keep
-their macros. The netlist of the reduced mc_top_duplex, synthesized on an
-earlier release, passes six top-level tests of two instances in Verilator
-(`make gatesim`), the reduced build B netlists of ae501ae pass latency_idle
-and reg_after_reset joined through the lane model and the sideband, and all
-three leave reset from X with every control output known in Icarus
-(`make gatex`). The Implementation Notes have the figures and the
-revision each run used.
+mc_lane_tx, mc_lane_rx, mc_train_send and mc_link_phy_tx at full size, and
+mc_txcred and mc_sched at `CFG_REDUCED` (`SYN_TOP=mc_txcred_reduced` and
+`mc_sched_reduced`, wrappers in `syn/reduced`), each unit on its own, with no
+DRC violation or unrouted net, positive setup slack at the slow corner and
+positive hold slack at the fast corner. mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
+mc_rxchk, mc_train_fsm, mc_train_disc, mc_link_phy_tx, mc_txcred_reduced and
+mc_sched_reduced were laid out on this release and also have positive hold
+slack at the slow corner and positive setup slack at the fast corner; the
+other units were not checked at those two. `CFG_REDUCED` cuts only the
+channel count (16), so the buffers keep their macros. The netlist of the
+reduced mc_top_duplex, synthesized on an earlier release, passes six
+top-level tests of two instances in Verilator (`make gatesim`), the reduced
+build B netlists of ae501ae pass latency_idle and reg_after_reset joined
+through the lane model and the sideband, and all three leave reset from X
+with every control output known in Icarus (`make gatex`). The Implementation
+Notes have the figures and the revision each run used.
 
 ## Known issues
 
-- mc_top_duplex fails 333 MHz before placement by 33.7 ps (`make synth
-  SYN_TOP=mc_top_duplex`, revision b244f42). The worst path, 60 cells, runs
-  from the record register of mc_rxbuf_parse through the credit check and the
-  record FIFO count into the record FIFO entries. The unit run of the same
-  RTL met with +264.6 ps, under the 300 ps aimed for. The RTL has not been
-  restructured yet. No top has been laid out.
-- With 255 (or 192) channels without credit and a source that presents a
-  beat on the tx_chan_ready bit of the cycle before, the beat takes the last
-  free staging cells, s_axis_tready stays low and a credited, empty channel
-  never enters (`top.chan_wedge`, `top.chan_wedge_192`, `top_b.chan_wedge`).
-  This is a hang, so the release criterion is not met. A guard of shared
-  cells for empty channels mended the unit case but cost `top.stalled_8`
-  its figure and was not kept.
-- Records that take no cell (orphan tails after an initialization, and two
-  release records in one payload) leave the receive buffer's record FIFO
-  slower than the format lets them arrive, so mc_rxbuf refuses good flits on
-  a clean link and each refusal costs a go-back (`unit.rxbuf.orphan_stream`,
-  `unit.rxbuf.release_stream`, `top.orphan_tails`, `top_b.orphan_tails`, and
-  the NAKs after a core reset of mc_top_rx in `top_b.reset_rx_core`). A
-  discard queue that mended it lengthened the receive buffer's worst path and
-  made `top.reinit_sweep` seed 1 hang, so it was not kept.
+- mc_top_tx and mc_top_rx have not been synthesized whole since revision
+  ae501ae, and no top has been laid out, so the release's whole-top
+  synthesis of the three tops is not complete.
 - Layout has not closed on every unit. mc_csr and mc_credgen at
   `CFG_REDUCED` and mc_pack at full size (49,289 cells) were stopped in
   detailed routing in both their attempts. mc_txbuf at `CFG_REDUCED` (41,772
@@ -212,51 +199,43 @@ revision each run used.
 - The rumur models run at reduced sizes that leave out some behaviour: the
   credit models hold two channels, the receive check at three cells and the
   delivery of limits with the build A rules only and without timing, and the
-  sideband model covers message order only,
-  without credit values, core resets or timing (Credit Pipeline Model and
-  Build B Sideband Model chapters).
+  sideband model covers message order only, without credit values, core
+  resets or timing (Credit Pipeline Model and Build B Sideband Model
+  chapters). `make model` passes all four models; the credit check model
+  (`mc_credit`, 893,662 states with the discard rule) took 253 s and 284 s on
+  a loaded machine and 537 s under a heavier load, where its 300 s limit
+  would stop it.
 - After a reset of either of its domains, mc_sbfc_tx leaves its frame slots
   empty until the training body has crossed (Build B Sideband chapter,
-  section 3.2). At the top level a sideband-only reset of mc_top_rx never enters that
-  wait, because the body crosses about four sideband cycles before the first
-  frame is chosen, so the rule is exercised there only by core resets of
+  section 3.2). At the top level a sideband-only reset of mc_top_rx never
+  enters that wait, so the rule is exercised there only by core resets of
   mc_top_rx and directly by `unit.sbfc`
   (`top_b.sb_reset_no_retrain.window` in `dv/tests/known_issues.txt`).
 - With 64 stalled consumers each way, the 32 bulk channels of build A reach
-  34.2% of payload capacity against the 35.4% that 90% of their share-rule
-  credit window allows (`top.stalled_64`), the best of two attempts. With 2
-  and 8 stalled consumers, and in build B, the figure is met. In the second
-  attempt, which was not kept, the staging buffer held the bulk channels
-  back while they still had credit.
-- In round 3 of `top.reinit_sweep` seed 2 (a second reset of A inside B's
-  sweep, B's consumers stalled until B's second epoch), no packet is accepted
-  or delivered for 100,000 cycles after the link comes up. A wire trace shows
-  both directions sending only idle flits with every flit acknowledged and no
-  NAK, so it is neither a refusal nor a replay stall. Whether the design or
-  the test's stall release holds the traffic was not determined, so the
-  release criterion of no known hang is not met.
-- `make model` passes the credit check model (`mc_credit`, 744,644 states)
-  in 188 s and 218 s on a loaded machine, and the link model in 215 s, inside
-  the 300 s limit of each model but with little margin.
-- The build B sideband checks miss a NAK sent one flit behind the expected
-  flit (a deliberate test bug on a copy).
-- The seen bit of mc_train_receive's training words can rise on alignment
-  that finished on the peer's exchange words, while Link Protocol 6.1 and
-  the link model set it only on a peer training word. A fault needs every
-  first training word of a round lost.
+  33.5% of payload capacity against the 35.4% that 90% of their share-rule
+  credit window allows (`top.stalled_64`; 34.2% before the staging
+  reservations were made physical). With 2 and 8 stalled consumers, and in
+  build B, the figure is met.
+- After the peer sends a record beyond its credit inside an open packet, the
+  abort entry and the record kept beside it fill the receive buffer's record
+  FIFO while the next flits end two records each, so mc_rxbuf refuses one
+  good flit for room and the peer goes back about 200 flits
+  (`top.overrun_peer`). Link Protocol 4.1 allows the refusal, and it follows
+  only a credit overrun by the peer.
+- A second beat that an empty channel sent on its credit just before an
+  initialization waits at `s_axis_tready` until credit returns after the link
+  comes up (Staging Buffer chapter, section 5.2).
+- The replay counter (COUNT[7]) can miss a go-back whose target equals the
+  next sequence while that flit is already on the wire and is sent again
+  (`top.stats_compare` seed 3: 10 counted, 11 go-backs on the wire). The
+  test stops at that check, so the rest of the seed 3 run is not checked.
 - A core reset alone still clears the sideband half of each build B
-  crossing asynchronously. A sideband reset alone now reaches the core half
-  at a core clock edge.
-- The receive latency samples take one cycle off for a marker column seen
-  after the packet's last lane word, which is looser than the Overview's
-  rule. No worst figure changed. After a core reset of mc_top_rx
-  alone, mc_top_rx NAKs flits that arrived without a bit error
-  (`reset_rx_core`), for a reason not found.
-- bash .ci/run passed in 36.5 minutes and 14,328 s of CPU (`make cputime`)
-  on 8 cores (revision 72b4e54, 250 runs and 50 mutants), on a machine with
-  no other long run. The 2-core aim of 75 minutes is unmeasured for this
-  revision: the last quiet 2-core run, of 6aa505b, was stopped after 60
-  minutes with 121 of its 217 coverage runs done.
+  crossing asynchronously. A sideband reset alone reaches the core half at a
+  core clock edge.
+- The build B sideband checks fail a NAK with the wrong sequence only after a
+  flit with a bit error; a refusal NAK on a clean link is counted but fails no
+  test. `top.reinit_stalled_release` sends no release record, so a release
+  across a reset is not exercised.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
