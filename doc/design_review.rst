@@ -128,11 +128,14 @@ T2   A beat sent on the tx_chan_ready bit   High     Placement checks the shared
      low, so a credited empty channel never          second beat waiting only for its own cells
      enters
 L4   After a retrain that keeps lock,       High     Exchange words are taken, and Exchange     unit.train (retrain while the peer's last
-     discovery completes on the peer's               entered on one, only after a peer training exchange words are on the lanes),
-     trailing exchange words of the round            word of the round                          unit.trainb (input replay, retrain after
-     before, so one request costs two                                                           lock loss), top.retrain_twice,
-     retrains and in build B the two ends                                                       top_b.handshake_loop, model mc_link (cover
-     can retrain each other for ever                                                            of a stale exchange word)
+     discovery completes on the peer's               entered on one, only after a peer training exchange words are on the lanes, second
+     trailing exchange words of the round            word of the round, and seen is sent only   request after the peer's first flit, seen
+     before, so one request costs two                after such a word                          against peer training words), unit.trainb
+     retrains and in build B the two ends                                                       (input replay, retrain after lock loss,
+     can retrain each other for ever                                                            seen of the receiving end),
+                                                                                                top.retrain_twice, top_b.handshake_loop,
+                                                                                                model mc_link (cover of a stale exchange
+                                                                                                word, seen fault copy)
 L5   Orphan tails after an initialization,  Medium   A discard raises a receive marked          unit.rxbuf (orphan_stream, release_stream,
      or two release records in a payload,            discarded that mc_credgen applies as a     release_pair), unit.credgen (discard),
      leave the record FIFO slower than they          receive and a free at once, a release      unit.pack (release stream),
