@@ -149,4 +149,10 @@ S8   A sideband reset alone clears the core High     The core half takes the sid
      which can mix two frames after their            and enters reset at a clock edge
      CRC check or drop a NAK or credit take
      under core registers
+T4   With RELEASE_FLOOR written below 2, a  Medium   mc_txcred releases only above a floor of   unit.txcred (release at floors 0 and 1,
+     release can take the credit that made           max(RELEASE_FLOOR, 2), so the credit of    every release leaves the floor)
+     an empty channel ready before its               one full beat stays until the channel
+     first beat is staged, and its second            sends
+     beat then holds s_tready for every
+     channel
 ==== ====================================== ======== ========================================== ==========================================
