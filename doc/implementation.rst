@@ -315,8 +315,9 @@ channel table reads drives its own register (Receive Buffer chapter, section
 6.3). The buffer chains on the parsed channel, about 900 ps in the whole-top
 run of b244f42, were the largest part of that top's failing path. Its worst
 paths are those of (9): +532.9 ps register to register and +140.5 ps from
-``link`` to ``evt``. The files of ``mc_rxbuf`` at d8276ce are those of the
-whole-top run of revision 49938fe below.
+``link`` to ``evt``. The same make target on revision 49938fe, the revision
+of the whole-top run of section 4.2, gave the same netlist size and the same
+figures (``SYN_CORES=2``, a machine running CI at the same time).
 
 ``mc_credgen`` (4) exports the unused credit and adds the build B head order
 of the changed queue. Its worst register-to-register path is +1,032.1 ps.
@@ -487,8 +488,8 @@ that starts or ends at a register of ``mc_rxbuf`` (54 cells, from the grant
 channel register of ``mc_rxbuf_arb`` into a beat count of the same module),
 +689.5 ps into the record FIFO entries and +708.8 ps from the record register
 of ``mc_rxbuf_parse``. The worst path into ``mc_rxbuf`` from a port of the top
-is +317.4 ps, from ``rx_chan_ready``. The unit run of the same ``mc_rxbuf``
-files is row (10) of section 4. The later training change (``seen`` after a
+is +317.4 ps, from ``rx_chan_ready``. The unit run of ``mc_rxbuf`` on the
+same revision gave the figures of row (10) of section 4. The later training change (``seen`` after a
 peer training word, revision 85b2985) and the floor of two credits of
 ``mc_txcred`` (cbbdb9d) are not in this run.
 

@@ -133,9 +133,9 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 234 passing runs, revision
-72b4e54) is 99.6% of the RTL's lines (2,520 of 2,529) and 99.0% of its
-branches (1,192 of 1,204), with every one of the 22 cover points hit. The
+Coverage of the whole suite (`make coverage`, 255 passing runs, revision
+3f9a2a8) is 99.6% of the RTL's lines (2,475 of 2,484) and 99.1% of its
+branches (1,149 of 1,160), with every one of the 22 cover points hit. The
 Top-Level Testbench chapter, section 4.2, lists the missed lines of an
 earlier revision.
 
@@ -144,8 +144,8 @@ SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
 333 MHz on the full-size mc_top_duplex of revision 49938fe: 1,434,907 cells,
 +130.2 ps worst slack with no failing endpoint, and +502.2 ps on the worst
 path that starts or ends at a register of mc_rxbuf. The unit run of the same
-mc_rxbuf files (`make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf`, d8276ce) keeps
-+532.9 ps register to register. mc_top_tx (615,222 cells, +369.4 ps) and
+revision (`make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf`) keeps +532.9 ps
+register to register. mc_top_tx (615,222 cells, +369.4 ps) and
 mc_top_rx (887,754 cells, +161.0 ps) met on revision ae501ae and have not
 been synthesized since. The later changes to the training state machine and
 to mc_txcred (release floor) are not in the mc_top_duplex run.
@@ -236,6 +236,13 @@ Notes have the figures and the revision each run used.
   flit with a bit error; a refusal NAK on a clean link is counted but fails no
   test. `top.reinit_stalled_release` sends no release record, so a release
   across a reset is not exercised.
+
+- bash .ci/run passed on revision 3f9a2a8 in 49.7 minutes and 17,334 s of
+  CPU (`make cputime`) on 8 cores, with a synthesis run beside it: 255 runs
+  passed with 2 listed known failures, and 56 mutants were killed. The
+  2-core aim of 75 minutes is unmeasured: the last quiet 2-core run, of an
+  earlier release (6aa505b), was stopped after 60 minutes with 121 of its
+  217 coverage runs done.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
