@@ -456,9 +456,6 @@ module mc_txcred
 
   assert property (@(posedge clk) disable iff (!rst_n) rel_issue |-> !(|(take_one | take_two)));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid |-> avail_q[cand_chan_q] >= cred_t'(cand_m1_q) + cred_t'(1));
-
   // An offer leaves at least one beat of credit
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid |-> wide_t'(avail_q[cand_chan_q]) >= wide_t'(cand_m1_q) + wide_t'(1 + FloorMin));

@@ -388,13 +388,31 @@ module tb_txcred;
         full_rel_issue = 1'b1;
         credits += int'(full_rel_m1) + 1;
         if (int'(full_rel_chan) != chan)
-          $fatal(1, "release off: release offered on channel %0d, credit is on %0d", full_rel_chan,
-                 chan);
+          $fatal(1, "release offered on channel %0d, credit is on %0d", full_rel_chan, chan);
       end
     end
     @(negedge clk);
     full_rel_issue = 1'b0;
   endtask
+
+  // Link-up of the full-size instance with the given release settings
+  task automatic full_link_up(input int release_idle, input int release_floor);
+    @(negedge clk);
+    full_ctrl.release_idle  = 16'(release_idle);
+    full_ctrl.release_floor = 12'(release_floor);
+    full_link.active        = 1'b1;
+    full_link.init          = 1'b1;
+    @(negedge clk);
+    full_link.init = 1'b0;
+  endtask
+
+  // Peer limit of one channel, taken at the next full_run cycle
+  function automatic void full_limit(input int chan, input int limit);
+    full_ret.valid         = 1'b1;
+    full_ret.cred_valid    = 2'b01;
+    full_ret.cred[0].chan  = mc_chan_t'(chan);
+    full_ret.cred[0].limit = mc_limit_t'(limit);
+  endfunction
 
   // RELEASE_IDLE is OffIdle at link-up and written 0 after three epochs of
   // an idle channel, whose age has reached 2. Once the running epoch has
@@ -406,23 +424,13 @@ module tb_txcred;
     int credits;
     chan = $urandom_range(FullN - 1);
 
-    @(negedge clk);
-    full_ctrl.release_idle  = 16'(OffIdle);
-    full_ctrl.release_floor = 12'(OffFloor);
-    full_link.active        = 1'b1;
-    full_link.init          = 1'b1;
-    @(negedge clk);
-    full_link.init = 1'b0;
-
+    full_link_up(OffIdle, OffFloor);
     full_run(3 * OffIdle, chan, credits);
     if (credits != 0) $fatal(1, "release off: %0d credits released without credit", credits);
     full_ctrl.release_idle = '0;
     full_run(2 * OffIdle, chan, credits);
 
-    full_ret.valid         = 1'b1;
-    full_ret.cred_valid    = 2'b01;
-    full_ret.cred[0].chan  = mc_chan_t'(chan);
-    full_ret.cred[0].limit = mc_limit_t'(OffRaise);
+    full_limit(chan, OffRaise);
     full_run(2 * OffIdle + FullN + 8, chan, credits);
     if (full_ge1[chan] !== 1'b1) $fatal(1, "release off: raise of channel %0d not accepted", chan);
     if (credits != 0)
@@ -451,17 +459,8 @@ module tb_txcred;
     int credits;
     chan = $urandom_range(FullN - 1);
 
-    @(negedge clk);
-    full_ctrl.release_idle  = 16'(LowIdle);
-    full_ctrl.release_floor = 12'd0;
-    full_link.active        = 1'b1;
-    full_link.init          = 1'b1;
-    @(negedge clk);
-    full_link.init         = 1'b0;
-    full_ret.valid         = 1'b1;
-    full_ret.cred_valid    = 2'b01;
-    full_ret.cred[0].chan  = mc_chan_t'(chan);
-    full_ret.cred[0].limit = mc_limit_t'(LowFirst);
+    full_link_up(LowIdle, 0);
+    full_limit(chan, LowFirst);
     full_run(3 * LowIdle + FullN + 8, chan, credits);
     if (credits != LowFirst - floor_kept(0))
       $fatal(1, "floor 0: %0d credits released on channel %0d, expected %0d", credits, chan,
@@ -472,10 +471,7 @@ module tb_txcred;
              chan);
 
     full_ctrl.release_floor = 12'd1;
-    full_ret.valid          = 1'b1;
-    full_ret.cred_valid     = 2'b01;
-    full_ret.cred[0].chan   = mc_chan_t'(chan);
-    full_ret.cred[0].limit  = mc_limit_t'(LowFirst + LowRaise);
+    full_limit(chan, LowFirst + LowRaise);
     full_run(3 * LowIdle + FullN + 8, chan, credits);
     if (credits != LowRaise + floor_kept(0) - floor_kept(1))
       $fatal(1, "floor 1: %0d credits released on channel %0d, expected %0d", credits, chan,
