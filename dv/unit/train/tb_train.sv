@@ -139,6 +139,7 @@ module tb_train;
       .extra_delay (extra_delay),
       .dead        (dead_ab),
       .drop_exch   (drop_ab),
+      .seen_exch   (1'b0),
       .bad_marker  (bad_marker_ab),
       .exch_seen   (exch_ab),
       .exch_dropped(dropped_ab)
@@ -160,6 +161,7 @@ module tb_train;
       .extra_delay (extra_delay),
       .dead        (dead_ba),
       .drop_exch   (drop_ba),
+      .seen_exch   (1'b0),
       .bad_marker  (1'b0),
       .exch_seen   (exch_ba),
       .exch_dropped(dropped_ba)

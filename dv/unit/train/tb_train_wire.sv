@@ -23,12 +23,14 @@ module tb_train_wire
     input  int unsigned             extra_delay,  // cycles added to every lane
     input  logic        [Lanes-1:0] dead,         // transmit lanes without lock
     input  logic                    drop_exch,    // discard exchange words
+    input  logic                    seen_exch,    // set seen in exchange words
     input  logic                    bad_marker,   // damage markers on transmit lane 0
     output int unsigned             exch_seen,    // exchange columns sent
     output int unsigned             exch_dropped
 );
 
   localparam int unsigned BaseDelay = 20;
+  localparam int unsigned SeenBit = 38;
 
   typedef logic [Lanes-1:0][LaneW-1:0] column_t;
 
@@ -90,6 +92,10 @@ module tb_train_wire
         // A dropped word still occupies its slot, as a word with a bad check
         logic [63:0] word;
         word = words[p];
+        if (seen_exch && is_exch(word)) begin
+          word[SeenBit] = 1'b1;
+          word = tb_lane_fmt::tb_seal(word[55:0]);
+        end
         if (exch && drop_exch) word[60] = ~word[60];
         if (bad_marker && p == 0 && word == tb_lane_fmt::tb_marker(0)) word[40] = ~word[40];
         lane_q[perm[p]].push_back('{word: word, due: cycle + longint'(delay[p] + extra_delay)});

@@ -130,6 +130,7 @@ module tb_trainb;
       .extra_delay (extra_delay),
       .dead        (dead),
       .drop_exch   (drop_exch),
+      .seen_exch   (1'b0),
       .bad_marker  (bad_marker),
       .exch_seen   (exch_seen),
       .exch_dropped(exch_dropped)
