@@ -394,6 +394,12 @@ words still on the lanes
 20, 30, 40 or 50 cycles after B goes       each of the five rounds, link still up
 active, with B's last exchange words       2,000 cycles later
 still on A's lanes
+Exchange words sent with ``seen`` set,     One resume and one retrain on each end in
+then ``ctrl.retrain_req`` on the end that  each of the nine rounds, no end in
+went active first, 0, 8, 16, 24, 32, 42,   Exchange before a peer training word,
+50, 58 or 66 cycles after the other end,   link still up 2,000 cycles later
+mostly with that end's last exchange
+words still on the lanes
 ========================================== ============================================
 
 Besides the damaged markers, a marker error is allowed only in a marker slot
@@ -402,10 +408,12 @@ column after a retrain falls in a marker slot in this way when its last flit
 ends just before one (lanes chapter, section 5.3), and that error is counted
 apart. No other marker error is allowed in the run.
 
-In every step, each end checks that a training word with ``seen`` set leaves
-its transmit lanes only after a training word of the peer has reached its
-receive lanes since the end was last active. An end that sends ``seen`` on
-alignment alone fails this check in each of the last two steps.
+In every step, each end checks that it sends a training word with ``seen``
+set, enters Exchange or sends an exchange word only after a training word of
+the peer (kind 0) has reached its receive lanes since the end was last active.
+The state is read from ``status.state`` and the words from the lanes. An end
+that sends ``seen`` on alignment alone fails this check in each of the two
+steps that follow the enable step.
 
 The same simulation drives a third ``mc_train_fsm`` alone (``tb_train_fsm``),
 wired as in ``mc_link_phy``, with the round inputs set directly. It forces a

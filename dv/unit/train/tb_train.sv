@@ -50,6 +50,7 @@ module tb_train;
   logic                           drop_ab;
   logic                           drop_ba;
   logic                           bad_marker_ab;
+  logic                           seen_exch;
   int unsigned                    extra_delay;
   int unsigned                    exch_ab;
   int unsigned                    exch_ba;
@@ -139,7 +140,7 @@ module tb_train;
       .extra_delay (extra_delay),
       .dead        (dead_ab),
       .drop_exch   (drop_ab),
-      .seen_exch   (1'b0),
+      .seen_exch   (seen_exch),
       .bad_marker  (bad_marker_ab),
       .exch_seen   (exch_ab),
       .exch_dropped(dropped_ab)
@@ -161,7 +162,7 @@ module tb_train;
       .extra_delay (extra_delay),
       .dead        (dead_ba),
       .drop_exch   (drop_ba),
-      .seen_exch   (1'b0),
+      .seen_exch   (seen_exch),
       .bad_marker  (1'b0),
       .exch_seen   (exch_ba),
       .exch_dropped(dropped_ba)
@@ -196,7 +197,9 @@ module tb_train;
   int unsigned base_inits_a, base_inits_b, base_res_a, base_res_b, base_merr_b;
   int unsigned base_retrains_a, base_retrains_b;
   localparam int unsigned SecondOffsets[5] = '{13, 20, 30, 40, 50};
+  localparam int unsigned SeenOffsets[9] = '{0, 8, 16, 24, 32, 42, 50, 58, 66};
   bit          was_up_a, was_up_b, request_b;
+  int unsigned gap;
 
   function automatic mc_ctrl_t ctrl_default();
     mc_ctrl_t c;
@@ -309,6 +312,7 @@ module tb_train;
     drop_ab  = 1'b0;
     drop_ba  = 1'b0;
     bad_marker_ab = 1'b0;
+    seen_exch = 1'b0;
     extra_delay = 0;
     repeat (4) @(posedge clk);
     rst_a <= 1'b1;
@@ -517,6 +521,52 @@ module tb_train;
       expect_counts(step, 0, 0, 2, 2);
       if (retrains_a - base_retrains_a != 2 || retrains_b - base_retrains_b != 2)
         $fatal(1, "%s: %0d/%0d retrains, want 2/2", step, retrains_a - base_retrains_a,
+               retrains_b - base_retrains_b);
+    end
+
+    // Exchange words with seen set from here on. The end that went active
+    // first retrains while the other end's last exchange words, seen set, are
+    // still on its receive lanes, and must ignore their seen bit.
+    seen_exch = 1'b1;
+    foreach (SeenOffsets[k]) begin
+      string step;
+      step = $sformatf("seen in exchange words, retrain %0d cycles after the second end",
+                       SeenOffsets[k]);
+
+      // Fresh round with both ends active
+      ctrl_a.retrain_req <= 1'b1;
+      @(posedge clk);
+      ctrl_a.retrain_req <= 1'b0;
+      wait_down(step);
+      while (!link_a.active && !link_b.active) @(posedge clk);
+      request_b = link_b.active && !link_a.active;
+      gap = 0;
+      while (!(link_a.active && link_b.active)) begin
+        @(posedge clk);
+        gap++;
+      end
+
+      // Retrain on the first end
+      snapshot();
+      base_retrains_a = retrains_a;
+      base_retrains_b = retrains_b;
+      repeat (SeenOffsets[k]) @(posedge clk);
+      if (!link_a.active || !link_b.active) $fatal(1, "%s: link dropped before the request", step);
+      if (request_b) ctrl_b.retrain_req <= 1'b1;
+      else ctrl_a.retrain_req <= 1'b1;
+      @(posedge clk);
+      ctrl_a.retrain_req <= 1'b0;
+      ctrl_b.retrain_req <= 1'b0;
+      $display("%s: written on %s, %0d cycles after it went active", step, request_b ? "B" : "A",
+               gap + SeenOffsets[k]);
+
+      wait_down(step);
+      wait_up(step);
+      repeat (2000) @(posedge clk);
+      if (!link_a.active || !link_b.active) $fatal(1, "%s: link not held up", step);
+      expect_counts(step, 0, 0, 1, 1);
+      if (retrains_a - base_retrains_a != 1 || retrains_b - base_retrains_b != 1)
+        $fatal(1, "%s: %0d/%0d retrains, want 1/1", step, retrains_a - base_retrains_a,
                retrains_b - base_retrains_b);
     end
 

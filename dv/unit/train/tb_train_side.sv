@@ -155,14 +155,17 @@ module tb_train_side
   end
 
   // ===========================================================================
-  // Seen only after a peer training word of the round
+  // Round progress only after a peer training word of the round
   // ===========================================================================
 
   // A training word of the peer must have reached the receive lanes since
-  // this end was last active. Flit payloads that look like training words
-  // and round restarts only make the check looser.
+  // this end was last active before it sends seen, enters Exchange or sends an
+  // exchange word. Flit payloads that look like training words and round
+  // restarts only make the check looser.
   localparam int unsigned MsgLsb = 28;
   localparam int unsigned SeenBit = MsgLsb + 10;
+  localparam logic [1:0] KindTrain = 2'd0;
+  localparam logic [1:0] KindExch = 2'd1;
 
   bit peer_heard;
 
@@ -173,18 +176,26 @@ module tb_train_side
       column_t rx_words;
       column_t tx_words;
       bit      heard;
+      bit      tx_train;
       rx_words = phy_rx_data;
       tx_words = phy_tx_data;
       heard    = peer_heard;
       for (int r = 0; r < Lanes; r++) begin
         if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
-            rx_words[r][MsgLsb+:2] == 2'd0)
+            rx_words[r][MsgLsb+:2] == KindTrain)
           heard = 1;
       end
-      if (!link.active && phy_tx_valid && phy_tx_ready && tb_lane_fmt::tb_is_train(tx_words[0]) &&
-          tx_words[0][MsgLsb+:2] == 2'd0 && tx_words[0][SeenBit] && !peer_heard)
+
+      tx_train = !link.active && phy_tx_valid && phy_tx_ready &&
+          tb_lane_fmt::tb_is_train(tx_words[0]);
+      if (tx_train && !peer_heard && tx_words[0][MsgLsb+:2] == KindTrain && tx_words[0][SeenBit])
         $fatal(1, "side %0d: training word with seen set before a peer training word of the round",
                SIDE);
+      if (tx_train && !peer_heard && tx_words[0][MsgLsb+:2] == KindExch)
+        $fatal(1, "side %0d: exchange word sent before a peer training word of the round", SIDE);
+      if (status.state == LS_EXCHANGE && !peer_heard)
+        $fatal(1, "side %0d: Exchange entered before a peer training word of the round", SIDE);
+
       peer_heard <= heard && !link.active;
     end
   end
