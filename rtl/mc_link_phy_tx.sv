@@ -80,12 +80,14 @@ module mc_link_phy_tx
   // ===========================================================================
 
   logic msg_valid;
+  logic msg_train;
   logic msg_exch;
   logic msg_benign;
   logic take_exchange;
   logic new_round;
 
   assign msg_valid = sb_train_valid && !quiet;
+  assign msg_train = sb_train.kind == 2'(MSG_TRAIN);
   assign msg_exch = sb_train.kind == 2'(MSG_EXCHANGE);
 
   // Trailing exchange frames of the round just finished are harmless
@@ -94,7 +96,7 @@ module mc_link_phy_tx
   // Exchange frames count only after a training frame of the round
   assign take_exchange = msg_valid && msg_exch &&
       (state == T_EXCH || (state == T_DISC && discovered));
-  assign new_round = state == T_EXCH && msg_valid && !msg_exch && !sb_train.seen;
+  assign new_round = state == T_EXCH && msg_valid && msg_train && !sb_train.seen;
 
   // ===========================================================================
   // Normal frames in a row while exchanging
@@ -117,8 +119,8 @@ module mc_link_phy_tx
   // A training frame of a new round counts as the peer seen in it
   assign round = '{
           search_ok: !quiet,
-          found: msg_valid && !msg_exch,
-          exch_enter: msg_valid && discovered && (msg_exch || sb_train.seen),
+          found: msg_valid && msg_train,
+          exch_enter: msg_valid && discovered && (msg_exch || (msg_train && sb_train.seen)),
           round_restart: new_round,
           take: take_exchange,
           peer_req: sb_train.req,

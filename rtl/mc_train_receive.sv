@@ -201,7 +201,8 @@ module mc_train_receive
   // Discovery can complete on the peer's trailing exchange words after a
   // retrain that keeps lock. Exchange words count, and seen is sent, only once
   // a peer training word of this round has arrived, because the exchange words
-  // can belong to the round before.
+  // can belong to the round before. Seen is read from training words alone,
+  // because its value in an exchange word is undefined.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) peer_train <= 1'b0;
     else if ((state != T_DISC && state != T_EXCH) || round_restart) peer_train <= 1'b0;
@@ -212,7 +213,7 @@ module mc_train_receive
       (state == T_EXCH || (state == T_DISC && disc_done));
   assign new_round = state == T_EXCH && msg_valid && msg.kind == MSG_TRAIN && !msg.seen;
   assign exch_enter = disc_done && msg_valid &&
-      ((msg.kind == MSG_EXCHANGE && peer_train) || msg.seen);
+      ((msg.kind == MSG_EXCHANGE && peer_train) || (msg.kind == MSG_TRAIN && msg.seen));
 
   // ===========================================================================
   // Round control
