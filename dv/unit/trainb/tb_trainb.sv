@@ -15,6 +15,8 @@ module tb_trainb;
 
   localparam mc_cfg_t CFG_T = test_cfg();
   localparam int unsigned Watchdog = 600000;
+  localparam int unsigned TrailOffsets[8] = '{1, 10, 20, 30, 40, 50, 60, 75};
+  localparam int unsigned Stretch = 2000;
 
   logic        clk;
   logic        rst_t;
@@ -47,6 +49,7 @@ module tb_trainb;
   logic         [      Lanes-1:0] rx_lock;
   logic         [      Lanes-1:0] dead;
   logic                           drop_exch;
+  logic                           seen_exch;
   logic                           bad_marker;
   int unsigned                    extra_delay;
   int unsigned                    exch_seen;
@@ -57,8 +60,10 @@ module tb_trainb;
   mc_sb_train_t                   sb_train;
   logic                           sb_normal_valid;
   logic                           sb_drop;
+  logic         [            1:0] sb_reserved_kind;
   int unsigned                    sb_train_frames;
   int unsigned                    sb_dropped;
+  int unsigned                    sb_reserved;
 
   mc_link_ctl_t link_t;
   mc_link_ctl_t link_r;
@@ -130,24 +135,26 @@ module tb_trainb;
       .extra_delay (extra_delay),
       .dead        (dead),
       .drop_exch   (drop_exch),
-      .seen_exch   (1'b0),
+      .seen_exch   (seen_exch),
       .bad_marker  (bad_marker),
       .exch_seen   (exch_seen),
       .exch_dropped(exch_dropped)
   );
 
   tb_trainb_sideband u_sideband (
-      .clk         (clk),
-      .rx_rst_n    (rst_r),
-      .tx_rst_n    (rst_t),
-      .train_en    (sb_en),
-      .train_body  (sb_body),
-      .train_valid (sb_train_valid),
-      .train_out   (sb_train),
-      .normal_valid(sb_normal_valid),
-      .drop        (sb_drop),
-      .train_frames(sb_train_frames),
-      .dropped     (sb_dropped)
+      .clk            (clk),
+      .rx_rst_n       (rst_r),
+      .tx_rst_n       (rst_t),
+      .train_en       (sb_en),
+      .train_body     (sb_body),
+      .train_valid    (sb_train_valid),
+      .train_out      (sb_train),
+      .normal_valid   (sb_normal_valid),
+      .drop           (sb_drop),
+      .reserved_kind  (sb_reserved_kind),
+      .train_frames   (sb_train_frames),
+      .dropped        (sb_dropped),
+      .reserved_frames(sb_reserved)
   );
 
   // ===========================================================================
@@ -160,11 +167,50 @@ module tb_trainb;
   end
 
   // ===========================================================================
+  // Trailing exchange words and reserved frames
+  // ===========================================================================
+
+  typedef logic [Lanes-1:0][LaneW-1:0] column_t;
+
+  longint last_exch_r;
+  longint up_cycle_t;
+  longint up_cycle_r;
+  bit     reserved_watch;
+
+  // Last cycle in which an exchange word reached the receive lanes
+  always @(posedge clk) begin
+    column_t words;
+    words = rx_data;
+    for (int r = 0; r < Lanes; r++) begin
+      if (rx_valid[r] && tb_lane_fmt::tb_is_train(words[r]) && words[r][29:28] == 2'd1)
+        last_exch_r <= cycle;
+    end
+    if (link_t.active && !$past(link_t.active)) up_cycle_t <= cycle;
+    if (link_r.active && !$past(link_r.active)) up_cycle_r <= cycle;
+  end
+
+  // While only reserved frames arrive, the transmitter stays in discovery
+  always @(posedge clk) begin
+    column_t words;
+    words = tx_data;
+    if (reserved_watch && rst_t) begin
+      if (link_t.active || link_t.init || link_t.resume || status_t.state == LS_EXCHANGE)
+        $fatal(1, "reserved frames: transmitter in %s", status_t.state.name());
+      for (int p = 0; p < Lanes; p++) begin
+        if (tx_valid && tx_ready && tb_lane_fmt::tb_is_train(words[p])) begin
+          if (words[p][29:28] == 2'd1) $fatal(1, "reserved frames: exchange word sent");
+          if (words[p][38]) $fatal(1, "reserved frames: training word with seen set sent");
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Scenario helpers
   // ===========================================================================
 
   int unsigned base_inits_t, base_inits_r, base_res_t, base_res_r;
-  int unsigned base_retrains_t, base_retrains_r;
+  int unsigned base_retrains_t, base_retrains_r, base_reserved;
   longint      start;
 
   function automatic mc_ctrl_t ctrl_default();
@@ -256,17 +302,21 @@ module tb_trainb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cycle      = 0;
-    rst_t      = 1'b0;
-    rst_r      = 1'b0;
-    ctrl_t     = ctrl_default();
-    ctrl_r     = ctrl_default();
-    replay_t   = 1'b0;
-    dead       = '0;
-    drop_exch  = 1'b0;
-    bad_marker = 1'b0;
-    extra_delay = 0;
-    sb_drop    = 1'b0;
+    cycle            = 0;
+    rst_t            = 1'b0;
+    rst_r            = 1'b0;
+    ctrl_t           = ctrl_default();
+    ctrl_r           = ctrl_default();
+    replay_t         = 1'b0;
+    dead             = '0;
+    drop_exch        = 1'b0;
+    seen_exch        = 1'b0;
+    bad_marker       = 1'b0;
+    extra_delay      = 0;
+    sb_drop          = 1'b0;
+    sb_reserved_kind = 2'd0;
+    reserved_watch   = 0;
+    last_exch_r      = 0;
     repeat (4) @(posedge clk);
     if ($urandom % 2 == 0) rst_t <= 1'b1;
     else rst_r <= 1'b1;
@@ -482,6 +532,84 @@ module tb_trainb;
     if (retrains_t - base_retrains_t != 1 || retrains_r - base_retrains_r != 1)
       $fatal(1, "retrain after lock lost: %0d/%0d retrains, want 1/1",
              retrains_t - base_retrains_t, retrains_r - base_retrains_r);
+
+    // The transmitter's exchange words carry seen set from here on. A
+    // retrain at the receiver in the first cycles of each round finds the
+    // transmitter's last exchange words still on its lanes.
+    seen_exch <= 1'b1;
+    foreach (TrailOffsets[k]) begin
+      string  step;
+      longint request;
+      longint tail;
+      step = $sformatf("retrain at rx %0d cycles after link up", TrailOffsets[k]);
+      pulse_retrain(k % 2);
+      wait_down(step);
+      while (!(link_t.active && link_r.active)) @(posedge clk);
+      snapshot();
+      base_retrains_t = retrains_t;
+      base_retrains_r = retrains_r;
+      repeat (TrailOffsets[k]) @(posedge clk);
+      if (!link_t.active || !link_r.active) $fatal(1, "%s: link dropped before the request", step);
+      request = cycle;
+      pulse_retrain(1);
+      repeat (150) @(posedge clk);
+      tail = last_exch_r - request;
+      $display("%s: tx up at %0d, rx up at %0d, exchange words until %0d, relative to the request",
+               step, up_cycle_t - request, up_cycle_r - request, tail);
+      wait_up(step);
+      repeat (3000) @(posedge clk);
+      if (!link_t.active || !link_r.active) $fatal(1, "%s: link not held up", step);
+      expect_counts(step, 0, 0, 1, 1);
+      if (retrains_t - base_retrains_t != 1 || retrains_r - base_retrains_r != 1)
+        $fatal(1, "%s: %0d/%0d retrains, want 1/1", step, retrains_t - base_retrains_t,
+               retrains_r - base_retrains_r);
+    end
+
+    // Training frames of the receiver delivered with reserved kind 2 through
+    // a bring-up from reset of both ends
+    sb_reserved_kind <= 2'd2;
+    rst_t <= 1'b0;
+    rst_r <= 1'b0;
+    repeat (5) @(posedge clk);
+    base_inits_t  = 0;
+    base_inits_r  = 0;
+    base_res_t    = 0;
+    base_res_r    = 0;
+    base_reserved = sb_reserved;
+    rst_t <= 1'b1;
+    rst_r <= 1'b1;
+    reserved_watch = 1;
+    repeat (Stretch) @(posedge clk);
+    reserved_watch = 0;
+    sb_reserved_kind <= 2'd0;
+    if (sb_reserved - base_reserved < 40)
+      $fatal(1, "reserved kind 2: %0d frames", sb_reserved - base_reserved);
+    if (status_t.state != LS_DISCOVER || timeouts_t != 0)
+      $fatal(1, "reserved kind 2: transmitter in %s, %0d timeouts", status_t.state.name(),
+             timeouts_t);
+    wait_up("reserved kind 2");
+    expect_counts("reserved kind 2", 1, 1, 0, 0);
+    repeat (300) @(posedge clk);
+
+    // Reserved kind 3 through a retrain from the transmitter
+    snapshot();
+    base_retrains_t = retrains_t;
+    base_reserved   = sb_reserved;
+    sb_reserved_kind <= 2'd3;
+    pulse_retrain(0);
+    while (link_t.active) @(posedge clk);
+    reserved_watch = 1;
+    repeat (Stretch) @(posedge clk);
+    reserved_watch = 0;
+    sb_reserved_kind <= 2'd0;
+    if (sb_reserved - base_reserved < 40)
+      $fatal(1, "reserved kind 3: %0d frames", sb_reserved - base_reserved);
+    if (status_t.state != LS_RETRAIN || retrains_t - base_retrains_t != 1)
+      $fatal(1, "reserved kind 3: transmitter in %s, %0d retrains", status_t.state.name(),
+             retrains_t - base_retrains_t);
+    wait_up("reserved kind 3");
+    expect_counts("reserved kind 3", 0, 0, 1, 1);
+    repeat (300) @(posedge clk);
 
     $display("events T: %0d up %0d retrain %0d timeout; R: %0d up %0d retrain %0d timeout",
              ups_t, retrains_t, timeouts_t, ups_r, retrains_r, timeouts_r);

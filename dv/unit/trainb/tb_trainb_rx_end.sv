@@ -100,15 +100,21 @@ module tb_trainb_rx_end
   end
 
   // ===========================================================================
-  // Seen only after a training word of the transmitting end
+  // Seen and exchange only after a training word of the transmitting end
   // ===========================================================================
 
   // A training word of the peer must have reached the receive lanes since
-  // this end was last active. Flit payloads that look like training words
-  // only make the check looser.
+  // this end was last active. Flit payloads carry training word look-alikes
+  // with column count 3 and a zero message, which are skipped. A real
+  // training word of that form comes once in 256 columns on a lane, so
+  // skipping it delays the flag by at most one word.
   localparam int unsigned MsgLsb = 28;
 
   bit peer_heard;
+
+  function automatic bit flit_look_alike(logic [LaneW-1:0] word);
+    return word == tb_lane_fmt::tb_train(int'(word[18:16]), 3, 28'h0);
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,11 +126,17 @@ module tb_trainb_rx_end
       heard    = peer_heard;
       for (int r = 0; r < Lanes; r++) begin
         if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
-            rx_words[r][MsgLsb+:2] == 2'd0)
+            rx_words[r][MsgLsb+:2] == 2'd0 && !flit_look_alike(rx_words[r]))
           heard = 1;
       end
-      if (!link.active && sb_train_en && sb_train.kind == 2'd0 && sb_train.seen && !peer_heard)
-        $fatal(1, "rx end: training frame with seen set before a training word of the round");
+      if (!link.active && !peer_heard) begin
+        if (sb_train_en && sb_train.kind == 2'd0 && sb_train.seen)
+          $fatal(1, "rx end: training frame with seen set before a training word of the round");
+        if (sb_train_en && sb_train.kind == 2'd1)
+          $fatal(1, "rx end: exchange frame before a training word of the round");
+        if (status.state == LS_EXCHANGE)
+          $fatal(1, "rx end: Exchange before a training word of the round");
+      end
       peer_heard <= heard && !link.active;
     end
   end

@@ -19,8 +19,10 @@ module tb_trainb_sideband
     output logic         normal_valid,
 
     input  logic        drop,           // frames lost to CRC errors
+    input  logic [1:0]  reserved_kind,  // kind given to training frames, 0 none
     output int unsigned train_frames,
-    output int unsigned dropped
+    output int unsigned dropped,
+    output int unsigned reserved_frames
 );
 
   // A 64 ns frame is 21 or 22 core cycles, and a frame reaches the core of
@@ -39,11 +41,12 @@ module tb_trainb_sideband
   int unsigned frame_len;
 
   initial begin
-    cycle        = 0;
-    phase        = 0;
-    frame_len    = 21;
-    train_frames = 0;
-    dropped      = 0;
+    cycle           = 0;
+    phase           = 0;
+    frame_len       = 21;
+    train_frames    = 0;
+    dropped         = 0;
+    reserved_frames = 0;
   end
 
   always @(posedge clk) begin
@@ -67,6 +70,14 @@ module tb_trainb_sideband
     else if (queue.size() != 0 && queue[0].due <= cycle) begin
       frame_t frame;
       frame = queue.pop_front();
+
+      // Training frames turned into reserved frames on delivery, seen set
+      if (reserved_kind != 2'd0 && frame.train && frame.body.kind == 2'd0) begin
+        frame.body.kind = reserved_kind;
+        frame.body.seen = 1'b1;
+        reserved_frames++;
+      end
+
       train_valid  <= frame.train;
       train_out    <= frame.body;
       normal_valid <= !frame.train;
