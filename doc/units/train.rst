@@ -607,13 +607,15 @@ The testbench ``tb_trainb`` (``make unit U=trainb``) joins ``mc_link_phy_tx``
 and ``mc_link_phy_rx`` through the lane model of ``tb_train`` (20 cycles plus up
 to 16 words of skew, reversed lanes, 3% valid gaps) and a sideband model that
 samples ``sb_train_en`` and ``sb_train`` once per frame (21 or 22 cycles) and
-delivers the frame 34 cycles later, or drops it on request. A reset of the
-transmitting end clears the frames in flight. The transmitting end has a
-framer stub that sends numbered flits once a normal frame has arrived and goes
-back to ``link.peer_exp`` on resume, and the receiving end a checker that
-accepts data flits strictly in sequence. The steps below run in one
-simulation, and after each the number of ``link.init`` and ``link.resume``
-pulses at each end is checked, as are the resume point and the flow of data.
+delivers the frame 34 cycles later, or drops it on request. On request it also
+delivers each training frame with a reserved kind in place of kind 0 and with
+``seen`` set. A reset of the transmitting end clears the frames in flight.
+The transmitting end has a framer stub that sends numbered flits once a normal
+frame has arrived and goes back to ``link.peer_exp`` on resume, and the
+receiving end a checker that accepts data flits strictly in sequence. The
+steps below run in one simulation, and after each the number of ``link.init``
+and ``link.resume`` pulses at each end is checked, as are the resume point and
+the flow of data.
 
 ============================================ ============================================
 Step                                         Expected
@@ -650,12 +652,32 @@ from cycle 2,248 for 300 cycles
 Lane 2 loses lock, and ``ctrl.retrain_req``  One resume and one retrain at each end,
 at the receiver as soon as both ends are     link still up 3,000 cycles later
 active again
+Lane 2 restored and the transmitter's        In each round one resume and one retrain at
+exchange words carried with ``seen`` set.    each end, x8, link still up 3,000 cycles
+Eight rounds, each started by                later. Exchange words of the transmitter
+``ctrl.retrain_req`` at alternate ends, with reach the receiving end 40 cycles or more
+``ctrl.retrain_req`` at the receiver 1, 10,  after the request in at least four rounds
+20, 30, 40, 50, 60 or 75 cycles after both
+ends are active
+Both ends reset, training frames delivered   The transmitter stays in Discover without
+with kind 2 for 2,000 cycles                 a timeout and sends no exchange word and
+                                             no training word with ``seen`` set, then
+                                             one init at each end
+``ctrl.retrain_req`` at the transmitter,     The transmitter stays in discovery (state
+training frames delivered with kind 3 for    5) and sends no exchange word and no
+2,000 cycles after it leaves the active      training word with ``seen`` set, then one
+state                                        resume at each end
 ============================================ ============================================
 
-In every step the receiving end checks that a training frame with ``seen``
-set is sent only after a training word of the transmitting end has reached
-its receive lanes since it was last active. A receiving end that sends
-``seen`` on alignment alone fails this check in the last step.
+In both steps with reserved kinds at least 40 such frames must be delivered.
+
+In every step the receiving end checks that a training word of the
+transmitting end has reached its receive lanes since it was last active
+before it sends a training frame with ``seen`` set, sends an exchange frame or
+enters Exchange. The flit payloads contain copies of a training word with
+column count 3 and a zero message, which the check does not count. A
+receiving end that sends ``seen`` on alignment alone fails this check in the
+step in which lane 2 loses lock before the retrain at the receiver.
 
 The test ran on seeds 1 to 8 and passed on each. The sideband model does not
 corrupt single fields of a frame, because the CRC-8 of ``mc_sbfc_rx`` drops such

@@ -16,6 +16,7 @@ module tb_trainb;
   localparam mc_cfg_t CFG_T = test_cfg();
   localparam int unsigned Watchdog = 600000;
   localparam int unsigned TrailOffsets[8] = '{1, 10, 20, 30, 40, 50, 60, 75};
+  localparam int unsigned TrailMin = 40;
   localparam int unsigned Stretch = 2000;
 
   logic        clk;
@@ -211,6 +212,7 @@ module tb_trainb;
 
   int unsigned base_inits_t, base_inits_r, base_res_t, base_res_r;
   int unsigned base_retrains_t, base_retrains_r, base_reserved;
+  int unsigned trail_rounds;
   longint      start;
 
   function automatic mc_ctrl_t ctrl_default();
@@ -536,7 +538,10 @@ module tb_trainb;
     // The transmitter's exchange words carry seen set from here on. A
     // retrain at the receiver in the first cycles of each round finds the
     // transmitter's last exchange words still on its lanes.
+    dead[2]   <= 1'b0;
     seen_exch <= 1'b1;
+    trail_rounds = 0;
+    repeat (100) @(posedge clk);
     foreach (TrailOffsets[k]) begin
       string  step;
       longint request;
@@ -554,9 +559,11 @@ module tb_trainb;
       pulse_retrain(1);
       repeat (150) @(posedge clk);
       tail = last_exch_r - request;
+      if (tail >= TrailMin) trail_rounds++;
       $display("%s: tx up at %0d, rx up at %0d, exchange words until %0d, relative to the request",
                step, up_cycle_t - request, up_cycle_r - request, tail);
       wait_up(step);
+      expect_width(step, W_X8);
       repeat (3000) @(posedge clk);
       if (!link_t.active || !link_r.active) $fatal(1, "%s: link not held up", step);
       expect_counts(step, 0, 0, 1, 1);
@@ -564,6 +571,12 @@ module tb_trainb;
         $fatal(1, "%s: %0d/%0d retrains, want 1/1", step, retrains_t - base_retrains_t,
                retrains_r - base_retrains_r);
     end
+
+    // Alignment on kept lock takes about 35 cycles, so the rounds count only
+    // when exchange words were still arriving 40 cycles after the request
+    if (trail_rounds < $size(TrailOffsets) / 2)
+      $fatal(1, "retrain at rx: exchange words outlasted alignment in only %0d of %0d rounds",
+             trail_rounds, $size(TrailOffsets));
 
     // Training frames of the receiver delivered with reserved kind 2 through
     // a bring-up from reset of both ends
