@@ -241,6 +241,16 @@ module tb_train;
       );
   endtask
 
+  // Link still up after a hold, with the given resumes and retrains on each end
+  task automatic expect_held(string step, int unsigned hold, int unsigned rounds);
+    repeat (hold) @(posedge clk);
+    if (!link_a.active || !link_b.active) $fatal(1, "%s: link not held up", step);
+    expect_counts(step, 0, 0, rounds, rounds);
+    if (retrains_a - base_retrains_a != rounds || retrains_b - base_retrains_b != rounds)
+      $fatal(1, "%s: %0d/%0d retrains, want %0d/%0d", step, retrains_a - base_retrains_a,
+             retrains_b - base_retrains_b, rounds, rounds);
+  endtask
+
   // The link must leave the active state on both ends
   task automatic wait_down(string step);
     int guard;
@@ -488,12 +498,7 @@ module tb_train;
     $display("trailing words: retrain written on %s", request_b ? "B" : "A");
     wait_down("trailing words");
     wait_up("trailing words");
-    repeat (3000) @(posedge clk);
-    if (!link_a.active || !link_b.active) $fatal(1, "trailing words: link not held up");
-    expect_counts("trailing words", 0, 0, 1, 1);
-    if (retrains_a - base_retrains_a != 1 || retrains_b - base_retrains_b != 1)
-      $fatal(1, "trailing words: %0d/%0d retrains, want 1/1", retrains_a - base_retrains_a,
-             retrains_b - base_retrains_b);
+    expect_held("trailing words", 3000, 1);
 
     // A second request on A soon after B's first flit of a retrain. A's lanes
     // keep lock and still carry B's last exchange words, on which its
@@ -516,12 +521,7 @@ module tb_train;
       ctrl_a.retrain_req <= 1'b0;
       repeat (5) @(posedge clk);
       wait_up(step);
-      repeat (2000) @(posedge clk);
-      if (!link_a.active || !link_b.active) $fatal(1, "%s: link not held up", step);
-      expect_counts(step, 0, 0, 2, 2);
-      if (retrains_a - base_retrains_a != 2 || retrains_b - base_retrains_b != 2)
-        $fatal(1, "%s: %0d/%0d retrains, want 2/2", step, retrains_a - base_retrains_a,
-               retrains_b - base_retrains_b);
+      expect_held(step, 2000, 2);
     end
 
     // Exchange words with seen set from here on. The end that went active
@@ -562,12 +562,7 @@ module tb_train;
 
       wait_down(step);
       wait_up(step);
-      repeat (2000) @(posedge clk);
-      if (!link_a.active || !link_b.active) $fatal(1, "%s: link not held up", step);
-      expect_counts(step, 0, 0, 1, 1);
-      if (retrains_a - base_retrains_a != 1 || retrains_b - base_retrains_b != 1)
-        $fatal(1, "%s: %0d/%0d retrains, want 1/1", step, retrains_a - base_retrains_a,
-               retrains_b - base_retrains_b);
+      expect_held(step, 2000, 1);
     end
 
     if (!fsm_done) $fatal(1, "state machine test did not finish");

@@ -275,6 +275,28 @@ module tb_trainb;
              status_r.rx_lanes);
   endtask
 
+  // Link still up after a hold, with one resume and one retrain at each end
+  task automatic expect_held(string step);
+    repeat (3000) @(posedge clk);
+    if (!link_t.active || !link_r.active) $fatal(1, "%s: link not held up", step);
+    expect_counts(step, 0, 0, 1, 1);
+    if (retrains_t - base_retrains_t != 1 || retrains_r - base_retrains_r != 1)
+      $fatal(1, "%s: %0d/%0d retrains, want 1/1", step, retrains_t - base_retrains_t,
+             retrains_r - base_retrains_r);
+  endtask
+
+  // Training frames delivered with a reserved kind for a stretch, in which
+  // the transmitter must stay in discovery
+  task automatic reserved_stretch();
+    base_reserved  = sb_reserved;
+    reserved_watch = 1;
+    repeat (Stretch) @(posedge clk);
+    reserved_watch = 0;
+    if (sb_reserved - base_reserved < 40)
+      $fatal(1, "reserved kind %0d: %0d frames", sb_reserved_kind, sb_reserved - base_reserved);
+    sb_reserved_kind <= 2'd0;
+  endtask
+
   task automatic expect_width(string step, mc_width_e width);
     if (link_t.tx_width != width || link_r.rx_width != width || status_t.tx_width != width ||
         status_r.rx_width != width)
@@ -528,12 +550,7 @@ module tb_trainb;
     pulse_retrain(1);
     wait_down("retrain after lock lost");
     wait_up("retrain after lock lost");
-    repeat (3000) @(posedge clk);
-    if (!link_t.active || !link_r.active) $fatal(1, "retrain after lock lost: link not held up");
-    expect_counts("retrain after lock lost", 0, 0, 1, 1);
-    if (retrains_t - base_retrains_t != 1 || retrains_r - base_retrains_r != 1)
-      $fatal(1, "retrain after lock lost: %0d/%0d retrains, want 1/1",
-             retrains_t - base_retrains_t, retrains_r - base_retrains_r);
+    expect_held("retrain after lock lost");
 
     // The transmitter's exchange words carry seen set from here on. A
     // retrain at the receiver in the first cycles of each round finds the
@@ -564,12 +581,7 @@ module tb_trainb;
                step, up_cycle_t - request, up_cycle_r - request, tail);
       wait_up(step);
       expect_width(step, W_X8);
-      repeat (3000) @(posedge clk);
-      if (!link_t.active || !link_r.active) $fatal(1, "%s: link not held up", step);
-      expect_counts(step, 0, 0, 1, 1);
-      if (retrains_t - base_retrains_t != 1 || retrains_r - base_retrains_r != 1)
-        $fatal(1, "%s: %0d/%0d retrains, want 1/1", step, retrains_t - base_retrains_t,
-               retrains_r - base_retrains_r);
+      expect_held(step);
     end
 
     // Alignment on kept lock takes about 35 cycles, so the rounds count only
@@ -588,15 +600,9 @@ module tb_trainb;
     base_inits_r  = 0;
     base_res_t    = 0;
     base_res_r    = 0;
-    base_reserved = sb_reserved;
     rst_t <= 1'b1;
     rst_r <= 1'b1;
-    reserved_watch = 1;
-    repeat (Stretch) @(posedge clk);
-    reserved_watch = 0;
-    sb_reserved_kind <= 2'd0;
-    if (sb_reserved - base_reserved < 40)
-      $fatal(1, "reserved kind 2: %0d frames", sb_reserved - base_reserved);
+    reserved_stretch();
     if (status_t.state != LS_DISCOVER || timeouts_t != 0)
       $fatal(1, "reserved kind 2: transmitter in %s, %0d timeouts", status_t.state.name(),
              timeouts_t);
@@ -607,16 +613,10 @@ module tb_trainb;
     // Reserved kind 3 through a retrain from the transmitter
     snapshot();
     base_retrains_t = retrains_t;
-    base_reserved   = sb_reserved;
     sb_reserved_kind <= 2'd3;
     pulse_retrain(0);
     while (link_t.active) @(posedge clk);
-    reserved_watch = 1;
-    repeat (Stretch) @(posedge clk);
-    reserved_watch = 0;
-    sb_reserved_kind <= 2'd0;
-    if (sb_reserved - base_reserved < 40)
-      $fatal(1, "reserved kind 3: %0d frames", sb_reserved - base_reserved);
+    reserved_stretch();
     if (status_t.state != LS_RETRAIN || retrains_t - base_retrains_t != 1)
       $fatal(1, "reserved kind 3: transmitter in %s, %0d retrains", status_t.state.name(),
              retrains_t - base_retrains_t);
