@@ -675,7 +675,7 @@ Make target (make pnr SYN_TOP=...)    Revision Cells     Area     Util     Setup
 ``mc_lane_tx SYN_UNIT=lane``          earlier  17,617    1,970.0  33.6     246.6   n.r.   n.r.    36.7
 ``mc_lane_rx SYN_UNIT=lane``          ec4f6cd  37,263    5,916.1  35.0     13.6    n.r.   n.r.    22.2
 ``mc_train_send SYN_UNIT=train``      88b6463  15,178    1,733.9  32.8     68.9    n.r.   n.r.    33.0
-``mc_link_phy_tx SYN_UNIT=trainb``    85b2985  14,678    1,723.6  32.1     296.7   43.9   417.9   29.6
+``mc_link_phy_tx SYN_UNIT=trainb``    0e7334c  15,342    1,767.6  32.4     231.8   46.2   402.6   25.6
 ===================================== ======== ========= ======== ======== ======= ====== ======= ======
 
 The runs of ``mc_sbfc_rx`` and ``mc_sbfc_tx`` at d448c38 hold the core-side
@@ -686,8 +686,10 @@ the capture clock arrives earlier there while the input budget stays the
 same. ``mc_train_disc`` was laid out at 160f534 with ``SYN_CORES=1`` in 29
 minutes at a peak of 3.1 GB. ``mc_train_fsm`` (``seen`` only after a peer
 training word) was laid out at 85b2985 with ``SYN_CORES=1`` in 13 minutes at
-a peak of 1.0 GB, and ``mc_link_phy_tx``, which holds it, at the same
-revision with ``SYN_CORES=2`` in 1 h 07 at a peak of 5.4 GB.
+a peak of 1.0 GB. ``mc_link_phy_tx``, which holds it, was laid out at
+0e7334c, where only frames of kind 0 count as training frames, with
+``SYN_CORES=2`` in 38 minutes at a peak of 5.5 GB. Its run at 85b2985 gave
+14,678 cells and +296.7, +43.9, +417.9 and +29.6 ps.
 ``mc_txcred_reduced`` and ``mc_sched_reduced`` (the release floor of at least
 two credits) were laid out at cbbdb9d with ``SYN_CORES=1`` and 2, in 54 and 48
 minutes at peaks of 2.5 and 5.2 GB. ``mc_sched`` at cbbdb9d also has the
