@@ -48,6 +48,11 @@ skew. Block lock rises per lane some 20 cycles after start. A killed lane
 drops lock and valid and carries random data, and a restored lane takes lock
 again at once.
 
+A test can also have a lane model set ``seen`` in every exchange word that it
+carries and make the check field good again, as a peer would that sends the
+bit where a receiver must ignore it. The words are changed before any bit
+error is applied.
+
 Bit errors are applied after the wire monitor, which tells the lane model the
 role of every column (training, marker or flit) and, for a flit, its header and
 the layout of its words on the lanes. Any bit of any flit word can be hit,
@@ -413,6 +418,19 @@ retrain_twice          Five rounds under traffic both ways. A writes CTRL.RETRAI
                        after B's first flit that follows the first request. Each
                        side's ``retrain`` counter must rise by exactly 2 in the
                        round, and every packet must be delivered
+retrain_seen_exchange  Both lane models set ``seen`` in every exchange word. Six
+                       times under traffic both ways, starting from reset, the
+                       side whose flits start first writes CTRL.RETRAIN 0, 12, 24,
+                       36, 48 or 60 cycles after the other side's first flit,
+                       while the other side's last exchange words are still on its
+                       receive lanes. A round of a side starts with its first
+                       training word after other words, and its first exchange
+                       word must follow a training word of the peer on its
+                       receive lanes in that round. At least one request must
+                       come with exchange words on the receive lanes. Each side
+                       counts 6 retrains, 7 link-ups and 6 link-downs, each
+                       direction goes active 7 times in one epoch, and every
+                       packet is delivered once
 reinit_open_hold       B stalls the consumers of channels 0 to 254, and A gives each
                        of them one packet of 40 to 256 bytes at a time, within the
                        shared staging space, until at least 64 packets are open on
@@ -1134,6 +1152,20 @@ handshake_loop_lock      Lane 7 loses lock for 300 cycles under traffic, and
                          ``CTRL.RETRAIN`` of ``mc_top_rx`` is written 26 cycles after
                          the wire monitor sees the link active again. The checks are
                          those of handshake_loop for two events
+retrain_seen_exchange    The lane model sets ``seen`` in every exchange word of
+                         ``mc_top_tx``. After link-up ``mc_top_rx`` writes
+                         CTRL.RETRAIN, and after each of the next six resumes it
+                         writes it again 0, 12, 24, 36, 48 or 60 cycles after the
+                         first forward flit, once its STATUS reads active, while the
+                         last exchange words of ``mc_top_tx`` are still on its lanes.
+                         A round of ``mc_top_rx`` is taken to start 64 cycles before
+                         its first training frame reaches ``mc_top_tx``, and its first
+                         exchange frame of the round must follow a training word of
+                         ``mc_top_tx`` on its lanes since then. At least one request
+                         must come with exchange words on the lanes. Each top counts
+                         7 retrains, 8 link-ups and 7 link-downs, the forward flits
+                         start 8 times in one epoch, and every packet is delivered
+                         once
 orphan_tails             Six packets of 3,000 bytes on channels 10 to 15 are open on the
                          lanes when the core of ``mc_top_rx`` is reset for 40 cycles,
                          and 20 new packets on those channels follow. ``mc_top_tx``

@@ -1023,6 +1023,7 @@ task automatic run_selected();
     "orphan_tails":           test_orphan_tails();
     "retrain_twice":          test_retrain_twice();
     "release_burst":          test_release_burst();
+    "retrain_seen_exchange":  test_retrain_seen_exchange();
     default:                  tb_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

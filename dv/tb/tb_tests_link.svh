@@ -673,3 +673,134 @@ task automatic test_replay_release_stall();
     tb_fail("no flit held in the replay output was released during a stall, so the case was not reached");
   finish_test();
 endtask
+
+// =============================================================================
+// Retrain on the peer's trailing exchange words
+// =============================================================================
+
+// Round of each end as its own lane words show it. A round starts with the
+// first training word on the transmit lanes after anything else, and its
+// first exchange word must follow a training word of the peer on the
+// receive lanes since then. Kind -2 stands for nothing sent since reset.
+longint      round_start[2];
+longint      peer_train_at[2] = '{-1, -1};
+int          tx_kind[2] = '{-2, -2};
+int          rx_kind[2] = '{-1, -1};
+bit          exchange_sent[2];
+int unsigned exchange_rounds[2];
+int unsigned trailing_retrains[2];
+
+function automatic void watch_round(int unsigned i);
+  int kind;
+  for (int n = 0; n < Lanes; n++)
+    if (phy_rx_valid[i][n] && tb_lane_model::word_kind(phy_rx_data[i][n*LaneW+:LaneW]) == 0)
+      peer_train_at[i] = tb_cycle;
+  if (phy_rx_valid[i] != '0)
+    rx_kind[i] = tb_lane_model::column_kind(phy_rx_data[i], phy_rx_valid[i]);
+
+  if (!rst_n[i]) begin
+    tx_kind[i] = -2;
+    return;
+  end
+  if (!(phy_tx_valid[i] && phy_tx_ready[i])) return;
+  kind = tb_lane_model::column_kind(phy_tx_data[i], '1);
+
+  // A retrain from the active state while the peer's exchange words arrive
+  if (kind == 0 && tx_kind[i] == -1 && rx_kind[i] == 1) begin
+    trailing_retrains[i]++;
+    $display("[%0d] inst %0d retrains with exchange words of its peer on its receive lanes",
+             tb_cycle, i);
+  end
+  if (kind == 0 && tx_kind[i] != 0) begin
+    round_start[i]   = tb_cycle;
+    exchange_sent[i] = 0;
+  end
+  if (kind == 1 && !exchange_sent[i]) begin
+    exchange_sent[i] = 1;
+    exchange_rounds[i]++;
+    if (peer_train_at[i] < round_start[i])
+      tb_fail($sformatf("inst %0d sends exchange words in a round that started at cycle %0d, and the last training word of its peer arrived at cycle %0d",
+                        i, round_start[i], peer_train_at[i]));
+  end
+  tx_kind[i] = kind;
+endfunction
+
+task automatic watch_rounds();
+  forever begin
+    cycles(1);
+    for (int i = 0; i < 2; i++) watch_round(i);
+  end
+endtask
+
+// Cycles from the later end's first flit to CTRL.RETRAIN on the earlier one.
+// Its exchange words reach the earlier end for one lane delay after that.
+localparam int unsigned TrailingOffsets[6] = '{0, 12, 24, 36, 48, 60};
+
+// Every exchange word on the lanes carries seen set, which a receiver must
+// ignore. The end that went active first retrains while the peer's last
+// exchange words are still on its lanes, and must wait in Discover for a
+// training word of the peer's new round. Each request is one retrain and one
+// resume on each end.
+task automatic test_retrain_seen_exchange();
+  longint    prior[2], active_at[2], start;
+  int unsigned first;
+  int unsigned rounds = $size(TrailingOffsets);
+  tb_apb_req request;
+  for (int d = 0; d < 2; d++) env.lane[d].seen_in_exchange = 1;
+  fork
+    watch_rounds();
+  join_none
+  reset_both();
+  prior = '{0, 0};
+
+  foreach (TrailingOffsets[round]) begin
+    start = tb_cycle;
+    active_at = '{-1, -1};
+    while (active_at[0] < 0 || active_at[1] < 0) begin
+      if (tb_cycle - start > 200000) tb_fail($sformatf("round %0d: link not active again", round));
+      for (int i = 0; i < 2; i++)
+        if (active_at[i] < 0 && env.monitor[i].activations > prior[i]) active_at[i] = tb_cycle;
+      cycles(1);
+    end
+    first = active_at[0] <= active_at[1] ? 0 : 1;
+    for (int i = 0; i < 2; i++) send_random(i, 20, 0, 32, 1, 1024, 10);
+    cycles(TrailingOffsets[round]);
+    for (int i = 0; i < 2; i++) prior[i] = env.monitor[i].activations;
+    $display("[%0d] round %0d: CTRL.RETRAIN on inst %0d, %0d cycles after its first flit and %0d after its peer's",
+             tb_cycle, round, first, tb_cycle - active_at[first], tb_cycle - active_at[1-first]);
+    request = env.apb[first].post(1, RegCtrl, 32'h3);
+  end
+  apb_wait(request);
+  wait_link_up(200000);
+
+  // Traffic after the last resume
+  for (int i = 0; i < 2; i++) send_random(i, 100, 0, 64, 1, 1024, 10);
+  drain(400000);
+  cycles(2000);
+  $display("seen set in %0d and %0d exchange words, retrains on trailing exchange words: inst 0 %0d, inst 1 %0d",
+           env.lane[0].seen_words, env.lane[1].seen_words, trailing_retrains[0],
+           trailing_retrains[1]);
+  for (int d = 0; d < 2; d++)
+    if (env.lane[d].seen_words == 0)
+      tb_fail($sformatf("dir %0d: no exchange word carried seen", d));
+  if (trailing_retrains[0] + trailing_retrains[1] == 0)
+    tb_fail("no retrain began with exchange words of the peer on the receive lanes");
+  for (int i = 0; i < 2; i++) begin
+    if (exchange_rounds[i] < rounds + 1)
+      tb_fail($sformatf("inst %0d sent exchange words in %0d rounds, expected at least %0d", i,
+                        exchange_rounds[i], rounds + 1));
+    if (env.monitor[i].activations != rounds + 1 || env.monitor[i].epoch != 1)
+      tb_fail($sformatf("dir %0d: %0d activations in %0d epochs, expected %0d in one", i,
+                        env.monitor[i].activations, env.monitor[i].epoch, rounds + 1));
+    check_count(i, EvRetrain, rounds, "retrain");
+    check_count(i, EvLinkUp, rounds + 1, "link_up");
+    check_count(i, EvLinkDown, rounds, "link_down");
+    check_count(i, EvTrainTimeout, 0, "train_timeout");
+    if (env.model.lost[i] != 0 || env.model.aborted[i] != 0 || env.model.skipped[i] != 0 ||
+        env.model.delivered[i] != env.model.accepted[i])
+      tb_fail($sformatf("dir %0d: %0d of %0d packets delivered, %0d lost, %0d aborted, %0d skipped",
+                        i, env.model.delivered[i], env.model.accepted[i], env.model.lost[i],
+                        env.model.aborted[i], env.model.skipped[i]));
+  end
+  finish_test();
+endtask

@@ -662,3 +662,130 @@ function automatic void send_mixed_lengths(int unsigned count, int unsigned late
     env.source[0].push(tb_packet::make(8'($urandom), ($urandom % 100) < latency_pct, len));
   end
 endfunction
+
+// =============================================================================
+// Retrain on the transmitter's trailing exchange words
+// =============================================================================
+
+// Rounds of mc_top_rx as its sideband frames show them. A round starts with
+// its first training frame after any other frame, and its first exchange
+// frame must follow a training word of mc_top_tx on the lanes since then. A
+// frame is complete at the pins of mc_top_tx up to three frame times after
+// the cycle whose message it carries, so the round is taken to start 64
+// cycles before its first training frame. Kind -1 is a normal frame.
+localparam longint FrameLag = 64;
+
+tb_sb_assembler round_frames = new();
+longint         rx_round_start;
+longint         rx_peer_train_at = -1;
+int             rx_frame_kind = -1;
+int             rx_lane_kind = -1;
+bit             rx_exchange_sent;
+int unsigned    rx_exchange_rounds;
+
+function automatic void round_frame(bit [63:0] frame);
+  int kind = frame[3:0] == SbTrain ? int'(frame[5:4]) : -1;
+  if (kind == 0 && rx_frame_kind != 0) begin
+    rx_round_start   = tb_cycle - FrameLag;
+    rx_exchange_sent = 0;
+  end
+  if (kind == 1 && !rx_exchange_sent) begin
+    rx_exchange_sent = 1;
+    rx_exchange_rounds++;
+    if (rx_peer_train_at < rx_round_start)
+      tb_fail($sformatf("mc_top_rx sends exchange frames in a round that started by cycle %0d, and the last training word of mc_top_tx reached it at cycle %0d",
+                        rx_round_start, rx_peer_train_at));
+  end
+  rx_frame_kind = kind;
+endfunction
+
+task automatic watch_round_frames();
+  forever begin
+    bit [63:0] frame;
+    @(sb_rx_clk);
+    if (sb_rx_clk !== 1'bx &&
+        round_frames.edge_in(sb_rx_clk, sb_rx_sync === 1'b1, sb_wire_data, frame))
+      round_frame(frame);
+  end
+endtask
+
+task automatic watch_round_lanes();
+  forever begin
+    cycles(1);
+    for (int n = 0; n < Lanes; n++)
+      if (phy_rx_valid[n] && tb_lane_model::word_kind(phy_rx_data[n*LaneW+:LaneW]) == 0)
+        rx_peer_train_at = tb_cycle;
+    if (phy_rx_valid != '0) rx_lane_kind = tb_lane_model::column_kind(phy_rx_data, phy_rx_valid);
+  end
+endtask
+
+// Cycles from the first forward flit after a retrain to CTRL.RETRAIN at
+// mc_top_rx, once it is active as well
+localparam int unsigned TrailingOffsets[6] = '{0, 12, 24, 36, 48, 60};
+
+// Every exchange word on the lanes carries seen set, which mc_top_rx must
+// ignore. mc_top_rx retrains while the last exchange words of mc_top_tx are
+// still on its lanes, and must wait in Discover for a training word of the
+// new round. Each request is one retrain and one resume at each top.
+task automatic test_retrain_seen_exchange();
+  longint prior, tx_active_at, start;
+  int unsigned trailing = 0;
+  int unsigned retrains = $size(TrailingOffsets) + 1;
+  bit [31:0] status;
+  env.lane[0].seen_in_exchange = 1;
+  fork
+    watch_round_frames();
+    watch_round_lanes();
+  join_none
+  lanes_bring_up(1);
+
+  // An ordinary retrain opens the first window
+  prior = env.monitor[0].activations;
+  send_random(20, 0, 32, 1, 1024, 10);
+  apb_write(InstRx, RegCtrl, 32'h3);
+  foreach (TrailingOffsets[round]) begin
+    start = tb_cycle;
+    while (env.monitor[0].activations <= prior) begin
+      if (tb_cycle - start > RelinkLimit) tb_fail($sformatf("round %0d: no forward flits", round));
+      cycles(1);
+    end
+    tx_active_at = tb_cycle;
+    do begin
+      if (tb_cycle - start > RelinkLimit)
+        tb_fail($sformatf("round %0d: mc_top_rx not active", round));
+      apb_read(InstRx, RegStatus, status);
+    end while (status[2:0] != StateActive);
+    $display("[%0d] round %0d: mc_top_rx active %0d cycles after the first forward flit", tb_cycle,
+             round, tb_cycle - tx_active_at);
+    send_random(20, 0, 32, 1, 1024, 10);
+    while (tb_cycle < tx_active_at + TrailingOffsets[round]) cycles(1);
+    prior = env.monitor[0].activations;
+    $display("[%0d] round %0d: CTRL.RETRAIN at mc_top_rx, %0d cycles after the first forward flit",
+             tb_cycle, round, tb_cycle - tx_active_at);
+    apb_write(InstRx, RegCtrl, 32'h3);
+    if (rx_lane_kind == 1) begin
+      trailing++;
+      $display("[%0d] round %0d: exchange words of mc_top_tx on the lanes at the request", tb_cycle,
+               round);
+    end
+  end
+  wait_resume(prior, "last retrain");
+
+  // Traffic after the last resume
+  send_random(100, 0, 64, 1, 1024, 10);
+  drain(400000);
+  cycles(QuietCycles);
+  $display("seen set in %0d exchange words, %0d of %0d requests with exchange words on the lanes, exchange frames in %0d rounds",
+           env.lane[0].seen_words, trailing, $size(TrailingOffsets), rx_exchange_rounds);
+  if (env.lane[0].seen_words == 0) tb_fail("no exchange word carried seen");
+  if (trailing == 0) tb_fail("no request came with exchange words of mc_top_tx on the lanes");
+  if (rx_exchange_rounds < retrains + 1)
+    tb_fail($sformatf("mc_top_rx sent exchange frames in %0d rounds, expected at least %0d",
+                      rx_exchange_rounds, retrains + 1));
+  if (env.monitor[0].activations != retrains + 1 || env.monitor[0].epoch != 1)
+    tb_fail($sformatf("%0d activations in %0d epochs, expected %0d in one",
+                      env.monitor[0].activations, env.monitor[0].epoch, retrains + 1));
+  check_link_events(retrains, 0, "retrains on trailing exchange words");
+  check_link_status("retrains on trailing exchange words");
+  finish_lanes_test(0);
+endtask

@@ -256,6 +256,7 @@ initial begin
     "handshake_loop_lock":       test_handshake_loop_lock();
     "orphan_tails":              test_orphan_tails();
     "release_burst":             test_release_burst_b();
+    "retrain_seen_exchange":     test_retrain_seen_exchange();
     default:                     tb_fail($sformatf("unknown test %s", test_name));
   endcase
 end
