@@ -48,10 +48,10 @@ skew. Block lock rises per lane some 20 cycles after start. A killed lane
 drops lock and valid and carries random data, and a restored lane takes lock
 again at once.
 
-A test can also have a lane model set ``seen`` in every exchange word that it
-carries and make the check field good again, as a peer would that sends the
-bit where a receiver must ignore it. The words are changed before any bit
-error is applied.
+A test can also have a lane model set ``seen`` in every exchange word it
+carries, with the check field made good again. This stands for a peer that
+sends the bit in exchange words, where a receiver must ignore it. The words
+are changed before any bit error is applied.
 
 Bit errors are applied after the wire monitor, which tells the lane model the
 role of every column (training, marker or flit) and, for a flit, its header and
