@@ -155,4 +155,11 @@ T4   With RELEASE_FLOOR written below 2, a  Medium   mc_txcred releases only abo
      first beat is staged, and its second            sends
      beat then holds s_tready for every
      channel
+L6   A trailing exchange word of the peer's Medium   Seen is read from training words alone,    unit.train (exchange words with seen set,
+     previous round with seen set moves a            and the build B transmitting end takes     retrain with the peer's last exchange
+     side whose discovery completes on it            only kind 0 as a training frame, so a      words on the lanes), unit.trainb (the same
+     to Exchange before a peer training              reserved kind marks nothing                at the receiving end, reserved frame kinds
+     word of the new round                                                                      at the transmitting end),
+                                                                                                top.retrain_seen_exchange,
+                                                                                                top_b.retrain_seen_exchange
 ==== ====================================== ======== ========================================== ==========================================
