@@ -461,18 +461,31 @@ its flip-flops.
 4.2 Whole tops
 --------------
 
-The three full-size tops were synthesized whole on one revision, ae501ae,
-at the same time with per-module ABC (``make synth SYN_TOP=<top>
+The three full-size tops were last synthesized whole on one revision,
+0e7334c, with per-module ABC (``make synth SYN_TOP=<top>
 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0``, ``SYN_CORES=4`` for
-``mc_top_duplex`` and 2 for the build B tops), and timed with the per-unit
-count of failing endpoints of ``syn/timing.tcl``. These are the rows marked
-(4) for ``mc_top_duplex`` and ``mc_top_tx`` and (6) for ``mc_top_rx`` in the
-table below. Every top meets 3,000 ps at the slow corner with no failing
-endpoint in any unit and a total negative slack of zero, and the sideband
-clock of build B meets as well. The hold check before placement, with ideal
-clocks, fails by 11.7 ps in each top from a register straight into the write
-data of a register file macro, whose library hold time is 50 ps, which is
-left to hold repair in layout.
+``mc_top_duplex`` and 2 for the build B tops, all three at the same time),
+and timed with the per-unit count of failing endpoints of
+``syn/timing.tcl``. These are the rows marked (7) for ``mc_top_duplex`` and
+``mc_top_rx`` and (5) for ``mc_top_tx`` in the table below. Every top meets
+3,000 ps at the slow corner with no failing endpoint in any unit and a total
+negative slack of zero, and the sideband clock of build B meets as well. The
+hold check before placement, with ideal clocks, fails by 11.7 ps in each top
+from a register straight into the write data of a register file macro,
+whose library hold time is 50 ps, which is left to hold repair in layout.
+The peaks are those that the flow's step logs report, without the ABC
+processes.
+
+In ``mc_top_duplex`` (1 h 19) and ``mc_top_tx`` (45 minutes) the worst path
+runs from the link state register of ``mc_train_fsm`` into the ingress state
+of ``mc_txbuf``, with +176.4 ps over 52 cells and +136.7 ps over 54 cells.
+In ``mc_top_rx`` (39 minutes) the worst path, +221.3 ps over 30 cells, runs
+from the port ``rx_chan_ready`` into a beat count of ``mc_rxbuf_arb``, and
+the worst register-to-register path, +468.1 ps over 54 cells, from the grant
+channel register of the same module into a beat count. The OpenSTA query of
+paths into and out of ``mc_rxbuf`` described below for row (6) was not run
+on row (7). The three tops of an earlier whole run, on ae501ae, are rows (4)
+of ``mc_top_duplex`` and ``mc_top_tx`` and (6) of ``mc_top_rx``.
 
 Row (6) of ``mc_top_duplex`` is a run of revision 49938fe (``SYN_CORES=4``,
 the same flags, 2 h 00, a peak of 4.2 GB as the flow's step logs report it
@@ -489,9 +502,7 @@ channel register of ``mc_rxbuf_arb`` into a beat count of the same module),
 +689.5 ps into the record FIFO entries and +708.8 ps from the record register
 of ``mc_rxbuf_parse``. The worst path into ``mc_rxbuf`` from a port of the top
 is +317.4 ps, from ``rx_chan_ready``. The unit run of ``mc_rxbuf`` on the
-same revision gave the figures of row (10) of section 4. The later training change (``seen`` after a
-peer training word, revision 85b2985) and the floor of two credits of
-``mc_txcred`` (cbbdb9d) are not in this run.
+same revision gave the figures of row (10) of section 4.
 
 Row (5) of ``mc_top_duplex`` is a run of revision b244f42, which holds the
 receive buffer with the cell-less close of aborted packets, the class of the
@@ -507,9 +518,9 @@ orphan records that was tried and not kept. It left 14.2 ps on the path from
 the record register into the FIFO entries, and the build A test
 reinit_sweep hung on seed 1 with it.
 
-The later timer changes (``mc_replay``, ``mc_train_fsm`` and ``mc_txcred``
-take their limit register when the timer starts) are not in these runs. They
-add 56 flip-flops to ``mc_top_duplex`` and ``mc_top_tx`` and 24 to
+The timer changes (``mc_replay``, ``mc_train_fsm`` and ``mc_txcred`` take
+their limit register when the timer starts) came after the runs on ae501ae
+and are in the runs on 0e7334c. They add 56 flip-flops to ``mc_top_duplex`` and ``mc_top_tx`` and 24 to
 ``mc_top_rx``, each loaded from a register and compared as the live register
 was before.
 
@@ -522,8 +533,7 @@ of ``mc_top_duplex`` into the record FIFO. In the path report of row (5) about
 880 ps of the 60-cell path were a chain of 15 buffers on one channel bit of
 the record register, which fed every channel table read of ``mc_rxbuf``. The
 channel copies of row (10) of section 4 and the shorter check remove that
-chain. ``mc_top_tx`` and ``mc_top_rx`` have not been synthesized since ae501ae.
-In ``mc_top_tx`` the worst path there, 50 cells with +369.4 ps, ran from the
+chain. In row (4) of ``mc_top_tx`` the worst path, 50 cells with +369.4 ps, ran from the
 link state register of ``mc_train_fsm`` into the deficit registers of
 ``mc_sched``, and the worst path of ``mc_top_rx`` outside ``mc_rxbuf`` was the
 sideband output at +373.9 ps.
@@ -555,18 +565,21 @@ mc_top_tx         832,188   98,314  21     198.6    198.6       1 h 30    4.8
 mc_top_tx (2)     831,068   99,020  21     178.6    178.6       0 h 54    4.8
 mc_top_tx (3)     800,986   93,701  23     240.2    240.2       1 h 14    4.6
 mc_top_tx (4)     615,222   66,935  47     369.4    369.4       0 h 46    3.7
+mc_top_tx (5)     630,192   67,000  47     136.7    136.7       0 h 45    2.2
 mc_top_rx         962,505   94,919  41     -938.4   -938.4      1 h 21    5.4
 mc_top_rx (2)     991,196   94,923  41     -316.5   -316.5      0 h 54    5.6
 mc_top_rx (3)     993,364   94,923  41     -485.3   -485.3      1 h 38    5.5
 mc_top_rx (4)     986,063   94,934  41     -26.2    -26.2       1 h 59    5.5
 mc_top_rx (5)     943,246   97,328  41     373.9    382.0       1 h 29    5.6
 mc_top_rx (6)     887,754   85,859  57     161.0    161.0       0 h 52    5.3
+mc_top_rx (7)     959,149   94,164  57     221.3    468.1       0 h 39    2.9
 mc_top_duplex     1,709,734 176,481 59     -561.8   -561.8      2 h 56    9.0
 mc_top_duplex (2) 1,624,345 176,281 59     -181.3   -181.3      3 h 42    9.3
 mc_top_duplex (3) 1,588,432 170,995 61     110.1    110.1       2 h 39    9.1
 mc_top_duplex (4) 1,344,537 131,472 101    42.8     42.8        1 h 36    7.9
 mc_top_duplex (5) 1,438,965 139,792 101    -33.7    -33.7       2 h 29    8.4
 mc_top_duplex (6) 1,434,907 139,811 101    130.2    130.2       2 h 00    4.2
+mc_top_duplex (7) 1,436,852 139,812 101    176.4    176.4       1 h 19    4.2
 ================= ========= ======= ====== ======== =========== ========= =======
 
 ``mc_top_tx`` meets 3,000 ps at the slow corner in both runs. Its worst path,
@@ -1243,9 +1256,6 @@ instead of running into the watchdog.
 
 The following steps were not run:
 
-- Synthesis of a full-size whole top after the timer changes of
-  ``mc_replay``, ``mc_train_fsm`` and ``mc_txcred``. The three tops of
-  section 4.2 were synthesized from ae501ae, before those changes.
 - Layout of the units listed without routed figures in section 4.3, and of
   any top.
 - The gate-level check from X on a whole top at full size (section 4.4),

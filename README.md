@@ -133,22 +133,20 @@ targets only): 94.1% of the x4 and x2 payload capacity, and transmit latency
 of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
-Coverage of the whole suite (`make coverage`, 255 passing runs, revision
-3f9a2a8) is 99.6% of the RTL's lines (2,475 of 2,484) and 99.1% of its
+Coverage of the whole suite (`make coverage`, 259 passing runs, revision
+6faf21d) is 99.6% of the RTL's lines (2,475 of 2,484) and 99.1% of its
 branches (1,149 of 1,160), with every one of the 22 cover points hit. The
 Top-Level Testbench chapter, section 4.2, lists the missed lines of an
 earlier revision.
 
 Synthesis on ASAP7 at the slow corner before placement (`make synth
 SYN_TOP=<module>`, per-module ABC for the large units and the tops) meets
-333 MHz on the full-size mc_top_duplex of revision 49938fe: 1,434,907 cells,
-+130.2 ps worst slack with no failing endpoint, and +502.2 ps on the worst
-path that starts or ends at a register of mc_rxbuf. The unit run of the same
-revision (`make synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf`) keeps +532.9 ps
-register to register. mc_top_tx (615,222 cells, +369.4 ps) and
-mc_top_rx (887,754 cells, +161.0 ps) met on revision ae501ae and have not
-been synthesized since. The later changes to the training state machine and
-to mc_txcred (release floor) are not in the mc_top_duplex run.
+333 MHz on the three full-size tops of revision 0e7334c, with no failing
+endpoint: mc_top_duplex with 1,436,852 cells and +176.4 ps worst slack,
+mc_top_tx with 630,192 cells and +136.7 ps, and mc_top_rx with 959,149
+cells and +221.3 ps. The unit run of mc_rxbuf on revision 49938fe (`make
+synth SYN_TOP=mc_rxbuf SYN_UNIT=rxbuf`) keeps +532.9 ps register to
+register.
 
 Unit layout (`make pnr`) routes mc_sbfc_rx, mc_sbfc_tx, mc_crc32,
 mc_pack_framer, mc_rxchk, mc_replay, mc_train_fsm, mc_train_disc,
@@ -171,12 +169,9 @@ Notes have the figures and the revision each run used.
 
 ## Known issues
 
-- mc_top_tx and mc_top_rx have not been synthesized whole since revision
-  ae501ae, and no top has been laid out, so the release's whole-top
-  synthesis of the three tops is not complete.
-- Layout has not closed on every unit. mc_csr and mc_credgen at
-  `CFG_REDUCED` and mc_pack at full size (49,289 cells) were stopped in
-  detailed routing in both their attempts. mc_txbuf at `CFG_REDUCED` (41,772
+- Layout has not closed on every unit, and no top has been laid out.
+  mc_csr and mc_credgen at `CFG_REDUCED` and mc_pack at full size (49,289
+  cells) were stopped in detailed routing in both their attempts. mc_txbuf at `CFG_REDUCED` (41,772
   cells) was not laid out, mc_rxbuf at `CFG_REDUCED` is 133,460 cells because
   most of it does not scale with the channel count, and mc_train_receive,
   mc_link_phy_rx and the tops have not been laid out.
@@ -237,12 +232,12 @@ Notes have the figures and the revision each run used.
   test. `top.reinit_stalled_release` sends no release record, so a release
   across a reset is not exercised.
 
-- bash .ci/run passed on revision 3f9a2a8 in 49.7 minutes and 17,334 s of
-  CPU (`make cputime`) on 8 cores, with a synthesis run beside it: 255 runs
-  passed with 2 listed known failures, and 56 mutants were killed. The
-  2-core aim of 75 minutes is unmeasured: the last quiet 2-core run, of an
-  earlier release (6aa505b), was stopped after 60 minutes with 121 of its
-  217 coverage runs done.
+- bash .ci/run passed on revision 6faf21d in 37.0 minutes and 12,053 s of
+  CPU (`make cputime`) on 8 cores, with two whole-top synthesis runs
+  beside it: 259 runs passed with 2 listed known failures, and 56 mutants
+  were killed. The 2-core aim of 75 minutes is unmeasured: the last quiet
+  2-core run, of an earlier release (6aa505b), was stopped after 60 minutes
+  with 121 of its 217 coverage runs done.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
