@@ -114,26 +114,11 @@ class tb_lane_model;
   // Training words
   // ===========================================================================
 
-  // Message kind of a lane word, 0 for a training word and 1 for an exchange
-  // word, or -1 for a word without the training pattern and a good CRC-8
-  static function int word_kind(bit [LaneW-1:0] word);
-    if (word[3:0] != FT_TRAIN || word[15:4] != TrainPattern ||
-        word[63:56] != tb_lane_check(word[55:0]))
-      return -1;
-    return int'(word[29:28]);
-  endfunction
-
-  // Kind of the first valid lane of a column, -1 when no lane is valid
-  static function int column_kind(bit [FlitW-1:0] column, bit [Lanes-1:0] valid);
-    for (int n = 0; n < Lanes; n++) if (valid[n]) return word_kind(column[n*LaneW+:LaneW]);
-    return -1;
-  endfunction
-
   // Seen is bit 10 of the message, which starts at bit 28
   function void set_seen(ref bit [FlitW-1:0] column);
     for (int n = 0; n < Lanes; n++) begin
       bit [LaneW-1:0] word = column[n*LaneW+:LaneW];
-      if (word_kind(word) != 1 || word[38]) continue;
+      if (tb_word_kind(word) != 1 || word[38]) continue;
       word[38]    = 1'b1;
       word[63:56] = tb_lane_check(word[55:0]);
       column[n*LaneW+:LaneW] = word;

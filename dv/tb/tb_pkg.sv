@@ -55,6 +55,21 @@ package tb_pkg;
     return {tb_lane_check(body), body};
   endfunction
 
+  // Message kind of a lane word, 0 for a training word and 1 for an exchange
+  // word, or -1 for a word without the training pattern and a good CRC-8
+  function automatic int tb_word_kind(bit [LaneW-1:0] word);
+    if (word[3:0] != 4'hF || word[15:4] != TrainPattern ||
+        word[63:56] != tb_lane_check(word[55:0]))
+      return -1;
+    return int'(word[29:28]);
+  endfunction
+
+  // Kind of the first valid lane of a column, -1 when no lane is valid
+  function automatic int tb_column_kind(bit [FlitW-1:0] column, bit [Lanes-1:0] valid);
+    for (int n = 0; n < Lanes; n++) if (valid[n]) return tb_word_kind(column[n*LaneW+:LaneW]);
+    return -1;
+  endfunction
+
 `include "tb_packet.svh"
 `include "tb_model.svh"
 `include "tb_axis.svh"

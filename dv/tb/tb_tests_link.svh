@@ -693,17 +693,17 @@ int unsigned trailing_retrains[2];
 function automatic void watch_round(int unsigned i);
   int kind;
   for (int n = 0; n < Lanes; n++)
-    if (phy_rx_valid[i][n] && tb_lane_model::word_kind(phy_rx_data[i][n*LaneW+:LaneW]) == 0)
+    if (phy_rx_valid[i][n] && tb_word_kind(phy_rx_data[i][n*LaneW+:LaneW]) == 0)
       peer_train_at[i] = tb_cycle;
   if (phy_rx_valid[i] != '0)
-    rx_kind[i] = tb_lane_model::column_kind(phy_rx_data[i], phy_rx_valid[i]);
+    rx_kind[i] = tb_column_kind(phy_rx_data[i], phy_rx_valid[i]);
 
   if (!rst_n[i]) begin
     tx_kind[i] = -2;
     return;
   end
   if (!(phy_tx_valid[i] && phy_tx_ready[i])) return;
-  kind = tb_lane_model::column_kind(phy_tx_data[i], '1);
+  kind = tb_column_kind(phy_tx_data[i], '1);
 
   // A retrain from the active state while the peer's exchange words arrive
   if (kind == 0 && tx_kind[i] == -1 && rx_kind[i] == 1) begin

@@ -474,9 +474,7 @@ class tb_wire_monitor;
     for (int p = 0; p < Lanes; p++) begin
       bit [LaneW-1:0] word = column[p*LaneW+:LaneW];
       bit [27:0] message = word[55:28];
-      if (word[3:0] != FT_TRAIN || word[15:4] != TrainPattern ||
-          word[63:56] != tb_lane_check(word[55:0]))
-        continue;
+      if (tb_word_kind(word) < 0) continue;
       if (message[1:0] == 2'd1 && (message[11] || message[12])) begin
         if (!init_owed) init_words++;
         init_owed = 1;

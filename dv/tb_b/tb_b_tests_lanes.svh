@@ -713,9 +713,9 @@ task automatic watch_round_lanes();
   forever begin
     cycles(1);
     for (int n = 0; n < Lanes; n++)
-      if (phy_rx_valid[n] && tb_lane_model::word_kind(phy_rx_data[n*LaneW+:LaneW]) == 0)
+      if (phy_rx_valid[n] && tb_word_kind(phy_rx_data[n*LaneW+:LaneW]) == 0)
         rx_peer_train_at = tb_cycle;
-    if (phy_rx_valid != '0) rx_lane_kind = tb_lane_model::column_kind(phy_rx_data, phy_rx_valid);
+    if (phy_rx_valid != '0) rx_lane_kind = tb_column_kind(phy_rx_data, phy_rx_valid);
   end
 endtask
 
