@@ -434,7 +434,7 @@ The worst slack is -199.7 ps, from ``avail_ge1`` to ``evt`` (16 cells, both
 ends ports). Register to register the unit fails by 114.2 ps, on a 66-cell
 path from the grant channel register of ``mc_rxbuf_arb`` through the head
 descriptor read and the placement plans into the head registers of
-``mc_rxbuf_out``. No whole-top run has used these last two revisions.
+``mc_rxbuf_out``.
 
 4.1 Worst paths
 ---------------
