@@ -134,7 +134,7 @@ of 13 and 25 cycles (`top.throughput_x4`, `top.throughput_x2`,
 `top.latency_x4`, `top.latency_x2`). The Top-Level Testbench chapter has the rest.
 
 Coverage of the whole suite (`make coverage`, 259 passing runs, revision
-6faf21d) is 99.6% of the RTL's lines (2,475 of 2,484) and 99.1% of its
+51402b1) is 99.6% of the RTL's lines (2,475 of 2,484) and 99.1% of its
 branches (1,149 of 1,160), with every one of the 22 cover points hit. The
 Top-Level Testbench chapter, section 4.2, lists the missed lines of an
 earlier revision.
@@ -232,12 +232,11 @@ Notes have the figures and the revision each run used.
   test. `top.reinit_stalled_release` sends no release record, so a release
   across a reset is not exercised.
 
-- bash .ci/run passed on revision 6faf21d in 37.0 minutes and 12,053 s of
-  CPU (`make cputime`) on 8 cores, with two whole-top synthesis runs
-  beside it: 259 runs passed with 2 listed known failures, and 56 mutants
-  were killed. The 2-core aim of 75 minutes is unmeasured: the last quiet
-  2-core run, of an earlier release (6aa505b), was stopped after 60 minutes
-  with 121 of its 217 coverage runs done.
+- bash .ci/run passed on revision 51402b1 in 27.1 minutes and 10,032 s of
+  CPU (`make cputime`) on 8 cores: 259 runs passed with 2 listed known
+  failures, and 56 mutants were killed. The 2-core aim of 75 minutes is
+  unmeasured: the last quiet 2-core run, of an earlier release (6aa505b),
+  was stopped after 60 minutes with 121 of its 217 coverage runs done.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
