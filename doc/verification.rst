@@ -844,6 +844,9 @@ ae501ae    8     yes    28.3 min  n/a       Pass, the run that landed the revisi
 6aa505b    8     yes    33.7 min  13,900 s  Pass, 214 runs, three known issues
 6098f96    8     no     16.9 min  5,346 s   Stopped after coverage, 5 unexpected failures
 0c98211    8     yes    17.5 min  7,050 s   Pass, 230 runs, two known issues, 50 mutants
+6faf21d    8     no     37.0 min  12,053 s  Pass, 259 runs, two known issues, 56 mutants
+51402b1    8     yes    27.1 min  10,032 s  Pass, 259 runs, two known issues, 56 mutants
+969baeb    2     yes    94.8 min  11,164 s  Pass, 259 runs, two known issues, 56 mutants
 ========== ===== ====== ========= ========= ===========================================
 
 The run of cb7111a shared the machine with a testbench build and top-level
@@ -858,7 +861,11 @@ took 93.1 minutes and 10,623 s of CPU time. The run of 6098f96 shared the
 machine with layout and testbench builds, and the CPU time given is that of
 its lint and coverage steps, after which it stopped. The run of 0c98211 was
 made with nothing else on the machine, after every change of this release
-except documents. No 2-core run was made of it.
+except documents. No 2-core run was made of it. The run of 6faf21d shared the
+machine with two whole-top syntheses. The 2-core run of 969baeb, whose code is
+that of 51402b1, finished ``make coverage`` after 61 minutes and the whole run
+after 94.8 minutes, over the aim of 75 minutes and inside the 120-minute
+limit of CI.
 
 5. Limits of the Testbench
 ==========================

@@ -234,9 +234,9 @@ Notes have the figures and the revision each run used.
 
 - bash .ci/run passed on revision 51402b1 in 27.1 minutes and 10,032 s of
   CPU (`make cputime`) on 8 cores: 259 runs passed with 2 listed known
-  failures, and 56 mutants were killed. The 2-core aim of 75 minutes is
-  unmeasured: the last quiet 2-core run, of an earlier release (6aa505b),
-  was stopped after 60 minutes with 121 of its 217 coverage runs done.
+  failures, and 56 mutants were killed. Pinned to 2 cores (`taskset -c
+  0,1`), the same code (revision 969baeb) passed in 94.8 minutes, over the
+  aim of 75 minutes and inside CI's 120-minute limit.
 
 `dv/tests/known_issues.txt` lists the failing tests and weaknesses that CI
 reports without failing.
