@@ -7,6 +7,7 @@ package tb_lane_fmt;
   localparam logic [3:0] TbTrainType = 4'hF;
   localparam logic [11:0] TbTrainPat = 12'hA5C;
   localparam logic [11:0] TbMarkerPat = 12'h3C9;
+  localparam int unsigned TbSeenBit = 38;
 
   // CRC-8, polynomial 0x07, zero preset, most significant bit first
   function automatic logic [7:0] tb_crc8(logic [55:0] bits);
@@ -44,6 +45,11 @@ package tb_lane_fmt;
   function automatic logic tb_is_train(logic [63:0] word);
     return word[3:0] == TbTrainType && word[15:4] == TbTrainPat && !word[19] &&
         word[63:56] == tb_crc8(word[55:0]);
+  endfunction
+
+  // Message kind of a training-pattern word (0 training, 1 exchange), or -1
+  function automatic int tb_kind(logic [63:0] word);
+    return tb_is_train(word) ? int'(word[29:28]) : -1;
   endfunction
 
 endpackage

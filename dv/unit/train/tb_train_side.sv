@@ -162,10 +162,8 @@ module tb_train_side
   // this end was last active before it sends seen, enters Exchange or sends an
   // exchange word. Flit payloads that look like training words and round
   // restarts only make the check looser.
-  localparam int unsigned MsgLsb = 28;
-  localparam int unsigned SeenBit = MsgLsb + 10;
-  localparam logic [1:0] KindTrain = 2'd0;
-  localparam logic [1:0] KindExch = 2'd1;
+  localparam int KindTrain = 0;
+  localparam int KindExch = 1;
 
   bit peer_heard;
 
@@ -176,22 +174,21 @@ module tb_train_side
       column_t rx_words;
       column_t tx_words;
       bit      heard;
-      bit      tx_train;
+      bit      tx_open;
+      int      tx_kind;
       rx_words = phy_rx_data;
       tx_words = phy_tx_data;
       heard    = peer_heard;
       for (int r = 0; r < Lanes; r++) begin
-        if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
-            rx_words[r][MsgLsb+:2] == KindTrain)
-          heard = 1;
+        if (phy_rx_valid[r] && tb_lane_fmt::tb_kind(rx_words[r]) == KindTrain) heard = 1;
       end
 
-      tx_train = !link.active && phy_tx_valid && phy_tx_ready &&
-          tb_lane_fmt::tb_is_train(tx_words[0]);
-      if (tx_train && !peer_heard && tx_words[0][MsgLsb+:2] == KindTrain && tx_words[0][SeenBit])
+      tx_open = !link.active && phy_tx_valid && phy_tx_ready && !peer_heard;
+      tx_kind = tb_lane_fmt::tb_kind(tx_words[0]);
+      if (tx_open && tx_kind == KindTrain && tx_words[0][tb_lane_fmt::TbSeenBit])
         $fatal(1, "side %0d: training word with seen set before a peer training word of the round",
                SIDE);
-      if (tx_train && !peer_heard && tx_words[0][MsgLsb+:2] == KindExch)
+      if (tx_open && tx_kind == KindExch)
         $fatal(1, "side %0d: exchange word sent before a peer training word of the round", SIDE);
       if (status.state == LS_EXCHANGE && !peer_heard)
         $fatal(1, "side %0d: Exchange entered before a peer training word of the round", SIDE);

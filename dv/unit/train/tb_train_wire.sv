@@ -30,7 +30,6 @@ module tb_train_wire
 );
 
   localparam int unsigned BaseDelay = 20;
-  localparam int unsigned SeenBit = 38;
 
   typedef logic [Lanes-1:0][LaneW-1:0] column_t;
 
@@ -93,7 +92,7 @@ module tb_train_wire
         logic [63:0] word;
         word = words[p];
         if (seen_exch && is_exch(word)) begin
-          word[SeenBit] = 1'b1;
+          word[tb_lane_fmt::TbSeenBit] = 1'b1;
           word = tb_lane_fmt::tb_seal(word[55:0]);
         end
         if (exch && drop_exch) word[60] = ~word[60];

@@ -183,7 +183,7 @@ module tb_trainb;
     column_t words;
     words = rx_data;
     for (int r = 0; r < Lanes; r++) begin
-      if (rx_valid[r] && tb_lane_fmt::tb_is_train(words[r]) && words[r][29:28] == 2'd1)
+      if (rx_valid[r] && tb_lane_fmt::tb_kind(words[r]) == 1)
         last_exch_r <= cycle;
     end
     if (link_t.active && !$past(link_t.active)) up_cycle_t <= cycle;
@@ -199,8 +199,9 @@ module tb_trainb;
         $fatal(1, "reserved frames: transmitter in %s", status_t.state.name());
       for (int p = 0; p < Lanes; p++) begin
         if (tx_valid && tx_ready && tb_lane_fmt::tb_is_train(words[p])) begin
-          if (words[p][29:28] == 2'd1) $fatal(1, "reserved frames: exchange word sent");
-          if (words[p][38]) $fatal(1, "reserved frames: training word with seen set sent");
+          if (tb_lane_fmt::tb_kind(words[p]) == 1) $fatal(1, "reserved frames: exchange word sent");
+          if (words[p][tb_lane_fmt::TbSeenBit])
+            $fatal(1, "reserved frames: training word with seen set sent");
         end
       end
     end
@@ -211,7 +212,7 @@ module tb_trainb;
   // ===========================================================================
 
   int unsigned base_inits_t, base_inits_r, base_res_t, base_res_r;
-  int unsigned base_retrains_t, base_retrains_r, base_reserved;
+  int unsigned base_retrains_t, base_retrains_r;
   int unsigned trail_rounds;
   longint      start;
 
@@ -288,7 +289,7 @@ module tb_trainb;
   // Training frames delivered with a reserved kind for a stretch, in which
   // the transmitter must stay in discovery
   task automatic reserved_stretch();
-    base_reserved  = sb_reserved;
+    int unsigned base_reserved = sb_reserved;
     reserved_watch = 1;
     repeat (Stretch) @(posedge clk);
     reserved_watch = 0;

@@ -108,8 +108,6 @@ module tb_trainb_rx_end
   // with column count 3 and a zero message, which are skipped. A real
   // training word of that form comes once in 256 columns on a lane, so
   // skipping it delays the flag by at most one word.
-  localparam int unsigned MsgLsb = 28;
-
   bit peer_heard;
 
   function automatic bit flit_look_alike(logic [LaneW-1:0] word);
@@ -125,8 +123,8 @@ module tb_trainb_rx_end
       rx_words = phy_rx_data;
       heard    = peer_heard;
       for (int r = 0; r < Lanes; r++) begin
-        if (phy_rx_valid[r] && tb_lane_fmt::tb_is_train(rx_words[r]) &&
-            rx_words[r][MsgLsb+:2] == 2'd0 && !flit_look_alike(rx_words[r]))
+        if (phy_rx_valid[r] && tb_lane_fmt::tb_kind(rx_words[r]) == 0 &&
+            !flit_look_alike(rx_words[r]))
           heard = 1;
       end
       if (!link.active && !peer_heard) begin
